@@ -1,0 +1,10 @@
+# Commands of the simulator, synthesis and equivalence tools. Everything outside tools/ calls these.
+
+# SIM_RUN: file list, top, seed, extra arguments (C files, plusargs, defines)
+SIM_RUN = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
+
+# SIM_BUILD_DIR keeps compiled work between runs of one helper or one CI job
+SIM_CACHE = --cache $(BUILD)/sim-cache
+
+# ELAB_CHECK: file list, top; refuses latches, combinational loops, undriven and multiply driven nets
+ELAB_CHECK = gatesyn lint --top $(2) --rules chip --no-latches -f $(1)
