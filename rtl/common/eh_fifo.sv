@@ -1,23 +1,23 @@
 // Synchronous FIFO in flops with a registered head.
 module eh_fifo #(
-  parameter int unsigned WIDTH   = 8,
-  parameter int unsigned DEPTH   = 4,
-  parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned WIDTH   = 8,
+    parameter int unsigned DEPTH   = 4,
+    parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic               push,
-  input  logic [WIDTH-1:0]   wdata,
-  input  logic               pop,
-  output logic [WIDTH-1:0]   rdata,
-  output logic               empty,
-  output logic               full,
-  output logic [COUNT_W-1:0] count
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push,
+    input  logic [  WIDTH-1:0] wdata,
+    input  logic               pop,
+    output logic [  WIDTH-1:0] rdata,
+    output logic               empty,
+    output logic               full,
+    output logic [COUNT_W-1:0] count
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem[DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
 

@@ -2,16 +2,40 @@
 interface eh_lb_rd_if;
   import eh_pkg::*;
 
-  logic                   valid;
-  logic                   ready;
-  logic [TRK_W-1:0]       trk;
-  logic [BEAT_W-1:0]      beat;
+  logic              valid;
+  logic              ready;
+  logic [ TRK_W-1:0] trk;
+  logic [BEAT_W-1:0] beat;
 
-  logic                   rvalid;
-  logic [DATA_W-1:0]      rdata;
-  logic                   rpoison;  // stored poison, or an uncorrectable error found in this read
+  logic              rvalid;
+  logic [DATA_W-1:0] rdata;
+  logic              rpoison;  // stored poison, or an uncorrectable error found in this read
 
-  modport reader (output valid, input ready, output trk, output beat, input rvalid, input rdata, input rpoison);
-  modport buffer (input valid, output ready, input trk, input beat, output rvalid, output rdata, output rpoison);
-  modport monitor (input valid, input ready, input trk, input beat, input rvalid, input rdata, input rpoison);
+  modport reader(
+      output valid,
+      input ready,
+      output trk,
+      output beat,
+      input rvalid,
+      input rdata,
+      input rpoison
+  );
+  modport buffer(
+      input valid,
+      output ready,
+      input trk,
+      input beat,
+      output rvalid,
+      output rdata,
+      output rpoison
+  );
+  modport monitor(
+      input valid,
+      input ready,
+      input trk,
+      input beat,
+      input rvalid,
+      input rdata,
+      input rpoison
+  );
 endinterface

@@ -4,55 +4,55 @@ package eh_pkg;
   // ---------------------------------------------------------------------------
   // SIZES
   // ---------------------------------------------------------------------------
-  localparam int unsigned MAX_CLUSTERS = 8;   // presence vector width
-  localparam int unsigned NUM_AGENTS   = 10;  // clusters plus I/O ports, both builds
-  localparam int unsigned AGENT_W      = 4;
+  localparam int unsigned MAX_CLUSTERS = 8;  // presence vector width
+  localparam int unsigned NUM_AGENTS = 10;  // clusters plus I/O ports, both builds
+  localparam int unsigned AGENT_W = 4;
 
-  localparam int unsigned ADDR_W       = 32;
-  localparam int unsigned LINE_BYTES   = 64;
-  localparam int unsigned OFFSET_W     = 6;
-  localparam int unsigned LINE_ADDR_W  = ADDR_W - OFFSET_W;  // 26
-  localparam int unsigned DATA_W       = 128;
-  localparam int unsigned STRB_W       = DATA_W / 8;
-  localparam int unsigned BEATS        = 4;
-  localparam int unsigned BEAT_W       = 2;
+  localparam int unsigned ADDR_W = 32;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned OFFSET_W = 6;
+  localparam int unsigned LINE_ADDR_W = ADDR_W - OFFSET_W;  // 26
+  localparam int unsigned DATA_W = 128;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned BEATS = 4;
+  localparam int unsigned BEAT_W = 2;
 
-  localparam int unsigned NUM_SETS     = 4096;
-  localparam int unsigned SET_W        = 12;
-  localparam int unsigned NUM_WAYS     = 8;
-  localparam int unsigned WAY_W        = 3;
-  localparam int unsigned NUM_BANKS    = 4;
-  localparam int unsigned BANK_W       = 2;
-  localparam int unsigned ROWS         = NUM_SETS / NUM_BANKS;  // 1024
-  localparam int unsigned ROW_W        = 10;
-  localparam int unsigned TAG_W        = LINE_ADDR_W - SET_W;   // 14
-  localparam int unsigned PLRU_W       = NUM_WAYS - 1;
+  localparam int unsigned NUM_SETS = 4096;
+  localparam int unsigned SET_W = 12;
+  localparam int unsigned NUM_WAYS = 8;
+  localparam int unsigned WAY_W = 3;
+  localparam int unsigned NUM_BANKS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned ROWS = NUM_SETS / NUM_BANKS;  // 1024
+  localparam int unsigned ROW_W = 10;
+  localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;  // 14
+  localparam int unsigned PLRU_W = NUM_WAYS - 1;
 
-  localparam int unsigned NUM_TRK      = 32;
-  localparam int unsigned TRK_W        = 5;
-  localparam int unsigned AGENT_TRK    = 28;  // most trackers agent requests may hold
-  localparam int unsigned INTERNAL_TRK = 4;   // kept for victims and reclaims
-  localparam int unsigned RECLAIM_TRK  = 2;   // most of the internal ones a reclaim may hold
-  localparam int unsigned IO_PORT_TRK  = 8;   // most trackers one I/O port may hold
+  localparam int unsigned NUM_TRK = 32;
+  localparam int unsigned TRK_W = 5;
+  localparam int unsigned AGENT_TRK = 28;  // most trackers agent requests may hold
+  localparam int unsigned INTERNAL_TRK = 4;  // kept for victims and reclaims
+  localparam int unsigned RECLAIM_TRK = 2;  // most of the internal ones a reclaim may hold
+  localparam int unsigned IO_PORT_TRK = 8;  // most trackers one I/O port may hold
 
-  localparam int unsigned TXN_W        = 5;   // cluster transaction id
-  localparam int unsigned ACK_CNT_W    = 3;
-  localparam int unsigned AXI_ID_W     = 4;   // I/O port AXI IDs
-  localparam int unsigned MEM_ID_W     = TRK_W;
+  localparam int unsigned TXN_W = 5;  // cluster transaction id
+  localparam int unsigned ACK_CNT_W = 3;
+  localparam int unsigned AXI_ID_W = 4;  // I/O port AXI IDs
+  localparam int unsigned MEM_ID_W = TRK_W;
 
   // link buffers the home owns, returned as credits after reset
-  localparam int unsigned REQ_CREDITS    = 4;
+  localparam int unsigned REQ_CREDITS = 4;
   localparam int unsigned RSP_UP_CREDITS = 4;
   localparam int unsigned DAT_UP_CREDITS = 8;
-  localparam int unsigned CREDIT_W       = 4;   // downstream credit counters, 15 at most
+  localparam int unsigned CREDIT_W = 4;  // downstream credit counters, 15 at most
 
   localparam int unsigned FILTER_ENTRY_W = TAG_W + 2 + MAX_CLUSTERS;  // 24
-  localparam int unsigned FILTER_ECC_W   = 6;
-  localparam int unsigned FILTER_WORD_W  = 32;  // entry, check bits, two spare
-  localparam int unsigned LB_ECC_W       = 8;   // per 64-bit half beat
+  localparam int unsigned FILTER_ECC_W = 6;
+  localparam int unsigned FILTER_WORD_W = 32;  // entry, check bits, two spare
+  localparam int unsigned LB_ECC_W = 8;  // per 64-bit half beat
 
-  localparam int unsigned APB_ADDR_W   = 12;
-  localparam int unsigned APB_DATA_W   = 32;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
 
   // ---------------------------------------------------------------------------
   // LINK MESSAGES
@@ -77,11 +77,11 @@ package eh_pkg;
   } atomic_op_e;
 
   typedef enum logic [2:0] {
-    SNP_INV         = 3'd0,
-    SNP_UNIQUE      = 3'd1,
-    SNP_SHARED      = 3'd2,
-    SNP_FWD_SHARED  = 3'd3,
-    SNP_FWD_UNIQUE  = 3'd4
+    SNP_INV        = 3'd0,
+    SNP_UNIQUE     = 3'd1,
+    SNP_SHARED     = 3'd2,
+    SNP_FWD_SHARED = 3'd3,
+    SNP_FWD_UNIQUE = 3'd4
   } snp_op_e;
 
   typedef enum logic [1:0] {
@@ -119,73 +119,73 @@ package eh_pkg;
   } cache_state_e;
 
   typedef struct packed {
-    req_op_e                 opcode;
-    logic [TXN_W-1:0]        txn_id;
-    logic [ADDR_W-1:0]       addr;         // byte address, line aligned but for Atomic
-    logic                    allow_retry;
-    atomic_op_e              atomic_op;
-    logic                    atomic_size;  // 0: 32 bit, 1: 64 bit
+    req_op_e           opcode;
+    logic [TXN_W-1:0]  txn_id;
+    logic [ADDR_W-1:0] addr;         // byte address, line aligned but for Atomic
+    logic              allow_retry;
+    atomic_op_e        atomic_op;
+    logic              atomic_size;  // 0: 32 bit, 1: 64 bit
   } req_flit_t;
 
   typedef struct packed {
-    snp_op_e                 opcode;
-    logic [TRK_W-1:0]        htid;
-    logic [LINE_ADDR_W-1:0]  line;
-    logic [AGENT_W-1:0]      req_agent;    // forwards and SnpInv
-    logic [TXN_W-1:0]        req_txn;
+    snp_op_e                opcode;
+    logic [TRK_W-1:0]       htid;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [AGENT_W-1:0]     req_agent;  // forwards and SnpInv
+    logic [TXN_W-1:0]       req_txn;
   } snp_flit_t;
 
   typedef struct packed {
-    rsp_up_op_e              opcode;
-    logic [TRK_W-1:0]        htid;
-    logic                    held;         // SnpResp, InvAck: a copy was held
-    logic                    dirty;        // SnpResp: the copy was dirty
-    logic                    fwd;          // SnpResp: the line went to the requester
-    logic                    shared;       // SnpResp: a clean copy is kept
+    rsp_up_op_e       opcode;
+    logic [TRK_W-1:0] htid;
+    logic             held;    // SnpResp, InvAck: a copy was held
+    logic             dirty;   // SnpResp: the copy was dirty
+    logic             fwd;     // SnpResp: the line went to the requester
+    logic             shared;  // SnpResp: a clean copy is kept
   } rsp_up_flit_t;
 
   typedef struct packed {
-    rsp_dn_op_e              opcode;
-    logic [TXN_W-1:0]        txn_id;
-    logic [TRK_W-1:0]        htid;
-    logic [ACK_CNT_W-1:0]    ack_count;
-    cache_state_e            state;
+    rsp_dn_op_e           opcode;
+    logic [TXN_W-1:0]     txn_id;
+    logic [TRK_W-1:0]     htid;
+    logic [ACK_CNT_W-1:0] ack_count;
+    cache_state_e         state;
   } rsp_dn_flit_t;
 
   typedef struct packed {
-    dat_up_op_e              opcode;
-    logic [TRK_W-1:0]        htid;
-    logic [BEAT_W-1:0]       beat;
-    cache_state_e            state;        // FwdData: state for the requester
-    logic                    dirty;        // SnpRespData: the copy was dirty
-    logic                    shared;       // SnpRespData: a clean copy is kept
-    logic                    still_valid;  // WriteData: copy still dirty unique when sent
-    logic                    poison;
-    logic [DATA_W-1:0]       data;
+    dat_up_op_e        opcode;
+    logic [TRK_W-1:0]  htid;
+    logic [BEAT_W-1:0] beat;
+    cache_state_e      state;        // FwdData: state for the requester
+    logic              dirty;        // SnpRespData: the copy was dirty
+    logic              shared;       // SnpRespData: a clean copy is kept
+    logic              still_valid;  // WriteData: copy still dirty unique when sent
+    logic              poison;
+    logic [DATA_W-1:0] data;
   } dat_up_flit_t;
 
   typedef struct packed {
-    dat_dn_op_e              opcode;
-    logic [TXN_W-1:0]        txn_id;
-    logic [TRK_W-1:0]        htid;
-    logic [BEAT_W-1:0]       beat;
-    cache_state_e            state;
-    logic [ACK_CNT_W-1:0]    ack_count;
-    logic                    err;          // AtomicData: misaligned, nothing changed
-    logic                    poison;
-    logic [DATA_W-1:0]       data;
+    dat_dn_op_e           opcode;
+    logic [TXN_W-1:0]     txn_id;
+    logic [TRK_W-1:0]     htid;
+    logic [BEAT_W-1:0]    beat;
+    cache_state_e         state;
+    logic [ACK_CNT_W-1:0] ack_count;
+    logic                 err;        // AtomicData: misaligned, nothing changed
+    logic                 poison;
+    logic [DATA_W-1:0]    data;
   } dat_dn_flit_t;
 
   // upstream data beat as reported to the protocol engine, the data itself is in the slot
   typedef struct packed {
-    dat_up_op_e              opcode;
-    logic [TRK_W-1:0]        htid;
-    logic [BEAT_W-1:0]       beat;
-    cache_state_e            state;
-    logic                    dirty;
-    logic                    shared;
-    logic                    still_valid;
-    logic                    poison;
+    dat_up_op_e        opcode;
+    logic [TRK_W-1:0]  htid;
+    logic [BEAT_W-1:0] beat;
+    cache_state_e      state;
+    logic              dirty;
+    logic              shared;
+    logic              still_valid;
+    logic              poison;
   } dat_up_hdr_t;
 
   // downstream message posted by the engine or the ingress, sent whole by the router
@@ -200,14 +200,14 @@ package eh_pkg;
   } dn_kind_e;
 
   typedef struct packed {
-    dn_kind_e                kind;
-    logic [TXN_W-1:0]        txn_id;
-    logic [TRK_W-1:0]        trk;
-    logic [ACK_CNT_W-1:0]    ack_count;
-    cache_state_e            state;
-    logic                    err;
-    logic                    poison;   // DN_ATOMIC_DATA
-    logic [63:0]             value;    // DN_ATOMIC_DATA
+    dn_kind_e             kind;
+    logic [TXN_W-1:0]     txn_id;
+    logic [TRK_W-1:0]     trk;
+    logic [ACK_CNT_W-1:0] ack_count;
+    cache_state_e         state;
+    logic                 err;
+    logic                 poison;     // DN_ATOMIC_DATA
+    logic [63:0]          value;      // DN_ATOMIC_DATA
   } dn_msg_t;
 
   localparam int unsigned LB_RD_LAT = 2;  // line buffer read grant to data, in cycles
@@ -228,6 +228,12 @@ package eh_pkg;
     logic [MAX_CLUSTERS-1:0] presence;
   } filter_entry_t;
 
+  typedef enum logic [1:0] {
+    F2_PROCEED = 2'd0,
+    F2_CANCEL = 2'd1,  // chained behind an earlier tracker or a new victim, re-issued later
+    F2_PARK = 2'd2  // no victim candidate or no internal tracker, re-issued on a close in the set
+  } f2_outcome_e;
+
   // ---------------------------------------------------------------------------
   // TRACKED TRANSACTIONS
   // ---------------------------------------------------------------------------
@@ -246,29 +252,29 @@ package eh_pkg;
 
   // request record, written at allocation and carried down the filter pipeline
   typedef struct packed {
-    trk_op_e                 op;
-    logic [AGENT_W-1:0]      agent;
-    logic [TXN_W-1:0]        txn_id;       // cluster transaction, or AXI ID of an I/O request
-    logic [ADDR_W-1:0]       addr;
-    logic                    allow_retry;
-    atomic_op_e              atomic_op;
-    logic                    atomic_size;
-    logic                    io_full;      // I/O write covers the whole line
+    trk_op_e            op;
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn_id;       // cluster transaction, or AXI ID of an I/O request
+    logic [ADDR_W-1:0]  addr;
+    logic               allow_retry;
+    atomic_op_e         atomic_op;
+    logic               atomic_size;
+    logic               io_full;      // I/O write covers the whole line
   } trk_req_t;
 
   // one F2 lookup as the pipeline hands it to the decision table
   typedef struct packed {
-    logic [TRK_W-1:0]        trk;
-    trk_req_t                req;
-    logic                    hit;
-    logic [WAY_W-1:0]        hit_way;
-    filter_entry_t           hit_entry;
-    logic [NUM_WAYS-1:0]     err_ways;     // ERR now, including ways found uncorrectable in this read
-    logic                    free_valid;   // an I way exists
-    logic [WAY_W-1:0]        free_way;
-    logic                    victim_valid; // a PLRU choice among valid, not busy, not ERR ways
-    logic [WAY_W-1:0]        victim_way;
-    filter_entry_t           victim_entry;
+    logic [TRK_W-1:0]    trk;
+    trk_req_t            req;
+    logic                hit;
+    logic [WAY_W-1:0]    hit_way;
+    filter_entry_t       hit_entry;
+    logic [NUM_WAYS-1:0] err_ways;      // ERR now, including ways found uncorrectable in this read
+    logic                free_valid;    // an I way exists
+    logic [WAY_W-1:0]    free_way;
+    logic                victim_valid;  // a PLRU choice among valid, not busy, not ERR ways
+    logic [WAY_W-1:0]    victim_way;
+    filter_entry_t       victim_entry;
   } f2_lookup_t;
 
   // ---------------------------------------------------------------------------

@@ -1,13 +1,13 @@
 // Extended Hamming SECDED check and single-bit correction.
 module eh_secded_dec #(
-  parameter int unsigned DATA_W = 64,
-  parameter int unsigned ECC_W  = 8
+    parameter int unsigned DATA_W = 64,
+    parameter int unsigned ECC_W  = 8
 ) (
-  input  logic [DATA_W-1:0] data,
-  input  logic [ECC_W-1:0]  ecc,
-  output logic [DATA_W-1:0] data_out,
-  output logic              ce,        // single error, corrected in data_out
-  output logic              ue         // double error
+    input  logic [DATA_W-1:0] data,
+    input  logic [ ECC_W-1:0] ecc,
+    output logic [DATA_W-1:0] data_out,
+    output logic              ce,        // single error, corrected in data_out
+    output logic              ue         // double error
 );
 
   localparam int unsigned HAM_W = ECC_W - 1;

@@ -1,10 +1,10 @@
 // Extended Hamming SECDED check bits.
 module eh_secded_enc #(
-  parameter int unsigned DATA_W = 64,
-  parameter int unsigned ECC_W  = 8
+    parameter int unsigned DATA_W = 64,
+    parameter int unsigned ECC_W  = 8
 ) (
-  input  logic [DATA_W-1:0] data,
-  output logic [ECC_W-1:0]  ecc
+    input  logic [DATA_W-1:0] data,
+    output logic [ ECC_W-1:0] ecc
 );
 
   localparam int unsigned HAM_W = ECC_W - 1;

@@ -3,8 +3,8 @@ package eh_secded_pkg;
 
   // data bit i sits at the i-th codeword position that is not a power of two, counting from 3
   function automatic logic [63:0][7:0] positions(input int unsigned data_w);
-    logic [63:0][7:0] pos;
-    int unsigned      next;
+    logic        [63:0][7:0] pos;
+    int unsigned             next;
 
     pos  = '0;
     next = 3;

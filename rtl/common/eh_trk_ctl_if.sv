@@ -3,30 +3,69 @@ interface eh_trk_ctl_if;
   import eh_pkg::*;
 
   // engine side, all sampled at the end of the F2 cycle
-  logic                   decided_valid;  // tracker looked up decided_way of its set and holds it busy
-  logic [TRK_W-1:0]       decided_trk;
-  logic [WAY_W-1:0]       decided_way;
-  logic                   park_valid;
-  logic [TRK_W-1:0]       park_trk;
-  logic                   victim_valid;   // open victim_line on int_free_trk, entered in the CAM
+  logic decided_valid;  // tracker looked up decided_way of its set and holds it busy
+  logic [TRK_W-1:0] decided_trk;
+  logic [WAY_W-1:0] decided_way;
+  logic park_valid;
+  logic [TRK_W-1:0] park_trk;
+  logic victim_valid;  // open victim_line on int_free_trk, entered in the CAM
   logic [LINE_ADDR_W-1:0] victim_line;
-  logic [WAY_W-1:0]       victim_way;
-  logic [NUM_TRK-1:0]     close;          // trackers closing this cycle
+  logic [WAY_W-1:0] victim_way;
+  logic [NUM_TRK-1:0] close;  // trackers closing this cycle
 
   // table side
-  logic                   int_free_valid; // an internal tracker is free for a victim, registered
-  logic [TRK_W-1:0]       int_free_trk;
-  logic [NUM_TRK-1:0]     open;           // entry allocated and not closed
-  logic [NUM_TRK-1:0]     waiting;        // entry waits in a line chain: its lookup must be cancelled
+  logic int_free_valid;  // an internal tracker is free for a victim, registered
+  logic [TRK_W-1:0] int_free_trk;
+  logic [NUM_TRK-1:0] open;  // entry allocated and not closed
+  logic [NUM_TRK-1:0] waiting;  // entry waits in a line chain: its lookup must be cancelled
   trk_req_t [NUM_TRK-1:0] entry;
 
-  modport engine (output decided_valid, output decided_trk, output decided_way, output park_valid,
-                  output park_trk, output victim_valid, output victim_line, output victim_way, output close,
-                  input int_free_valid, input int_free_trk, input open, input waiting, input entry);
-  modport tracker (input decided_valid, input decided_trk, input decided_way, input park_valid,
-                   input park_trk, input victim_valid, input victim_line, input victim_way, input close,
-                   output int_free_valid, output int_free_trk, output open, output waiting, output entry);
-  modport monitor (input decided_valid, input decided_trk, input decided_way, input park_valid,
-                   input park_trk, input victim_valid, input victim_line, input victim_way, input close,
-                   input int_free_valid, input int_free_trk, input open, input waiting, input entry);
+  modport engine(
+      output decided_valid,
+      output decided_trk,
+      output decided_way,
+      output park_valid,
+      output park_trk,
+      output victim_valid,
+      output victim_line,
+      output victim_way,
+      output close,
+      input int_free_valid,
+      input int_free_trk,
+      input open,
+      input waiting,
+      input entry
+  );
+  modport tracker(
+      input decided_valid,
+      input decided_trk,
+      input decided_way,
+      input park_valid,
+      input park_trk,
+      input victim_valid,
+      input victim_line,
+      input victim_way,
+      input close,
+      output int_free_valid,
+      output int_free_trk,
+      output open,
+      output waiting,
+      output entry
+  );
+  modport monitor(
+      input decided_valid,
+      input decided_trk,
+      input decided_way,
+      input park_valid,
+      input park_trk,
+      input victim_valid,
+      input victim_line,
+      input victim_way,
+      input close,
+      input int_free_valid,
+      input int_free_trk,
+      input open,
+      input waiting,
+      input entry
+  );
 endinterface
