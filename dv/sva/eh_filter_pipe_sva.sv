@@ -1,0 +1,154 @@
+// Assertions on the snoop filter pipeline, bound into every instance.
+module eh_filter_pipe_sva
+  import eh_pkg::*;
+#(
+    parameter int unsigned LOCK_SLOTS = 3
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   init_busy,
+    input logic                                   init_done,
+    input logic                                   alloc_valid,
+    input logic                                   alloc_ready,
+    input logic                                   reissue_valid,
+    input logic                                   reissue_ready,
+    input logic                                   f0_fire,
+    input logic       [     SET_W-1:0]            f0_set,
+    input logic       [LOCK_SLOTS-1:0]            lock_valid,
+    input logic       [LOCK_SLOTS-1:0][SET_W-1:0] lock_set,
+    input logic       [ NUM_BANKS-1:0]            bank_entry_wr_en,
+    input logic       [ NUM_BANKS-1:0]            bank_plru_wr_en,
+    input logic       [ NUM_BANKS-1:0]            bank_rd_en,
+    input logic                                   f2_valid,
+    input f2_lookup_t                             lk,
+    input logic       [  NUM_WAYS-1:0]            match,
+    input logic       [  NUM_WAYS-1:0]            busy_ways,
+    input logic       [           1:0]            outcome,
+    input logic                                   wr_valid,
+    input logic                                   plru_valid,
+    input logic                                   filt_ce,
+    input logic                                   filt_ue,
+    input logic                                   plru_err
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // F0
+  a_nothing_before_init :
+  assert property (f0_fire |-> init_done && rst_n)
+  else $error("a lookup left F0 before initialization ended");
+
+  a_readies_need_init :
+  assert property ((alloc_ready || reissue_ready) |-> init_done && rst_n)
+  else $error("F0 ready while initializing or in reset");
+
+  a_reissue_wins :
+  assert property (reissue_valid |-> !alloc_ready)
+  else $error("allocation offered F0 beside a re-issue");
+
+  for (genvar s = 0; s < LOCK_SLOTS; s++) begin : g_lock
+    a_set_interlock :
+    assert property (f0_fire && lock_valid[s] |-> f0_set != lock_set[s])
+    else $error("read of set %h left F0 while the set was in F%0d", f0_set, s + 1);
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_write_first :
+    assert property (!(bank_rd_en[b] && (bank_entry_wr_en[b] || bank_plru_wr_en[b])))
+    else $error("bank %0d read and written in one cycle", b);
+  end
+
+  a_one_read :
+  assert property ($onehot0(bank_rd_en))
+  else $error("more than one bank read by lookups");
+
+  // INITIALIZATION
+  a_init_length :
+  assert property (disable iff (!rst_n) $rose(rst_n) |-> !init_done [* ROWS] ##1 init_done)
+  else $error("initialization did not take %0d cycles", ROWS);
+
+  a_init_all_banks :
+  assert property (init_busy |-> &bank_entry_wr_en && &bank_plru_wr_en)
+  else $error("initialization skipped a bank");
+
+  a_init_done_holds :
+  assert property (disable iff (!rst_n) init_done |=> init_done)
+  else $error("init_done fell without reset");
+
+  // F2
+  a_lookup_known :
+  assert property (disable iff (!rst_n) f2_valid |-> !$isunknown(lk))
+  else $error("F2 lookup has unknown bits");
+
+  a_decision_known :
+  assert property (disable iff (!rst_n) f2_valid |-> !$isunknown({outcome, wr_valid, plru_valid}))
+  else $error("engine decision has unknown bits");
+
+  a_unique_tag :
+  assert property (disable iff (!rst_n) f2_valid |-> $onehot0(match))
+  else $error("tag held by more than one valid way");
+
+  a_hit_not_err :
+  assert property (disable iff (!rst_n) f2_valid && lk.hit |-> !lk.err_ways[lk.hit_way])
+  else $error("hit on an ERR way");
+
+  a_victim_legal :
+  assert property (disable iff (!rst_n) f2_valid && lk.victim_valid |->
+                   !busy_ways[lk.victim_way] && !lk.err_ways[lk.victim_way])
+  else $error("victim way is busy or ERR");
+
+  a_free_not_err :
+  assert property (disable iff (!rst_n) f2_valid && lk.free_valid |-> !lk.err_ways[lk.free_way])
+  else $error("free way is ERR");
+
+  // ERROR EVENTS
+  a_events_known :
+  assert property (disable iff (!rst_n) !$isunknown({filt_ce, filt_ue, plru_err}))
+  else $error("error event has unknown bits");
+
+  // COVERAGE
+  c_interlock_stall :
+  cover property (alloc_valid && !reissue_valid && init_done && !alloc_ready);
+  c_bank_stall :
+  cover property (f0_fire ##1 1'b1 ##1 1'b1 ##1 (alloc_valid && !alloc_ready));
+  c_no_victim :
+  cover property (f2_valid && !lk.hit && !lk.free_valid && !lk.victim_valid);
+  c_ce :
+  cover property (filt_ce);
+  c_ue :
+  cover property (filt_ue);
+  c_plru_err :
+  cover property (plru_err);
+
+endmodule
+
+bind eh_filter_pipe eh_filter_pipe_sva #(
+    .LOCK_SLOTS(LOCK_SLOTS)
+) u_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .init_busy       (init_busy),
+    .init_done       (init_done),
+    .alloc_valid     (alloc.valid),
+    .alloc_ready     (alloc.f0_ready),
+    .reissue_valid   (reissue.valid),
+    .reissue_ready   (reissue.ready),
+    .f0_fire         (f0_fire),
+    .f0_set          (f0_set),
+    .lock_valid      (lock_valid),
+    .lock_set        (lock_set),
+    .bank_entry_wr_en(bank_entry_wr_en),
+    .bank_plru_wr_en (bank_plru_wr_en),
+    .bank_rd_en      (bank_rd_en),
+    .f2_valid        (f2.valid),
+    .lk              (f2.lk),
+    .match           (u_lookup.match),
+    .busy_ways       (busy.f2_busy_ways),
+    .outcome         (f2.outcome),
+    .wr_valid        (f2.wr_valid),
+    .plru_valid      (f2.plru_valid),
+    .filt_ce         (err.filt_ce),
+    .filt_ue         (err.filt_ue),
+    .plru_err        (err.plru_err)
+);

@@ -1,0 +1,1092 @@
+// Unit testbench of the snoop filter pipeline against a model of the filter contents.
+module tb_filter_pipe;
+  import eh_pkg::*;
+
+  localparam int unsigned INIT_CYCLES = ROWS;
+  localparam int unsigned CODE_BITS = FILTER_ENTRY_W + FILTER_ECC_W;
+  localparam int unsigned PLRU_BITS = PLRU_W + 1;
+  localparam int unsigned RANDOM_CYCLES = 40000;
+  localparam int unsigned HOT_SETS = 8;
+  localparam int unsigned HOT_TAGS = 12;
+
+  typedef enum int {
+    POLICY_DIRECTED,
+    POLICY_RANDOM
+  } policy_e;
+
+  // contents of one set as the testbench expects them
+  typedef struct {
+    filter_entry_t            entry[NUM_WAYS];
+    logic [FILTER_WORD_W-1:0] flips[NUM_WAYS];  // bits flipped in the array since the last write
+    logic [PLRU_W-1:0]        tree;
+    logic [PLRU_W:0]          tree_flips;
+  } set_model_t;
+
+  // a lookup between F0 and F3
+  typedef struct packed {
+    logic             valid;
+    logic [SET_W-1:0] set;
+    logic [TRK_W-1:0] trk;
+    trk_req_t         req;
+  } stage_t;
+
+  // what F3 must do in the next cycle
+  typedef struct packed {
+    logic              bank_write;
+    logic [BANK_W-1:0] bank;
+    logic              ce;
+    logic [WAY_W-1:0]  ce_way;
+    logic              ue;
+    logic [WAY_W-1:0]  ue_way;
+    logic              plru_err;
+    logic [SET_W-1:0]  set;
+  } f3_expect_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  eh_alloc_if alloc_if ();
+  eh_reissue_if reissue_if ();
+  eh_busy_if busy_if ();
+  eh_f2_if f2_if ();
+  eh_err_if err_if ();
+
+  eh_filter_pipe u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .alloc  (alloc_if.filter),
+      .reissue(reissue_if.filter),
+      .busy   (busy_if.filter),
+      .f2     (f2_if.filter),
+      .err    (err_if.filter)
+  );
+
+  assign alloc_if.agent_slots  = '0;
+  assign err_if.lb_ue          = 1'b0;
+  assign err_if.lb_ue_trk      = '0;
+  assign err_if.mem_poison     = 1'b0;
+  assign err_if.mem_poison_trk = '0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  set_model_t              model               [int];
+  stage_t                  stage               [     1:3];
+  f3_expect_t              f3_now;
+  f3_expect_t              f3_next;
+  policy_e                 policy;
+  logic        [SET_W-1:0] hot_set             [HOT_SETS];
+  logic        [TAG_W-1:0] hot_tag             [HOT_TAGS];
+
+  int unsigned             cycle;
+  int unsigned             init_cycles;
+  logic                    checking;
+  logic                    last_fire;
+  int unsigned             last_fire_cycle;
+  int unsigned             errors;
+  int unsigned             resets;
+  int unsigned             first_cycle_lookups;
+  int unsigned             inits_completed;
+
+  // coverage counters, each must be reached
+  int unsigned             n_lookups;
+  int unsigned             n_hits;
+  int unsigned             n_victims;
+  int unsigned             n_no_victim;
+  int unsigned             n_busy_skips;
+  int unsigned             n_reissues;
+  int unsigned             n_lock_stalls;
+  int unsigned             n_bank_stalls;
+  int unsigned             n_ce;
+  int unsigned             n_ue;
+  int unsigned             n_multi_ce;
+  int unsigned             n_plru_err;
+  int unsigned             n_cancel;
+  int unsigned             n_park;
+  int unsigned             n_err_hit_avoided;
+  int unsigned             n_audits;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("tb_filter_pipe: cycle %0d: %s", cycle, msg);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE MODEL
+  // ---------------------------------------------------------------------------
+  function automatic set_model_t empty_set();
+    set_model_t m;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      m.entry[w] = '0;
+      m.flips[w] = '0;
+    end
+    m.tree       = '0;
+    m.tree_flips = '0;
+    return m;
+  endfunction
+
+  function automatic set_model_t get_set(input logic [SET_W-1:0] set);
+    if (model.exists(int'(set))) begin
+      return model[int'(set)];
+    end
+    return empty_set();
+  endfunction
+
+  // Extended Hamming code written out from its definition: data bit i sits at the i-th position, counting
+  // from 3, that is not a power of two, check bit k covers the positions with bit k set, and the last
+  // check bit makes the whole word even.
+  function automatic logic [FILTER_ECC_W-1:0] code_bits(input logic [FILTER_ENTRY_W-1:0] data);
+    logic [FILTER_ECC_W-1:0] ecc;
+    int                      pos;
+    ecc = '0;
+    pos = 3;
+    for (int i = 0; i < FILTER_ENTRY_W; i++) begin
+      while ((pos & (pos - 1)) == 0) begin
+        pos++;
+      end
+      for (int k = 0; k < FILTER_ECC_W - 1; k++) begin
+        if (pos[k]) begin
+          ecc[k] = ecc[k] ^ data[i];
+        end
+      end
+      pos++;
+    end
+    ecc[FILTER_ECC_W-1] = ^{data, ecc[FILTER_ECC_W-2:0]};
+    return ecc;
+  endfunction
+
+  function automatic logic [FILTER_WORD_W-1:0] stored_word(input filter_entry_t entry);
+    return {2'b00, code_bits(entry), entry};
+  endfunction
+
+  function automatic int popcount(input logic [FILTER_WORD_W-1:0] bits);
+    int n = 0;
+    for (int i = 0; i < CODE_BITS; i++) begin
+      n += int'(bits[i]);
+    end
+    return n;
+  endfunction
+
+  // The tree is walked over way ranges: node n covers [low, low+width), its children are 2n+1 (lower
+  // half) and 2n+2 (upper half), and a set node bit points at the upper half as the older one.
+  function automatic int plru_choose(input logic [PLRU_W-1:0] tree,
+                                     input logic [NUM_WAYS-1:0] cand);
+    int node = 0;
+    int low = 0;
+    int width = NUM_WAYS;
+    bit lower_has;
+    bit upper_has;
+    bit upper;
+    if (cand == '0) begin
+      return -1;
+    end
+    while (width > 1) begin
+      lower_has = 0;
+      upper_has = 0;
+      for (int w = low; w < low + width / 2; w++) begin
+        lower_has |= cand[w];
+      end
+      for (int w = low + width / 2; w < low + width; w++) begin
+        upper_has |= cand[w];
+      end
+      upper = tree[node] ? upper_has : !lower_has;
+      node  = 2 * node + (upper ? 2 : 1);
+      if (upper) begin
+        low += width / 2;
+      end
+      width /= 2;
+    end
+    return low;
+  endfunction
+
+  function automatic logic [PLRU_W-1:0] plru_touch(input logic [PLRU_W-1:0] tree, input int way);
+    int node = 0;
+    int low = 0;
+    int width = NUM_WAYS;
+    bit upper;
+    while (width > 1) begin
+      upper      = way >= low + width / 2;
+      tree[node] = !upper;
+      node       = 2 * node + (upper ? 2 : 1);
+      if (upper) begin
+        low += width / 2;
+      end
+      width /= 2;
+    end
+    return tree;
+  endfunction
+
+  // expected F2 lookup of the model, with the error classes of each way
+  function automatic f2_lookup_t predict(
+      input stage_t st, input logic [NUM_WAYS-1:0] busy_ways, output logic [NUM_WAYS-1:0] ce_ways,
+      output logic [NUM_WAYS-1:0] ue_ways, output logic plru_bad);
+    f2_lookup_t                lk;
+    set_model_t                m;
+    logic       [   TAG_W-1:0] tag;
+    logic       [NUM_WAYS-1:0] valid_ways;
+    int                        hits;
+    int                        victim;
+
+    m        = get_set(st.set);
+    tag      = tag_of(line_of(st.req.addr));
+    lk       = '0;
+    lk.trk   = st.trk;
+    lk.req   = st.req;
+    hits     = 0;
+    plru_bad = m.tree_flips != '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      ce_ways[w]    = popcount(m.flips[w]) == 1;
+      ue_ways[w]    = popcount(m.flips[w]) == 2;
+      valid_ways[w] = !ue_ways[w] && (m.entry[w].state == FST_S || m.entry[w].state == FST_U);
+      lk.err_ways[w] = ue_ways[w] || m.entry[w].state == FST_ERR;
+      if (!ue_ways[w] && m.entry[w].state == FST_I) begin
+        lk.free_valid = 1'b1;
+        lk.free_way   = WAY_W'(w);
+      end
+      if (valid_ways[w] && m.entry[w].tag == tag) begin
+        hits++;
+        lk.hit       = 1'b1;
+        lk.hit_way   = WAY_W'(w);
+        lk.hit_entry = m.entry[w];
+      end
+    end
+    if (hits > 1) begin
+      errors++;
+      $error("tb_filter_pipe: model holds tag %h twice in set %h", tag, st.set);
+    end
+    victim = plru_choose(plru_bad ? '0 : m.tree, valid_ways & ~busy_ways);
+    if (victim >= 0) begin
+      lk.victim_valid = 1'b1;
+      lk.victim_way   = WAY_W'(victim);
+      lk.victim_entry = m.entry[victim];
+    end
+    return lk;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ARRAY ACCESS
+  // ---------------------------------------------------------------------------
+  function automatic logic [NUM_WAYS*FILTER_WORD_W-1:0] read_row(input logic [SET_W-1:0] set);
+    case (bank_of(
+        set
+    ))
+      2'd0: return u_dut.g_bank[0].u_bank.u_entries.g_flops.mem[row_of(set)];
+      2'd1: return u_dut.g_bank[1].u_bank.u_entries.g_flops.mem[row_of(set)];
+      2'd2: return u_dut.g_bank[2].u_bank.u_entries.g_flops.mem[row_of(set)];
+      default: return u_dut.g_bank[3].u_bank.u_entries.g_flops.mem[row_of(set)];
+    endcase
+  endfunction
+
+  function automatic logic [PLRU_W:0] read_plru(input logic [SET_W-1:0] set);
+    case (bank_of(
+        set
+    ))
+      2'd0: return u_dut.g_bank[0].u_bank.u_plru.g_flops.mem[row_of(set)];
+      2'd1: return u_dut.g_bank[1].u_bank.u_plru.g_flops.mem[row_of(set)];
+      2'd2: return u_dut.g_bank[2].u_bank.u_plru.g_flops.mem[row_of(set)];
+      default: return u_dut.g_bank[3].u_bank.u_plru.g_flops.mem[row_of(set)];
+    endcase
+  endfunction
+
+  task automatic write_row(input logic [SET_W-1:0] set,
+                           input logic [NUM_WAYS*FILTER_WORD_W-1:0] data);
+    case (bank_of(
+        set
+    ))
+      2'd0: u_dut.g_bank[0].u_bank.u_entries.g_flops.mem[row_of(set)] = data;
+      2'd1: u_dut.g_bank[1].u_bank.u_entries.g_flops.mem[row_of(set)] = data;
+      2'd2: u_dut.g_bank[2].u_bank.u_entries.g_flops.mem[row_of(set)] = data;
+      default: u_dut.g_bank[3].u_bank.u_entries.g_flops.mem[row_of(set)] = data;
+    endcase
+  endtask
+
+  task automatic write_plru(input logic [SET_W-1:0] set, input logic [PLRU_W:0] data);
+    case (bank_of(
+        set
+    ))
+      2'd0: u_dut.g_bank[0].u_bank.u_plru.g_flops.mem[row_of(set)] = data;
+      2'd1: u_dut.g_bank[1].u_bank.u_plru.g_flops.mem[row_of(set)] = data;
+      2'd2: u_dut.g_bank[2].u_bank.u_plru.g_flops.mem[row_of(set)] = data;
+      default: u_dut.g_bank[3].u_bank.u_plru.g_flops.mem[row_of(set)] = data;
+    endcase
+  endtask
+
+  // flip bits of one way in the array and remember them in the model
+  task automatic flip_way(input logic [SET_W-1:0] set, input int way,
+                          input logic [FILTER_WORD_W-1:0] bits);
+    logic       [NUM_WAYS*FILTER_WORD_W-1:0] row;
+    set_model_t                              m;
+    row = read_row(set);
+    row[way*FILTER_WORD_W+:FILTER_WORD_W] ^= bits;
+    write_row(set, row);
+    m                = get_set(set);
+    m.flips[way]     = m.flips[way] ^ bits;
+    model[int'(set)] = m;
+  endtask
+
+  task automatic flip_plru(input logic [SET_W-1:0] set, input int bit_index);
+    set_model_t m;
+    write_plru(set, read_plru(set) ^ (PLRU_BITS'(1) << bit_index));
+    m = get_set(set);
+    m.tree_flips[bit_index] = !m.tree_flips[bit_index];
+    model[int'(set)] = m;
+  endtask
+
+  // every word of the arrays against the model
+  task automatic audit(input string when);
+    set_model_t                              m;
+    logic       [NUM_WAYS*FILTER_WORD_W-1:0] row;
+    logic       [         FILTER_WORD_W-1:0] want;
+    int                                      bad;
+    bad = 0;
+    for (int s = 0; s < NUM_SETS; s++) begin
+      m   = get_set(SET_W'(s));
+      row = read_row(SET_W'(s));
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        want = stored_word(m.entry[w]) ^ m.flips[w];
+        if (row[w*FILTER_WORD_W+:FILTER_WORD_W] !== want && bad < 8) begin
+          bad++;
+          fail($sformatf(
+               "%s: set %h way %0d holds %h, expected %h",
+               when,
+               s,
+               w,
+               row[w*FILTER_WORD_W+:FILTER_WORD_W],
+               want
+               ));
+        end
+      end
+      if (read_plru(SET_W'(s)) !== ({^m.tree, m.tree} ^ m.tree_flips) && bad < 8) begin
+        bad++;
+        fail($sformatf(
+             "%s: set %h PLRU holds %h, expected %h",
+             when,
+             s,
+             read_plru(
+                 SET_W'(s)
+             ),
+             {^m.tree, m.tree} ^ m.tree_flips
+             ));
+      end
+    end
+    n_audits++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TRACKER SIDE: BUSY WAYS
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (busy_if.f1_valid) begin
+      case ($urandom_range(
+          0, 9
+      ))
+        0, 1, 2, 3, 4: busy_if.f2_busy_ways <= '0;
+        5, 6, 7: busy_if.f2_busy_ways <= NUM_WAYS'($urandom) & NUM_WAYS'($urandom);
+        default: busy_if.f2_busy_ways <= '1;
+      endcase
+    end else begin
+      busy_if.f2_busy_ways <= NUM_WAYS'($urandom);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENGINE SIDE: F2 CHECK AND DECISION
+  // ---------------------------------------------------------------------------
+  function automatic filter_entry_t new_entry(input logic [TAG_W-1:0] tag);
+    filter_entry_t e;
+    e.tag      = tag;
+    e.state    = $urandom_range(0, 1) ? FST_U : FST_S;
+    e.presence = MAX_CLUSTERS'($urandom) | 8'h01;
+    return e;
+  endfunction
+
+  always @(negedge clk) begin
+    f2_lookup_t                   want;
+    logic          [NUM_WAYS-1:0] ce_ways;
+    logic          [NUM_WAYS-1:0] ue_ways;
+    logic                         plru_bad;
+    set_model_t                   m;
+    int                           pick;
+    logic                         write;
+    logic                         touch;
+    logic          [   WAY_W-1:0] way;
+    filter_entry_t                entry;
+    logic          [NUM_WAYS-1:0] written;
+
+    // junk while nothing is in F2, the pipeline must ignore it
+    case ($urandom_range(
+        0, 2
+    ))
+      0: f2_if.outcome = F2_PROCEED;
+      1: f2_if.outcome = F2_CANCEL;
+      default: f2_if.outcome = F2_PARK;
+    endcase
+    f2_if.wr_valid   = 1'($urandom);
+    f2_if.wr_way     = WAY_W'($urandom);
+    f2_if.wr_entry   = FILTER_ENTRY_W'($urandom);
+    f2_if.plru_valid = 1'($urandom);
+    f2_if.plru_way   = WAY_W'($urandom);
+    f3_next          = '0;
+
+    if (checking && rst_n) begin
+      if (busy_if.f1_valid !== stage[1].valid ||
+          (stage[1].valid && busy_if.f1_set !== stage[1].set)) begin
+        fail("busy.f1_valid or f1_set differs from the lookup in F1");
+      end
+      if (f2_if.valid !== stage[2].valid) begin
+        fail($sformatf("f2.valid is %b, expected %b", f2_if.valid, stage[2].valid));
+      end
+    end
+
+    if (checking && rst_n && stage[2].valid) begin
+      want = predict(stage[2], busy_if.f2_busy_ways, ce_ways, ue_ways, plru_bad);
+      n_lookups++;
+
+      // LOOKUP CHECK
+      if (f2_if.lk.trk !== want.trk || f2_if.lk.req !== want.req) begin
+        fail("f2.lk.trk or req not carried down the pipeline");
+      end
+      if (f2_if.lk.hit !== want.hit || (want.hit && (f2_if.lk.hit_way !== want.hit_way ||
+                                                      f2_if.lk.hit_entry !== want.hit_entry))) begin
+        fail($sformatf(
+             "set %h: hit %b way %0d entry %h, expected %b %0d %h",
+             stage[2].set,
+             f2_if.lk.hit,
+             f2_if.lk.hit_way,
+             f2_if.lk.hit_entry,
+             want.hit,
+             want.hit_way,
+             want.hit_entry
+             ));
+      end
+      if (f2_if.lk.err_ways !== want.err_ways) begin
+        fail($sformatf(
+             "set %h: err_ways %b, expected %b", stage[2].set, f2_if.lk.err_ways, want.err_ways));
+      end
+      if (f2_if.lk.free_valid !== want.free_valid ||
+          (want.free_valid && f2_if.lk.free_way !== want.free_way)) begin
+        fail($sformatf(
+             "set %h: free %b way %0d, expected %b %0d",
+             stage[2].set,
+             f2_if.lk.free_valid,
+             f2_if.lk.free_way,
+             want.free_valid,
+             want.free_way
+             ));
+      end
+      if (f2_if.lk.victim_valid !== want.victim_valid ||
+          (want.victim_valid && (f2_if.lk.victim_way !== want.victim_way ||
+                                 f2_if.lk.victim_entry !== want.victim_entry))) begin
+        fail($sformatf(
+             "set %h: victim %b way %0d entry %h, expected %b %0d %h",
+             stage[2].set,
+             f2_if.lk.victim_valid,
+             f2_if.lk.victim_way,
+             f2_if.lk.victim_entry,
+             want.victim_valid,
+             want.victim_way,
+             want.victim_entry
+             ));
+      end
+      if (f2_if.lk.victim_valid === 1'b1 &&
+          (busy_if.f2_busy_ways[f2_if.lk.victim_way] || f2_if.lk.err_ways[f2_if.lk.victim_way])) begin
+        fail("victim is busy or ERR");
+      end
+
+      if (want.hit) n_hits++;
+      if (want.victim_valid && !want.free_valid) n_victims++;
+      if (!want.victim_valid && !want.free_valid && !want.hit) n_no_victim++;
+      if ((busy_if.f2_busy_ways & ~want.err_ways) != '0 && want.victim_valid) n_busy_skips++;
+      if (|ce_ways) n_ce++;
+      if (|ue_ways) n_ue++;
+      if (!$onehot0(ce_ways)) n_multi_ce++;
+      if (plru_bad) n_plru_err++;
+
+      // DECISION
+      m = get_set(stage[2].set);
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (ue_ways[w] && m.entry[w].state inside {FST_S, FST_U} && m.entry[w].tag == tag_of(
+                line_of(stage[2].req.addr)
+            )) begin
+          n_err_hit_avoided++;
+        end
+      end
+      write = 1'b0;
+      touch = 1'b0;
+      way = '0;
+      entry = '0;
+      pick = $urandom_range(0, 99);
+      f2_if.outcome = F2_PROCEED;
+      if (policy == POLICY_RANDOM && pick < 6) begin
+        f2_if.outcome = F2_CANCEL;
+        n_cancel++;
+      end else if (policy == POLICY_RANDOM && pick < 9) begin
+        f2_if.outcome = F2_PARK;
+        n_park++;
+      end else if (want.hit) begin
+        way   = want.hit_way;
+        touch = policy == POLICY_DIRECTED || $urandom_range(0, 4) != 0;
+        pick  = $urandom_range(0, 99);
+        if (policy == POLICY_RANDOM && pick < 40) begin
+          write = 1'b1;
+          entry = new_entry(want.hit_entry.tag);
+        end else if (policy == POLICY_RANDOM && pick < 55) begin
+          // dropped to I, the stale tag must not hit again
+          write          = 1'b1;
+          entry          = want.hit_entry;
+          entry.state    = FST_I;
+          entry.presence = '0;
+        end
+      end else if (policy == POLICY_RANDOM && pick < 20) begin
+        way = WAY_W'($urandom);
+      end else if (want.err_ways != '0 && (policy == POLICY_DIRECTED || pick < 40)) begin
+        // an ERR way takes the line back
+        for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+          if (want.err_ways[w]) way = WAY_W'(w);
+        end
+        write = 1'b1;
+        touch = 1'b1;
+        entry = new_entry(tag_of(line_of(stage[2].req.addr)));
+      end else if (want.free_valid) begin
+        way   = want.free_way;
+        write = 1'b1;
+        touch = 1'b1;
+        entry = new_entry(tag_of(line_of(stage[2].req.addr)));
+      end else if (want.victim_valid) begin
+        way   = want.victim_way;
+        write = 1'b1;
+        touch = 1'b1;
+        entry = new_entry(tag_of(line_of(stage[2].req.addr)));
+      end else begin
+        f2_if.outcome = F2_PARK;
+        n_park++;
+      end
+      f2_if.wr_valid   = write;
+      f2_if.plru_valid = touch;
+      if (f2_if.outcome != F2_PROCEED) begin
+        // a lookup that does not proceed must leave the set alone whatever else is driven
+        f2_if.wr_valid   = 1'($urandom);
+        f2_if.plru_valid = 1'($urandom);
+      end
+      if (write) begin
+        f2_if.wr_way   = way;
+        f2_if.wr_entry = entry;
+      end
+      if (touch) begin
+        f2_if.plru_way = way;
+      end
+
+      // MODEL UPDATE
+      written = ce_ways | ue_ways;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (ue_ways[w]) begin
+          m.entry[w] = '{tag: '0, state: FST_ERR, presence: '1};
+        end
+        if (write && way == WAY_W'(w)) begin
+          m.entry[w] = entry;
+          written[w] = 1'b1;
+        end
+        if (written[w]) begin
+          m.flips[w] = '0;
+        end
+      end
+      if (plru_bad) begin
+        m.tree       = '0;
+        m.tree_flips = '0;
+      end
+      if (touch) begin
+        m.tree = plru_touch(m.tree, int'(way));
+      end
+      model[int'(stage[2].set)] = m;
+
+      f3_next.bank_write        = written != '0 || touch || plru_bad;
+      f3_next.bank              = bank_of(stage[2].set);
+      f3_next.set               = stage[2].set;
+      f3_next.ce                = |ce_ways;
+      f3_next.ue                = |ue_ways;
+      f3_next.plru_err          = plru_bad;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        if (ce_ways[w]) f3_next.ce_way = WAY_W'(w);
+        if (ue_ways[w]) f3_next.ue_way = WAY_W'(w);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // F0 AND F3 CHECKS
+  // ---------------------------------------------------------------------------
+  function automatic logic set_locked(input logic [SET_W-1:0] set);
+    for (int s = 1; s <= 3; s++) begin
+      if (stage[s].valid && stage[s].set == set) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic bank_taken(input logic [SET_W-1:0] set);
+    return f3_now.bank_write && f3_now.bank == bank_of(set);
+  endfunction
+
+  always @(posedge clk) begin
+    logic               open;
+    logic               want_reissue;
+    logic               want_alloc;
+    logic               fired;
+    logic   [SET_W-1:0] reissue_set;
+    logic   [SET_W-1:0] alloc_set;
+    stage_t             fresh;
+
+    reissue_set = set_of(line_of(reissue_if.req.addr));
+    alloc_set   = set_of(line_of(alloc_if.req.addr));
+    fresh       = '{valid: 1'b0, set: '0, trk: '0, req: '0};
+    fired       = 1'b0;
+
+    if (checking) begin
+      // initialization
+      if (alloc_if.init_done !== (init_cycles >= INIT_CYCLES)) begin
+        fail($sformatf("init_done is %b after %0d cycles", alloc_if.init_done, init_cycles));
+      end
+
+      // readies, exactly
+      open         = rst_n && init_cycles >= INIT_CYCLES;
+      want_reissue = open && !set_locked(reissue_set) && !bank_taken(reissue_set);
+      want_alloc   = open && !reissue_if.valid && !set_locked(alloc_set) && !bank_taken(alloc_set);
+      if (reissue_if.ready !== want_reissue) begin
+        fail($sformatf("reissue.ready is %b, expected %b", reissue_if.ready, want_reissue));
+      end
+      if (alloc_if.f0_ready !== want_alloc) begin
+        fail($sformatf("alloc.f0_ready is %b, expected %b", alloc_if.f0_ready, want_alloc));
+      end
+      if (open && reissue_if.valid && !want_reissue) begin
+        if (set_locked(reissue_set)) n_lock_stalls++;
+        else n_bank_stalls++;
+      end
+      if (open && alloc_if.valid && !reissue_if.valid && !want_alloc) begin
+        if (set_locked(alloc_set)) n_lock_stalls++;
+        else n_bank_stalls++;
+      end
+
+      // error events of the lookup in F3
+      begin
+        if (err_if.filt_ce !== f3_now.ce || (f3_now.ce && (err_if.filt_ce_set !== f3_now.set ||
+                                                           err_if.filt_ce_way !== f3_now.ce_way))) begin
+          fail($sformatf(
+               "filt_ce %b set %h way %0d, expected %b %h %0d",
+               err_if.filt_ce,
+               err_if.filt_ce_set,
+               err_if.filt_ce_way,
+               f3_now.ce,
+               f3_now.set,
+               f3_now.ce_way
+               ));
+        end
+        if (err_if.filt_ue !== f3_now.ue || (f3_now.ue && (err_if.filt_ue_set !== f3_now.set ||
+                                                           err_if.filt_ue_way !== f3_now.ue_way))) begin
+          fail($sformatf(
+               "filt_ue %b set %h way %0d, expected %b %h %0d",
+               err_if.filt_ue,
+               err_if.filt_ue_set,
+               err_if.filt_ue_way,
+               f3_now.ue,
+               f3_now.set,
+               f3_now.ue_way
+               ));
+        end
+        if (err_if.plru_err !== f3_now.plru_err ||
+            (f3_now.plru_err && err_if.plru_err_set !== f3_now.set)) begin
+          fail($sformatf(
+               "plru_err %b set %h, expected %b %h",
+               err_if.plru_err,
+               err_if.plru_err_set,
+               f3_now.plru_err,
+               f3_now.set
+               ));
+        end
+      end
+
+      // what leaves F0
+      if (reissue_if.valid && reissue_if.ready) begin
+        fired = 1'b1;
+        fresh = '{valid: 1'b1, set: reissue_set, trk: reissue_if.trk, req: reissue_if.req};
+        n_reissues++;
+      end else if (alloc_if.valid && alloc_if.f0_ready) begin
+        fired = 1'b1;
+        fresh = '{valid: 1'b1, set: alloc_set, trk: alloc_if.trk, req: alloc_if.req};
+      end
+      if (rst_n && init_cycles == INIT_CYCLES) begin
+        inits_completed++;
+        if (fired) first_cycle_lookups++;
+      end
+    end
+
+    // ADVANCE
+    if (!rst_n) begin
+      checking    = 1'b1;
+      init_cycles = 0;
+      for (int s = 1; s <= 3; s++) stage[s].valid = 1'b0;
+      f3_now = '0;
+    end else begin
+      init_cycles++;
+      stage[3] = stage[2];
+      stage[2] = stage[1];
+      stage[1] = fresh;
+      f3_now   = f3_next;
+    end
+    last_fire = fired;
+    if (fired) last_fire_cycle = cycle;
+    cycle++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS
+  // ---------------------------------------------------------------------------
+  function automatic trk_req_t random_req(input logic [SET_W-1:0] set, input logic [TAG_W-1:0] tag);
+    trk_req_t req;
+    req.op          = trk_op_e'($urandom_range(0, 9));
+    req.agent       = AGENT_W'($urandom_range(0, NUM_AGENTS - 1));
+    req.txn_id      = TXN_W'($urandom);
+    req.addr        = {tag, set, OFFSET_W'($urandom)};
+    req.allow_retry = 1'($urandom);
+    req.atomic_op   = atomic_op_e'($urandom_range(0, 6));
+    req.atomic_size = 1'($urandom);
+    req.io_full     = 1'($urandom);
+    return req;
+  endfunction
+
+  function automatic logic [SET_W-1:0] pick_set();
+    return $urandom_range(0, 9) < 7 ? hot_set[$urandom_range(0, HOT_SETS-1)] : SET_W'($urandom);
+  endfunction
+
+  function automatic logic [TAG_W-1:0] absent_tag(input logic [SET_W-1:0] set);
+    set_model_t             m;
+    logic       [TAG_W-1:0] tag;
+    logic                   held;
+    m = get_set(set);
+    do begin
+      tag  = TAG_W'($urandom);
+      held = 1'b0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        held |= m.entry[w].state != FST_I && m.entry[w].tag == tag;
+      end
+    end while (held);
+    return tag;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] pick_tag();
+    return $urandom_range(0, 9) < 8 ? hot_tag[$urandom_range(0, HOT_TAGS-1)] : TAG_W'($urandom);
+  endfunction
+
+  task automatic idle_inputs();
+    alloc_if.valid   = 1'b0;
+    reissue_if.valid = 1'b0;
+  endtask
+
+  task automatic offer_alloc(input logic [SET_W-1:0] set, input logic [TAG_W-1:0] tag);
+    alloc_if.valid = 1'b1;
+    alloc_if.req   = random_req(set, tag);
+    alloc_if.trk   = TRK_W'($urandom);
+  endtask
+
+  task automatic offer_reissue(input logic [SET_W-1:0] set, input logic [TAG_W-1:0] tag);
+    reissue_if.valid = 1'b1;
+    reissue_if.req   = random_req(set, tag);
+    reissue_if.trk   = TRK_W'($urandom);
+  endtask
+
+  // one lookup from the allocation side, offered from the next falling edge until it leaves F0
+  task automatic lookup(input logic [SET_W-1:0] set, input logic [TAG_W-1:0] tag,
+                        output int unsigned fire_cycle);
+    @(negedge clk);
+    offer_alloc(set, tag);
+    do @(negedge clk); while (!last_fire);
+    fire_cycle = last_fire_cycle;
+    idle_inputs();
+  endtask
+
+  task automatic drain();
+    idle_inputs();
+    repeat (6) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(input int unsigned length);
+    rst_n = 1'b0;
+    repeat (length) @(negedge clk);
+    rst_n = 1'b1;
+    model.delete();
+    resets++;
+  endtask
+
+  // a random set that no lookup holds between F1 and F3
+  function automatic logic [SET_W-1:0] quiet_set();
+    logic [SET_W-1:0] set;
+    do set = pick_set(); while (set_locked(set));
+    return set;
+  endfunction
+
+  task automatic random_flip();
+    logic       [        SET_W-1:0] set;
+    set_model_t                     m;
+    int                             way;
+    int                             first;
+    int                             second;
+    logic       [FILTER_WORD_W-1:0] bits;
+    set = quiet_set();
+    m   = get_set(set);
+    way = $urandom_range(0, NUM_WAYS - 1);
+    case ($urandom_range(
+        0, 9
+    ))
+      0, 1, 2, 3, 4: begin
+        if (m.flips[way][CODE_BITS-1:0] == '0) begin
+          first = $urandom_range(0, CODE_BITS - 1);
+          flip_way(set, way, FILTER_WORD_W'(1) << first);
+        end
+      end
+      5, 6: begin
+        if (m.flips[way][CODE_BITS-1:0] == '0) begin
+          first  = $urandom_range(0, CODE_BITS - 1);
+          second = (first + $urandom_range(1, CODE_BITS - 1)) % CODE_BITS;
+          flip_way(set, way, (FILTER_WORD_W'(1) << first) | (FILTER_WORD_W'(1) << second));
+        end
+      end
+      7: begin
+        bits = FILTER_WORD_W'(1) << $urandom_range(CODE_BITS, FILTER_WORD_W - 1);
+        flip_way(set, way, bits);
+      end
+      default: begin
+        if (m.tree_flips == '0) begin
+          flip_plru(set, $urandom_range(0, PLRU_W));
+        end
+      end
+    endcase
+  endtask
+
+  task automatic random_traffic(input int unsigned cycles, input int unsigned alloc_pct,
+                                input int unsigned reissue_pct, input int unsigned flip_pct);
+    for (int unsigned c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      // an unserved head is usually offered again
+      if (last_fire || !alloc_if.valid || $urandom_range(0, 9) >= 7) begin
+        if ($urandom_range(0, 99) < alloc_pct || init_cycles < INIT_CYCLES) begin
+          offer_alloc(pick_set(), pick_tag());
+        end else begin
+          alloc_if.valid = 1'b0;
+        end
+      end
+      if ($urandom_range(0, 99) < reissue_pct) begin
+        offer_reissue(pick_set(), pick_tag());
+      end else begin
+        reissue_if.valid = 1'b0;
+      end
+      if (rst_n && init_cycles >= INIT_CYCLES && $urandom_range(0, 999) < flip_pct) begin
+        random_flip();
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED AND RANDOM SEQUENCES
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned             t0;
+    int unsigned             t1;
+    int unsigned             release_cycle;
+    logic        [SET_W-1:0] set_a;
+    logic        [SET_W-1:0] set_b;
+    logic        [SET_W-1:0] set_c;
+    set_model_t              m;
+
+    errors              = 0;
+    cycle               = 0;
+    init_cycles         = 0;
+    checking            = 1'b0;
+    last_fire           = 1'b0;
+    resets              = 0;
+    first_cycle_lookups = 0;
+    inits_completed     = 0;
+    f3_now              = '0;
+    f3_next             = '0;
+    policy              = POLICY_DIRECTED;
+    for (int s = 1; s <= 3; s++) stage[s] = '{valid: 1'b0, set: '0, trk: '0, req: '0};
+    for (int i = 0; i < HOT_SETS; i++) begin
+      // hot sets share banks and collide on purpose
+      hot_set[i] = SET_W'($urandom) & ~SET_W'(3) | SET_W'(i % 3);
+    end
+    for (int i = 0; i < HOT_TAGS; i++) hot_tag[i] = TAG_W'($urandom);
+    rst_n = 1'b0;
+    idle_inputs();
+    alloc_if.req   = '0;
+    alloc_if.trk   = '0;
+    reissue_if.req = '0;
+    reissue_if.trk = '0;
+
+    // RESET AND INITIALIZATION
+    // A head waits through the whole initialization and must leave F0 in its first cycle.
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    release_cycle = cycle;
+    set_a = hot_set[0];
+    offer_alloc(set_a, hot_tag[0]);
+    do @(negedge clk); while (!last_fire);
+    idle_inputs();
+    if (last_fire_cycle - release_cycle != INIT_CYCLES) begin
+      fail($sformatf("first lookup left F0 %0d cycles after reset", last_fire_cycle - release_cycle
+           ));
+    end
+    drain();
+    audit("after the first lookup");
+
+    // SET INTERLOCK
+    // Back to back on one set, the second read waits for the first to leave F3.
+    @(negedge clk);
+    offer_alloc(set_a, hot_tag[0]);
+    @(negedge clk);
+    if (!last_fire) fail("lookup with a free pipeline did not leave F0");
+    t0 = last_fire_cycle;
+    offer_alloc(set_a, hot_tag[0]);
+    do @(negedge clk); while (!last_fire);
+    idle_inputs();
+    if (last_fire_cycle - t0 != 4) begin
+      fail($sformatf("same-set lookups %0d cycles apart, expected 4", last_fire_cycle - t0));
+    end
+    drain();
+
+    // BANK RULE
+    // A read offered while F3 writes its bank goes one cycle later, other banks are not held.
+    set_b = set_a ^ SET_W'(4);
+    set_c = set_a ^ SET_W'(1);
+    lookup(set_a, absent_tag(set_a), t0);
+    repeat (2) @(negedge clk);
+    offer_alloc(set_b, hot_tag[2]);
+    @(negedge clk);
+    if (last_fire) fail("read left F0 while F3 wrote its bank");
+    @(negedge clk);
+    if (!last_fire || last_fire_cycle != t0 + 4)
+      fail("read did not follow the F3 write of its bank");
+    idle_inputs();
+    drain();
+    lookup(set_a, absent_tag(set_a), t0);
+    repeat (2) @(negedge clk);
+    offer_alloc(set_c, hot_tag[2]);
+    @(negedge clk);
+    if (!last_fire || last_fire_cycle != t0 + 3)
+      fail("read was held by a F3 write of another bank");
+    idle_inputs();
+    drain();
+
+    // RE-ISSUE PRIORITY
+    @(negedge clk);
+    offer_alloc(set_c ^ SET_W'(8), hot_tag[3]);
+    offer_reissue(set_b ^ SET_W'(8), hot_tag[3]);
+    @(negedge clk);
+    if (!last_fire || stage[1].trk !== reissue_if.trk) fail("re-issue did not win F0");
+    reissue_if.valid = 1'b0;
+    @(negedge clk);
+    if (!last_fire) fail("allocation did not follow the re-issue");
+    drain();
+
+    // FILL AND VICTIM
+    for (int i = 0; i < HOT_TAGS; i++) begin
+      lookup(hot_set[1], hot_tag[i], t1);
+    end
+    for (int i = 0; i < HOT_TAGS; i++) begin
+      lookup(hot_set[1], hot_tag[HOT_TAGS-1-i], t1);
+    end
+    drain();
+    audit("after fill");
+
+    // ERRORS
+    // single flips in two ways, a double flip, a PLRU flip and a spare bit
+    flip_way(hot_set[1], 2, FILTER_WORD_W'(1) << 5);
+    flip_way(hot_set[1], 6, FILTER_WORD_W'(1) << 27);
+    lookup(hot_set[1], hot_tag[0], t1);
+    drain();
+    flip_way(hot_set[1], 3, (FILTER_WORD_W'(1) << 0) | (FILTER_WORD_W'(1) << 29));
+    flip_plru(hot_set[1], 7);
+    lookup(hot_set[1], absent_tag(hot_set[1]), t1);
+    drain();
+    flip_way(hot_set[1], 4, FILTER_WORD_W'(1) << 31);
+    flip_way(hot_set[1], 5, (FILTER_WORD_W'(1) << 12) | (FILTER_WORD_W'(1) << 13));
+    flip_plru(hot_set[1], 2);
+    lookup(hot_set[1], hot_tag[2], t1);
+    lookup(hot_set[1], hot_tag[3], t1);
+    drain();
+    m = get_set(hot_set[1]);
+    if (m.entry[3].state == FST_ERR) fail("ERR way was not taken back by the directed engine");
+    if (n_ce < 1 || n_ue < 2 || n_plru_err < 2 || n_multi_ce < 1) begin
+      fail("directed error cases were not all seen");
+    end
+    audit("after errors");
+
+    // RANDOM TRAFFIC
+    policy = POLICY_RANDOM;
+    random_traffic(RANDOM_CYCLES / 2, 80, 15, 20);
+    drain();
+    audit("after random traffic");
+
+    // RESET IN MID-TRAFFIC
+    fork
+      random_traffic(3000, 90, 20, 20);
+      begin
+        repeat (1500) @(negedge clk);
+        apply_reset(2);
+      end
+    join
+    random_traffic(RANDOM_CYCLES / 2, 60, 25, 30);
+    fork
+      random_traffic(2000, 90, 20, 0);
+      begin
+        repeat (500) @(negedge clk);
+        apply_reset(1);
+        // again while the arrays are being initialized
+        repeat (400) @(negedge clk);
+        apply_reset(3);
+      end
+    join
+    drain();
+    audit("after reset in traffic");
+    random_traffic(4000, 70, 20, 30);
+    drain();
+    audit("at the end");
+
+    // SUMMARY
+    $display(
+        "tb_filter_pipe: %0d lookups, %0d hits, %0d victims, %0d without victim, %0d re-issues",
+        n_lookups, n_hits, n_victims, n_no_victim, n_reissues);
+    $display("tb_filter_pipe: %0d interlock stalls, %0d bank stalls, %0d CANCEL, %0d PARK",
+             n_lock_stalls, n_bank_stalls, n_cancel, n_park);
+    $display(
+        "tb_filter_pipe: %0d CE (%0d with several ways), %0d UE, %0d PLRU errors, %0d resets, %0d audits",
+        n_ce, n_multi_ce, n_ue, n_plru_err, resets, n_audits);
+    $display("tb_filter_pipe: %0d victims past busy ways, %0d lookups of a tag lost to a UE",
+             n_busy_skips, n_err_hit_avoided);
+    if (n_lookups < 20000 || n_hits < 1000 || n_victims < 500 || n_no_victim < 50 || n_busy_skips < 100 ||
+        n_reissues < 1000 || n_lock_stalls < 1000 || n_bank_stalls < 200 || n_ce < 50 || n_ue < 20 ||
+        n_multi_ce < 1 || n_plru_err < 20 || n_cancel < 100 || n_park < 100 || n_err_hit_avoided < 1 ||
+        inits_completed != 3 || first_cycle_lookups != inits_completed) begin
+      fail("a case was not reached often enough");
+    end
+    if (errors == 0) begin
+      $display("tb_filter_pipe: PASS");
+    end else begin
+      $display("tb_filter_pipe: FAIL (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(10 * 400000);
+    $error("tb_filter_pipe: watchdog expired");
+    $display("tb_filter_pipe: FAIL (watchdog)");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,356 @@
+// Snoop filter pipeline: banked SECDED arrays, lookup, victim choice and write-back.
+module eh_filter_pipe
+  import eh_pkg::*;
+  import eh_filter_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+          eh_alloc_if.filter   alloc,
+          eh_reissue_if.filter reissue,
+          eh_busy_if.filter    busy,
+          eh_f2_if.filter      f2,
+          eh_err_if.filter     err
+);
+
+  localparam int unsigned LOCK_SLOTS = 3;  // reads in F1, F2 and F3
+
+  // ---------------------------------------------------------------------------
+  // INITIALIZATION
+  // ---------------------------------------------------------------------------
+  logic             init_busy;
+  logic [ROW_W-1:0] init_row;
+  logic             init_done;
+
+  eh_filter_init u_init (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .busy (init_busy),
+      .row  (init_row),
+      .done (init_done)
+  );
+
+  assign alloc.init_done = init_done;
+
+  // ---------------------------------------------------------------------------
+  // F0: ARBITRATION, INTERLOCK, BANK CHECK
+  // ---------------------------------------------------------------------------
+  logic                                 f1_valid;
+  logic     [     SET_W-1:0]            f1_set;
+  logic     [     TRK_W-1:0]            f1_trk;
+  trk_req_t                             f1_req;
+  logic                                 f2_valid;
+  logic     [     SET_W-1:0]            f2_set;
+  logic     [     TRK_W-1:0]            f2_trk;
+  trk_req_t                             f2_req;
+  logic                                 f3_valid;
+  logic     [     SET_W-1:0]            f3_set;
+  logic                                 f3_entry_write;
+  logic                                 f3_plru_write;
+
+  logic     [LOCK_SLOTS-1:0]            lock_valid;
+  logic     [LOCK_SLOTS-1:0][SET_W-1:0] lock_set;
+  logic                                 f3_bank_write;
+  logic                                 lookup_open;
+  logic     [     SET_W-1:0]            reissue_set;
+  logic     [     SET_W-1:0]            alloc_set;
+  logic                                 reissue_free;
+  logic                                 alloc_free;
+
+  logic                                 f0_fire;
+  logic     [     SET_W-1:0]            f0_set;
+  logic     [     TRK_W-1:0]            f0_trk;
+  trk_req_t                             f0_req;
+
+  // Only registered state feeds the checks below, so F2 decisions never reach the SRAM enables in one
+  // cycle. Reset gates the readies because a transfer taken in a reset cycle would be lost.
+  assign lock_valid    = {f3_valid, f2_valid, f1_valid};
+  assign lock_set      = {f3_set, f2_set, f1_set};
+  assign f3_bank_write = f3_entry_write || f3_plru_write;
+  assign lookup_open   = init_done && rst_n;
+
+  assign reissue_set   = set_of(line_of(reissue.req.addr));
+  assign alloc_set     = set_of(line_of(alloc.req.addr));
+
+  always_comb begin
+    reissue_free = lookup_open;
+    alloc_free   = lookup_open;
+
+    // set interlock
+    for (int s = 0; s < LOCK_SLOTS; s++) begin
+      if (lock_valid[s] && lock_set[s] == reissue_set) begin
+        reissue_free = 1'b0;
+      end
+      if (lock_valid[s] && lock_set[s] == alloc_set) begin
+        alloc_free = 1'b0;
+      end
+    end
+
+    // F3 write owns its bank
+    if (f3_bank_write && bank_of(f3_set) == bank_of(reissue_set)) begin
+      reissue_free = 1'b0;
+    end
+    if (f3_bank_write && bank_of(f3_set) == bank_of(alloc_set)) begin
+      alloc_free = 1'b0;
+    end
+  end
+
+  assign reissue.ready = reissue_free;
+  assign alloc.f0_ready = !reissue.valid && alloc_free;
+
+  assign f0_fire = (reissue.valid && reissue_free) || alloc.fire;
+  assign f0_set = reissue.valid ? reissue_set : alloc_set;
+  assign f0_trk = reissue.valid ? reissue.trk : alloc.trk;
+  assign f0_req = reissue.valid ? reissue.req : alloc.req;
+
+  // ---------------------------------------------------------------------------
+  // BANKS
+  // ---------------------------------------------------------------------------
+  logic         [NUM_BANKS-1:0]                    bank_entry_wr_en;
+  logic         [NUM_BANKS-1:0]                    bank_plru_wr_en;
+  logic         [NUM_BANKS-1:0]                    bank_rd_en;
+  logic         [NUM_BANKS-1:0][        ROW_W-1:0] bank_rd_row;
+  logic         [NUM_BANKS-1:0][     ROW_BITS-1:0] bank_entry_rd;
+  plru_word_t   [NUM_BANKS-1:0]                    bank_plru_rd;
+
+  logic         [    ROW_W-1:0]                    wr_row;
+  logic         [ ROW_BITS-1:0]                    wr_data;
+  logic         [ ROW_BITS-1:0]                    wr_mask;
+  plru_word_t                                      wr_plru;
+  filter_word_t [ NUM_WAYS-1:0]                    f3_row_data;
+  logic         [ NUM_WAYS-1:0][FILTER_WORD_W-1:0] f3_row_mask;
+  plru_word_t                                      f3_plru_word;
+
+  // Zero is the codeword of an I entry and of a clear tree with its parity, because both codes are
+  // linear, so initialization writes zeros to every row of the four banks at once.
+  assign wr_row  = init_busy ? init_row : row_of(f3_set);
+  assign wr_data = init_busy ? '0 : f3_row_data;
+  assign wr_mask = init_busy ? '1 : f3_row_mask;
+  assign wr_plru = init_busy ? '0 : f3_plru_word;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign bank_entry_wr_en[b] = init_busy || (f3_entry_write && bank_of(f3_set) == BANK_W'(b));
+    assign bank_plru_wr_en[b]  = init_busy || (f3_plru_write && bank_of(f3_set) == BANK_W'(b));
+    assign bank_rd_en[b]       = f0_fire && bank_of(f0_set) == BANK_W'(b);
+    assign bank_rd_row[b]      = row_of(f0_set);
+
+    eh_filter_bank u_bank (
+        .clk          (clk),
+        .entry_wr_en  (bank_entry_wr_en[b]),
+        .plru_wr_en   (bank_plru_wr_en[b]),
+        .wr_row       (wr_row),
+        .entry_wr_data(wr_data),
+        .entry_wr_mask(wr_mask),
+        .plru_wr_data (wr_plru),
+        .rd_en        (bank_rd_en[b]),
+        .rd_row       (bank_rd_row[b]),
+        .entry_rd_data(bank_entry_rd[b]),
+        .plru_rd_data (bank_plru_rd[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // F1: SRAM READ
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f1_valid <= 1'b0;
+    end else begin
+      f1_valid <= f0_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f0_fire) begin
+      f1_set <= f0_set;
+      f1_trk <= f0_trk;
+      f1_req <= f0_req;
+    end
+  end
+
+  assign busy.f1_valid = f1_valid;
+  assign busy.f1_set   = f1_set;
+
+  // ---------------------------------------------------------------------------
+  // F2: DECODE, COMPARE, VICTIM
+  // ---------------------------------------------------------------------------
+  logic          [ROW_BITS-1:0] f2_row;
+  plru_word_t                   f2_plru;
+  filter_entry_t [NUM_WAYS-1:0] f2_entry;
+  logic          [NUM_WAYS-1:0] f2_ce;
+  logic          [NUM_WAYS-1:0] f2_ue;
+  logic                         f2_plru_bad;
+  logic          [  PLRU_W-1:0] f2_tree;
+
+  // macro outputs registered before the decoders
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f2_valid <= 1'b0;
+    end else begin
+      f2_valid <= f1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f1_valid) begin
+      f2_set  <= f1_set;
+      f2_trk  <= f1_trk;
+      f2_req  <= f1_req;
+      f2_row  <= bank_entry_rd[bank_of(f1_set)];
+      f2_plru <= bank_plru_rd[bank_of(f1_set)];
+    end
+  end
+
+  eh_filter_decode u_decode (
+      .row  (f2_row),
+      .entry(f2_entry),
+      .ce   (f2_ce),
+      .ue   (f2_ue)
+  );
+
+  // A tree with bad parity is used as all zeros and written back with good parity.
+  assign f2_plru_bad = ^f2_plru;
+  assign f2_tree     = f2_plru_bad ? '0 : f2_plru.tree;
+
+  eh_filter_lookup u_lookup (
+      .entry       (f2_entry),
+      .ue          (f2_ue),
+      .tag         (tag_of(line_of(f2_req.addr))),
+      .busy_ways   (busy.f2_busy_ways),
+      .tree        (f2_tree),
+      .hit         (f2.lk.hit),
+      .hit_way     (f2.lk.hit_way),
+      .hit_entry   (f2.lk.hit_entry),
+      .err_ways    (f2.lk.err_ways),
+      .free_valid  (f2.lk.free_valid),
+      .free_way    (f2.lk.free_way),
+      .victim_valid(f2.lk.victim_valid),
+      .victim_way  (f2.lk.victim_way),
+      .victim_entry(f2.lk.victim_entry)
+  );
+
+  assign f2.valid  = f2_valid;
+  assign f2.lk.trk = f2_trk;
+  assign f2.lk.req = f2_req;
+
+  // ---------------------------------------------------------------------------
+  // F2: WRITE DECISION
+  // ---------------------------------------------------------------------------
+  logic                         decision_write;
+  logic                         decision_touch;
+  logic          [NUM_WAYS-1:0] way_write;
+  filter_entry_t [NUM_WAYS-1:0] way_entry;
+
+  // A cancelled or parked lookup keeps its set as it was, apart from the corrections.
+  assign decision_write = f2.wr_valid && f2.outcome == F2_PROCEED;
+  assign decision_touch = f2.plru_valid && f2.outcome == F2_PROCEED;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_fold
+    logic decided;
+
+    assign decided      = decision_write && f2.wr_way == WAY_W'(w);
+    assign way_write[w] = decided || f2_ce[w] || f2_ue[w];
+    assign way_entry[w] = decided ? f2.wr_entry : (f2_ue[w] ? ERR_ENTRY : f2_entry[w]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // F3: WRITE-BACK
+  // ---------------------------------------------------------------------------
+  logic          [NUM_WAYS-1:0] f3_way_write;
+  filter_entry_t [NUM_WAYS-1:0] f3_way_entry;
+  logic          [  PLRU_W-1:0] f3_tree;
+  logic                         f3_touch;
+  logic          [   WAY_W-1:0] f3_touch_way;
+  logic          [  PLRU_W-1:0] f3_tree_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f3_valid       <= 1'b0;
+      f3_entry_write <= 1'b0;
+      f3_plru_write  <= 1'b0;
+    end else begin
+      f3_valid       <= f2_valid;
+      f3_entry_write <= f2_valid && |way_write;
+      f3_plru_write  <= f2_valid && (decision_touch || f2_plru_bad);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f2_valid) begin
+      f3_set       <= f2_set;
+      f3_way_write <= way_write;
+      f3_way_entry <= way_entry;
+      f3_tree      <= f2_tree;
+      f3_touch     <= decision_touch;
+      f3_touch_way <= f2.plru_way;
+    end
+  end
+
+  // Check bits are encoded in F3 to keep the encoders off the F2 decision path.
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_encode
+    logic [FILTER_ECC_W-1:0] ecc;
+
+    eh_secded_enc #(
+        .DATA_W(FILTER_ENTRY_W),
+        .ECC_W (FILTER_ECC_W)
+    ) u_enc (
+        .data(f3_way_entry[w]),
+        .ecc (ecc)
+    );
+
+    assign f3_row_data[w] = '{spare: '0, ecc: ecc, entry: f3_way_entry[w]};
+    assign f3_row_mask[w] = {FILTER_WORD_W{f3_way_write[w]}};
+  end
+
+  eh_filter_plru_update u_plru_update (
+      .tree     (f3_tree),
+      .touch    (f3_touch),
+      .way      (f3_touch_way),
+      .tree_next(f3_tree_next)
+  );
+
+  assign f3_plru_word.tree   = f3_tree_next;
+  assign f3_plru_word.parity = ^f3_tree_next;
+
+  // ---------------------------------------------------------------------------
+  // ERROR EVENTS
+  // ---------------------------------------------------------------------------
+  // One event of each kind per lookup, naming the lowest way, however many ways were hit.
+  logic [WAY_W-1:0] ce_way;
+  logic [WAY_W-1:0] ue_way;
+
+  always_comb begin
+    ce_way = '0;
+    ue_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (f2_ce[w]) begin
+        ce_way = WAY_W'(w);
+      end
+      if (f2_ue[w]) begin
+        ue_way = WAY_W'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.filt_ce  <= 1'b0;
+      err.filt_ue  <= 1'b0;
+      err.plru_err <= 1'b0;
+    end else begin
+      err.filt_ce  <= f2_valid && |f2_ce;
+      err.filt_ue  <= f2_valid && |f2_ue;
+      err.plru_err <= f2_valid && f2_plru_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f2_valid) begin
+      err.filt_ce_set  <= f2_set;
+      err.filt_ce_way  <= ce_way;
+      err.filt_ue_set  <= f2_set;
+      err.filt_ue_way  <= ue_way;
+      err.plru_err_set <= f2_set;
+    end
+  end
+
+endmodule
