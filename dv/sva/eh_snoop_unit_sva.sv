@@ -1,0 +1,171 @@
+// Bound checker of the snoop unit: link credits, queue order and outstanding answers.
+module eh_snoop_unit_sva
+  import eh_pkg::*;
+#(
+    parameter int unsigned NUM_CLUSTERS = 8,
+    parameter int unsigned QUEUE_DEPTH  = 4
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+          eh_snp_if.snoop                                      snp,
+          eh_upev_if.sink                                      up,
+    input logic           [NUM_CLUSTERS-1:0]                   cl_snp_valid,
+    input snp_flit_t      [NUM_CLUSTERS-1:0]                   cl_snp_flit,
+    input logic           [NUM_CLUSTERS-1:0]                   cl_snp_credit,
+    input logic                                                take,
+    input logic           [NUM_CLUSTERS-1:0][    CREDIT_W-1:0] credit,
+    input logic           [NUM_CLUSTERS-1:0]                   send,
+    input logic           [     NUM_TRK-1:0][NUM_CLUSTERS-1:0] outstanding
+);
+
+  localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
+  localparam int unsigned MAX_CREDITS = (1 << CREDIT_W) - 1;
+  localparam int unsigned SLOTS = QUEUE_DEPTH + 1;  // queue and link register
+  localparam int unsigned SLOT_W = $clog2(SLOTS + 1);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
+
+  // ---------------------------------------------------------------------------
+  // MULTICAST
+  // ---------------------------------------------------------------------------
+  a_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take == (snp.valid && ((snp.targets & ~snp.room) == '0)));
+
+  a_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp.valid |-> (snp.targets != '0) && ((snp.targets & ~CLUSTER_MASK) == '0));
+
+  // ---------------------------------------------------------------------------
+  // PER CLUSTER: CREDITS AND QUEUE ORDER
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+    logic [CREDIT_W:0] link_credit;  // credits returned less flits sent, one bit wider
+    snp_flit_t expected[SLOTS];
+    logic [SLOT_W-1:0] queued;
+    int unsigned head;
+    int unsigned tail;
+    snp_flit_t pushed;
+
+    assign pushed.opcode    = snp.opcode;
+    assign pushed.htid      = snp.trk;
+    assign pushed.line      = snp.line;
+    assign pushed.req_agent = snp.req_agent;
+    assign pushed.req_txn   = snp.req_txn;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        link_credit <= '0;
+        queued      <= '0;
+        head        <= 0;
+        tail        <= 0;
+      end else begin
+        link_credit <= link_credit + (CREDIT_W + 1)'(cl_snp_credit[c]) - (CREDIT_W + 1)'(cl_snp_valid[c]);
+        queued <= queued + SLOT_W'(take && snp.targets[c]) - SLOT_W'(cl_snp_valid[c]);
+        if (take && snp.targets[c]) begin
+          expected[tail] <= pushed;
+          tail           <= (tail + 1) % SLOTS;
+        end
+        if (cl_snp_valid[c]) begin
+          head <= (head + 1) % SLOTS;
+        end
+      end
+    end
+
+    a_credit_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      link_credit <= (CREDIT_W + 1)'(MAX_CREDITS));
+
+    a_credit_held :
+    assert property (@(posedge clk) disable iff (!rst_n) cl_snp_valid[c] |-> (link_credit != '0));
+
+    a_credit_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (CREDIT_W + 1)'(credit[c]) == link_credit - (CREDIT_W + 1)'(cl_snp_valid[c]));
+
+    a_send_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) send[c] |-> (credit[c] != '0));
+
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) queued <= SLOT_W'(SLOTS));
+
+    a_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      snp.room[c] == ((queued - SLOT_W'(cl_snp_valid[c])) < SLOT_W'(QUEUE_DEPTH)));
+
+    a_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cl_snp_valid[c] |-> (queued != '0) && (cl_snp_flit[c] == expected[head]));
+  end
+
+  for (genvar c = NUM_CLUSTERS; c < MAX_CLUSTERS; c++) begin : g_absent
+    a_no_room :
+    assert property (@(posedge clk) disable iff (!rst_n) !snp.room[c]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTSTANDING ANSWERS
+  // ---------------------------------------------------------------------------
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] expect_answer;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] answer;
+
+  always_comb begin
+    answer = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (up.rsp_valid && ((up.rsp.opcode == RSPU_SNP_RESP) || (up.rsp.opcode == RSPU_INV_ACK)) &&
+          (up.rsp_cluster == 3'(c))) begin
+        answer[up.rsp.htid][c] = 1'b1;
+      end
+      for (int l = 0; l < up.LANES; l++) begin
+        if (up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_SNP_RESP_DATA) &&
+            (up.dat_hdr[l].beat == LAST_BEAT) && (up.dat_cluster[l] == 3'(c))) begin
+          answer[up.dat_hdr[l].htid][c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_answer <= '0;
+    end else begin
+      expect_answer <= expect_answer & ~answer;
+      if (take) begin
+        expect_answer[snp.trk] <= (expect_answer[snp.trk] & ~answer[snp.trk]) | snp.targets[NUM_CLUSTERS-1:0];
+      end
+    end
+  end
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding == expect_answer);
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_trk
+    a_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      snp.pending[t] == (expect_answer[t] != '0));
+
+    a_post_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      take && (snp.trk == TRK_W'(t)) |-> ((expect_answer[t] & snp.targets[NUM_CLUSTERS-1:0]) == '0));
+
+    a_answer_once :
+    assert property (@(posedge clk) disable iff (!rst_n) (answer[t] & ~expect_answer[t]) == '0);
+  end
+
+endmodule
+
+bind eh_snoop_unit eh_snoop_unit_sva #(
+    .NUM_CLUSTERS(NUM_CLUSTERS),
+    .QUEUE_DEPTH (QUEUE_DEPTH)
+) u_snoop_unit_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .snp          (snp),
+    .up           (up),
+    .cl_snp_valid (cl_snp_valid),
+    .cl_snp_flit  (cl_snp_flit),
+    .cl_snp_credit(cl_snp_credit),
+    .take         (take),
+    .credit       (credit),
+    .send         (send),
+    .outstanding  (u_collect.outstanding)
+);

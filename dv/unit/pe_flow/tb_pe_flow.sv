@@ -1,0 +1,733 @@
+// Testbench of the protocol engine and snoop unit with behavioral clusters, memory, router and bridge.
+module tb_pe_flow;
+  import eh_pkg::*;
+  import eh_pe_pkg::*;
+
+  localparam int unsigned NUM_CLUSTERS = 8;
+  localparam int unsigned NUM_IO_PORTS = 2;
+  localparam int unsigned MEM_LATENCY = 12;
+  localparam int unsigned SENT_DELAY = 3;
+  localparam int unsigned SNP_CREDITS = 6;
+  localparam int unsigned VICTIM_TRK = 31;
+  localparam int unsigned TIMEOUT = 3000;
+  localparam int unsigned LOAD_READS = 24;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // UNITS
+  // ---------------------------------------------------------------------------
+  eh_alloc_if alloc_if ();
+  eh_f2_if f2_if ();
+  eh_trk_ctl_if trk_if ();
+  eh_snp_if snp_if ();
+  eh_upev_if up_if ();
+  eh_dnmsg_if dn_if ();
+  eh_memreq_if mem_if ();
+  eh_io_if #(.NUM_IO_PORTS(NUM_IO_PORTS)) io_if ();
+
+  logic [NUM_CLUSTERS-1:0] cl_snp_valid;
+  snp_flit_t [NUM_CLUSTERS-1:0] cl_snp_flit;
+  logic [NUM_CLUSTERS-1:0] cl_snp_credit;
+
+  eh_protocol_engine #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .NUM_IO_PORTS(NUM_IO_PORTS)
+  ) u_protocol_engine (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .alloc(alloc_if.monitor),
+      .f2   (f2_if.engine),
+      .trk  (trk_if.engine),
+      .snp  (snp_if.engine),
+      .up   (up_if.sink),
+      .dn   (dn_if.source),
+      .mem  (mem_if.engine),
+      .io   (io_if.engine)
+  );
+
+  eh_snoop_unit #(
+      .NUM_CLUSTERS(NUM_CLUSTERS)
+  ) u_snoop_unit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snp          (snp_if.snoop),
+      .up           (up_if.sink),
+      .cl_snp_valid (cl_snp_valid),
+      .cl_snp_flit  (cl_snp_flit),
+      .cl_snp_credit(cl_snp_credit)
+  );
+
+  int unsigned passed;
+  int unsigned failed;
+  string       test;
+
+  task automatic check(input string what, input logic ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: %s", test, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CLUSTER CACHES
+  // ---------------------------------------------------------------------------
+  cache_state_e cache[int unsigned];  // key: line * 8 + cluster
+
+  function automatic int unsigned key(input logic [LINE_ADDR_W-1:0] line, input int unsigned c);
+    return int'(line) * 8 + c;
+  endfunction
+
+  function automatic cache_state_e state_of(input logic [LINE_ADDR_W-1:0] line,
+                                            input int unsigned c);
+    return cache.exists(key(line, c)) ? cache[key(line, c)] : CST_I;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // UPSTREAM CHANNELS, DRIVEN AS THE ROUTER WOULD
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [2:0]   cluster;
+    rsp_up_flit_t flit;
+  } rsp_item_t;
+
+  typedef struct packed {
+    logic [2:0]  cluster;
+    dat_up_hdr_t hdr;
+  } dat_item_t;
+
+  rsp_item_t rsp_queue[$];
+  dat_item_t dat_queue[2] [$];
+
+  task automatic send_rsp(input int unsigned c, input rsp_up_op_e op, input int unsigned htid,
+                          input logic held, input logic dirty = 1'b0, input logic fwd = 1'b0,
+                          input logic shared = 1'b0);
+    rsp_item_t item;
+    item.cluster     = 3'(c);
+    item.flit.opcode = op;
+    item.flit.htid   = TRK_W'(htid);
+    item.flit.held   = held;
+    item.flit.dirty  = dirty;
+    item.flit.fwd    = fwd;
+    item.flit.shared = shared;
+    rsp_queue.push_back(item);
+  endtask
+
+  // one message is queued whole, its beats stay in order 0..3
+  task automatic send_dat(input int unsigned c, input dat_up_op_e op, input int unsigned htid,
+                          input int unsigned beats, input cache_state_e state = CST_I,
+                          input logic dirty = 1'b0, input logic shared = 1'b0,
+                          input logic still_valid = 1'b0);
+    dat_item_t item;
+    for (int b = 0; b < beats; b++) begin
+      item.cluster         = 3'(c);
+      item.hdr.opcode      = op;
+      item.hdr.htid        = TRK_W'(htid);
+      item.hdr.beat        = BEAT_W'(b);
+      item.hdr.state       = state;
+      item.hdr.dirty       = dirty;
+      item.hdr.shared      = shared;
+      item.hdr.still_valid = still_valid;
+      item.hdr.poison      = 1'b0;
+      dat_queue[htid%2].push_back(item);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    rsp_item_t r;
+    dat_item_t d;
+    up_if.rsp_valid   = 1'b0;
+    up_if.rsp         = '0;
+    up_if.rsp_cluster = '0;
+    if (rst_n && (rsp_queue.size() != 0) && ($urandom_range(3) != 0)) begin
+      r                 = rsp_queue.pop_front();
+      up_if.rsp_valid   = 1'b1;
+      up_if.rsp         = r.flit;
+      up_if.rsp_cluster = r.cluster;
+    end
+    for (int l = 0; l < 2; l++) begin
+      up_if.dat_valid[l]   = 1'b0;
+      up_if.dat_hdr[l]     = '0;
+      up_if.dat_cluster[l] = '0;
+      if (rst_n && (dat_queue[l].size() != 0) && ($urandom_range(3) != 0)) begin
+        d                    = dat_queue[l].pop_front();
+        up_if.dat_valid[l]   = 1'b1;
+        up_if.dat_hdr[l]     = d.hdr;
+        up_if.dat_cluster[l] = d.cluster;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SNOOP ANSWERS
+  // ---------------------------------------------------------------------------
+  int unsigned credit_owed[NUM_CLUSTERS];
+  int unsigned forwards;
+  int unsigned snoops_seen[     NUM_TRK] [NUM_CLUSTERS];
+  snp_op_e     snoop_op   [     NUM_TRK] [NUM_CLUSTERS];
+
+  task automatic answer_snoop(input int unsigned c, input snp_flit_t s);
+    cache_state_e st;
+    logic         held;
+    logic         dirty;
+    logic         resp_first;
+    repeat ($urandom_range(1, 8)) @(posedge clk);
+    st    = state_of(s.line, c);
+    held  = st != CST_I;
+    dirty = st == CST_UD;
+    case (s.opcode)
+      SNP_INV: begin
+        send_rsp(c, RSPU_INV_ACK, int'(s.htid), held);
+        cache[key(s.line, c)] = CST_I;
+      end
+      SNP_UNIQUE: begin
+        if (dirty) begin
+          send_dat(c, DATU_SNP_RESP_DATA, int'(s.htid), BEATS, CST_I, 1'b1);
+        end else begin
+          send_rsp(c, RSPU_SNP_RESP, int'(s.htid), held);
+        end
+        cache[key(s.line, c)] = CST_I;
+      end
+      SNP_SHARED: begin
+        if (dirty) begin
+          send_dat(c, DATU_SNP_RESP_DATA, int'(s.htid), BEATS, CST_I, 1'b1, 1'b1);
+        end else begin
+          send_rsp(c, RSPU_SNP_RESP, int'(s.htid), held, 1'b0, 1'b0, held);
+        end
+        if (held) begin
+          cache[key(s.line, c)] = CST_SC;
+        end
+      end
+      SNP_FWD_SHARED, SNP_FWD_UNIQUE: begin
+        if (held) begin
+          // alternate the order so that both the line and the SnpResp are seen arriving last
+          forwards++;
+          resp_first = forwards[0];
+          if (resp_first) begin
+            send_rsp(c, RSPU_SNP_RESP, int'(s.htid), 1'b1, dirty, 1'b1, s.opcode == SNP_FWD_SHARED);
+          end
+          send_dat(c, DATU_FWD_DATA, int'(s.htid), BEATS,
+                   (s.opcode == SNP_FWD_SHARED) ? CST_SC : (dirty ? CST_UD : CST_UC));
+          if (!resp_first) begin
+            repeat (12) @(posedge clk);
+            send_rsp(c, RSPU_SNP_RESP, int'(s.htid), 1'b1, dirty, 1'b1, s.opcode == SNP_FWD_SHARED);
+          end
+          cache[key(s.line, c)] = (s.opcode == SNP_FWD_SHARED) ? CST_SC : CST_I;
+        end else begin
+          send_rsp(c, RSPU_SNP_RESP, int'(s.htid), 1'b0);
+        end
+      end
+      default: begin
+        check("known snoop", 1'b0);
+      end
+    endcase
+    credit_owed[c]++;
+  endtask
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (rst_n && cl_snp_valid[c]) begin
+        snoops_seen[cl_snp_flit[c].htid][c]++;
+        snoop_op[cl_snp_flit[c].htid][c] = cl_snp_flit[c].opcode;
+        fork
+          automatic int unsigned cc = c;
+          automatic snp_flit_t   ss = cl_snp_flit[c];
+          answer_snoop(cc, ss);
+        join_none
+      end
+    end
+  end
+
+  // credits go back one a cycle
+  always @(negedge clk) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      cl_snp_credit[c] = 1'b0;
+      if (rst_n && (credit_owed[c] != 0)) begin
+        cl_snp_credit[c] = 1'b1;
+        credit_owed[c]--;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REQUESTERS AND ROUTER
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned  grants;
+    dn_kind_e     grant_kind;
+    cache_state_e grant_state;
+    int unsigned  grant_ack;
+    int unsigned  invs;
+    int unsigned  dbids;
+    int unsigned  atomics;
+    logic         atomic_err;
+    logic         ack_sent;
+    int unsigned  reads;
+    int unsigned  writes;
+    logic         masked;
+    int unsigned  ordered;
+    int unsigned  wr_resps;
+    logic         rdata_seen;
+    logic         closed;
+    logic         still_valid;
+  } trk_log_t;
+
+  trk_log_t    trk_log[NUM_TRK];
+  logic [NUM_TRK-1:0] sent_pending;
+
+  task automatic deliver(input int unsigned c, input dn_msg_t m);
+    int unsigned t;
+    t = int'(m.trk);
+    repeat (SENT_DELAY) @(posedge clk);
+    sent_pending[t] = 1'b1;
+    case (m.kind)
+      DN_COMP, DN_COMP_DATA: begin
+        trk_log[t].grants++;
+        trk_log[t].grant_kind = m.kind;
+        trk_log[t].grant_state = m.state;
+        trk_log[t].grant_ack = int'(m.ack_count);
+        cache[key(line_of(trk_if.entry[t].addr), c)] = m.state;
+      end
+      DN_INV_ACK: begin
+        trk_log[t].invs++;
+      end
+      DN_DBID_RESP: begin
+        trk_log[t].dbids++;
+        if (trk_if.entry[t].op == TOP_WRITE_BACK) begin
+          send_dat(c, DATU_WRITE_DATA, t, BEATS, CST_I, 1'b0, 1'b0, trk_log[t].still_valid);
+          cache[key(line_of(trk_if.entry[t].addr), c)] = CST_I;
+        end else begin
+          send_dat(c, DATU_ATOMIC_DATA, t, 1);
+        end
+      end
+      DN_ATOMIC_DATA: begin
+        trk_log[t].atomics++;
+        trk_log[t].atomic_err = m.err;
+      end
+      default: begin
+        check("known downstream message", 1'b0);
+      end
+    endcase
+    if ((trk_log[t].grants != 0) && (trk_log[t].invs == trk_log[t].grant_ack) && !trk_log[t].ack_sent &&
+        (trk_if.entry[t].op inside {TOP_READ_SHARED, TOP_READ_UNIQUE, TOP_CLEAN_UNIQUE})) begin
+      trk_log[t].ack_sent = 1'b1;
+      send_rsp(c, RSPU_COMP_ACK, t, 1'b0);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    dn_if.room   = ($urandom_range(4) != 0) ? '1 : 8'($urandom_range(255));
+    dn_if.sent   = sent_pending;
+    sent_pending = '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dn_if.valid && dn_if.room[dn_if.cluster]) begin
+      check("message to the requester",
+            AGENT_W'(dn_if.cluster) == trk_if.entry[dn_if.msg.trk].agent);
+      fork
+        automatic int unsigned cc = int'(dn_if.cluster);
+        automatic dn_msg_t     mm = dn_if.msg;
+        deliver(cc, mm);
+      join_none
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MEMORY
+  // ---------------------------------------------------------------------------
+  logic [TRK_W-1:0] rd_done_queue[$];
+  logic [TRK_W-1:0] wr_done_queue[$];
+
+  task automatic complete_read(input int unsigned t);
+    repeat (MEM_LATENCY + $urandom_range(6)) @(posedge clk);
+    rd_done_queue.push_back(TRK_W'(t));
+  endtask
+
+  task automatic complete_write(input int unsigned t);
+    repeat (8 + $urandom_range(6)) @(posedge clk);
+    wr_done_queue.push_back(TRK_W'(t));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && mem_if.rd_valid) begin
+      trk_log[mem_if.rd_trk].reads++;
+      check("read line", mem_if.rd_line == line_of(trk_if.entry[mem_if.rd_trk].addr));
+      fork
+        automatic int unsigned tt = int'(mem_if.rd_trk);
+        complete_read(tt);
+      join_none
+    end
+    if (rst_n && mem_if.wr_valid && mem_if.wr_ready) begin
+      trk_log[mem_if.wr_trk].writes++;
+      trk_log[mem_if.wr_trk].masked = mem_if.wr_masked;
+      check("write line", mem_if.wr_line == line_of(trk_if.entry[mem_if.wr_trk].addr));
+      fork
+        automatic int unsigned tt = int'(mem_if.wr_trk);
+        complete_write(tt);
+      join_none
+    end
+  end
+
+  always @(negedge clk) begin
+    mem_if.wr_ready       = ($urandom_range(3) != 0);
+    mem_if.rd_done        = 1'b0;
+    mem_if.rd_done_trk    = '0;
+    mem_if.rd_done_poison = 1'b0;
+    mem_if.wr_done        = 1'b0;
+    mem_if.wr_done_trk    = '0;
+    mem_if.wr_done_err    = 1'b0;
+    if (rd_done_queue.size() != 0) begin
+      mem_if.rd_done     = 1'b1;
+      mem_if.rd_done_trk = rd_done_queue.pop_front();
+    end
+    if (wr_done_queue.size() != 0) begin
+      mem_if.wr_done     = 1'b1;
+      mem_if.wr_done_trk = wr_done_queue.pop_front();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TRACKER TABLE AND I/O BRIDGE
+  // ---------------------------------------------------------------------------
+  logic        [NUM_TRK-1:0] wdata_pending;
+  logic        [NUM_TRK-1:0] taken_pending;
+  int unsigned               ready_cycles  [NUM_TRK];
+
+  always @(posedge clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (rst_n && trk_if.close[t]) begin
+        check("close of an open tracker", trk_if.open[t]);
+        trk_log[t].closed = 1'b1;
+        trk_if.open[t] <= 1'b0;
+      end
+      if (rst_n && io_if.ordered[t]) begin
+        trk_log[t].ordered++;
+      end
+      if (rst_n && io_if.wr_resp[t]) begin
+        trk_log[t].wr_resps++;
+      end
+      ready_cycles[t] = io_if.rdata_ready[t] ? ready_cycles[t] + 1 : 0;
+      if (ready_cycles[t] == 3) begin
+        trk_log[t].rdata_seen = 1'b1;
+        taken_pending[t]      = 1'b1;
+      end
+    end
+    if (rst_n && trk_if.victim_valid) begin
+      trk_if.entry[trk_if.int_free_trk].op <= TOP_VICTIM;
+      trk_if.entry[trk_if.int_free_trk].addr <= {trk_if.victim_line, 6'd0};
+      trk_if.open[trk_if.int_free_trk] <= 1'b1;
+      trk_log[trk_if.int_free_trk] <= '{default: '0, grant_kind: DN_COMP, grant_state: CST_I};
+    end
+  end
+
+  always @(negedge clk) begin
+    trk_if.int_free_valid = !trk_if.open[VICTIM_TRK];
+    io_if.wdata_done      = wdata_pending;
+    io_if.rdata_taken     = taken_pending;
+    wdata_pending         = '0;
+    taken_pending         = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // REQUESTS
+  // ---------------------------------------------------------------------------
+  semaphore pipe;
+
+  task automatic request(input int unsigned t, input trk_op_e op, input int unsigned agent,
+                         input logic [LINE_ADDR_W-1:0] line, input f2_lookup_t lk,
+                         input logic io_full = 1'b1, input logic still_valid = 1'b1);
+    int unsigned waited;
+    trk_log[t]             = '{default: '0, grant_kind: DN_COMP, grant_state: CST_I};
+    trk_log[t].still_valid = still_valid;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      snoops_seen[t][c] = 0;
+    end
+
+    pipe.get(1);
+    @(negedge clk);
+    trk_if.entry[t]         = '0;
+    trk_if.entry[t].op      = op;
+    trk_if.entry[t].agent   = AGENT_W'(agent);
+    trk_if.entry[t].txn_id  = TXN_W'(t);
+    trk_if.entry[t].addr    = {line, 6'd0};
+    trk_if.entry[t].io_full = io_full;
+    trk_if.open[t]          = 1'b1;
+    alloc_if.valid          = 1'b1;
+    alloc_if.f0_ready       = 1'b1;
+    alloc_if.trk            = TRK_W'(t);
+    alloc_if.req            = trk_if.entry[t];
+    @(negedge clk);
+    alloc_if.valid = 1'b0;
+    if (op == TOP_IO_WRITE) begin
+      wdata_pending[t] = 1'b1;
+    end
+    @(negedge clk);
+    f2_if.valid  = 1'b1;
+    f2_if.lk     = lk;
+    f2_if.lk.trk = TRK_W'(t);
+    f2_if.lk.req = trk_if.entry[t];
+    @(posedge clk);
+    check("proceeds", f2_if.outcome == F2_PROCEED);
+    @(negedge clk);
+    f2_if.valid = 1'b0;
+    pipe.put(1);
+
+    waited = 0;
+    while (!trk_log[t].closed && (waited < TIMEOUT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check($sformatf("tracker %0d closes", t), trk_log[t].closed);
+    repeat (2) @(posedge clk);
+  endtask
+
+  function automatic f2_lookup_t hit_lookup(input filter_state_e state, input logic [7:0] presence);
+    f2_lookup_t lk;
+    lk                    = '0;
+    lk.hit                = 1'b1;
+    lk.hit_way            = 3'd2;
+    lk.hit_entry.state    = state;
+    lk.hit_entry.presence = presence;
+    return lk;
+  endfunction
+
+  function automatic f2_lookup_t miss_lookup();
+    f2_lookup_t lk;
+    lk            = '0;
+    lk.free_valid = 1'b1;
+    lk.free_way   = 3'd4;
+    return lk;
+  endfunction
+
+  function automatic int unsigned total_snoops(input int unsigned t);
+    int unsigned n;
+    n = 0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      n += snoops_seen[t][c];
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FLOWS
+  // ---------------------------------------------------------------------------
+  task automatic directed();
+    f2_lookup_t lk;
+
+    test = "ReadShared miss";
+    request(1, TOP_READ_SHARED, 2, 26'h100, miss_lookup());
+    check("one read", trk_log[1].reads == 1);
+    check("CompData SC",
+          trk_log[1].grants == 1 && trk_log[1].grant_kind == DN_COMP_DATA &&
+          trk_log[1].grant_state == CST_SC && trk_log[1].grant_ack == 0);
+    check("no snoop, no write", total_snoops(1) == 0 && trk_log[1].writes == 0);
+
+    test = "ReadShared forwarded by a dirty owner";
+    cache[key(26'h101, 3)] = CST_UD;
+    request(2, TOP_READ_SHARED, 1, 26'h101, hit_lookup(FST_U, 8'h08));
+    check("SnpFwdShared to the owner",
+          snoops_seen[2][3] == 1 && snoop_op[2][3] == SNP_FWD_SHARED && total_snoops(2) == 1);
+    check("CompData SC",
+          trk_log[2].grants == 1 && trk_log[2].grant_kind == DN_COMP_DATA &&
+          trk_log[2].grant_state == CST_SC);
+    check("dirty line written, no read",
+          trk_log[2].writes == 1 && !trk_log[2].masked && trk_log[2].reads == 0);
+    check("owner keeps SC", state_of(26'h101, 3) == CST_SC);
+
+    test = "ReadShared forwarded by a clean owner";
+    cache[key(26'h102, 3)] = CST_UC;
+    request(3, TOP_READ_SHARED, 1, 26'h102, hit_lookup(FST_U, 8'h08));
+    check("no write", trk_log[3].writes == 0 && trk_log[3].reads == 0 && trk_log[3].grants == 1);
+
+    test = "ReadShared, owner no longer holds the line";
+    request(4, TOP_READ_SHARED, 1, 26'h103, hit_lookup(FST_U, 8'h08));
+    check("memory read after the answer",
+          trk_log[4].reads == 1 && trk_log[4].grants == 1 &&
+          trk_log[4].grant_state == CST_SC && trk_log[4].writes == 0);
+
+    test = "ReadUnique of a shared line";
+    cache[key(26'h104, 0)] = CST_SC;
+    cache[key(26'h104, 4)] = CST_SC;
+    request(5, TOP_READ_UNIQUE, 1, 26'h104, hit_lookup(FST_S, 8'h13));
+    check("SnpInv to the others", snoops_seen[5][0] == 1 && snoops_seen[5][4] == 1 && total_snoops(5
+          ) == 2 && snoop_op[5][0] == SNP_INV);
+    check("CompData UC with two acks",
+          trk_log[5].grants == 1 && trk_log[5].grant_state == CST_UC &&
+          trk_log[5].grant_ack == 2 && trk_log[5].grant_kind == DN_COMP_DATA);
+    check("two InvAcks relayed", trk_log[5].invs == 2 && trk_log[5].reads == 1);
+    check("sharers invalidated", state_of(26'h104, 0) == CST_I && state_of(26'h104, 4) == CST_I);
+
+    test = "ReadUnique forwarded by a dirty owner";
+    cache[key(26'h105, 6)] = CST_UD;
+    request(6, TOP_READ_UNIQUE, 0, 26'h105, hit_lookup(FST_U, 8'h40));
+    check("SnpFwdUnique", snoops_seen[6][6] == 1 && snoop_op[6][6] == SNP_FWD_UNIQUE);
+    check("CompData UD, no memory",
+          trk_log[6].grant_state == CST_UD && trk_log[6].reads == 0 &&
+          trk_log[6].writes == 0 && trk_log[6].grants == 1);
+
+    test = "ReadShared forwarded by a dirty owner, line ahead of the answer";
+    cache[key(26'h112, 5)] = CST_UD;
+    request(19, TOP_READ_SHARED, 0, 26'h112, hit_lookup(FST_U, 8'h20));
+    check("CompData SC and one write",
+          trk_log[19].grants == 1 && trk_log[19].grant_state == CST_SC &&
+          trk_log[19].writes == 1 && trk_log[19].reads == 0);
+
+    test = "CleanUnique from a cluster that lost the line";
+    cache[key(26'h113, 6)] = CST_SC;
+    request(20, TOP_CLEAN_UNIQUE, 1, 26'h113, hit_lookup(FST_S, 8'h40));
+    check("CompData UC with one ack",
+          trk_log[20].grants == 1 && trk_log[20].grant_kind == DN_COMP_DATA &&
+          trk_log[20].grant_ack == 1 && trk_log[20].invs == 1 && trk_log[20].reads == 1);
+
+    test = "CleanUnique from a sharer";
+    cache[key(26'h106, 1)] = CST_SC;
+    cache[key(26'h106, 5)] = CST_SC;
+    request(7, TOP_CLEAN_UNIQUE, 1, 26'h106, hit_lookup(FST_S, 8'h22));
+    check("Comp UC with one ack",
+          trk_log[7].grants == 1 && trk_log[7].grant_kind == DN_COMP &&
+          trk_log[7].grant_state == CST_UC && trk_log[7].grant_ack == 1);
+    check("InvAck relayed, no memory",
+          trk_log[7].invs == 1 && trk_log[7].reads == 0 && snoops_seen[7][5] == 1);
+
+    test = "WriteBack with valid data";
+    cache[key(26'h107, 2)] = CST_UD;
+    request(8, TOP_WRITE_BACK, 2, 26'h107, hit_lookup(FST_U, 8'h04), 1'b1, 1'b1);
+    check("DBIDResp and write",
+          trk_log[8].dbids == 1 && trk_log[8].writes == 1 && trk_log[8].grants == 0);
+
+    test = "WriteBack with stale data";
+    request(9, TOP_WRITE_BACK, 2, 26'h108, hit_lookup(FST_U, 8'h08), 1'b1, 1'b0);
+    check("DBIDResp, no write", trk_log[9].dbids == 1 && trk_log[9].writes == 0);
+
+    test = "Evict";
+    request(10, TOP_EVICT, 2, 26'h109, hit_lookup(FST_S, 8'h04));
+    check("Comp I",
+          trk_log[10].grants == 1 && trk_log[10].grant_kind == DN_COMP &&
+          trk_log[10].grant_state == CST_I && trk_log[10].writes == 0 && trk_log[10].reads == 0);
+
+    test = "atomic";
+    request(11, TOP_ATOMIC, 3, 26'h10a, miss_lookup());
+    check("DBIDResp then AtomicData with error",
+          trk_log[11].dbids == 1 && trk_log[11].atomics == 1 &&
+          trk_log[11].atomic_err && trk_log[11].writes == 0);
+
+    test                              = "read miss evicting a dirty line";
+    cache[key(26'h7_7000|26'h10b, 4)] = CST_UD;
+    lk                                = '0;
+    lk.victim_valid                   = 1'b1;
+    lk.victim_way                     = 3'd6;
+    lk.victim_entry.tag               = 14'h77;
+    lk.victim_entry.state             = FST_U;
+    lk.victim_entry.presence          = 8'h10;
+    request(12, TOP_READ_SHARED, 1, 26'h10b, lk);
+    repeat (200) @(posedge clk);
+    check("victim snooped the owner",
+          snoops_seen[VICTIM_TRK][4] == 1 && snoop_op[VICTIM_TRK][4] == SNP_UNIQUE);
+    check("victim wrote the dirty line and closed",
+          trk_log[VICTIM_TRK].writes == 1 && trk_log[VICTIM_TRK].closed);
+    check("request served from memory", trk_log[12].reads == 1 && trk_log[12].grants == 1);
+    check("owner invalidated", state_of(26'h7_7000 | 26'h10b, 4) == CST_I);
+
+    test = "I/O read of a dirty line";
+    cache[key(26'h10c, 7)] = CST_UD;
+    request(13, TOP_IO_READ, NUM_CLUSTERS, 26'h10c, hit_lookup(FST_U, 8'h80));
+    check("SnpShared, data written, no read",
+          snoop_op[13][7] == SNP_SHARED && trk_log[13].writes == 1 &&
+          trk_log[13].reads == 0 && trk_log[13].rdata_seen);
+
+    test = "I/O read of a clean owned line";
+    cache[key(26'h10d, 7)] = CST_UC;
+    request(14, TOP_IO_READ, NUM_CLUSTERS, 26'h10d, hit_lookup(FST_U, 8'h80));
+    check("memory read after the snoop",
+          trk_log[14].reads == 1 && trk_log[14].writes == 0 && trk_log[14].rdata_seen);
+
+    test = "I/O read miss";
+    request(15, TOP_IO_READ, NUM_CLUSTERS + 1, 26'h10e, miss_lookup());
+    check("memory read", trk_log[15].reads == 1 && trk_log[15].rdata_seen && total_snoops(15) == 0);
+
+    test = "I/O full write of a shared line";
+    cache[key(26'h10f, 0)] = CST_SC;
+    cache[key(26'h10f, 2)] = CST_SC;
+    request(16, TOP_IO_WRITE, NUM_CLUSTERS, 26'h10f, hit_lookup(FST_S, 8'h05));
+    check("SnpInv to both", snoops_seen[16][0] == 1 && snoops_seen[16][2] == 1 && total_snoops(16
+          ) == 2);
+    check("full write, ordered, answered",
+          trk_log[16].writes == 1 && !trk_log[16].masked &&
+          trk_log[16].ordered == 1 && trk_log[16].wr_resps == 1);
+
+    test = "I/O partial write of a clean owned line";
+    cache[key(26'h110, 3)] = CST_UC;
+    request(17, TOP_IO_WRITE, NUM_CLUSTERS, 26'h110, hit_lookup(FST_U, 8'h08), 1'b0);
+    check("SnpUnique, masked write",
+          snoop_op[17][3] == SNP_UNIQUE && trk_log[17].writes == 1 &&
+          trk_log[17].masked && trk_log[17].wr_resps == 1);
+
+    test = "I/O partial write of a dirty owned line";
+    cache[key(26'h111, 3)] = CST_UD;
+    request(18, TOP_IO_WRITE, NUM_CLUSTERS, 26'h111, hit_lookup(FST_U, 8'h08), 1'b0);
+    check("merged full write",
+          trk_log[18].writes == 1 && !trk_log[18].masked && trk_log[18].ordered == 1);
+  endtask
+
+  // many reads in flight, each from its own tracker
+  task automatic load();
+    test = "concurrent reads";
+    for (int n = 0; n < LOAD_READS; n++) begin
+      fork
+        automatic int unsigned t = n;
+        request(t, (t % 3 == 0) ? TOP_READ_UNIQUE : TOP_READ_SHARED, t % NUM_CLUSTERS,
+                26'h2000 + 26'(t), miss_lookup());
+      join_none
+    end
+    wait fork;
+    for (int t = 0; t < LOAD_READS; t++) begin
+      check("one read and one grant",
+            trk_log[t].reads == 1 && trk_log[t].grants == 1 && trk_log[t].closed);
+    end
+  endtask
+
+  initial begin
+    passed              = 0;
+    failed              = 0;
+    pipe                = new(1);
+    forwards            = 0;
+    rst_n               = 1'b0;
+    alloc_if.valid      = 1'b0;
+    alloc_if.f0_ready   = 1'b0;
+    alloc_if.trk        = '0;
+    alloc_if.req        = '0;
+    f2_if.valid         = 1'b0;
+    f2_if.lk            = '0;
+    trk_if.waiting      = '0;
+    trk_if.open         = '0;
+    trk_if.entry        = '0;
+    trk_if.int_free_trk = TRK_W'(VICTIM_TRK);
+    sent_pending        = '0;
+    wdata_pending       = '0;
+    taken_pending       = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      credit_owed[c] = 0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      credit_owed[c] = SNP_CREDITS;
+    end
+    directed();
+    load();
+    repeat (20) @(posedge clk);
+    check("no snoop left", snp_if.pending == '0);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,257 @@
+// F2 decision table of the protocol engine.
+module eh_pe_decide
+  import eh_pkg::*;
+  import eh_pe_pkg::*;
+#(
+    parameter int unsigned NUM_CLUSTERS = 8
+) (
+    input logic                     f2_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // ERR ways matter only to the broadcast recovery, which is not built yet
+    input f2_lookup_t               lk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [NUM_TRK-1:0] waiting,
+    input logic                     int_free_valid,
+
+    // FILTER UPDATE
+    output f2_outcome_e               outcome,
+    output logic                      wr_valid,
+    output logic          [WAY_W-1:0] wr_way,
+    output filter_entry_t             wr_entry,
+    output logic                      plru_valid,
+
+    // TRACKER TABLE
+    output logic                   decided_valid,
+    output logic                   park_valid,
+    output logic                   victim_valid,
+    output logic [LINE_ADDR_W-1:0] victim_line,
+
+    // FLOWS
+    output logic       mem_rd_valid,
+    output logic       launch_valid,
+    output pe_launch_t launch,
+    output pe_launch_t victim_launch
+);
+
+  localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
+
+  function automatic logic [ACK_CNT_W-1:0] count_ones(input logic [MAX_CLUSTERS-1:0] bits);
+    logic [ACK_CNT_W:0] sum;
+    sum = '0;
+    for (int i = 0; i < MAX_CLUSTERS; i++) begin
+      sum = sum + (ACK_CNT_W + 1)'(bits[i]);
+    end
+    return ACK_CNT_W'(sum);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // LOOKUP
+  // ---------------------------------------------------------------------------
+  logic [ LINE_ADDR_W-1:0] line;
+  logic [MAX_CLUSTERS-1:0] req_bit;
+  logic                    hit;
+  logic                    is_shared;
+  logic                    is_unique;
+  logic [MAX_CLUSTERS-1:0] presence;
+  logic [MAX_CLUSTERS-1:0] others;
+  logic                    owned_elsewhere;
+  logic                    req_present;
+
+  assign line = line_of(lk.req.addr);
+  assign req_bit = (lk.req.agent < AGENT_W'(NUM_CLUSTERS)) ? MAX_CLUSTERS'(1) << lk.req.agent[2:0] : '0;
+
+  // Only S and U ways count as hits, so an ERR way whose tag matches is never taken as the entry.
+  assign is_shared = lk.hit && (lk.hit_entry.state == FST_S);
+  assign is_unique = lk.hit && (lk.hit_entry.state == FST_U);
+  assign hit = is_shared || is_unique;
+  assign presence = hit ? (lk.hit_entry.presence & CLUSTER_MASK) : '0;
+
+  assign others = presence & ~req_bit;
+  assign owned_elsewhere = is_unique && (others != '0);
+  assign req_present = (presence & req_bit) != '0;
+
+  // ---------------------------------------------------------------------------
+  // WAY CHOICE
+  // ---------------------------------------------------------------------------
+  logic read_type;
+  logic need_way;
+  logic use_free;
+  logic use_victim;
+  logic cancel;
+  logic park;
+  logic proceed;
+
+  assign read_type = (lk.req.op == TOP_READ_SHARED) || (lk.req.op == TOP_READ_UNIQUE) ||
+                     (lk.req.op == TOP_CLEAN_UNIQUE);
+  assign need_way = read_type && !hit;
+  assign use_free = need_way && lk.free_valid;
+  assign use_victim = need_way && !lk.free_valid && lk.victim_valid && int_free_valid;
+
+  assign cancel = waiting[lk.trk];
+  assign park = !cancel && need_way && !use_free && !use_victim;
+  assign proceed = f2_valid && !cancel && !park;
+
+  always_comb begin
+    if (hit) begin
+      wr_way = lk.hit_way;
+    end else if (use_free) begin
+      wr_way = lk.free_way;
+    end else begin
+      wr_way = lk.victim_way;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FLOW TABLE
+  // ---------------------------------------------------------------------------
+  logic write_entry;
+
+  always_comb begin
+    launch            = '0;
+    launch.flow       = lk.req.op;
+    launch.snp_op     = SNP_INV;
+    launch.dn_kind    = DN_COMP;
+    launch.dn_state   = CST_I;
+    write_entry       = 1'b0;
+    wr_entry.tag      = tag_of(line);
+    wr_entry.state    = FST_I;
+    wr_entry.presence = '0;
+
+    case (lk.req.op)
+      TOP_READ_SHARED: begin
+        write_entry       = 1'b1;
+        wr_entry.state    = FST_S;
+        wr_entry.presence = presence | req_bit;
+        launch.comp_ack   = 1'b1;
+        launch.dn_on_data = 1'b1;
+        launch.dn_kind    = DN_COMP_DATA;
+        launch.dn_state   = CST_SC;
+        if (owned_elsewhere) begin
+          launch.snp         = 1'b1;
+          launch.snp_op      = SNP_FWD_SHARED;
+          launch.snp_targets = others;
+          launch.fwd         = 1'b1;
+          launch.fwd_write   = 1'b1;
+        end else begin
+          launch.mem_rd = 1'b1;
+        end
+      end
+
+      TOP_READ_UNIQUE, TOP_CLEAN_UNIQUE: begin
+        write_entry       = 1'b1;
+        wr_entry.state    = FST_U;
+        wr_entry.presence = req_bit;
+        launch.comp_ack   = 1'b1;
+        launch.dn_state   = CST_UC;
+        if (owned_elsewhere) begin
+          launch.snp         = 1'b1;
+          launch.snp_op      = SNP_FWD_UNIQUE;
+          launch.snp_targets = others;
+          launch.fwd         = 1'b1;
+          launch.dn_on_data  = 1'b1;
+          launch.dn_kind     = DN_COMP_DATA;
+        end else begin
+          launch.snp         = others != '0;
+          launch.snp_targets = others;
+          launch.inv_relay   = 1'b1;
+          launch.dn_ack      = count_ones(others);
+          if ((lk.req.op == TOP_CLEAN_UNIQUE) && req_present) begin
+            launch.dn_now  = 1'b1;
+            launch.dn_kind = DN_COMP;
+          end else begin
+            launch.mem_rd     = 1'b1;
+            launch.dn_on_data = 1'b1;
+            launch.dn_kind    = DN_COMP_DATA;
+          end
+        end
+      end
+
+      TOP_WRITE_BACK, TOP_EVICT: begin
+        write_entry = hit;
+        wr_entry.presence = (is_unique && req_present) ? '0 : others;
+        wr_entry.state = (is_unique && req_present) || (others == '0) ? FST_I : lk.hit_entry.state;
+        launch.dn_now = 1'b1;
+        if (lk.req.op == TOP_WRITE_BACK) begin
+          launch.dn_kind = DN_DBID_RESP;
+          launch.wb_data = 1'b1;
+        end else begin
+          launch.dn_kind  = DN_COMP;
+          launch.dn_state = CST_I;
+        end
+      end
+
+      // Atomics are taken and answered with an error until the atomics unit is in place.
+      TOP_ATOMIC: begin
+        launch.dn_now  = 1'b1;
+        launch.dn_kind = DN_DBID_RESP;
+        launch.operand = 1'b1;
+      end
+
+      TOP_IO_READ: begin
+        launch.io_read = 1'b1;
+        if (is_unique) begin
+          write_entry        = 1'b1;
+          wr_entry.state     = FST_S;
+          wr_entry.presence  = presence;
+          launch.snp         = 1'b1;
+          launch.snp_op      = SNP_SHARED;
+          launch.snp_targets = presence;
+        end else begin
+          launch.mem_rd = 1'b1;
+        end
+      end
+
+      TOP_IO_WRITE: begin
+        write_entry        = hit;
+        launch.io_write    = 1'b1;
+        launch.io_partial  = !lk.req.io_full;
+        launch.snp         = presence != '0;
+        launch.snp_op      = (!lk.req.io_full && is_unique) ? SNP_UNIQUE : SNP_INV;
+        launch.snp_targets = presence;
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // VICTIM
+  // ---------------------------------------------------------------------------
+  logic [MAX_CLUSTERS-1:0] victim_presence;
+
+  assign victim_presence = lk.victim_entry.presence & CLUSTER_MASK;
+  assign victim_line     = {lk.victim_entry.tag, set_of(line)};
+
+  always_comb begin
+    victim_launch             = '0;
+    victim_launch.flow        = TOP_VICTIM;
+    victim_launch.dn_kind     = DN_COMP;
+    victim_launch.dn_state    = CST_I;
+    victim_launch.snp         = victim_presence != '0;
+    victim_launch.snp_op      = (lk.victim_entry.state == FST_U) ? SNP_UNIQUE : SNP_INV;
+    victim_launch.snp_targets = victim_presence;
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTCOME
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (cancel) begin
+      outcome = F2_CANCEL;
+    end else if (park) begin
+      outcome = F2_PARK;
+    end else begin
+      outcome = F2_PROCEED;
+    end
+  end
+
+  assign wr_valid      = proceed && write_entry;
+  assign decided_valid = proceed && (hit || use_free || use_victim);
+  assign plru_valid    = decided_valid && (read_type || (lk.req.op == TOP_IO_READ));
+  assign park_valid    = f2_valid && park;
+  assign victim_valid  = proceed && use_victim;
+  assign mem_rd_valid  = proceed && launch.mem_rd;
+  assign launch_valid  = proceed;
+
+endmodule

@@ -1,0 +1,391 @@
+// Flow state of one tracker: what it still has to post and what it still waits for.
+module eh_pe_tracker
+  import eh_pkg::*;
+  import eh_pe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // START
+    input logic       load,
+    input pe_launch_t launch,
+    input logic       alloc,
+
+    // EVENTS
+    input logic                      rsp_valid,
+    input rsp_up_op_e                rsp_opcode,
+    input logic                      rsp_held,
+    input logic                      rsp_dirty,
+    input logic                      rsp_fwd,
+    input logic                      dat_valid,
+    input dat_up_op_e                dat_opcode,
+    input logic         [BEAT_W-1:0] dat_beat,
+    input cache_state_e              dat_state,
+    input logic                      dat_dirty,
+    input logic                      dat_still_valid,
+    input logic                      rd_done,
+    input logic                      wr_done,
+    input logic                      wr_done_err,
+    input logic                      sent,
+    input logic                      wdata_done,
+    input logic                      rdata_taken,
+    input logic                      snp_pending,
+
+    // GRANTS
+    input logic snp_grant,
+    input logic dn_grant,
+    input logic rd_grant,
+    input logic wr_grant,
+
+    // POSTS
+    output logic                            snp_req,
+    output snp_op_e                         snp_op,
+    output logic         [MAX_CLUSTERS-1:0] snp_targets,
+    output logic                            dn_req,
+    output dn_kind_e                        dn_kind,
+    output cache_state_e                    dn_state,
+    output logic         [   ACK_CNT_W-1:0] dn_ack,
+    output logic                            rd_req,
+    output logic                            wr_req,
+    output logic                            wr_masked,
+    output logic                            close,
+
+    // I/O BRIDGE
+    output logic rdata_ready,
+    output logic ordered,
+    output logic wr_resp,
+    output logic wr_err
+);
+
+  localparam logic [BEATS-1:0] ALL_BEATS = '1;
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  logic                         active;
+  logic                         snp_todo;
+  logic                         fwd_resp_wait;  // owner's SnpResp to a forward not yet in
+  logic                         fwd_held;  // owner forwarded the line
+  logic                         fwd_write_arm;  // owner's dirty line still to be written
+  logic         [    BEATS-1:0] fwd_beats;
+  logic                         snp_data;  // SnpRespData is in the slot
+  logic                         data_write;  // dirty snoop data goes to memory
+  logic                         rd_todo;
+  logic                         rd_wait;
+  logic                         dn_todo;
+  dn_kind_e                     dn_kind_q;
+  cache_state_e                 dn_state_q;
+  logic         [ACK_CNT_W-1:0] dn_ack_q;
+  logic                         dn_on_data;
+  logic                         dn_wait;
+  logic                         inv_relay;
+  logic         [ACK_CNT_W-1:0] inv_count;
+  logic                         wr_todo;
+  logic                         wr_wait;
+  logic                         ack_wait;
+  logic                         wb_wait;
+  logic                         op_wait;
+  logic                         io_read;
+  logic                         io_resolve;  // I/O read of an owned line, source not known yet
+  logic                         io_write;
+  logic                         io_partial;
+  logic                         io_write_arm;
+  logic                         ordered_todo;
+  logic                         wdata_got;
+
+  // ---------------------------------------------------------------------------
+  // EVENT DECODE
+  // ---------------------------------------------------------------------------
+  logic                         ev_comp_ack;
+  logic                         ev_inv_ack;
+  logic                         ev_fwd_resp;
+  logic                         ev_fwd_beat;
+  logic                         ev_snp_data;
+  logic                         ev_wb_data;
+  logic                         ev_operand;
+  logic         [    BEATS-1:0] fwd_beats_next;
+  logic                         ev_fwd_line;
+  logic                         snoops_done;
+  logic                         inv_post;
+  logic                         main_post;
+
+  assign ev_comp_ack = rsp_valid && (rsp_opcode == RSPU_COMP_ACK);
+  assign ev_inv_ack = rsp_valid && (rsp_opcode == RSPU_INV_ACK) && inv_relay;
+  assign ev_fwd_resp = rsp_valid && (rsp_opcode == RSPU_SNP_RESP) && fwd_resp_wait;
+
+  assign ev_fwd_beat = dat_valid && (dat_opcode == DATU_FWD_DATA);
+  assign ev_snp_data = dat_valid && (dat_opcode == DATU_SNP_RESP_DATA) && (dat_beat == LAST_BEAT);
+  assign ev_wb_data  = dat_valid && (dat_opcode == DATU_WRITE_DATA) && (dat_beat == LAST_BEAT) && wb_wait;
+  assign ev_operand = dat_valid && (dat_opcode == DATU_ATOMIC_DATA) && op_wait;
+
+  assign fwd_beats_next = fwd_beats | (ev_fwd_beat ? BEATS'(1) << dat_beat : '0);
+  assign ev_fwd_line = ev_fwd_beat && (fwd_beats_next == ALL_BEATS);
+
+  // outstanding bits are set in the cycle a snoop is taken, so there is no gap after the grant
+  assign snoops_done = !snp_todo && !snp_pending;
+
+  assign main_post = dn_grant && dn_todo;
+  assign inv_post = dn_grant && !dn_todo;
+
+  // ---------------------------------------------------------------------------
+  // SNOOP AND FORWARD
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_todo      <= 1'b0;
+      snp_op        <= SNP_INV;
+      snp_targets   <= '0;
+      fwd_resp_wait <= 1'b0;
+      fwd_held      <= 1'b0;
+      fwd_beats     <= '0;
+      snp_data      <= 1'b0;
+    end else if (load) begin
+      snp_todo      <= launch.snp;
+      snp_op        <= launch.snp_op;
+      snp_targets   <= launch.snp_targets;
+      fwd_resp_wait <= launch.fwd;
+      fwd_held      <= 1'b0;
+      fwd_beats     <= '0;
+      snp_data      <= 1'b0;
+    end else begin
+      if (snp_grant) begin
+        snp_todo <= 1'b0;
+      end
+      if (ev_fwd_resp) begin
+        fwd_resp_wait <= 1'b0;
+        fwd_held      <= rsp_held && rsp_fwd;
+      end
+      fwd_beats <= fwd_beats_next;
+      if (ev_snp_data) begin
+        snp_data <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DOWNSTREAM MESSAGES
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dn_todo    <= 1'b0;
+      dn_on_data <= 1'b0;
+      dn_wait    <= 1'b0;
+      dn_kind_q  <= DN_COMP;
+      dn_state_q <= CST_I;
+      dn_ack_q   <= '0;
+      inv_relay  <= 1'b0;
+      inv_count  <= '0;
+    end else if (load) begin
+      dn_todo    <= launch.dn_now;
+      dn_on_data <= launch.dn_on_data;
+      dn_wait    <= 1'b0;
+      dn_kind_q  <= launch.dn_kind;
+      dn_state_q <= launch.dn_state;
+      dn_ack_q   <= launch.dn_ack;
+      inv_relay  <= launch.inv_relay;
+      inv_count  <= '0;
+    end else begin
+      // line in the slot, from memory or from the owner
+      if (dn_on_data && (rd_done || ev_fwd_line)) begin
+        dn_todo    <= 1'b1;
+        dn_on_data <= 1'b0;
+      end
+      if (ev_fwd_line) begin
+        dn_state_q <= dat_state;
+      end
+
+      if (ev_operand) begin
+        dn_todo    <= 1'b1;
+        dn_kind_q  <= DN_ATOMIC_DATA;
+        dn_state_q <= CST_I;
+      end
+
+      // a sent pulse of an earlier message must not clear a message posted now
+      if (main_post) begin
+        dn_todo <= 1'b0;
+        dn_wait <= 1'b1;
+      end else if (sent) begin
+        dn_wait <= 1'b0;
+      end
+
+      inv_count <= inv_count + ACK_CNT_W'(ev_inv_ack) - ACK_CNT_W'(inv_post);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MEMORY
+  // ---------------------------------------------------------------------------
+  logic fwd_write_now;
+  logic snp_write_now;
+  logic wb_write_now;
+  logic io_write_now;
+  logic io_read_mem;
+
+  assign fwd_write_now = fwd_write_arm && !fwd_resp_wait && (fwd_beats == ALL_BEATS);
+  assign snp_write_now = ev_snp_data && data_write && dat_dirty;
+  assign wb_write_now  = ev_wb_data && dat_still_valid;
+  assign io_write_now  = io_write_arm && wdata_got && (!io_partial || snoops_done);
+  assign io_read_mem   = io_resolve && snoops_done && !snp_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_todo       <= 1'b0;
+      rd_wait       <= 1'b0;
+      wr_todo       <= 1'b0;
+      wr_wait       <= 1'b0;
+      wr_masked     <= 1'b0;
+      fwd_write_arm <= 1'b0;
+      data_write    <= 1'b0;
+      io_write_arm  <= 1'b0;
+    end else if (load) begin
+      rd_todo       <= 1'b0;
+      rd_wait       <= launch.mem_rd;
+      wr_todo       <= 1'b0;
+      wr_wait       <= 1'b0;
+      wr_masked     <= 1'b0;
+      fwd_write_arm <= launch.fwd_write;
+      data_write    <= (launch.flow == TOP_VICTIM) || launch.io_read;
+      io_write_arm  <= launch.io_write;
+    end else begin
+      // owner answered without the line: memory is current
+      if ((ev_fwd_resp && !(rsp_held && rsp_fwd)) || io_read_mem) begin
+        rd_todo <= 1'b1;
+      end else if (rd_grant) begin
+        rd_todo <= 1'b0;
+      end
+      if (rd_grant) begin
+        rd_wait <= 1'b1;
+      end else if (rd_done) begin
+        rd_wait <= 1'b0;
+      end
+
+      // a clean or missing line needs no write
+      if (ev_fwd_resp && !(rsp_held && rsp_fwd && rsp_dirty)) begin
+        fwd_write_arm <= 1'b0;
+      end else if (fwd_write_now) begin
+        fwd_write_arm <= 1'b0;
+      end
+      if (io_write_now) begin
+        io_write_arm <= 1'b0;
+      end
+
+      if ((fwd_write_now || snp_write_now || wb_write_now || io_write_now) && !wr_todo) begin
+        wr_todo   <= 1'b1;
+        wr_masked <= io_write_now && io_partial && !snp_data;
+      end else if (wr_grant) begin
+        wr_todo <= 1'b0;
+      end
+      if (wr_grant) begin
+        wr_wait <= 1'b1;
+      end else if (wr_done) begin
+        wr_wait <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REQUESTER AND I/O EVENTS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_wait     <= 1'b0;
+      wb_wait      <= 1'b0;
+      op_wait      <= 1'b0;
+      io_read      <= 1'b0;
+      io_resolve   <= 1'b0;
+      io_write     <= 1'b0;
+      io_partial   <= 1'b0;
+      ordered_todo <= 1'b0;
+      rdata_ready  <= 1'b0;
+    end else if (load) begin
+      ack_wait     <= launch.comp_ack;
+      wb_wait      <= launch.wb_data;
+      op_wait      <= launch.operand;
+      io_read      <= launch.io_read;
+      io_resolve   <= launch.io_read && launch.snp;
+      io_write     <= launch.io_write;
+      io_partial   <= launch.io_partial;
+      ordered_todo <= launch.io_write;
+      rdata_ready  <= 1'b0;
+    end else begin
+      if (ev_comp_ack) begin
+        ack_wait <= 1'b0;
+      end
+      if (ev_wb_data) begin
+        wb_wait <= 1'b0;
+      end
+      if (ev_operand) begin
+        op_wait <= 1'b0;
+      end
+      if (io_resolve && snoops_done) begin
+        io_resolve <= 1'b0;
+      end
+      if (ordered) begin
+        ordered_todo <= 1'b0;
+      end
+      if (io_read && ((rd_done && rd_wait) || ev_snp_data)) begin
+        rdata_ready <= 1'b1;
+      end else if (rdata_taken) begin
+        rdata_ready <= 1'b0;
+      end
+    end
+  end
+
+  // I/O write data may land before the lookup, so it is kept from the allocation on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wdata_got <= 1'b0;
+    end else if (alloc) begin
+      wdata_got <= 1'b0;
+    end else if (wdata_done) begin
+      wdata_got <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_resp <= 1'b0;
+      wr_err  <= 1'b0;
+    end else begin
+      wr_resp <= wr_done && io_write && active;
+      wr_err  <= wr_done && io_write && active && wr_done_err;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CLOSE
+  // ---------------------------------------------------------------------------
+  logic waits_clear;
+  logic posts_clear;
+
+  assign posts_clear = !snp_todo && !rd_todo && !dn_todo && (inv_count == '0) && !wr_todo && !ordered_todo;
+  assign waits_clear = !snp_pending && !fwd_resp_wait && !fwd_write_arm &&
+                       !(fwd_held && (fwd_beats != ALL_BEATS)) && !rd_wait && !dn_on_data && !dn_wait &&
+                       !wr_wait && !ack_wait && !wb_wait && !op_wait && !io_resolve && !rdata_ready &&
+                       !io_write_arm;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else if (load) begin
+      active <= 1'b1;
+    end else if (close) begin
+      active <= 1'b0;
+    end
+  end
+
+  assign close = active && posts_clear && waits_clear;
+  assign ordered = active && ordered_todo && snoops_done;
+
+  assign snp_req = active && snp_todo;
+  assign dn_req = active && (dn_todo || (inv_count != '0));
+
+  // the main message goes ahead of relayed InvAcks
+  assign dn_kind = dn_todo ? dn_kind_q : DN_INV_ACK;
+  assign dn_state = dn_todo ? dn_state_q : CST_I;
+  assign dn_ack = dn_todo ? dn_ack_q : '0;
+  assign rd_req = active && rd_todo;
+  assign wr_req = active && wr_todo;
+
+endmodule
