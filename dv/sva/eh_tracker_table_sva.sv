@@ -1,0 +1,217 @@
+// Checker bound to the tracker table.
+module eh_tracker_table_sva
+  import eh_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                alloc_fire,
+    input logic [  TRK_W-1:0]                  alloc_trk,
+    input logic [    TRK_W:0]                  agent_slots,
+    input logic                                reissue_valid,
+    input logic                                reissue_ready,
+    input logic [  TRK_W-1:0]                  reissue_trk,
+    input logic                                decided_valid,
+    input logic [  TRK_W-1:0]                  decided_trk,
+    input logic                                park_valid,
+    input logic [  TRK_W-1:0]                  park_trk,
+    input logic                                victim_valid,
+    input logic [NUM_TRK-1:0]                  close,
+    input logic                                int_free_valid,
+    input logic [  TRK_W-1:0]                  int_free_trk,
+    input logic [NUM_TRK-1:0]                  open,
+    input logic [NUM_TRK-1:0]                  waiting,
+    input logic [NUM_TRK-1:0]                  internal,
+    input logic [NUM_TRK-1:0]                  ready,
+    input logic [NUM_TRK-1:0]                  succ_valid,
+    input logic [NUM_TRK-1:0][      TRK_W-1:0] succ,
+    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] line
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  int unsigned failures = 0;  // read by the testbench for its verdict
+
+  // Signals reach these functions as arguments only, so that the assertions see sampled values.
+  function automatic int unsigned predecessors(int unsigned i, logic [NUM_TRK-1:0] links,
+                                               logic [NUM_TRK-1:0][TRK_W-1:0] next);
+    int unsigned n = 0;
+    for (int j = 0; j < NUM_TRK; j++) begin
+      if (links[j] && next[j] == TRK_W'(i)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic logic one_head_per_line(logic [NUM_TRK-1:0] heads,
+                                             logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] lines);
+    for (int i = 0; i < NUM_TRK; i++) begin
+      for (int j = i + 1; j < NUM_TRK; j++) begin
+        if (heads[i] && heads[j] && lines[i] == lines[j]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned count_ones(logic [NUM_TRK-1:0] bits);
+    int unsigned n = 0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      n += int'(bits[i]);
+    end
+    return n;
+  endfunction
+
+  // ALLOCATION
+  alloc_to_free_entry :
+  assert property (alloc_fire |-> !open[alloc_trk] && agent_slots != '0)
+  else begin
+    failures++;
+    $error("alloc_to_free_entry");
+  end
+
+  victim_to_free_entry :
+  assert property (victim_valid |-> int_free_valid && !open[int_free_trk])
+  else begin
+    failures++;
+    $error("victim_to_free_entry");
+  end
+
+  internal_apart_from_agent :
+  assert property (int_free_valid && agent_slots != '0 |-> int_free_trk != alloc_trk)
+  else begin
+    failures++;
+    $error("internal_apart_from_agent");
+  end
+
+  reissue_beats_alloc :
+  assert property (!(alloc_fire && reissue_valid && reissue_ready))
+  else begin
+    failures++;
+    $error("reissue_beats_alloc");
+  end
+
+  agent_slot_count :
+  assert property (int'(agent_slots) + count_ones(open & ~internal) == AGENT_TRK)
+  else begin
+    failures++;
+    $error("agent_slot_count");
+  end
+
+  internal_count :
+  assert property (count_ones(open & internal) <= INTERNAL_TRK)
+  else begin
+    failures++;
+    $error("internal_count");
+  end
+
+  // CHAINS
+  one_head :
+  assert property (one_head_per_line(open & ~waiting, line))
+  else begin
+    failures++;
+    $error("one_head");
+  end
+
+  for (genvar i = 0; i < NUM_TRK; i++) begin : g_entry
+    one_predecessor :
+    assert property (predecessors(i, open & succ_valid, succ) <= 1)
+    else begin
+      failures++;
+      $error("one_predecessor");
+    end
+
+    waiter_has_predecessor :
+    assert property (waiting[i] |-> open[i] && predecessors(i, open & succ_valid, succ) == 1)
+    else begin
+      failures++;
+      $error("waiter_has_predecessor");
+    end
+
+    successor_same_line :
+    assert property (open[i] && succ_valid[i] |-> open[succ[i]] && line[succ[i]] == line[i])
+    else begin
+      failures++;
+      $error("successor_same_line");
+    end
+
+    close_open_head :
+    assert property (close[i] |-> open[i] && !waiting[i])
+    else begin
+      failures++;
+      $error("close_open_head");
+    end
+
+    ready_not_waiting :
+    assert property (ready[i] |-> open[i] && !waiting[i])
+    else begin
+      failures++;
+      $error("ready_not_waiting");
+    end
+  end
+
+  // RE-ISSUE
+  reissue_entry :
+  assert property (reissue_valid |-> open[reissue_trk] && !waiting[reissue_trk])
+  else begin
+    failures++;
+    $error("reissue_entry");
+  end
+
+  reissue_held :
+  assert property (reissue_valid && !reissue_ready |=> !ready[$past(
+      reissue_trk
+  )] || (reissue_valid && reissue_trk == $past(
+      reissue_trk
+  )))
+  else begin
+    failures++;
+    $error("reissue_held");
+  end
+
+  // ENGINE
+  decided_entry :
+  assert property (decided_valid |-> open[decided_trk] && !waiting[decided_trk])
+  else begin
+    failures++;
+    $error("decided_entry");
+  end
+
+  park_entry :
+  assert property (park_valid |-> open[park_trk] && !waiting[park_trk])
+  else begin
+    failures++;
+    $error("park_entry");
+  end
+
+endmodule
+
+bind eh_tracker_table eh_tracker_table_sva u_tracker_table_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .alloc_fire    (alloc.fire),
+    .alloc_trk     (alloc.trk),
+    .agent_slots   (alloc.agent_slots),
+    .reissue_valid (reissue.valid),
+    .reissue_ready (reissue.ready),
+    .reissue_trk   (reissue.trk),
+    .decided_valid (ctl.decided_valid),
+    .decided_trk   (ctl.decided_trk),
+    .park_valid    (ctl.park_valid),
+    .park_trk      (ctl.park_trk),
+    .victim_valid  (ctl.victim_valid),
+    .close         (ctl.close),
+    .int_free_valid(ctl.int_free_valid),
+    .int_free_trk  (ctl.int_free_trk),
+    .open          (open_q),
+    .waiting       (waiting_q),
+    .internal      (internal_q),
+    .ready         (ready_q),
+    .succ_valid    (succ_valid_q),
+    .succ          (succ_q),
+    .line          (entry_line)
+);

@@ -1,0 +1,755 @@
+// Unit testbench of the tracker table against a reference model kept in allocation ranks.
+module tb_tracker_table;
+  import eh_pkg::*;
+
+  localparam int unsigned NUM_SETS_USED = 3;
+  localparam int unsigned MAX_TAGS = 12;
+  localparam int unsigned CLOSE_TIMEOUT = 20000;
+
+  typedef enum int {
+    PH_WIDE,
+    PH_HOT_SET,
+    PH_ONE_LINE,
+    PH_FILL,
+    PH_DRAIN
+  } phase_e;
+
+  logic clk;
+  logic rst_n;
+
+  eh_alloc_if alloc_if ();
+  eh_reissue_if reissue_if ();
+  eh_busy_if busy_if ();
+  eh_trk_ctl_if ctl_if ();
+
+  eh_tracker_table u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .alloc  (alloc_if.tracker),
+      .reissue(reissue_if.tracker),
+      .busy   (busy_if.tracker),
+      .ctl    (ctl_if.tracker)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE MODEL
+  // ---------------------------------------------------------------------------
+  // Same-line order is kept as a rank per entry. An entry waits while an open entry of its line has a
+  // smaller rank. Allocations take increasing ranks and a victim takes one below the smallest of its line.
+  bit                      m_open      [NUM_TRK];
+  trk_req_t                m_req       [NUM_TRK];
+  bit                      m_internal  [NUM_TRK];
+  longint                  m_rank      [NUM_TRK];
+  bit                      m_holds     [NUM_TRK];
+  int                      m_way       [NUM_TRK];
+  bit                      m_parked    [NUM_TRK];
+  bit                      m_ready     [NUM_TRK];
+  bit                      m_watch     [NUM_TRK];
+  bit                      m_holders   [NUM_TRK];
+  bit                      m_done      [NUM_TRK];  // looked up and went on, the engine may close it
+  logic     [NUM_WAYS-1:0] m_busy;
+  longint                  m_next_rank;
+  int                      m_rr_last;
+  bit                      m_hold;
+  int                      m_hold_trk;
+
+  function automatic logic [LINE_ADDR_W-1:0] m_line(int i);
+    return line_of(m_req[i].addr);
+  endfunction
+
+  function automatic bit m_waiting(int i);
+    if (!m_open[i]) return 1'b0;
+    for (int j = 0; j < NUM_TRK; j++) begin
+      if (j != i && m_open[j] && m_line(j) == m_line(i) && m_rank[j] < m_rank[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int m_agent_held();
+    int n = 0;
+    for (int i = 0; i < NUM_TRK; i++) if (m_open[i] && !m_internal[i]) n++;
+    return n;
+  endfunction
+
+  function automatic int m_internal_held();
+    int n = 0;
+    for (int i = 0; i < NUM_TRK; i++) if (m_open[i] && m_internal[i]) n++;
+    return n;
+  endfunction
+
+  function automatic int m_lowest_free();
+    for (int i = 0; i < NUM_TRK; i++) if (!m_open[i]) return i;
+    return -1;
+  endfunction
+
+  function automatic int m_highest_free();
+    for (int i = NUM_TRK - 1; i >= 0; i--) if (!m_open[i]) return i;
+    return -1;
+  endfunction
+
+  function automatic int m_agent_slots();
+    return AGENT_TRK - m_agent_held();
+  endfunction
+
+  function automatic bit m_int_free_valid();
+    if (m_internal_held() >= INTERNAL_TRK) return 1'b0;
+    if (m_lowest_free() < 0) return 1'b0;
+    return (m_lowest_free() != m_highest_free()) || (m_agent_slots() == 0);
+  endfunction
+
+  // held choice first, then the first ready entry after the last one taken
+  function automatic int m_reissue_trk();
+    if (m_hold && m_ready[m_hold_trk]) return m_hold_trk;
+    for (int k = 1; k <= NUM_TRK; k++) begin
+      int i = (m_rr_last + k) % NUM_TRK;
+      if (m_ready[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void m_reset();
+    for (int i = 0; i < NUM_TRK; i++) begin
+      m_open[i]     = 0;
+      m_internal[i] = 0;
+      m_holds[i]    = 0;
+      m_parked[i]   = 0;
+      m_ready[i]    = 0;
+      m_watch[i]    = 0;
+      m_holders[i]  = 0;
+      m_done[i]     = 0;
+      m_rank[i]     = 0;
+      m_req[i]      = '0;
+    end
+    m_busy      = '0;
+    m_next_rank = 1;
+    m_rr_last   = NUM_TRK - 1;
+    m_hold      = 0;
+    m_hold_trk  = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS STATE
+  // ---------------------------------------------------------------------------
+  phase_e phase;
+  int cycle;
+  int errors;
+  int checks;
+  bit allocs_on;
+  int p_close;  // per mille, per closable entry and cycle
+  int p_alloc;  // percent
+  int p_take;  // percent, F0 takes an offered re-issue
+  int p_no_way;  // percent of lookups that go on without holding a way
+
+  // filter pipeline stand-in
+  bit p_f1_valid;
+  int p_f1_trk;
+  bit p_f2_valid;
+  int p_f2_trk;
+  bit p_f3_valid;
+  logic [SET_W-1:0] p_f3_set;
+
+  // this cycle's inputs
+  bit in_fire;
+  int in_alloc_trk;
+  trk_req_t in_req;
+  bit in_take;
+  int in_take_trk;
+  bit in_reissue_valid;
+  int in_reissue_trk;
+  bit in_close[NUM_TRK];
+  bit in_decided;
+  int in_decided_trk;
+  int in_decided_way;
+  bit in_park;
+  int in_park_trk;
+  bit in_victim;
+  int in_victim_trk;
+  logic [LINE_ADDR_W-1:0] in_victim_line;
+  bit in_f1_valid;
+  logic [SET_W-1:0] in_f1_set;
+
+  // scenario counters, each must be reached
+  int c_release;
+  int c_release_in_f1;
+  int c_chain3;
+  int c_cancel;
+  int c_victim;
+  int c_victim_chain;
+  int c_victim_ready_head;
+  int c_victim_on_release;
+  int c_victim_alloc;
+  int c_park;
+  int c_park_release;
+  int c_park_no_internal;
+  int c_multi_close;
+  int c_slots_zero;
+  int c_int_full;
+  int c_reissue_stall;
+  int c_all_busy;
+  int c_resets;
+
+  function automatic logic [SET_W-1:0] pool_set(int k);
+    case (k)
+      0:       return 12'h005;
+      1:       return 12'h6a9;
+      default: return 12'hf30;
+    endcase
+  endfunction
+
+  function automatic logic [LINE_ADDR_W-1:0] make_line(logic [SET_W-1:0] set, int tag);
+    return {TAG_W'(tag + 1), set};
+  endfunction
+
+  function automatic logic [LINE_ADDR_W-1:0] pick_line();
+    case (phase)
+      PH_HOT_SET:  return make_line(pool_set(0), $urandom_range(MAX_TAGS - 1));
+      PH_ONE_LINE: return make_line(pool_set(1), $urandom_range(1));
+      default:     return make_line(pool_set($urandom_range(NUM_SETS_USED - 1)), $urandom_range(5));
+    endcase
+  endfunction
+
+  function automatic trk_req_t random_req(logic [LINE_ADDR_W-1:0] line);
+    trk_req_t r;
+    r.op          = trk_op_e'($urandom_range(7));
+    r.agent       = AGENT_W'($urandom_range(NUM_AGENTS - 1));
+    r.txn_id      = TXN_W'($urandom);
+    r.addr        = {line, OFFSET_W'($urandom)};
+    r.allow_retry = 1'($urandom);
+    r.atomic_op   = atomic_op_e'($urandom_range(6));
+    r.atomic_size = 1'($urandom);
+    r.io_full     = 1'($urandom);
+    return r;
+  endfunction
+
+  function automatic bit set_locked(logic [SET_W-1:0] set);
+    if (p_f1_valid && set_of(m_line(p_f1_trk)) == set) return 1'b1;
+    if (p_f2_valid && set_of(m_line(p_f2_trk)) == set) return 1'b1;
+    if (p_f3_valid && p_f3_set == set) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A victim line has no entry that looked it up, holds a way or is itself a victim. One closing in
+  // this cycle is let through, so that a victim also meets a chain head released in the same cycle.
+  function automatic bit victim_ok(logic [LINE_ADDR_W-1:0] line);
+    for (int j = 0; j < NUM_TRK; j++) begin
+      if (m_open[j] && !in_close[j] && m_line(
+              j
+          ) == line && (m_done[j] || m_holds[j] || m_internal[j])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit line_has_open(logic [LINE_ADDR_W-1:0] line);
+    for (int j = 0; j < NUM_TRK; j++) if (m_open[j] && m_line(j) == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int random_free_way(logic [NUM_WAYS-1:0] busy_ways);
+    int w;
+    do w = $urandom_range(NUM_WAYS - 1); while (busy_ways[w]);
+    return w;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic check_outputs();
+    int exp_trk;
+    checks++;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (ctl_if.open[i] !== m_open[i])
+        fail($sformatf("open[%0d] is %b, model %b", i, ctl_if.open[i], m_open[i]));
+      if (ctl_if.waiting[i] !== m_waiting(i)) begin
+        fail($sformatf("waiting[%0d] is %b, model %b", i, ctl_if.waiting[i], m_waiting(i)));
+      end
+      if (m_open[i] && ctl_if.entry[i] !== m_req[i])
+        fail($sformatf("entry[%0d] differs from the model", i));
+    end
+    if (alloc_if.agent_slots !== (TRK_W + 1)'(m_agent_slots())) begin
+      fail($sformatf("agent_slots %0d, model %0d", alloc_if.agent_slots, m_agent_slots()));
+    end
+    if (m_agent_slots() > 0 && alloc_if.trk !== TRK_W'(m_lowest_free())) begin
+      fail($sformatf("alloc trk %0d, model %0d", alloc_if.trk, m_lowest_free()));
+    end
+    if (ctl_if.int_free_valid !== m_int_free_valid()) begin
+      fail($sformatf("int_free_valid %b, model %b", ctl_if.int_free_valid, m_int_free_valid()));
+    end
+    if (m_int_free_valid() && ctl_if.int_free_trk !== TRK_W'(m_highest_free())) begin
+      fail($sformatf("int_free_trk %0d, model %0d", ctl_if.int_free_trk, m_highest_free()));
+    end
+    exp_trk = m_reissue_trk();
+    if (reissue_if.valid !== (exp_trk >= 0))
+      fail($sformatf("reissue valid %b, model %0d", reissue_if.valid, exp_trk));
+    if (exp_trk >= 0) begin
+      if (reissue_if.trk !== TRK_W'(exp_trk))
+        fail($sformatf("reissue trk %0d, model %0d", reissue_if.trk, exp_trk));
+      if (reissue_if.req !== m_req[exp_trk]) fail("reissue req differs from the model");
+    end
+    if (busy_if.f2_busy_ways !== m_busy)
+      fail($sformatf("busy ways %b, model %b", busy_if.f2_busy_ways, m_busy));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS
+  // ---------------------------------------------------------------------------
+  task automatic generate_inputs();
+    int n_close;
+    bit victim_alloc;
+
+    in_fire          = 0;
+    in_take          = 0;
+    in_decided       = 0;
+    in_park          = 0;
+    in_victim        = 0;
+    victim_alloc     = 0;
+    in_reissue_trk   = m_reissue_trk();
+    in_reissue_valid = in_reissue_trk >= 0;
+
+    // ENGINE CLOSES
+    n_close          = 0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      bit in_pipe;
+      in_pipe = (p_f1_valid && p_f1_trk == i) || (p_f2_valid && p_f2_trk == i);
+      in_close[i] = m_open[i] && (m_done[i] || m_internal[i]) && !m_waiting(i) && !in_pipe &&
+          ($urandom_range(999) < (m_internal[i] ? 4 * p_close : p_close));
+      if (in_close[i]) n_close++;
+    end
+    if (n_close > 1) c_multi_close++;
+
+    // F1 BUSY REQUEST
+    in_f1_valid = p_f1_valid;
+    in_f1_set   = p_f1_valid ? set_of(m_line(p_f1_trk)) : '0;
+
+    // F2 DECISION
+    if (p_f2_valid) begin
+      int t;
+      int r;
+      t = p_f2_trk;
+      r = $urandom_range(99);
+      if (m_waiting(t)) begin
+        c_cancel++;
+      end else if (r < p_no_way) begin
+        m_done[t] = 1;
+      end else if (m_busy == '1) begin
+        c_all_busy++;
+        in_park     = 1;
+        in_park_trk = t;
+      end else if (r < 50) begin
+        in_decided     = 1;
+        in_decided_trk = t;
+        in_decided_way = random_free_way(m_busy);
+        m_done[t]      = 1;
+      end else if (!m_int_free_valid()) begin
+        c_park_no_internal++;
+        in_park     = 1;
+        in_park_trk = t;
+      end else begin
+        logic [LINE_ADDR_W-1:0] cand[$];
+        logic [LINE_ADDR_W-1:0] busy_cand[$];
+        in_decided     = 1;
+        in_decided_trk = t;
+        in_decided_way = random_free_way(m_busy);
+        m_done[t]      = 1;
+        for (int k = 0; k < MAX_TAGS; k++) begin
+          logic [LINE_ADDR_W-1:0] l;
+          l = make_line(set_of(m_line(t)), k);
+          if (l != m_line(t) && victim_ok(l)) begin
+            cand.push_back(l);
+            if (line_has_open(l)) busy_cand.push_back(l);
+          end
+        end
+        if (busy_cand.size() > 0 && $urandom_range(1) == 1) begin
+          in_victim      = 1;
+          in_victim_line = busy_cand[$urandom_range(busy_cand.size()-1)];
+        end else if (cand.size() > 0) begin
+          in_victim      = 1;
+          in_victim_line = cand[$urandom_range(cand.size()-1)];
+        end
+        if (in_victim) begin
+          in_victim_trk = m_highest_free();
+          victim_alloc  = allocs_on && $urandom_range(3) == 0;
+        end
+      end
+    end
+
+    // F0 RE-ISSUE BEFORE ALLOCATION
+    if (in_reissue_valid) begin
+      in_take = !set_locked(set_of(m_line(in_reissue_trk))) && $urandom_range(99) < p_take;
+      if (!in_take) c_reissue_stall++;
+      in_take_trk = in_reissue_trk;
+    end
+
+    alloc_if.valid = 0;
+    if (allocs_on && m_agent_slots() > 0 && $urandom_range(99) < p_alloc) begin
+      alloc_if.valid = 1;
+    end
+    in_req = random_req(pick_line());
+    alloc_if.f0_ready = !in_take && !set_locked(set_of(line_of(in_req.addr))) &&
+        $urandom_range(9) != 0;
+
+    // The set interlock would hold an allocation of the victim's set, so this case is forced.
+    if (victim_alloc && m_agent_slots() > 0 && !in_take) begin
+      in_req            = random_req(in_victim_line);
+      alloc_if.valid    = 1;
+      alloc_if.f0_ready = 1;
+    end
+    alloc_if.req = in_req;
+    in_fire      = alloc_if.valid && alloc_if.f0_ready;
+    in_alloc_trk = m_lowest_free();
+    if (in_fire && in_victim && line_of(in_req.addr) == in_victim_line) c_victim_alloc++;
+
+    // DRIVE
+    reissue_if.ready     = in_take;
+    busy_if.f1_valid     = in_f1_valid;
+    busy_if.f1_set       = in_f1_set;
+    ctl_if.decided_valid = in_decided;
+    ctl_if.decided_trk   = TRK_W'(in_decided_trk);
+    ctl_if.decided_way   = WAY_W'(in_decided_way);
+    ctl_if.park_valid    = in_park;
+    ctl_if.park_trk      = TRK_W'(in_park_trk);
+    ctl_if.victim_valid  = in_victim;
+    ctl_if.victim_line   = in_victim_line;
+    ctl_if.victim_way    = WAY_W'(in_decided_way);
+    for (int i = 0; i < NUM_TRK; i++) ctl_if.close[i] = in_close[i];
+  endtask
+
+  task automatic drive_idle();
+    alloc_if.valid       = 0;
+    alloc_if.req         = '0;
+    alloc_if.f0_ready    = 0;
+    reissue_if.ready     = 0;
+    busy_if.f1_valid     = 0;
+    busy_if.f1_set       = '0;
+    ctl_if.decided_valid = 0;
+    ctl_if.decided_trk   = '0;
+    ctl_if.decided_way   = '0;
+    ctl_if.park_valid    = 0;
+    ctl_if.park_trk      = '0;
+    ctl_if.victim_valid  = 0;
+    ctl_if.victim_line   = '0;
+    ctl_if.victim_way    = '0;
+    ctl_if.close         = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MODEL STEP
+  // ---------------------------------------------------------------------------
+  task automatic model_step();
+    bit                  prev_waiting  [NUM_TRK];
+    bit                  closed_waiting[NUM_TRK];
+    bit                  release_all;
+    bit                  holders_next  [NUM_TRK];
+    logic [NUM_WAYS-1:0] busy_next;
+
+    // busy ways of the F1 set, closing entries excluded
+    busy_next = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      holders_next[i] = in_f1_valid && m_open[i] && !in_close[i] && m_holds[i] &&
+          set_of(m_line(i)) == in_f1_set;
+      if (holders_next[i]) busy_next[m_way[i]] = 1;
+    end
+
+    release_all = 0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (in_close[i] && (m_watch[i] || (in_park && m_holders[i]) || m_internal[i]))
+        release_all = 1;
+      prev_waiting[i] = m_waiting(i);
+    end
+
+    // closes
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (in_close[i]) begin
+        m_open[i]     = 0;
+        m_internal[i] = 0;
+        m_holds[i]    = 0;
+        m_parked[i]   = 0;
+        m_ready[i]    = 0;
+        m_watch[i]    = 0;
+        m_done[i]     = 0;
+      end
+    end
+
+    for (int i = 0; i < NUM_TRK; i++) closed_waiting[i] = m_waiting(i);
+
+    // victim goes in front of its line
+    if (in_victim) begin
+      longint rank;
+      bit     found;
+      found = 0;
+      rank  = 0;
+      for (int j = 0; j < NUM_TRK; j++) begin
+        if (m_open[j] && m_line(j) == in_victim_line && (!found || m_rank[j] < rank)) begin
+          rank  = m_rank[j];
+          found = 1;
+        end
+      end
+      if (found) begin
+        rank = rank - 1;
+        c_victim_chain++;
+      end else begin
+        rank = m_next_rank++;
+      end
+      c_victim++;
+      m_open[in_victim_trk]     = 1;
+      m_internal[in_victim_trk] = 1;
+      m_req[in_victim_trk]      = '0;
+      m_req[in_victim_trk].op   = TOP_VICTIM;
+      m_req[in_victim_trk].addr = {in_victim_line, OFFSET_W'(0)};
+      m_rank[in_victim_trk]     = rank;
+      m_done[in_victim_trk]     = 1;
+    end
+
+    if (in_fire) begin
+      m_open[in_alloc_trk]     = 1;
+      m_req[in_alloc_trk]      = in_req;
+      m_rank[in_alloc_trk]     = m_next_rank++;
+      m_internal[in_alloc_trk] = 0;
+      m_holds[in_alloc_trk]    = 0;
+      m_parked[in_alloc_trk]   = 0;
+      m_ready[in_alloc_trk]    = 0;
+      m_watch[in_alloc_trk]    = 0;
+      m_done[in_alloc_trk]     = 0;
+    end
+
+    if (in_decided) begin
+      m_holds[in_decided_trk] = 1;
+      m_way[in_decided_trk]   = in_decided_way;
+    end
+
+    // parking and its release
+    if (in_park) begin
+      m_parked[in_park_trk] = 1;
+      c_park++;
+    end
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (release_all) begin
+        if (m_parked[i]) begin
+          m_parked[i] = 0;
+          m_ready[i]  = 1;
+          c_park_release++;
+        end
+        m_watch[i] = 0;
+      end else if (in_park && m_holders[i] && m_open[i]) begin
+        m_watch[i] = 1;
+      end
+    end
+
+    if (in_take) m_ready[in_take_trk] = 0;
+
+    // chain changes
+    for (int i = 0; i < NUM_TRK; i++) begin
+      bit now_waiting;
+      bit is_new;
+      now_waiting = m_waiting(i);
+      is_new      = (in_fire && i == in_alloc_trk) || (in_victim && i == in_victim_trk);
+      if (!m_open[i] || is_new) continue;
+      if (prev_waiting[i] && !closed_waiting[i] && now_waiting) c_victim_on_release++;
+      if (prev_waiting[i] && !now_waiting) begin
+        c_release++;
+        if (p_f1_valid && p_f1_trk == i) c_release_in_f1++;
+        else m_ready[i] = 1;
+      end else if (!prev_waiting[i] && now_waiting) begin
+        if (m_ready[i]) c_victim_ready_head++;
+        m_ready[i]  = 0;
+        m_parked[i] = 0;
+      end
+    end
+    if (in_fire) begin
+      int len = 0;
+      for (int j = 0; j < NUM_TRK; j++) if (m_open[j] && m_line(j) == line_of(in_req.addr)) len++;
+      if (len >= 3) c_chain3++;
+    end
+
+    // round robin
+    if (in_take) m_rr_last = in_take_trk;
+    m_hold     = in_reissue_valid && !in_take;
+    m_hold_trk = in_reissue_valid ? in_reissue_trk : 0;
+
+    m_busy     = busy_next;
+    for (int i = 0; i < NUM_TRK; i++) m_holders[i] = holders_next[i];
+
+    // filter pipeline stand-in
+    p_f3_valid = p_f2_valid;
+    p_f3_set   = p_f2_valid ? set_of(m_line(p_f2_trk)) : '0;
+    p_f2_valid = p_f1_valid;
+    p_f2_trk   = p_f1_trk;
+    p_f1_valid = in_take || in_fire;
+    p_f1_trk   = in_take ? in_take_trk : in_alloc_trk;
+
+    if (m_agent_slots() == 0) c_slots_zero++;
+    if (m_internal_held() == INTERNAL_TRK) c_int_full++;
+  endtask
+
+  task automatic pipeline_reset();
+    p_f1_valid = 0;
+    p_f2_valid = 0;
+    p_f3_valid = 0;
+    p_f1_trk   = 0;
+    p_f2_trk   = 0;
+    p_f3_set   = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  task automatic run_cycles(int n);
+    repeat (n) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      rst_n = 1;
+      generate_inputs();
+      model_step();
+    end
+  endtask
+
+  task automatic apply_reset(int n);
+    repeat (n) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      rst_n = 0;
+      drive_idle();
+      m_reset();
+      pipeline_reset();
+    end
+  endtask
+
+  // request offered in the first cycle out of reset
+  task automatic first_cycle_alloc();
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    rst_n = 1;
+    generate_inputs();
+    alloc_if.valid    = 1;
+    alloc_if.f0_ready = 1;
+    in_fire           = 1;
+    in_req            = alloc_if.req;
+    in_alloc_trk      = m_lowest_free();
+    model_step();
+  endtask
+
+  task automatic set_phase(phase_e p, int alloc_pct, int close_pm, int take_pct);
+    phase     = p;
+    p_alloc   = alloc_pct;
+    p_close   = close_pm;
+    p_take    = take_pct;
+    allocs_on = (p != PH_DRAIN);
+    p_no_way  = (p == PH_HOT_SET) ? 5 : 20;
+  endtask
+
+  task automatic drain();
+    int n = 0;
+    set_phase(PH_DRAIN, 0, 60, 90);
+    while (n < CLOSE_TIMEOUT) begin
+      bit any;
+      any = 0;
+      for (int i = 0; i < NUM_TRK; i++) any |= m_open[i];
+      if (!any) break;
+      run_cycles(1);
+      n++;
+    end
+    if (n >= CLOSE_TIMEOUT) fail("entries still open after the drain, lost release");
+  endtask
+
+  task automatic require(int count, string what);
+    if (count == 0) fail($sformatf("scenario never reached: %s", what));
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle  = 0;
+    rst_n  = 0;
+    drive_idle();
+    m_reset();
+    pipeline_reset();
+    alloc_if.init_done = 1;
+    set_phase(PH_WIDE, 60, 40, 80);
+
+    apply_reset(4);
+    first_cycle_alloc();
+
+    // RANDOM, WIDE POOL
+    set_phase(PH_WIDE, 60, 40, 80);
+    run_cycles(3000);
+
+    // BUSY WAYS AND PARKING IN ONE SET
+    set_phase(PH_HOT_SET, 70, 15, 70);
+    run_cycles(3000);
+
+    // LONG CHAINS ON TWO LINES
+    set_phase(PH_ONE_LINE, 80, 60, 80);
+    run_cycles(2000);
+
+    // FILL AGENT AND INTERNAL ENTRIES
+    set_phase(PH_FILL, 90, 0, 80);
+    run_cycles(300);
+    set_phase(PH_WIDE, 60, 40, 80);
+    run_cycles(500);
+
+    // RESET IN MID-TRAFFIC
+    set_phase(PH_HOT_SET, 70, 30, 70);
+    run_cycles(400);
+    apply_reset(3);
+    c_resets++;
+    first_cycle_alloc();
+    run_cycles(2000);
+
+    set_phase(PH_ONE_LINE, 70, 30, 60);
+    run_cycles(1500);
+    set_phase(PH_WIDE, 60, 40, 80);
+    run_cycles(2000);
+    drain();
+    run_cycles(2);
+
+    require(c_release, "chain successor released");
+    require(c_release_in_f1, "successor released while its lookup is in F1");
+    require(c_chain3, "chain of three");
+    require(c_cancel, "lookup cancelled at F2");
+    require(c_victim, "victim opened");
+    require(c_victim_chain, "victim in front of a waiting chain");
+    require(c_victim_ready_head, "victim in front of a released head");
+    require(c_victim_on_release, "victim in front of a head released in the same cycle");
+    require(c_victim_alloc, "allocation behind a victim in the same cycle");
+    require(c_park, "parked lookup");
+    require(c_park_release, "parked lookup released");
+    require(c_all_busy, "all ways busy");
+    require(c_park_no_internal, "parked for want of an internal entry");
+    require(c_multi_close, "several closes in one cycle");
+    require(c_slots_zero, "agent slots exhausted");
+    require(c_int_full, "internal entries exhausted");
+    require(c_reissue_stall, "re-issue held by F0");
+    require(c_resets, "reset in mid-traffic");
+
+    if (u_dut.u_tracker_table_sva.failures != 0) begin
+      fail($sformatf(
+           "%0d assertion failures in the bound checker", u_dut.u_tracker_table_sva.failures));
+    end
+
+    $display(
+        "tb_tracker_table: %0d cycles, %0d checks, releases %0d, victims %0d (%0d on chains), parks %0d (%0d all busy)",
+        cycle, checks, c_release, c_victim, c_victim_chain, c_park, c_all_busy);
+    if (errors == 0) begin
+      $display("tb_tracker_table: PASS");
+    end else begin
+      $display("tb_tracker_table: FAIL (%0d errors)", errors);
+      $fatal(1, "tb_tracker_table failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,362 @@
+// Request ingress: agent queues, tracker offers, retries and protocol credit grants.
+module eh_req_ingress
+  import eh_pkg::*;
+#(
+    parameter int unsigned NUM_CLUSTERS = 8,
+    parameter int unsigned NUM_IO_PORTS = 2
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                 [NUM_CLUSTERS-1:0] cl_req_valid,
+    input  req_flit_t            [NUM_CLUSTERS-1:0] cl_req_flit,
+    output logic                 [NUM_CLUSTERS-1:0] cl_req_credit,
+           eh_io_if.ingress                         io,
+           eh_alloc_if.ingress                      alloc,
+           eh_trk_ctl_if.monitor                    trk,
+           eh_dnmsg_if.source                       retry
+);
+
+  localparam int unsigned NUM_AGENT = NUM_CLUSTERS + NUM_IO_PORTS;
+  localparam int unsigned IO_QUEUE_DEPTH = 2;
+  localparam int unsigned OWED_W = TXN_W + 1;  // one credit per cluster transaction id at most
+  localparam int unsigned SLOT_W = TRK_W + 1;
+  localparam int unsigned CREDIT_CNT_W = $clog2(REQ_CREDITS + 1);
+  localparam int unsigned PORT_CNT_W = $clog2(IO_PORT_TRK + 1);
+
+  // ---------------------------------------------------------------------------
+  // AGENT QUEUES
+  // ---------------------------------------------------------------------------
+  logic     [NUM_AGENT-1:0] push;
+  logic     [NUM_AGENT-1:0] pop;
+  logic     [NUM_AGENT-1:0] head_valid;
+  logic     [NUM_AGENT-1:0] head_new;
+  trk_req_t [NUM_AGENT-1:0] push_req;
+  trk_req_t [NUM_AGENT-1:0] head;
+
+  function automatic trk_op_e op_of(req_op_e opcode);
+    case (opcode)
+      REQ_READ_UNIQUE:  return TOP_READ_UNIQUE;
+      REQ_CLEAN_UNIQUE: return TOP_CLEAN_UNIQUE;
+      REQ_WRITE_BACK:   return TOP_WRITE_BACK;
+      REQ_EVICT:        return TOP_EVICT;
+      REQ_ATOMIC:       return TOP_ATOMIC;
+      default:          return TOP_READ_SHARED;
+    endcase
+  endfunction
+
+  // The link credit keeps a cluster queue from overflowing, so its full flag is left open.
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster_queue
+    logic                    empty;
+    logic [CREDIT_CNT_W-1:0] count;
+
+    assign push[c] = cl_req_valid[c];
+
+    always_comb begin
+      push_req[c]             = '0;
+      push_req[c].op          = op_of(cl_req_flit[c].opcode);
+      push_req[c].agent       = AGENT_W'(c);
+      push_req[c].txn_id      = cl_req_flit[c].txn_id;
+      push_req[c].addr        = cl_req_flit[c].addr;
+      push_req[c].allow_retry = cl_req_flit[c].allow_retry;
+      push_req[c].atomic_op   = cl_req_flit[c].atomic_op;
+      push_req[c].atomic_size = cl_req_flit[c].atomic_size;
+    end
+
+    eh_fifo #(
+        .WIDTH($bits(trk_req_t)),
+        .DEPTH(REQ_CREDITS)
+    ) u_queue (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .push (push[c]),
+        .wdata(push_req[c]),
+        .pop  (pop[c]),
+        .rdata(head[c]),
+        .empty(empty),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .full (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .count(count)
+    );
+
+    assign head_valid[c] = !empty;
+    assign head_new[c]   = pop[c] ? ((count > CREDIT_CNT_W'(1)) || push[c]) : (empty && push[c]);
+  end
+
+  for (genvar p = 0; p < NUM_IO_PORTS; p++) begin : g_io_queue
+    localparam int unsigned AGENT = NUM_CLUSTERS + p;
+    localparam int unsigned COUNT_W = $clog2(IO_QUEUE_DEPTH + 1);
+
+    logic               empty;
+    logic               full;
+    logic [COUNT_W-1:0] count;
+
+    assign io.req_ready[p] = alloc.init_done && !full;
+    assign push[AGENT]     = io.req_valid[p] && io.req_ready[p];
+
+    always_comb begin
+      push_req[AGENT]       = io.req[p];
+      push_req[AGENT].agent = AGENT_W'(AGENT);
+    end
+
+    eh_fifo #(
+        .WIDTH($bits(trk_req_t)),
+        .DEPTH(IO_QUEUE_DEPTH)
+    ) u_queue (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .push (push[AGENT]),
+        .wdata(push_req[AGENT]),
+        .pop  (pop[AGENT]),
+        .rdata(head[AGENT]),
+        .empty(empty),
+        .full (full),
+        .count(count)
+    );
+
+    assign head_valid[AGENT] = !empty;
+    assign head_new[AGENT]   = pop[AGENT] ? ((count > COUNT_W'(1)) || push[AGENT]) : (empty && push[AGENT]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // AGE ORDERS
+  // ---------------------------------------------------------------------------
+  logic [NUM_AGENT-1:0][NUM_AGENT-1:0] head_older;
+  logic [NUM_AGENT-1:0][NUM_AGENT-1:0] owed_older;
+  logic [NUM_AGENT-1:0]                owed_enter;
+
+  eh_age_matrix #(
+      .NUM(NUM_AGENT)
+  ) u_head_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .enter(head_new),
+      .older(head_older)
+  );
+
+  eh_age_matrix #(
+      .NUM(NUM_AGENT)
+  ) u_owed_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .enter(owed_enter),
+      .older(owed_older)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ELIGIBILITY
+  // ---------------------------------------------------------------------------
+  logic [   NUM_AGENT-1:0][    OWED_W-1:0] owed_q;
+  logic [   NUM_AGENT-1:0][    OWED_W-1:0] reserved_q;
+  logic [      SLOT_W-1:0]                 reserved_total_q;
+  logic [NUM_IO_PORTS-1:0][PORT_CNT_W-1:0] port_held_q;
+  logic [NUM_IO_PORTS-1:0]                 head_owed_q;  // the port head is in the owed order
+
+  logic                                    owed_none;
+  logic                                    unreserved_ok;
+  logic [   NUM_AGENT-1:0]                 use_reserved;
+  logic [   NUM_AGENT-1:0]                 offer_ok;
+  logic [   NUM_AGENT-1:0]                 retry_ok;
+  logic [   NUM_AGENT-1:0]                 owe_join;
+  logic [   NUM_AGENT-1:0]                 grant_ok;
+
+  always_comb begin
+    owed_none = 1'b1;
+    for (int a = 0; a < NUM_AGENT; a++) begin
+      if (owed_q[a] != '0) begin
+        owed_none = 1'b0;
+      end
+    end
+  end
+
+  // a tracker beyond the reservations, and nobody waiting for one
+  assign unreserved_ok = owed_none && (alloc.agent_slots > reserved_total_q);
+
+  // A head with allow_retry set never takes a cluster reservation, which belongs to a retried request.
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      use_reserved[c] = !head[c].allow_retry && (reserved_q[c] != '0);
+      offer_ok[c] = alloc.init_done && head_valid[c] && (use_reserved[c] || unreserved_ok);
+      retry_ok[c]     = alloc.init_done && head_valid[c] && head[c].allow_retry && !unreserved_ok &&
+                        retry.room[c];
+      owe_join[c] = 1'b0;
+    end
+    for (int p = 0; p < NUM_IO_PORTS; p++) begin
+      use_reserved[NUM_CLUSTERS+p] = reserved_q[NUM_CLUSTERS+p] != '0;
+      offer_ok[NUM_CLUSTERS+p]     = alloc.init_done && head_valid[NUM_CLUSTERS+p] &&
+                                     (port_held_q[p] < PORT_CNT_W'(IO_PORT_TRK)) &&
+                                     (use_reserved[NUM_CLUSTERS+p] || unreserved_ok);
+      retry_ok[NUM_CLUSTERS+p] = 1'b0;
+      owe_join[NUM_CLUSTERS+p]     = alloc.init_done && head_valid[NUM_CLUSTERS+p] && !head_owed_q[p] &&
+                                     (port_held_q[p] < PORT_CNT_W'(IO_PORT_TRK)) &&
+                                     !use_reserved[NUM_CLUSTERS+p] && !unreserved_ok;
+    end
+  end
+
+  always_comb begin
+    for (int a = 0; a < NUM_AGENT; a++) begin
+      grant_ok[a] = alloc.init_done && (owed_q[a] != '0) && (alloc.agent_slots > reserved_total_q) &&
+                    ((a >= NUM_CLUSTERS) || retry.room[a]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ARBITRATION
+  // ---------------------------------------------------------------------------
+  logic [NUM_AGENT-1:0] offer_sel;
+  logic [NUM_AGENT-1:0] retry_pick;
+  logic [NUM_AGENT-1:0] grant;
+  logic [NUM_AGENT-1:0] retry_sel;
+  logic [NUM_AGENT-1:0] taken;
+  logic                 grant_cluster;
+
+  eh_oldest_pick #(
+      .NUM(NUM_AGENT)
+  ) u_offer_pick (
+      .request(offer_ok),
+      .older  (head_older),
+      .grant  (offer_sel)
+  );
+
+  eh_oldest_pick #(
+      .NUM(NUM_AGENT)
+  ) u_retry_pick (
+      .request(retry_ok),
+      .older  (head_older),
+      .grant  (retry_pick)
+  );
+
+  eh_oldest_pick #(
+      .NUM(NUM_AGENT)
+  ) u_grant_pick (
+      .request(grant_ok),
+      .older  (owed_older),
+      .grant  (grant)
+  );
+
+  // A grant to a cluster takes the retry path before any RetryAck, so owed credits keep moving.
+  assign grant_cluster = |grant[NUM_CLUSTERS-1:0];
+  assign retry_sel     = grant_cluster ? '0 : retry_pick;
+  assign taken         = alloc.fire ? offer_sel : '0;
+  assign pop           = taken | retry_sel;
+
+  // OFFER
+  always_comb begin
+    alloc.valid = |offer_sel;
+    alloc.req   = '0;
+    for (int a = 0; a < NUM_AGENT; a++) begin
+      if (offer_sel[a]) begin
+        alloc.req = head[a];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_IO_PORTS; p++) begin : g_io_alloc
+    assign io.alloc_valid[p] = taken[NUM_CLUSTERS+p];
+    assign io.alloc_trk[p]   = alloc.trk;
+  end
+
+  // RETRY PATH
+  logic [NUM_AGENT-1:0] message_sel;
+
+  assign message_sel = grant_cluster ? grant : retry_sel;
+
+  always_comb begin
+    retry.valid     = |message_sel;
+    retry.cluster   = '0;
+    retry.msg       = '0;
+    retry.msg.kind  = grant_cluster ? DN_PCRD_GRANT : DN_RETRY_ACK;
+    retry.msg.state = CST_I;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (message_sel[c]) begin
+        retry.cluster = 3'(c);
+      end
+      if (retry_sel[c]) begin
+        retry.msg.txn_id = head[c].txn_id;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OWED ORDER AND RESERVATIONS
+  // ---------------------------------------------------------------------------
+  logic [NUM_AGENT-1:0] joined;
+  logic [NUM_AGENT-1:0] reserved_used;
+
+  assign joined        = owe_join | retry_sel;
+  assign reserved_used = taken & use_reserved;
+
+  // an agent still owed after its grant goes to the back, behind the others
+  for (genvar a = 0; a < NUM_AGENT; a++) begin : g_owed_enter
+    assign owed_enter[a] = (joined[a] && (owed_q[a] == '0)) || (grant[a] && (owed_q[a] > OWED_W'(1)));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q           <= '0;
+      reserved_q       <= '0;
+      reserved_total_q <= '0;
+      head_owed_q      <= '0;
+    end else begin
+      for (int a = 0; a < NUM_AGENT; a++) begin
+        owed_q[a]     <= owed_q[a] + OWED_W'(joined[a]) - OWED_W'(grant[a]);
+        reserved_q[a] <= reserved_q[a] + OWED_W'(grant[a]) - OWED_W'(reserved_used[a]);
+      end
+      reserved_total_q <= reserved_total_q + SLOT_W'(|grant) - SLOT_W'(|reserved_used);
+      for (int p = 0; p < NUM_IO_PORTS; p++) begin
+        head_owed_q[p] <= !pop[NUM_CLUSTERS+p] && (head_owed_q[p] || owe_join[NUM_CLUSTERS+p]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LINK CREDITS
+  // ---------------------------------------------------------------------------
+  // The count starts full, so the link credits go out one a cycle once initialization is done.
+  logic [NUM_CLUSTERS-1:0][CREDIT_CNT_W-1:0] credit_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      cl_req_credit[c] = alloc.init_done && (credit_q[c] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        credit_q[c] <= CREDIT_CNT_W'(REQ_CREDITS);
+      end
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        credit_q[c] <= credit_q[c] + CREDIT_CNT_W'(pop[c]) - CREDIT_CNT_W'(cl_req_credit[c]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // I/O PORT TRACKERS
+  // ---------------------------------------------------------------------------
+  logic [NUM_IO_PORTS-1:0][PORT_CNT_W-1:0] port_closed;
+
+  always_comb begin
+    for (int p = 0; p < NUM_IO_PORTS; p++) begin
+      port_closed[p] = '0;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (trk.close[i] && (trk.entry[i].agent == AGENT_W'(NUM_CLUSTERS + p))) begin
+          port_closed[p] = port_closed[p] + PORT_CNT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_held_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_IO_PORTS; p++) begin
+        port_held_q[p] <= port_held_q[p] + PORT_CNT_W'(taken[NUM_CLUSTERS+p]) - port_closed[p];
+      end
+    end
+  end
+
+endmodule
