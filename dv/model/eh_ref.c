@@ -1,0 +1,1774 @@
+#include "eh_ref.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* SIZES AND ENCODINGS */
+#define MAX_CLUSTERS 8
+#define MAX_IO_PORTS 6
+#define NUM_TRK 32
+#define NUM_TXN 32
+#define NUM_AXI_ID 16
+#define LINE_BYTES 64
+#define BEATS 4
+#define BEAT_BYTES 16
+
+enum { REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_WRITE_BACK, REQ_EVICT, REQ_ATOMIC };
+enum { ATOM_ADD, ATOM_SWAP, ATOM_CAS, ATOM_SMIN, ATOM_SMAX, ATOM_UMIN, ATOM_UMAX };
+enum { SNP_INV, SNP_UNIQUE, SNP_SHARED, SNP_FWD_SHARED, SNP_FWD_UNIQUE };
+enum { RSPU_SNP_RESP, RSPU_COMP_ACK, RSPU_INV_ACK };
+enum { RSPD_COMP, RSPD_DBID_RESP, RSPD_RETRY_ACK, RSPD_PCRD_GRANT, RSPD_INV_ACK };
+enum { DATU_SNP_RESP_DATA, DATU_WRITE_DATA, DATU_ATOMIC_DATA, DATU_FWD_DATA };
+enum { DATD_COMP_DATA, DATD_ATOMIC_DATA };
+enum { CST_I, CST_SC, CST_UC, CST_UD };
+
+/* holder state the home may have granted */
+enum { ST_I, ST_S, ST_U };
+
+static const char *const req_name[] = {"ReadShared", "ReadUnique", "CleanUnique",
+                                       "WriteBack",  "Evict",      "Atomic"};
+static const char *const snp_name[] = {"SnpInv", "SnpUnique", "SnpShared", "SnpFwdShared",
+                                       "SnpFwdUnique"};
+static const char *const st_name[] = {"I", "S", "U"};
+
+/* LINE RECORDS */
+typedef struct {
+  uint8_t byte[LINE_BYTES];
+  uint64_t known; /* bit per byte */
+  uint8_t poison; /* bit per beat */
+} line_value_t;
+
+typedef struct {
+  int used;
+  uint32_t line;
+  line_value_t mem;           /* memory image as the home left it */
+  line_value_t val;           /* latest coherent value */
+  uint8_t state[MAX_CLUSTERS];
+  int owner;                  /* cluster granted U, or -1 */
+  int owner_pending;          /* data of an ex-owner still in flight */
+} line_t;
+
+static line_t *line_table;
+static uint32_t line_capacity;
+static uint32_t line_count;
+
+/* REQUESTS */
+typedef struct {
+  int valid;
+  int opcode;
+  uint32_t addr;
+  int allow_retry;
+  int atomic_op;
+  int atomic_size;
+  int htid;          /* bound tracker, or -1 */
+} request_t;
+
+/* TRANSACTIONS */
+enum { TK_UNKNOWN, TK_CLUSTER };
+
+typedef struct {
+  int open;
+  int first_cycle;
+  int line_known;
+  uint32_t line;
+  int kind;
+  int req_cluster;
+  int req_txn;
+  int req_op;
+  uint32_t req_addr;
+  int atomic_op;
+  int atomic_size;
+  uint8_t snap[MAX_CLUSTERS];
+
+  /* snoops */
+  int8_t snp_op[MAX_CLUSTERS];
+  uint8_t snp_was[MAX_CLUSTERS];
+  uint8_t snp_done[MAX_CLUSTERS];
+  uint8_t snp_resp[MAX_CLUSTERS];     /* SnpResp or InvAck seen */
+  uint8_t snp_fwd[MAX_CLUSTERS];
+  uint8_t snp_held[MAX_CLUSTERS];
+  uint8_t snp_dirty[MAX_CLUSTERS];
+  uint8_t snp_beats[MAX_CLUSTERS];    /* next data beat expected */
+  line_value_t snp_data[MAX_CLUSTERS];
+  int fwd_state;
+  int inv_sent;                       /* SnpInv to clusters other than the requester */
+  int invack_received;
+  int invack_relayed;
+
+  /* completion */
+  int comp_count;
+  int comp_kind;                      /* RSPD_COMP, RSPD_DBID_RESP or DATD_* + 8 */
+  int comp_state;
+  int ack_count;
+  int compdata_beats;                 /* mask of beats sent */
+  int compack;
+  int dbid;
+  int wb_was_owner;
+  int wd_beats;
+  int still_valid;
+  line_value_t wd;
+  int operand;
+  uint32_t operand_word[4];
+  int atomic_applied;
+  int atomic_err;
+  uint8_t atomic_old[8];
+  uint8_t atomic_old_poison;
+  int atomic_out;
+
+  /* memory */
+  int ar;
+  int r_beats;
+  int aw;
+  int aw_alone;                       /* the write opened the transaction */
+  int w_beats;
+  int b;
+  int need_write;                     /* dirty data taken that memory must receive */
+  line_value_t slot;
+  uint8_t slot_source[BEATS];         /* 0 none, 1 memory, 2 cluster */
+} trk_t;
+
+/* I/O WRITES AND READS */
+typedef struct io_write {
+  struct io_write *next;
+  int port;
+  int id;
+  uint32_t line;
+  uint8_t byte[LINE_BYTES];
+  uint64_t mask;
+} io_write_t;
+
+typedef struct {
+  uint32_t addr;
+  int len;
+  int size;
+  int burst;
+  int id;
+  int beat;
+  int seq;
+} axi_burst_t;
+
+#define AXI_QUEUE 256
+
+typedef struct {
+  axi_burst_t aw[AXI_QUEUE];
+  int aw_head, aw_tail;
+  io_write_t *building;     /* entry collecting beats of the current line */
+  int b_owed[NUM_AXI_ID];   /* bursts whose last W beat was seen, per ID */
+  int aw_count[NUM_AXI_ID];
+  int b_count[NUM_AXI_ID];
+  axi_burst_t ar[AXI_QUEUE];
+  int ar_head, ar_tail;
+  int seq;
+} io_port_t;
+
+/* MEMORY WRITES */
+typedef struct {
+  int htid;
+  uint32_t addr;
+  int len;
+} mem_aw_t;
+
+typedef struct {
+  uint32_t word[4];
+  int strb;
+  int last;
+  int user;
+} mem_w_t;
+
+#define MEM_QUEUE 512
+
+/* MODEL STATE */
+static int num_clusters = MAX_CLUSTERS;
+static int num_io_ports = 2;
+static int now;
+static int verbose;
+static int error_total;
+
+static request_t requests[MAX_CLUSTERS][NUM_TXN];
+static int credits_owed[MAX_CLUSTERS];
+static int credits_held[MAX_CLUSTERS];
+static trk_t trk[NUM_TRK];
+
+static int dn_msg_htid[MAX_CLUSTERS];   /* DAT down message in progress, or -1 */
+static int dn_msg_beats[MAX_CLUSTERS];
+
+static mem_aw_t mem_aw_queue[MEM_QUEUE];
+static int mem_aw_head, mem_aw_tail;
+static mem_w_t mem_w_queue[MEM_QUEUE];
+static int mem_w_head, mem_w_tail;
+static int mem_w_beat;
+static int mem_ar_open[NUM_TRK];
+static uint32_t mem_ar_line[NUM_TRK];
+
+static io_port_t io_ports[MAX_IO_PORTS];
+static io_write_t *io_pending;
+
+/* ERROR QUEUE */
+#define ERROR_QUEUE 256
+#define ERROR_TEXT 320
+
+static char error_queue[ERROR_QUEUE][ERROR_TEXT];
+static int error_head, error_tail;
+static int call_errors;
+static char error_out[ERROR_TEXT];
+
+static void error_at(int cluster, int has_line, uint32_t line, const char *format, ...) {
+  char text[ERROR_TEXT - 64];
+  char cluster_text[12] = "-";
+  char line_text[16] = "-";
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+
+  error_total++;
+  call_errors++;
+  if (error_tail - error_head >= ERROR_QUEUE) return;
+  if (cluster >= 0) snprintf(cluster_text, sizeof cluster_text, "%d", cluster);
+  if (has_line) snprintf(line_text, sizeof line_text, "0x%07x", line);
+  snprintf(error_queue[error_tail % ERROR_QUEUE], ERROR_TEXT, "cycle %d cluster %s line %s: %s", now,
+           cluster_text, line_text, text);
+  error_tail++;
+}
+
+#define ERR_LINE(cl, ln, ...) error_at((cl), 1, (ln), __VA_ARGS__)
+#define ERR(cl, ...) error_at((cl), 0, 0, __VA_ARGS__)
+
+static void trace(const char *format, ...) {
+  va_list args;
+  if (!verbose) return;
+  printf("eh_ref %d: ", now);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+}
+
+int eh_ref_error_count(void) { return error_total; }
+
+int eh_ref_pending_errors(void) { return error_tail - error_head; }
+
+const char *eh_ref_next_error(void) {
+  if (error_head == error_tail) return "";
+  memcpy(error_out, error_queue[error_head % ERROR_QUEUE], ERROR_TEXT);
+  error_head++;
+  return error_out;
+}
+
+void eh_ref_set_verbose(int level) { verbose = level; }
+
+/* LINE TABLE */
+static uint32_t line_hash(uint32_t line) { return (line * 2654435761u) >> 7; }
+
+static line_t *line_lookup(uint32_t line, int create) {
+  uint32_t index;
+  if (line_capacity == 0 || (create && (line_count + 1) * 2 > line_capacity)) {
+    uint32_t old_capacity = line_capacity;
+    line_t *old_table = line_table;
+    uint32_t i;
+    line_capacity = old_capacity ? old_capacity * 2 : 4096;
+    line_table = (line_t *)calloc(line_capacity, sizeof *line_table);
+    if (!line_table) {
+      fprintf(stderr, "eh_ref: out of memory\n");
+      exit(2);
+    }
+    for (i = 0; i < old_capacity; i++) {
+      if (!old_table[i].used) continue;
+      index = line_hash(old_table[i].line) & (line_capacity - 1);
+      while (line_table[index].used) index = (index + 1) & (line_capacity - 1);
+      line_table[index] = old_table[i];
+    }
+    free(old_table);
+  }
+  index = line_hash(line) & (line_capacity - 1);
+  while (line_table[index].used) {
+    if (line_table[index].line == line) return &line_table[index];
+    index = (index + 1) & (line_capacity - 1);
+  }
+  if (!create) return NULL;
+  memset(&line_table[index], 0, sizeof line_table[index]);
+  line_table[index].used = 1;
+  line_table[index].line = line;
+  line_table[index].owner = -1;
+  line_count++;
+  return &line_table[index];
+}
+
+static line_t *line_get(uint32_t line) { return line_lookup(line & 0x3ffffffu, 1); }
+
+static int value_known(const line_t *l) { return l->owner < 0 && !l->owner_pending; }
+
+static void value_from_words(line_value_t *v, int beat, const uint32_t *data, int poison) {
+  int i;
+  for (i = 0; i < BEAT_BYTES; i++) {
+    v->byte[beat * BEAT_BYTES + i] = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
+  }
+  v->known |= 0xffffull << (beat * BEAT_BYTES);
+  v->poison = (uint8_t)((v->poison & ~(1u << beat)) | ((poison ? 1u : 0u) << beat));
+}
+
+/* compare one beat of data against known bytes of a value, returns the first differing byte or -1 */
+static int beat_differs(const line_value_t *v, int beat, const uint32_t *data, uint32_t lanes) {
+  int i;
+  for (i = 0; i < BEAT_BYTES; i++) {
+    int pos = beat * BEAT_BYTES + i;
+    uint8_t got = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
+    if (!(lanes & (1u << i))) continue;
+    if (!(v->known & (1ull << pos))) continue;
+    if (v->byte[pos] != got) return i;
+  }
+  return -1;
+}
+
+static int value_differs(const line_value_t *a, const line_value_t *b) {
+  int i;
+  for (i = 0; i < LINE_BYTES; i++)
+    if ((a->known & b->known & (1ull << i)) && a->byte[i] != b->byte[i]) return 1;
+  return 0;
+}
+
+static uint8_t data_byte(const uint32_t *data, int i) { return (uint8_t)(data[i / 4] >> (8 * (i % 4))); }
+
+static void check_single_writer(line_t *l, int cluster) {
+  int c, unique = 0, shared = 0;
+  for (c = 0; c < num_clusters; c++) {
+    if (l->state[c] == ST_U) unique++;
+    if (l->state[c] == ST_S) shared++;
+  }
+  if (unique > 1 || (unique == 1 && shared > 0))
+    ERR_LINE(cluster, l->line, "line held unique by %d and shared by %d clusters at once", unique, shared);
+}
+
+/* TRANSACTION STATE */
+static void trk_reset(trk_t *t) {
+  memset(t, 0, sizeof *t);
+  t->req_cluster = -1;
+  t->req_op = -1;
+  memset(t->snp_op, -1, sizeof t->snp_op);
+}
+
+static void trk_open(int htid) {
+  trk_t *t = &trk[htid];
+  trk_reset(t);
+  t->open = 1;
+  t->first_cycle = now;
+}
+
+static void trk_set_line(trk_t *t, uint32_t line) {
+  line_t *l;
+  t->line_known = 1;
+  t->line = line;
+  l = line_get(line);
+  memcpy(t->snap, l->state, sizeof t->snap);
+}
+
+static int snoops_done(const trk_t *t) {
+  int c;
+  for (c = 0; c < num_clusters; c++)
+    if (t->snp_op[c] >= 0 && !t->snp_done[c]) return 0;
+  return 1;
+}
+
+static int memory_done(const trk_t *t) {
+  if (t->ar && t->r_beats < BEATS) return 0;
+  if (t->aw && !t->b) return 0;
+  if (t->need_write && !t->b) return 0;
+  return 1;
+}
+
+static int completion_done(const trk_t *t) {
+  switch (t->req_op) {
+    case REQ_READ_SHARED:
+    case REQ_READ_UNIQUE:
+    case REQ_CLEAN_UNIQUE:
+      if (t->comp_count == 0 || !t->compack) return 0;
+      if (t->comp_kind == 8 + DATD_COMP_DATA && t->compdata_beats != 0xf) return 0;
+      return t->invack_relayed == t->ack_count;
+    case REQ_WRITE_BACK:
+      return t->dbid && t->wd_beats == BEATS;
+    case REQ_EVICT:
+      return t->comp_count > 0;
+    case REQ_ATOMIC:
+      return t->dbid && t->operand && t->atomic_out && (t->atomic_err || t->b);
+    default:
+      return 0;
+  }
+}
+
+static int trk_done(const trk_t *t) {
+  if (!snoops_done(t) || !memory_done(t)) return 0;
+  if (t->kind == TK_CLUSTER) return completion_done(t);
+  return 1;
+}
+
+static const char *trk_missing(const trk_t *t, char *buf, size_t size) {
+  int c;
+  size_t n = 0;
+  buf[0] = 0;
+  for (c = 0; c < num_clusters; c++)
+    if (t->snp_op[c] >= 0 && !t->snp_done[c])
+      n += (size_t)snprintf(buf + n, size - n, " answer to %s at cluster %d,", snp_name[t->snp_op[c]], c);
+  if (t->ar && t->r_beats < BEATS && n < size) n += (size_t)snprintf(buf + n, size - n, " memory read data,");
+  if ((t->aw || t->need_write) && !t->b && n < size)
+    n += (size_t)snprintf(buf + n, size - n, " memory write and its response,");
+  if (t->kind == TK_CLUSTER && !completion_done(t) && n < size) {
+    if (t->comp_count == 0 && !t->dbid)
+      n += (size_t)snprintf(buf + n, size - n, " completion,");
+    else if (t->req_op <= REQ_CLEAN_UNIQUE && !t->compack)
+      n += (size_t)snprintf(buf + n, size - n, " CompAck,");
+    if (t->req_op <= REQ_CLEAN_UNIQUE && t->invack_relayed != t->ack_count && n < size)
+      n += (size_t)snprintf(buf + n, size - n, " %d of %d relayed InvAcks,", t->invack_relayed, t->ack_count);
+    if (t->comp_kind == 8 + DATD_COMP_DATA && t->compdata_beats != 0xf && n < size)
+      n += (size_t)snprintf(buf + n, size - n, " CompData beats,");
+    if (t->req_op == REQ_WRITE_BACK && t->dbid && t->wd_beats < BEATS && n < size)
+      n += (size_t)snprintf(buf + n, size - n, " WriteData,");
+    if (t->req_op == REQ_ATOMIC && t->dbid && !t->operand && n < size)
+      n += (size_t)snprintf(buf + n, size - n, " atomic operand,");
+    if (t->req_op == REQ_ATOMIC && !t->atomic_out && n < size)
+      n += (size_t)snprintf(buf + n, size - n, " AtomicData,");
+  }
+  if (n > 0) buf[n - 1] = 0;
+  return buf;
+}
+
+/* snoop kinds the flow needs, from the holders when the transaction started */
+static void check_flow(int htid, trk_t *t) {
+  int c, requester = t->req_cluster;
+  int plain_read = t->req_op == REQ_READ_UNIQUE ||
+                   (t->req_op == REQ_CLEAN_UNIQUE && t->comp_kind == 8 + DATD_COMP_DATA);
+  int forwarded = 0;
+
+  for (c = 0; c < num_clusters; c++) {
+    int want = -1;
+    if (c == requester && t->req_op != REQ_ATOMIC) {
+      if (t->snp_op[c] >= 0)
+        ERR_LINE(c, t->line, "htid %d snooped its own requester with %s", htid, snp_name[t->snp_op[c]]);
+      continue;
+    }
+    switch (t->req_op) {
+      case REQ_READ_SHARED:
+        if (t->snap[c] == ST_U) want = SNP_FWD_SHARED;
+        break;
+      case REQ_READ_UNIQUE:
+      case REQ_CLEAN_UNIQUE:
+        if (t->snap[c] == ST_U) want = SNP_FWD_UNIQUE;
+        if (t->snap[c] == ST_S) want = SNP_INV;
+        break;
+      case REQ_ATOMIC:
+        if (t->snap[c] == ST_U) want = SNP_UNIQUE;
+        if (t->snap[c] == ST_S) want = SNP_INV;
+        break;
+      default:
+        break;
+    }
+    if (t->snp_op[c] != want) {
+      ERR_LINE(c, t->line, "htid %d %s from cluster %d: expected %s to cluster %d (held %s), saw %s", htid,
+               req_name[t->req_op], requester, want < 0 ? "no snoop" : snp_name[want], c, st_name[t->snap[c]],
+               t->snp_op[c] < 0 ? "none" : snp_name[t->snp_op[c]]);
+    }
+    if (t->snp_op[c] >= SNP_FWD_SHARED && t->snp_fwd[c]) forwarded = 1;
+  }
+
+  if (t->req_op == REQ_READ_SHARED || plain_read) {
+    if (!forwarded && !t->ar)
+      ERR_LINE(requester, t->line, "htid %d %s answered with data but memory was never read", htid,
+               req_name[t->req_op]);
+  }
+  if (t->req_op == REQ_READ_UNIQUE || t->req_op == REQ_CLEAN_UNIQUE) {
+    if (t->ack_count != t->inv_sent)
+      ERR_LINE(requester, t->line, "htid %d ack_count %d but %d SnpInv were sent to other clusters", htid,
+               t->ack_count, t->inv_sent);
+  }
+  if ((t->req_op == REQ_WRITE_BACK || t->req_op == REQ_EVICT) && t->ar)
+    ERR_LINE(requester, t->line, "htid %d %s read memory", htid, req_name[t->req_op]);
+  if (t->req_op == REQ_WRITE_BACK && !t->still_valid && t->aw)
+    ERR_LINE(requester, t->line, "htid %d WriteBack with stale data wrote memory", htid);
+  if (t->req_op == REQ_WRITE_BACK && t->still_valid && !t->aw)
+    ERR_LINE(requester, t->line, "htid %d WriteBack with valid data never wrote memory", htid);
+  if (t->req_op == REQ_EVICT && t->aw) ERR_LINE(requester, t->line, "htid %d Evict wrote memory", htid);
+}
+
+static void trk_close(int htid, const char *why) {
+  trk_t *t = &trk[htid];
+  char missing[256];
+  if (!t->open) return;
+  if (!trk_done(t)) {
+    ERR(t->req_cluster, "htid %d (line 0x%07x, opened cycle %d, %s) %s with%s outstanding", htid, t->line,
+        t->first_cycle, t->kind == TK_CLUSTER ? req_name[t->req_op] : "home-internal or I/O", why,
+        trk_missing(t, missing, sizeof missing));
+    if (t->kind == TK_CLUSTER && snoops_done(t) && t->comp_count) check_flow(htid, t);
+  } else if (t->kind == TK_CLUSTER) {
+    check_flow(htid, t);
+  }
+  if (t->ar && t->r_beats < BEATS) mem_ar_open[htid] = 0;
+  trace("htid %d closed (%s)", htid, why);
+  trk_reset(t);
+}
+
+static void trk_retire_if_done(int htid) {
+  if (trk[htid].open && trk[htid].kind == TK_CLUSTER && trk_done(&trk[htid])) trk_close(htid, "closed");
+}
+
+/*
+ * Find the transaction a message out of the home belongs to. A closed htid opens a new one. An open htid
+ * whose record conflicts with the message is taken as reused: that is legal only if the old one was done.
+ */
+static trk_t *trk_for_output(int htid, int has_line, uint32_t line, int cluster, int txn) {
+  trk_t *t = &trk[htid];
+  int conflict = 0;
+  if (t->open) {
+    if (has_line && t->line_known && t->line != line) conflict = 1;
+    if (cluster >= 0 && t->kind == TK_CLUSTER && (t->req_cluster != cluster || t->req_txn != txn)) conflict = 1;
+    if (cluster >= 0 && t->kind == TK_UNKNOWN && t->line_known && trk_done(t) && !t->ar) conflict = 1;
+    if (conflict) trk_close(htid, "reused");
+  }
+  if (!t->open) trk_open(htid);
+  if (has_line && !t->line_known) trk_set_line(t, line);
+  return t;
+}
+
+static int bind_request(int htid, trk_t *t, int cluster, int txn) {
+  request_t *r = &requests[cluster][txn];
+  uint32_t line = r->addr >> 6;
+  if (t->kind == TK_CLUSTER) return 1;
+  if (!r->valid) return 0;
+  if (r->htid >= 0 && r->htid != htid) return 0;
+  if (t->line_known && t->line != line) return 0;
+  if (!t->line_known) trk_set_line(t, line);
+  t->kind = TK_CLUSTER;
+  t->req_cluster = cluster;
+  t->req_txn = txn;
+  t->req_op = r->opcode;
+  t->req_addr = r->addr;
+  t->atomic_op = r->atomic_op;
+  t->atomic_size = r->atomic_size;
+  r->htid = htid;
+  return 1;
+}
+
+/* SETUP */
+static void io_clear(void) {
+  io_write_t *w = io_pending, *next;
+  int p;
+  while (w) {
+    next = w->next;
+    free(w);
+    w = next;
+  }
+  io_pending = NULL;
+  for (p = 0; p < MAX_IO_PORTS; p++) {
+    free(io_ports[p].building);
+  }
+  memset(io_ports, 0, sizeof io_ports);
+}
+
+void eh_ref_reset(void) {
+  int h, c;
+  memset(requests, 0, sizeof requests);
+  memset(credits_owed, 0, sizeof credits_owed);
+  memset(credits_held, 0, sizeof credits_held);
+  for (h = 0; h < NUM_TRK; h++) trk_reset(&trk[h]);
+  for (c = 0; c < MAX_CLUSTERS; c++) {
+    dn_msg_htid[c] = -1;
+    dn_msg_beats[c] = 0;
+  }
+  mem_aw_head = mem_aw_tail = 0;
+  mem_w_head = mem_w_tail = 0;
+  mem_w_beat = 0;
+  memset(mem_ar_open, 0, sizeof mem_ar_open);
+  io_clear();
+
+  /* writes cut short by the reset leave memory unknown, so the model learns every line again */
+  free(line_table);
+  line_table = NULL;
+  line_capacity = 0;
+  line_count = 0;
+}
+
+void eh_ref_init(int clusters, int io_ports_count) {
+  num_clusters = clusters < 1 ? 1 : clusters > MAX_CLUSTERS ? MAX_CLUSTERS : clusters;
+  num_io_ports = io_ports_count < 0 ? 0 : io_ports_count > MAX_IO_PORTS ? MAX_IO_PORTS : io_ports_count;
+  now = 0;
+  error_total = 0;
+  error_head = error_tail = 0;
+  eh_ref_reset();
+}
+
+void eh_ref_cycle(int cycle) { now = cycle; }
+
+static int begin_call(void) {
+  call_errors = 0;
+  return 0;
+}
+
+static int cluster_ok(int cluster) {
+  if (cluster >= 0 && cluster < num_clusters) return 1;
+  ERR(-1, "message on cluster link %d, which does not exist", cluster);
+  return 0;
+}
+
+/* REQ */
+int eh_ref_req(int cluster, int opcode, int txn_id, uint32_t addr, int allow_retry, int atomic_op,
+               int atomic_size) {
+  request_t *r;
+  int t;
+  begin_call();
+  if (!cluster_ok(cluster)) return call_errors;
+  trace("REQ c%d %s txn %d addr 0x%08x retry %d", cluster, opcode <= REQ_ATOMIC ? req_name[opcode] : "?",
+        txn_id, addr, allow_retry);
+  if (opcode > REQ_ATOMIC) {
+    ERR_LINE(cluster, addr >> 6, "request with unknown opcode %d", opcode);
+    return call_errors;
+  }
+  r = &requests[cluster][txn_id & (NUM_TXN - 1)];
+  if (r->valid) ERR_LINE(cluster, addr >> 6, "request reuses txn_id %d, which is still outstanding", txn_id);
+  for (t = 0; t < NUM_TXN; t++) {
+    request_t *o = &requests[cluster][t];
+    if (o->valid && t != txn_id && (o->addr >> 6) == (addr >> 6))
+      ERR_LINE(cluster, addr >> 6, "second outstanding request to one line (txn %d and %d)", t, txn_id);
+  }
+  if (!allow_retry) {
+    if (credits_held[cluster] == 0)
+      ERR_LINE(cluster, addr >> 6, "request without allow_retry sent while holding no protocol credit");
+    else
+      credits_held[cluster]--;
+  }
+  if (opcode != REQ_ATOMIC && (addr & 63))
+    ERR_LINE(cluster, addr >> 6, "%s address 0x%08x is not line aligned", req_name[opcode], addr);
+  memset(r, 0, sizeof *r);
+  r->valid = 1;
+  r->opcode = opcode;
+  r->addr = addr;
+  r->allow_retry = allow_retry;
+  r->atomic_op = atomic_op;
+  r->atomic_size = atomic_size;
+  r->htid = -1;
+  return call_errors;
+}
+
+/* SNP */
+int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, int req_txn) {
+  trk_t *t;
+  line_t *l;
+  begin_call();
+  if (!cluster_ok(cluster)) return call_errors;
+  line &= 0x3ffffffu;
+  htid &= NUM_TRK - 1;
+  trace("SNP c%d %s htid %d line 0x%07x req %d/%d", cluster, opcode <= SNP_FWD_UNIQUE ? snp_name[opcode] : "?",
+        htid, line, req_agent, req_txn);
+  if (opcode > SNP_FWD_UNIQUE) {
+    ERR_LINE(cluster, line, "snoop with unknown opcode %d", opcode);
+    return call_errors;
+  }
+
+  t = trk_for_output(htid, 1, line, -1, 0);
+  if (t->snp_op[cluster] >= 0) {
+    if (trk_done(t)) {
+      trk_close(htid, "reused");
+      t = trk_for_output(htid, 1, line, -1, 0);
+    } else {
+      ERR_LINE(cluster, line, "htid %d sent a second snoop (%s) to one cluster", htid, snp_name[opcode]);
+    }
+  }
+
+  /* forwards and SnpInv name the requester */
+  if ((opcode == SNP_FWD_SHARED || opcode == SNP_FWD_UNIQUE || opcode == SNP_INV) && req_agent < num_clusters &&
+      req_agent >= 0 && t->kind == TK_UNKNOWN) {
+    request_t *r = &requests[req_agent][req_txn & (NUM_TXN - 1)];
+    if (r->valid && (r->addr >> 6) == line && r->htid < 0) bind_request(htid, t, req_agent, req_txn);
+  }
+  if ((opcode == SNP_FWD_SHARED || opcode == SNP_FWD_UNIQUE)) {
+    if (t->kind != TK_CLUSTER || t->req_cluster != req_agent)
+      ERR_LINE(cluster, line, "htid %d %s names requester %d/%d, which has no request to this line", htid,
+               snp_name[opcode], req_agent, req_txn);
+  }
+  if (t->kind == TK_CLUSTER && cluster == t->req_cluster && t->req_op != REQ_ATOMIC)
+    ERR_LINE(cluster, line, "htid %d %s sent to its own requester", htid, snp_name[opcode]);
+
+  l = line_get(line);
+  t->snp_op[cluster] = (int8_t)opcode;
+  t->snp_was[cluster] = l->state[cluster];
+  t->snp_beats[cluster] = 0;
+  if (opcode == SNP_INV && (t->kind != TK_CLUSTER || cluster != t->req_cluster)) t->inv_sent++;
+
+  /* the home drops or downgrades the holder when it snoops */
+  switch (opcode) {
+    case SNP_INV:
+      if (l->state[cluster] == ST_U)
+        ERR_LINE(cluster, line, "SnpInv sent to the unique owner, whose dirty data would be dropped");
+      l->state[cluster] = ST_I;
+      break;
+    case SNP_UNIQUE:
+    case SNP_FWD_UNIQUE:
+      l->state[cluster] = ST_I;
+      break;
+    case SNP_SHARED:
+    case SNP_FWD_SHARED:
+      if (l->state[cluster] == ST_U) l->state[cluster] = ST_S;
+      break;
+    default:
+      break;
+  }
+  if ((opcode == SNP_FWD_SHARED || opcode == SNP_FWD_UNIQUE) && t->snp_was[cluster] != ST_U)
+    ERR_LINE(cluster, line, "htid %d %s to a cluster that does not own the line (held %s)", htid,
+             snp_name[opcode], st_name[t->snp_was[cluster]]);
+  if (l->owner == cluster) {
+    l->owner = -1;
+    l->owner_pending++;
+  }
+  return call_errors;
+}
+
+/* SNOOP ANSWERS */
+static void owner_answered(trk_t *t, int cluster, const line_value_t *data) {
+  line_t *l = line_get(t->line);
+  if (t->snp_was[cluster] != ST_U) return;
+  if (l->owner_pending > 0) l->owner_pending--;
+  if (data) {
+    l->val = *data;
+    if (t->snp_op[cluster] != SNP_FWD_UNIQUE) t->need_write |= t->snp_dirty[cluster];
+  }
+}
+
+static void snoop_finish(int htid, trk_t *t, int cluster) {
+  line_t *l;
+  int op = t->snp_op[cluster];
+  int has_data = t->snp_beats[cluster] == BEATS;
+  if (t->snp_done[cluster]) return;
+  if (op == SNP_INV) {
+    if (!t->snp_resp[cluster]) return;
+  } else if (op == SNP_UNIQUE || op == SNP_SHARED) {
+    if (!t->snp_resp[cluster] && !has_data) return;
+  } else {
+    if (!t->snp_resp[cluster]) return;
+    if (t->snp_fwd[cluster] && !has_data) return;
+  }
+  t->snp_done[cluster] = 1;
+  l = line_get(t->line);
+  if (has_data && op >= SNP_FWD_SHARED && t->snp_was[cluster] == ST_U && !t->snp_dirty[cluster] &&
+      value_differs(&l->val, &t->snp_data[cluster]))
+    ERR_LINE(cluster, t->line, "htid %d FwdData from a clean owner differs from the line's last value", htid);
+  if ((op == SNP_SHARED || op == SNP_FWD_SHARED) && !t->snp_held[cluster] && l->state[cluster] == ST_S)
+    l->state[cluster] = ST_I;
+  owner_answered(t, cluster, has_data ? &t->snp_data[cluster] : NULL);
+  trace("htid %d snoop of cluster %d answered", htid, cluster);
+}
+
+int eh_ref_rsp_up(int cluster, int opcode, int htid, int held, int dirty, int fwd, int shared) {
+  trk_t *t;
+  begin_call();
+  if (!cluster_ok(cluster)) return call_errors;
+  htid &= NUM_TRK - 1;
+  t = &trk[htid];
+  trace("RSPU c%d op %d htid %d held %d dirty %d fwd %d shared %d", cluster, opcode, htid, held, dirty, fwd,
+        shared);
+  if (!t->open) {
+    ERR(cluster, "RSP up opcode %d for htid %d, which has no open transaction", opcode, htid);
+    return call_errors;
+  }
+  switch (opcode) {
+    case RSPU_COMP_ACK:
+      if (t->kind != TK_CLUSTER || t->req_cluster != cluster || t->comp_count == 0 || t->req_op > REQ_CLEAN_UNIQUE) {
+        ERR_LINE(cluster, t->line, "CompAck for htid %d, which sent this cluster no read completion", htid);
+      } else if (t->compack) {
+        ERR_LINE(cluster, t->line, "second CompAck for htid %d", htid);
+      } else {
+        if (t->comp_kind == 8 + DATD_COMP_DATA && t->compdata_beats != 0xf)
+          ERR_LINE(cluster, t->line, "CompAck for htid %d before all CompData beats", htid);
+        if (t->invack_relayed < t->ack_count)
+          ERR_LINE(cluster, t->line, "CompAck for htid %d after %d of %d InvAcks", htid, t->invack_relayed,
+                   t->ack_count);
+        t->compack = 1;
+        requests[cluster][t->req_txn].valid = 0;
+      }
+      break;
+    case RSPU_INV_ACK:
+      if (t->snp_op[cluster] != SNP_INV || t->snp_resp[cluster]) {
+        ERR_LINE(cluster, t->line, "InvAck for htid %d, which has no SnpInv waiting at this cluster", htid);
+        break;
+      }
+      t->snp_resp[cluster] = 1;
+      t->snp_held[cluster] = (uint8_t)held;
+      if (cluster != t->req_cluster) t->invack_received++;
+      snoop_finish(htid, t, cluster);
+      break;
+    case RSPU_SNP_RESP:
+      if (t->snp_op[cluster] < SNP_UNIQUE || t->snp_resp[cluster] ||
+          (t->snp_op[cluster] <= SNP_SHARED && t->snp_beats[cluster] > 0)) {
+        ERR_LINE(cluster, t->line, "SnpResp for htid %d, which has no snoop waiting for it at this cluster", htid);
+        break;
+      }
+      if (t->snp_op[cluster] <= SNP_SHARED && (dirty || fwd))
+        ERR_LINE(cluster, t->line, "SnpResp without data claims dirty %d fwd %d", dirty, fwd);
+      t->snp_resp[cluster] = 1;
+      t->snp_held[cluster] = (uint8_t)(held && shared);
+      t->snp_fwd[cluster] = (uint8_t)fwd;
+      if (t->snp_op[cluster] >= SNP_FWD_SHARED) t->snp_dirty[cluster] = (uint8_t)dirty;
+      snoop_finish(htid, t, cluster);
+      break;
+    default:
+      ERR(cluster, "RSP up with unknown opcode %d", opcode);
+      break;
+  }
+  trk_retire_if_done(htid);
+  return call_errors;
+}
+
+/* DAT UP */
+static void atomic_try_apply(int htid, trk_t *t);
+
+int eh_ref_dat_up(int cluster, int opcode, int htid, int beat, int state, int dirty, int shared,
+                  int still_valid, int poison, const uint32_t *data) {
+  trk_t *t;
+  line_t *l;
+  begin_call();
+  if (!cluster_ok(cluster)) return call_errors;
+  htid &= NUM_TRK - 1;
+  beat &= BEATS - 1;
+  t = &trk[htid];
+  trace("DATU c%d op %d htid %d beat %d state %d dirty %d sv %d poison %d data %08x", cluster, opcode, htid, beat,
+        state, dirty, still_valid, poison, data[0]);
+  if (!t->open) {
+    ERR(cluster, "DAT up opcode %d for htid %d, which has no open transaction", opcode, htid);
+    return call_errors;
+  }
+  l = line_get(t->line);
+  switch (opcode) {
+    case DATU_SNP_RESP_DATA:
+    case DATU_FWD_DATA: {
+      int fwd = opcode == DATU_FWD_DATA;
+      int op = t->snp_op[cluster];
+      int legal = fwd ? (op == SNP_FWD_SHARED || op == SNP_FWD_UNIQUE) : (op == SNP_UNIQUE || op == SNP_SHARED);
+      if (!legal || t->snp_done[cluster] || (!fwd && t->snp_resp[cluster])) {
+        ERR_LINE(cluster, t->line, "%s beat for htid %d, which has no snoop waiting for it at this cluster",
+                 fwd ? "FwdData" : "SnpRespData", htid);
+        break;
+      }
+      if (beat != t->snp_beats[cluster]) {
+        ERR_LINE(cluster, t->line, "data beat %d for htid %d where beat %d was due", beat, htid,
+                 t->snp_beats[cluster]);
+      }
+      if (t->snp_beats[cluster] == 0) t->snp_data[cluster] = l->val;
+      value_from_words(&t->snp_data[cluster], beat, data, poison);
+      t->slot_source[beat] = 2;
+      value_from_words(&t->slot, beat, data, poison);
+      if (fwd && beat == 0) t->fwd_state = state;
+      if (!fwd) {
+        t->snp_dirty[cluster] = (uint8_t)dirty;
+        t->snp_held[cluster] = (uint8_t)shared;
+      }
+      if (t->snp_was[cluster] != ST_U && !fwd)
+        ERR_LINE(cluster, t->line, "SnpRespData from a cluster that did not own the line");
+      t->snp_beats[cluster]++;
+      if (t->snp_beats[cluster] == BEATS) {
+        snoop_finish(htid, t, cluster);
+      }
+      break;
+    }
+    case DATU_WRITE_DATA:
+      if (t->kind != TK_CLUSTER || t->req_cluster != cluster || t->req_op != REQ_WRITE_BACK || !t->dbid ||
+          t->wd_beats >= BEATS) {
+        ERR_LINE(cluster, t->line, "WriteData for htid %d, which did not ask this cluster for it", htid);
+        break;
+      }
+      if (beat != t->wd_beats) ERR_LINE(cluster, t->line, "WriteData beat %d where %d was due", beat, t->wd_beats);
+      if (t->wd_beats == 0) {
+        t->still_valid = still_valid;
+        t->wd = l->val;
+        if (still_valid && !t->wb_was_owner)
+          ERR_LINE(cluster, t->line, "WriteData still_valid from a cluster that had lost the line");
+      } else if (t->still_valid != still_valid) {
+        ERR_LINE(cluster, t->line, "still_valid changes inside one WriteData message");
+      }
+      value_from_words(&t->wd, beat, data, poison);
+      value_from_words(&t->slot, beat, data, poison);
+      t->slot_source[beat] = 2;
+      t->wd_beats++;
+      if (t->wd_beats == BEATS) {
+        if (t->wb_was_owner && l->owner_pending > 0) l->owner_pending--;
+        if (t->still_valid) {
+          l->val = t->wd;
+          t->need_write = 1;
+        }
+        requests[cluster][t->req_txn].valid = 0;
+      }
+      break;
+    case DATU_ATOMIC_DATA:
+      if (t->kind != TK_CLUSTER || t->req_cluster != cluster || t->req_op != REQ_ATOMIC || !t->dbid ||
+          t->operand) {
+        ERR_LINE(cluster, t->line, "atomic operand for htid %d, which did not ask this cluster for it", htid);
+        break;
+      }
+      memcpy(t->operand_word, data, sizeof t->operand_word);
+      t->operand = 1;
+      break;
+    default:
+      ERR(cluster, "DAT up with unknown opcode %d", opcode);
+      break;
+  }
+  trk_retire_if_done(htid);
+  return call_errors;
+}
+
+/* GRANTS */
+static int others_hold(const line_t *l, int requester, int unique_only) {
+  int c;
+  for (c = 0; c < num_clusters; c++) {
+    if (c == requester) continue;
+    if (l->state[c] == ST_U || (!unique_only && l->state[c] == ST_S)) return c;
+  }
+  return -1;
+}
+
+static void grant(int htid, trk_t *t, int unique) {
+  line_t *l = line_get(t->line);
+  int requester = t->req_cluster;
+  int other = others_hold(l, requester, !unique);
+  if (other >= 0)
+    ERR_LINE(requester, t->line, "htid %d grants %s while cluster %d still holds the line %s without a snoop",
+             htid, unique ? "unique" : "shared", other, st_name[l->state[other]]);
+  l->state[requester] = unique ? ST_U : ST_S;
+  check_single_writer(l, requester);
+}
+
+static trk_t *completion_target(int cluster, int txn_id, int htid, const char *what) {
+  trk_t *t = trk_for_output(htid, 0, 0, cluster, txn_id & (NUM_TXN - 1));
+  if (!bind_request(htid, t, cluster, txn_id & (NUM_TXN - 1))) {
+    ERR(cluster, "%s htid %d txn %d answers no outstanding request", what, htid, txn_id);
+    return NULL;
+  }
+  if (t->req_cluster != cluster || t->req_txn != (txn_id & (NUM_TXN - 1))) {
+    ERR(cluster, "%s htid %d txn %d, but the htid serves cluster %d txn %d", what, htid, txn_id, t->req_cluster,
+        t->req_txn);
+    return NULL;
+  }
+  return t;
+}
+
+/* RSP DOWN */
+int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, int state) {
+  trk_t *t;
+  line_t *l;
+  request_t *r;
+  begin_call();
+  if (!cluster_ok(cluster)) return call_errors;
+  htid &= NUM_TRK - 1;
+  txn_id &= NUM_TXN - 1;
+  trace("RSPD c%d op %d txn %d htid %d ack %d state %d", cluster, opcode, txn_id, htid, ack_count, state);
+  r = &requests[cluster][txn_id];
+
+  switch (opcode) {
+    case RSPD_RETRY_ACK:
+      if (!r->valid || r->htid >= 0) {
+        ERR(cluster, "RetryAck for txn %d, which has no request waiting for a tracker", txn_id);
+      } else {
+        if (!r->allow_retry) ERR_LINE(cluster, r->addr >> 6, "RetryAck for a request sent without allow_retry");
+        r->valid = 0;
+        credits_owed[cluster]++;
+      }
+      return call_errors;
+    case RSPD_PCRD_GRANT:
+      if (credits_owed[cluster] == 0) {
+        ERR(cluster, "PCrdGrant without a retried request owed a credit");
+      } else {
+        credits_owed[cluster]--;
+        credits_held[cluster]++;
+      }
+      return call_errors;
+    case RSPD_INV_ACK:
+      t = &trk[htid];
+      if (!t->open || t->kind != TK_CLUSTER || t->req_cluster != cluster || t->req_txn != txn_id) {
+        ERR(cluster, "relayed InvAck htid %d txn %d for no transaction of this requester", htid, txn_id);
+        return call_errors;
+      }
+      if (t->req_op != REQ_READ_UNIQUE && t->req_op != REQ_CLEAN_UNIQUE)
+        ERR_LINE(cluster, t->line, "InvAck relayed for a %s", req_name[t->req_op]);
+      t->invack_relayed++;
+      if (t->invack_relayed > t->invack_received)
+        ERR_LINE(cluster, t->line, "htid %d relayed %d InvAcks but received %d from sharers", htid, t->invack_relayed,
+                 t->invack_received);
+      if (t->comp_count && t->invack_relayed > t->ack_count)
+        ERR_LINE(cluster, t->line, "htid %d relayed %d InvAcks for ack_count %d", htid, t->invack_relayed,
+                 t->ack_count);
+      trk_retire_if_done(htid);
+      return call_errors;
+    case RSPD_COMP:
+    case RSPD_DBID_RESP:
+      break;
+    default:
+      ERR(cluster, "RSP down with unknown opcode %d", opcode);
+      return call_errors;
+  }
+
+  t = completion_target(cluster, txn_id, htid, opcode == RSPD_COMP ? "Comp" : "DBIDResp");
+  if (!t) return call_errors;
+  l = line_get(t->line);
+
+  if (opcode == RSPD_COMP) {
+    if (t->req_op != REQ_CLEAN_UNIQUE && t->req_op != REQ_EVICT) {
+      ERR_LINE(cluster, t->line, "Comp answers a %s", req_name[t->req_op]);
+      return call_errors;
+    }
+    if (t->comp_count++) {
+      ERR_LINE(cluster, t->line, "second completion for htid %d", htid);
+      return call_errors;
+    }
+    t->comp_kind = RSPD_COMP;
+    t->comp_state = state;
+    t->ack_count = ack_count;
+    if (ack_count < t->invack_relayed)
+      ERR_LINE(cluster, t->line, "htid %d ack_count %d after %d InvAcks were relayed", htid, ack_count,
+               t->invack_relayed);
+    if (t->req_op == REQ_CLEAN_UNIQUE) {
+      if (state != CST_UC) ERR_LINE(cluster, t->line, "Comp for CleanUnique grants state %d, not UC", state);
+      if (l->state[cluster] != ST_S)
+        ERR_LINE(cluster, t->line, "Comp without data for a CleanUnique from a cluster that holds %s",
+                 st_name[l->state[cluster]]);
+      grant(htid, t, 1);
+      l->owner = cluster;
+    } else {
+      if (state != CST_I) ERR_LINE(cluster, t->line, "Comp for Evict carries state %d, not I", state);
+      if (ack_count) ERR_LINE(cluster, t->line, "Comp for Evict carries ack_count %d", ack_count);
+      if (l->owner == cluster) l->owner = -1;
+      l->state[cluster] = ST_I;
+      r->valid = 0;
+    }
+  } else {
+    if (t->req_op != REQ_WRITE_BACK && t->req_op != REQ_ATOMIC) {
+      ERR_LINE(cluster, t->line, "DBIDResp answers a %s", req_name[t->req_op]);
+      return call_errors;
+    }
+    if (t->dbid++) {
+      ERR_LINE(cluster, t->line, "second DBIDResp for htid %d", htid);
+      return call_errors;
+    }
+    if (t->req_op == REQ_WRITE_BACK) {
+      t->comp_count++;
+      t->comp_kind = RSPD_DBID_RESP;
+      t->wb_was_owner = l->state[cluster] == ST_U;
+      if (l->owner == cluster) {
+        l->owner = -1;
+        l->owner_pending++;
+      }
+      l->state[cluster] = ST_I;
+    }
+  }
+  trk_retire_if_done(htid);
+  return call_errors;
+}
+
+/* ATOMICS */
+static uint64_t bytes_to_u64(const uint8_t *p, int bytes) {
+  uint64_t v = 0;
+  int i;
+  for (i = bytes - 1; i >= 0; i--) v = (v << 8) | p[i];
+  return v;
+}
+
+static uint64_t atomic_compute(int op, int bytes, uint64_t old, uint64_t operand, uint64_t swap) {
+  uint64_t mask = bytes == 8 ? ~0ull : 0xffffffffull;
+  int64_t sold, sop;
+  old &= mask;
+  operand &= mask;
+  swap &= mask;
+  if (bytes == 8) {
+    sold = (int64_t)old;
+    sop = (int64_t)operand;
+  } else {
+    sold = (int32_t)(uint32_t)old;
+    sop = (int32_t)(uint32_t)operand;
+  }
+  switch (op) {
+    case ATOM_ADD: return (old + operand) & mask;
+    case ATOM_SWAP: return operand;
+    case ATOM_CAS: return old == operand ? swap : old;
+    case ATOM_SMIN: return sop < sold ? operand : old;
+    case ATOM_SMAX: return sop > sold ? operand : old;
+    case ATOM_UMIN: return operand < old ? operand : old;
+    case ATOM_UMAX: return operand > old ? operand : old;
+    default: return old;
+  }
+}
+
+static void atomic_try_apply(int htid, trk_t *t) {
+  line_t *l;
+  int bytes, offset, i, holder;
+  uint64_t old, operand, swap, result;
+  if (t->atomic_applied || !t->operand || !t->line_known) return;
+  l = line_get(t->line);
+  bytes = t->atomic_size ? 8 : 4;
+  offset = (int)(t->req_addr & 63);
+  if (t->req_addr & (uint32_t)(bytes - 1)) {
+    t->atomic_applied = 1;
+    t->atomic_err = 1;
+    return;
+  }
+  if (!value_known(l) || ((l->val.known >> offset) & ((1ull << bytes) - 1)) != ((1ull << bytes) - 1)) return;
+  holder = others_hold(l, -1, 0);
+  if (holder >= 0)
+    ERR_LINE(t->req_cluster, t->line, "htid %d atomic executes while cluster %d still holds the line %s", htid,
+             holder, st_name[l->state[holder]]);
+  t->atomic_applied = 1;
+  memcpy(t->atomic_old, &l->val.byte[offset], (size_t)bytes);
+  t->atomic_old_poison = (uint8_t)((l->val.poison >> (offset / BEAT_BYTES)) & 1);
+  old = bytes_to_u64(&l->val.byte[offset], bytes);
+  operand = bytes == 8 ? ((uint64_t)t->operand_word[1] << 32) | t->operand_word[0] : t->operand_word[0];
+  swap = bytes == 8 ? ((uint64_t)t->operand_word[3] << 32) | t->operand_word[2] : t->operand_word[2];
+  result = atomic_compute(t->atomic_op, bytes, old, operand, swap);
+  for (i = 0; i < bytes; i++) l->val.byte[offset + i] = (uint8_t)(result >> (8 * i));
+  t->need_write = 1;
+  trace("htid %d atomic op %d old 0x%llx new 0x%llx", htid, t->atomic_op, (unsigned long long)old,
+        (unsigned long long)result);
+}
+
+/* DAT DOWN */
+int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int state, int ack_count, int err,
+                  int poison, const uint32_t *data) {
+  trk_t *t;
+  line_t *l;
+  begin_call();
+  if (!cluster_ok(cluster)) return call_errors;
+  htid &= NUM_TRK - 1;
+  txn_id &= NUM_TXN - 1;
+  beat &= BEATS - 1;
+  trace("DATD c%d op %d txn %d htid %d beat %d state %d ack %d err %d poison %d data %08x", cluster, opcode, txn_id,
+        htid, beat, state, ack_count, err, poison, data[0]);
+
+  if (dn_msg_htid[cluster] >= 0 && dn_msg_htid[cluster] != htid)
+    ERR(cluster, "DAT down beat of htid %d inside the CompData of htid %d", htid, dn_msg_htid[cluster]);
+
+  if (opcode == DATD_ATOMIC_DATA) {
+    int bytes, i;
+    t = completion_target(cluster, txn_id, htid, "AtomicData");
+    if (!t) return call_errors;
+    if (t->req_op != REQ_ATOMIC) {
+      ERR_LINE(cluster, t->line, "AtomicData answers a %s", req_name[t->req_op]);
+      return call_errors;
+    }
+    if (t->comp_count++) {
+      ERR_LINE(cluster, t->line, "second AtomicData for htid %d", htid);
+      return call_errors;
+    }
+    t->comp_kind = 8 + DATD_ATOMIC_DATA;
+    t->atomic_out = 1;
+    atomic_try_apply(htid, t);
+    if (!t->atomic_applied) {
+      ERR_LINE(cluster, t->line, "AtomicData for htid %d before the operand and the line were at the home", htid);
+    } else if (err != t->atomic_err) {
+      ERR_LINE(cluster, t->line, "AtomicData err %d, expected %d for address 0x%08x size %d", err, t->atomic_err,
+               t->req_addr, t->atomic_size ? 8 : 4);
+    } else if (!t->atomic_err) {
+      bytes = t->atomic_size ? 8 : 4;
+      for (i = 0; i < bytes; i++) {
+        if (data_byte(data, i) != t->atomic_old[i]) {
+          ERR_LINE(cluster, t->line, "AtomicData old value byte %d is 0x%02x, expected 0x%02x", i, data_byte(data, i),
+                   t->atomic_old[i]);
+          break;
+        }
+      }
+      if (poison != t->atomic_old_poison)
+        ERR_LINE(cluster, t->line, "AtomicData poison %d, expected %d", poison, t->atomic_old_poison);
+    }
+    requests[cluster][txn_id].valid = 0;
+    trk_retire_if_done(htid);
+    return call_errors;
+  }
+  if (opcode != DATD_COMP_DATA) {
+    ERR(cluster, "DAT down with unknown opcode %d", opcode);
+    return call_errors;
+  }
+
+  /* COMPDATA */
+  if (dn_msg_htid[cluster] != htid) {
+    dn_msg_htid[cluster] = htid;
+    dn_msg_beats[cluster] = 0;
+    t = completion_target(cluster, txn_id, htid, "CompData");
+    if (!t) return call_errors;
+    l = line_get(t->line);
+    if (t->req_op > REQ_CLEAN_UNIQUE) {
+      ERR_LINE(cluster, t->line, "CompData answers a %s", req_name[t->req_op]);
+      return call_errors;
+    }
+    if (t->comp_count++) {
+      ERR_LINE(cluster, t->line, "second completion for htid %d", htid);
+      return call_errors;
+    }
+    t->comp_kind = 8 + DATD_COMP_DATA;
+    t->comp_state = state;
+    t->ack_count = ack_count;
+    if (ack_count < t->invack_relayed)
+      ERR_LINE(cluster, t->line, "htid %d ack_count %d after %d InvAcks were relayed", htid, ack_count,
+               t->invack_relayed);
+    if (t->req_op == REQ_READ_SHARED) {
+      if (state != CST_SC) ERR_LINE(cluster, t->line, "CompData for ReadShared grants state %d, not SC", state);
+      if (ack_count) ERR_LINE(cluster, t->line, "CompData for ReadShared carries ack_count %d", ack_count);
+      grant(htid, t, 0);
+    } else {
+      int c, forwarded = -1;
+      if (t->req_op == REQ_CLEAN_UNIQUE && l->state[cluster] == ST_S)
+        ERR_LINE(cluster, t->line, "CompData for a CleanUnique from a cluster that still holds the line");
+      for (c = 0; c < num_clusters; c++)
+        if (t->snp_op[c] == SNP_FWD_UNIQUE && t->snp_fwd[c] && t->snp_beats[c] == BEATS) forwarded = c;
+      if (forwarded >= 0 && state != t->fwd_state)
+        ERR_LINE(cluster, t->line, "CompData state %d differs from the forwarded state %d", state, t->fwd_state);
+      if (forwarded < 0 && state != CST_UC)
+        ERR_LINE(cluster, t->line, "CompData for %s from memory grants state %d, not UC", req_name[t->req_op],
+                 state);
+      grant(htid, t, 1);
+    }
+  } else {
+    t = &trk[htid];
+    if (!t->open || t->kind != TK_CLUSTER) return call_errors;
+    l = line_get(t->line);
+    if (state != t->comp_state || ack_count != t->ack_count)
+      ERR_LINE(cluster, t->line, "CompData state or ack_count changes between beats");
+  }
+  if (!t->open) return call_errors;
+
+  /* data against the latest value */
+  if (t->compdata_beats & (1 << beat)) ERR_LINE(cluster, t->line, "CompData beat %d sent twice", beat);
+  t->compdata_beats |= 1 << beat;
+  if (!value_known(l)) {
+    ERR_LINE(cluster, t->line, "CompData beat %d while the latest data is still at an owner", beat);
+  } else {
+    int expected_poison, differs = beat_differs(&l->val, beat, data, 0xffff);
+    if (differs >= 0)
+      ERR_LINE(cluster, t->line, "CompData beat %d byte %d is 0x%02x, expected 0x%02x", beat, differs,
+               data_byte(data, beat * BEAT_BYTES + differs - beat * BEAT_BYTES),
+               l->val.byte[beat * BEAT_BYTES + differs]);
+    expected_poison = t->slot_source[beat] ? (t->slot.poison >> beat) & 1 : (l->val.poison >> beat) & 1;
+    if (poison != expected_poison)
+      ERR_LINE(cluster, t->line, "CompData beat %d poison %d, expected %d", beat, poison, expected_poison);
+    value_from_words(&l->val, beat, data, expected_poison);
+  }
+
+  dn_msg_beats[cluster]++;
+  if (dn_msg_beats[cluster] == BEATS) {
+    dn_msg_htid[cluster] = -1;
+    if (t->req_op != REQ_READ_SHARED) l->owner = cluster;
+  }
+  trk_retire_if_done(htid);
+  return call_errors;
+}
+
+/* MEMORY READS */
+int eh_ref_mem_ar(int id, uint32_t addr, int len, int size, int burst) {
+  trk_t *t;
+  uint32_t line = addr >> 6;
+  begin_call();
+  id &= NUM_TRK - 1;
+  trace("MEM AR id %d addr 0x%08x", id, addr);
+  if ((addr & 63) || len != BEATS - 1 || size != 4 || burst != 1)
+    ERR_LINE(-1, line, "memory read addr 0x%08x len %d size %d burst %d is not one whole line", addr, len, size,
+             burst);
+  if (mem_ar_open[id]) ERR_LINE(-1, line, "memory read id %d issued while its last read is open", id);
+  t = trk_for_output(id, 1, line, -1, 0);
+  if (t->ar) {
+    trk_close(id, "reused");
+    t = trk_for_output(id, 1, line, -1, 0);
+  }
+  t->ar = 1;
+  t->r_beats = 0;
+  mem_ar_open[id] = 1;
+  mem_ar_line[id] = line;
+  return call_errors;
+}
+
+int eh_ref_mem_r(int id, const uint32_t *data, int resp, int last, int user) {
+  trk_t *t;
+  line_t *l;
+  int beat, poison, differs;
+  begin_call();
+  id &= NUM_TRK - 1;
+  trace("MEM R id %d resp %d last %d user %d data %08x", id, resp, last, user, data[0]);
+  if (!mem_ar_open[id]) {
+    ERR(-1, "memory read data for id %d, which has no read open", id);
+    return call_errors;
+  }
+  t = &trk[id];
+  l = line_get(mem_ar_line[id]);
+  beat = t->r_beats;
+  poison = user || resp >= 2;
+  if (last != (beat == BEATS - 1)) ERR_LINE(-1, l->line, "memory RLAST %d on beat %d", last, beat);
+
+  /* memory must return what the home last wrote */
+  differs = beat_differs(&l->mem, beat, data, 0xffff);
+  if (differs >= 0)
+    ERR_LINE(-1, l->line, "memory read beat %d byte %d differs from the last data written to memory", beat, differs);
+  {
+    line_value_t fresh = l->mem;
+    value_from_words(&fresh, beat, data, poison);
+    l->mem = fresh;
+  }
+  if (value_known(l)) {
+    int i;
+    int equal = beat_differs(&l->val, beat, data, 0xffff) < 0;
+    for (i = 0; i < BEAT_BYTES; i++) {
+      int pos = beat * BEAT_BYTES + i;
+      if (!(l->val.known & (1ull << pos))) {
+        l->val.byte[pos] = data_byte(data, i);
+        l->val.known |= 1ull << pos;
+      }
+    }
+    if (equal) l->val.poison = (uint8_t)((l->val.poison & ~(1u << beat)) | (poison << beat));
+  }
+  if (t->slot_source[beat] != 2) {
+    value_from_words(&t->slot, beat, data, poison);
+    t->slot_source[beat] = 1;
+  }
+  t->r_beats++;
+  if (t->r_beats == BEATS) mem_ar_open[id] = 0;
+  trk_retire_if_done(id);
+  return call_errors;
+}
+
+/* I/O WRITE MATCHING */
+static io_write_t *io_candidates(uint32_t line, io_write_t **out, int max) {
+  io_write_t *w;
+  int n = 0;
+  for (w = io_pending; w && n < max; w = w->next) {
+    io_write_t *e;
+    int older_same_id = 0;
+    if (w->line != line) continue;
+    for (e = io_pending; e != w; e = e->next)
+      if (e->line == line && e->port == w->port && e->id == w->id) older_same_id = 1;
+    if (!older_same_id) out[n++] = w;
+  }
+  if (n < max) out[n] = NULL;
+  return n ? out[0] : NULL;
+}
+
+static void io_remove(io_write_t *w) {
+  io_write_t **p = &io_pending;
+  while (*p && *p != w) p = &(*p)->next;
+  if (*p) *p = w->next;
+  free(w);
+}
+
+static int written_matches(const line_value_t *expected, const uint8_t *byte, uint64_t mask) {
+  int i;
+  for (i = 0; i < LINE_BYTES; i++)
+    if ((mask & (1ull << i)) && (expected->known & (1ull << i)) && expected->byte[i] != byte[i]) return 0;
+  return 1;
+}
+
+static void io_merge(const line_t *l, const io_write_t *w, line_value_t *merged) {
+  int i;
+  *merged = l->val;
+  for (i = 0; i < LINE_BYTES; i++) {
+    if (!(w->mask & (1ull << i))) continue;
+    merged->byte[i] = w->byte[i];
+    merged->known |= 1ull << i;
+  }
+  for (i = 0; i < BEATS; i++)
+    if (((w->mask >> (i * BEAT_BYTES)) & 0xffff) == 0xffff) merged->poison &= (uint8_t)~(1u << i);
+}
+
+/* MEMORY WRITES */
+static uint8_t write_byte[LINE_BYTES];
+static uint64_t write_mask;
+static uint8_t write_poison;
+static uint8_t write_beats_seen;
+
+static void memory_write_done(const mem_aw_t *aw) {
+  trk_t *t = &trk[aw->htid];
+  line_t *l = line_get(aw->addr >> 6);
+  io_write_t *cand[16];
+  line_value_t expected;
+  int i, matched = 0, holder;
+
+  if (t->open && t->kind == TK_CLUSTER && t->req_op == REQ_ATOMIC) {
+    atomic_try_apply(aw->htid, t);
+    if (!t->atomic_applied)
+      ERR_LINE(t->req_cluster, l->line, "htid %d atomic wrote memory before the operand and the line were in",
+               aw->htid);
+    if (t->atomic_err) ERR_LINE(t->req_cluster, l->line, "htid %d misaligned atomic wrote memory", aw->htid);
+  }
+
+  /* an I/O write to this line, oldest per AXI ID first */
+  if (!(t->open && t->kind == TK_CLUSTER) && io_candidates(l->line, cand, 16)) {
+    for (i = 0; i < 16 && cand[i] && !matched; i++) {
+      io_merge(l, cand[i], &expected);
+      if (!written_matches(&expected, write_byte, write_mask)) continue;
+      if ((cand[i]->mask & ~write_mask) != 0) continue;
+      matched = 1;
+      holder = others_hold(l, -1, 0);
+      if (holder >= 0)
+        ERR_LINE(holder, l->line, "I/O write reached memory while cluster %d still holds the line %s", holder,
+                 st_name[l->state[holder]]);
+      if (!value_known(l))
+        ERR_LINE(-1, l->line, "I/O write reached memory while the latest data is still at an owner");
+      trace("I/O write port %d id %d matched by htid %d", cand[i]->port, cand[i]->id, aw->htid);
+      l->val = expected;
+      io_remove(cand[i]);
+    }
+  }
+
+  if (!matched && t->aw_alone)
+    ERR_LINE(-1, l->line, "memory write by htid %d, whose transaction had closed or never needed one", aw->htid);
+  if (!matched) {
+    if (!value_known(l)) {
+      ERR_LINE(l->owner, l->line, "memory write by htid %d while the latest data is still at an owner", aw->htid);
+    } else {
+      for (i = 0; i < LINE_BYTES; i++) {
+        if (!(write_mask & (1ull << i)) || !(l->val.known & (1ull << i))) continue;
+        if (l->val.byte[i] != write_byte[i]) {
+          ERR_LINE(-1, l->line, "memory write by htid %d byte %d is 0x%02x, expected 0x%02x", aw->htid, i,
+                   write_byte[i], l->val.byte[i]);
+          break;
+        }
+      }
+    }
+  }
+
+  /* poison travels per beat */
+  for (i = 0; i < BEATS; i++) {
+    int expected_poison = (l->val.poison >> i) & 1;
+    if (!((write_beats_seen >> i) & 1)) continue;
+    if (((write_poison >> i) & 1) != expected_poison)
+      ERR_LINE(-1, l->line, "memory write by htid %d beat %d WUSER %d, expected %d", aw->htid, i,
+               (write_poison >> i) & 1, expected_poison);
+  }
+  for (i = 0; i < LINE_BYTES; i++) {
+    if (!(write_mask & (1ull << i))) continue;
+    l->mem.byte[i] = write_byte[i];
+    l->mem.known |= 1ull << i;
+    if (value_known(l) && !(l->val.known & (1ull << i))) {
+      l->val.byte[i] = write_byte[i];
+      l->val.known |= 1ull << i;
+    }
+  }
+  for (i = 0; i < BEATS; i++)
+    if ((write_beats_seen >> i) & 1)
+      l->mem.poison = (uint8_t)((l->mem.poison & ~(1u << i)) | (((write_poison >> i) & 1) << i));
+}
+
+static void memory_write_drain(void) {
+  while (mem_aw_head != mem_aw_tail && mem_w_head != mem_w_tail) {
+    mem_aw_t *aw = &mem_aw_queue[mem_aw_head % MEM_QUEUE];
+    mem_w_t *w = &mem_w_queue[mem_w_head % MEM_QUEUE];
+    int beat = mem_w_beat, i;
+    uint32_t line = aw->addr >> 6;
+    if (beat == 0) {
+      write_mask = 0;
+      write_poison = 0;
+      write_beats_seen = 0;
+    }
+    if (w->last != (beat == aw->len))
+      ERR_LINE(-1, line, "memory WLAST %d on beat %d of a %d-beat write", w->last, beat, aw->len + 1);
+    if (beat < BEATS) {
+      for (i = 0; i < BEAT_BYTES; i++) {
+        if (!(w->strb & (1 << i))) continue;
+        write_byte[beat * BEAT_BYTES + i] = data_byte(w->word, i);
+        write_mask |= 1ull << (beat * BEAT_BYTES + i);
+      }
+      if (w->strb) write_beats_seen |= (uint8_t)(1u << beat);
+      write_poison |= (uint8_t)((w->user ? 1u : 0u) << beat);
+    }
+    mem_w_head++;
+    if (w->last || beat >= aw->len) {
+      memory_write_done(aw);
+      trk[aw->htid].w_beats = BEATS;
+      mem_aw_head++;
+      mem_w_beat = 0;
+    } else {
+      mem_w_beat++;
+    }
+  }
+}
+
+int eh_ref_mem_aw(int id, uint32_t addr, int len, int size, int burst) {
+  trk_t *t;
+  int alone;
+  uint32_t line = addr >> 6;
+  begin_call();
+  id &= NUM_TRK - 1;
+  trace("MEM AW id %d addr 0x%08x", id, addr);
+  if ((addr & 63) || len != BEATS - 1 || size != 4 || burst != 1)
+    ERR_LINE(-1, line, "memory write addr 0x%08x len %d size %d burst %d is not one whole line", addr, len, size,
+             burst);
+  if (trk[id].open && trk[id].aw) {
+    if (!trk[id].b) ERR_LINE(-1, line, "memory write id %d issued while its last write is open", id);
+    trk_close(id, "reused");
+  }
+  alone = !trk[id].open || (trk[id].line_known && trk[id].line != line);
+  t = trk_for_output(id, 1, line, -1, 0);
+  t->aw = 1;
+  t->aw_alone = alone;
+  if (mem_aw_tail - mem_aw_head >= MEM_QUEUE) {
+    ERR(-1, "more than %d memory writes wait for data", MEM_QUEUE);
+    return call_errors;
+  }
+  mem_aw_queue[mem_aw_tail % MEM_QUEUE].htid = id;
+  mem_aw_queue[mem_aw_tail % MEM_QUEUE].addr = addr & ~63u;
+  mem_aw_queue[mem_aw_tail % MEM_QUEUE].len = len;
+  mem_aw_tail++;
+  memory_write_drain();
+  return call_errors;
+}
+
+int eh_ref_mem_w(const uint32_t *data, int strb, int last, int user) {
+  mem_w_t *w;
+  begin_call();
+  trace("MEM W strb %04x last %d user %d data %08x", strb & 0xffff, last, user, data[0]);
+  if (mem_w_tail - mem_w_head >= MEM_QUEUE) {
+    ERR(-1, "more than %d memory write beats wait for an address", MEM_QUEUE);
+    return call_errors;
+  }
+  w = &mem_w_queue[mem_w_tail % MEM_QUEUE];
+  memcpy(w->word, data, sizeof w->word);
+  w->strb = strb & 0xffff;
+  w->last = last;
+  w->user = user;
+  mem_w_tail++;
+  memory_write_drain();
+  return call_errors;
+}
+
+int eh_ref_mem_b(int id, int resp) {
+  trk_t *t;
+  begin_call();
+  id &= NUM_TRK - 1;
+  t = &trk[id];
+  trace("MEM B id %d resp %d", id, resp);
+  if (!t->open || !t->aw || t->b) {
+    ERR(-1, "memory write response for id %d, which has no write open", id);
+    return call_errors;
+  }
+  if (t->w_beats < BEATS) ERR_LINE(-1, t->line, "memory write response for id %d before its data", id);
+  t->b = 1;
+  trk_retire_if_done(id);
+  return call_errors;
+}
+
+/* AXI BURSTS */
+static uint32_t axi_beat_addr(const axi_burst_t *b, int beat) {
+  uint32_t bytes = 1u << b->size;
+  uint32_t aligned = b->addr & ~(bytes - 1);
+  if (b->burst == 0 || beat == 0) return beat == 0 ? b->addr : aligned;
+  if (b->burst == 2) {
+    uint32_t total = bytes * (uint32_t)(b->len + 1);
+    uint32_t lower = b->addr & ~(total - 1);
+    return lower + ((aligned + (uint32_t)beat * bytes - lower) % total);
+  }
+  return aligned + (uint32_t)beat * bytes;
+}
+
+static uint32_t axi_lanes(const axi_burst_t *b, int beat) {
+  uint32_t bytes = 1u << b->size;
+  uint32_t addr = axi_beat_addr(b, beat);
+  uint32_t first = addr & (BEAT_BYTES - 1);
+  uint32_t last = ((addr & ~(bytes - 1)) + bytes - 1) & (BEAT_BYTES - 1);
+  uint32_t lanes = 0, i;
+  for (i = first; i <= last; i++) lanes |= 1u << i;
+  return lanes;
+}
+
+/* I/O WRITES */
+static void io_finish_entry(io_port_t *p) {
+  io_write_t **tail = &io_pending;
+  if (!p->building) return;
+  if (p->building->mask) {
+    while (*tail) tail = &(*tail)->next;
+    *tail = p->building;
+  } else {
+    free(p->building);
+  }
+  p->building = NULL;
+}
+
+int eh_ref_io_aw(int port, int id, uint32_t addr, int len, int size, int burst) {
+  io_port_t *p;
+  axi_burst_t *b;
+  begin_call();
+  if (port < 0 || port >= num_io_ports) {
+    ERR(-1, "write on I/O port %d, which does not exist", port);
+    return call_errors;
+  }
+  p = &io_ports[port];
+  trace("IO%d AW id %d addr 0x%08x len %d size %d burst %d", port, id, addr, len, size, burst);
+  if (p->aw_tail - p->aw_head >= AXI_QUEUE) {
+    ERR(-1, "I/O port %d has more than %d writes without data", port, AXI_QUEUE);
+    return call_errors;
+  }
+  b = &p->aw[p->aw_tail % AXI_QUEUE];
+  b->addr = addr;
+  b->len = len;
+  b->size = size > 4 ? 4 : size;
+  b->burst = burst;
+  b->id = id & (NUM_AXI_ID - 1);
+  b->beat = 0;
+  b->seq = p->seq++;
+  p->aw_tail++;
+  p->aw_count[b->id]++;
+  return call_errors;
+}
+
+int eh_ref_io_w(int port, const uint32_t *data, int strb, int last) {
+  io_port_t *p;
+  axi_burst_t *b;
+  uint32_t addr, lanes, line;
+  int i;
+  begin_call();
+  if (port < 0 || port >= num_io_ports) return call_errors;
+  p = &io_ports[port];
+  trace("IO%d W strb %04x last %d data %08x", port, strb & 0xffff, last, data[0]);
+  if (p->aw_head == p->aw_tail) {
+    ERR(-1, "I/O port %d accepted write data before its address, which the model does not follow", port);
+    return call_errors;
+  }
+  b = &p->aw[p->aw_head % AXI_QUEUE];
+  addr = axi_beat_addr(b, b->beat);
+  lanes = axi_lanes(b, b->beat) & (uint32_t)strb;
+  line = addr >> 6;
+  if (p->building && p->building->line != line) io_finish_entry(p);
+  if (!p->building) {
+    p->building = (io_write_t *)calloc(1, sizeof *p->building);
+    if (!p->building) exit(2);
+    p->building->port = port;
+    p->building->id = b->id;
+    p->building->line = line;
+  }
+  for (i = 0; i < BEAT_BYTES; i++) {
+    int pos = (int)((addr & 0x30) + (uint32_t)i);
+    if (!(lanes & (1u << i))) continue;
+    p->building->byte[pos] = data_byte(data, i);
+    p->building->mask |= 1ull << pos;
+  }
+  if (last != (b->beat == b->len))
+    ERR(-1, "I/O port %d WLAST %d on beat %d of a %d-beat burst", port, last, b->beat, b->len + 1);
+  b->beat++;
+  if (last || b->beat > b->len) {
+    io_finish_entry(p);
+    p->b_owed[b->id]++;
+    p->aw_head++;
+  }
+  return call_errors;
+}
+
+int eh_ref_io_b(int port, int id, int resp) {
+  io_port_t *p;
+  begin_call();
+  if (port < 0 || port >= num_io_ports) return call_errors;
+  p = &io_ports[port];
+  id &= NUM_AXI_ID - 1;
+  trace("IO%d B id %d resp %d", port, id, resp);
+  if (p->b_count[id] >= p->aw_count[id] || p->b_owed[id] == 0) {
+    ERR(-1, "I/O port %d write response for id %d, which has no write burst whose data is in", port, id);
+    return call_errors;
+  }
+  p->b_owed[id]--;
+  p->b_count[id]++;
+  if (resp != 0) ERR(-1, "I/O port %d write response %d for id %d, expected OKAY", port, resp, id);
+  return call_errors;
+}
+
+/* I/O READS */
+int eh_ref_io_ar(int port, int id, uint32_t addr, int len, int size, int burst) {
+  io_port_t *p;
+  axi_burst_t *b;
+  begin_call();
+  if (port < 0 || port >= num_io_ports) {
+    ERR(-1, "read on I/O port %d, which does not exist", port);
+    return call_errors;
+  }
+  p = &io_ports[port];
+  trace("IO%d AR id %d addr 0x%08x len %d size %d burst %d", port, id, addr, len, size, burst);
+  if (p->ar_tail - p->ar_head >= AXI_QUEUE) {
+    ERR(-1, "I/O port %d has more than %d reads open", port, AXI_QUEUE);
+    return call_errors;
+  }
+  b = &p->ar[p->ar_tail % AXI_QUEUE];
+  b->addr = addr;
+  b->len = len;
+  b->size = size > 4 ? 4 : size;
+  b->burst = burst;
+  b->id = id & (NUM_AXI_ID - 1);
+  b->beat = 0;
+  b->seq = p->seq++;
+  p->ar_tail++;
+  return call_errors;
+}
+
+int eh_ref_io_r(int port, int id, const uint32_t *data, int resp, int last) {
+  io_port_t *p;
+  axi_burst_t *b = NULL;
+  line_t *l;
+  uint32_t addr, lanes;
+  int k, beat, differs, poisoned;
+  begin_call();
+  if (port < 0 || port >= num_io_ports) return call_errors;
+  p = &io_ports[port];
+  id &= NUM_AXI_ID - 1;
+  trace("IO%d R id %d resp %d last %d data %08x", port, id, resp, last, data[0]);
+  for (k = p->ar_head; k != p->ar_tail; k++) {
+    axi_burst_t *c = &p->ar[k % AXI_QUEUE];
+    if (c->id == id && c->beat <= c->len) {
+      b = c;
+      break;
+    }
+  }
+  if (!b) {
+    ERR(-1, "I/O port %d read data for id %d, which has no read open", port, id);
+    return call_errors;
+  }
+  addr = axi_beat_addr(b, b->beat);
+  lanes = axi_lanes(b, b->beat);
+  l = line_get(addr >> 6);
+  beat = (int)((addr >> 4) & 3);
+  if (last != (b->beat == b->len))
+    ERR_LINE(-1, l->line, "I/O port %d RLAST %d on beat %d of a %d-beat burst", port, last, b->beat, b->len + 1);
+  if (!value_known(l)) {
+    ERR_LINE(l->owner, l->line, "I/O port %d read data while the latest data is still at an owner", port);
+  } else {
+    differs = beat_differs(&l->val, beat, data, lanes);
+    if (differs >= 0)
+      ERR_LINE(-1, l->line, "I/O port %d read id %d beat %d byte %d is 0x%02x, expected 0x%02x", port, id, b->beat,
+               beat * BEAT_BYTES + differs, data_byte(data, differs), l->val.byte[beat * BEAT_BYTES + differs]);
+    poisoned = (l->val.poison >> beat) & 1;
+    if (resp != (poisoned ? 2 : 0))
+      ERR_LINE(-1, l->line, "I/O port %d read response %d for a beat whose poison is %d", port, resp, poisoned);
+  }
+  b->beat++;
+  while (p->ar_head != p->ar_tail && p->ar[p->ar_head % AXI_QUEUE].beat > p->ar[p->ar_head % AXI_QUEUE].len)
+    p->ar_head++;
+  return call_errors;
+}
+
+/* END OF TEST */
+int eh_ref_end(void) {
+  int h, c, x, p, id;
+  io_write_t *w;
+  begin_call();
+  for (h = 0; h < NUM_TRK; h++) {
+    trk_t *t = &trk[h];
+    if (!t->open) continue;
+    if (trk_done(t))
+      trk_close(h, "closed");
+    else
+      trk_close(h, "left open at the end of the test");
+  }
+  for (c = 0; c < num_clusters; c++) {
+    for (x = 0; x < NUM_TXN; x++) {
+      request_t *r = &requests[c][x];
+      if (r->valid)
+        ERR_LINE(c, r->addr >> 6, "%s txn %d never completed", req_name[r->opcode], x);
+    }
+    if (credits_owed[c]) ERR(c, "%d retried requests never got a PCrdGrant", credits_owed[c]);
+    if (dn_msg_htid[c] >= 0) ERR(c, "CompData of htid %d cut short", dn_msg_htid[c]);
+  }
+  if (mem_aw_head != mem_aw_tail) ERR(-1, "%d memory writes never got their data", mem_aw_tail - mem_aw_head);
+  if (mem_w_head != mem_w_tail) ERR(-1, "%d memory write beats without an address", mem_w_tail - mem_w_head);
+  for (w = io_pending; w; w = w->next)
+    ERR_LINE(-1, w->line, "I/O port %d id %d write never reached memory", w->port, w->id);
+  for (p = 0; p < num_io_ports; p++) {
+    if (io_ports[p].building) ERR_LINE(-1, io_ports[p].building->line, "I/O port %d write burst cut short", p);
+    if (io_ports[p].aw_head != io_ports[p].aw_tail) ERR(-1, "I/O port %d write burst without all its data", p);
+    if (io_ports[p].ar_head != io_ports[p].ar_tail) ERR(-1, "I/O port %d read burst without all its data", p);
+    for (id = 0; id < NUM_AXI_ID; id++)
+      if (io_ports[p].b_owed[id]) ERR(-1, "I/O port %d id %d write never answered", p, id);
+  }
+  return error_total;
+}

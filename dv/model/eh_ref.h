@@ -1,0 +1,59 @@
+#ifndef EH_REF_H
+#define EH_REF_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* SETUP */
+void eh_ref_init(int num_clusters, int num_io_ports);
+void eh_ref_reset(void);
+void eh_ref_cycle(int cycle);
+int eh_ref_end(void);
+
+/* ERROR QUEUE */
+int eh_ref_error_count(void);
+int eh_ref_pending_errors(void);
+const char *eh_ref_next_error(void);
+void eh_ref_set_verbose(int level);
+
+/*
+ * Every call below reports one message or one AXI beat in the cycle given to
+ * eh_ref_cycle and returns the number of errors it found. Within a cycle the
+ * messages into the home must be reported before the messages out of it,
+ * because an input can cause an output in the same cycle but never the reverse.
+ * Data beats are 128 bits, word 0 holding bits 31:0.
+ */
+
+/* CLUSTER LINKS */
+int eh_ref_req(int cluster, int opcode, int txn_id, uint32_t addr, int allow_retry, int atomic_op,
+               int atomic_size);
+int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, int req_txn);
+int eh_ref_rsp_up(int cluster, int opcode, int htid, int held, int dirty, int fwd, int shared);
+int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, int state);
+int eh_ref_dat_up(int cluster, int opcode, int htid, int beat, int state, int dirty, int shared,
+                  int still_valid, int poison, const uint32_t *data);
+int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int state, int ack_count,
+                  int err, int poison, const uint32_t *data);
+
+/* MEMORY PORT */
+int eh_ref_mem_ar(int id, uint32_t addr, int len, int size, int burst);
+int eh_ref_mem_r(int id, const uint32_t *data, int resp, int last, int user);
+int eh_ref_mem_aw(int id, uint32_t addr, int len, int size, int burst);
+int eh_ref_mem_w(const uint32_t *data, int strb, int last, int user);
+int eh_ref_mem_b(int id, int resp);
+
+/* I/O PORTS */
+int eh_ref_io_aw(int port, int id, uint32_t addr, int len, int size, int burst);
+int eh_ref_io_w(int port, const uint32_t *data, int strb, int last);
+int eh_ref_io_b(int port, int id, int resp);
+int eh_ref_io_ar(int port, int id, uint32_t addr, int len, int size, int burst);
+int eh_ref_io_r(int port, int id, const uint32_t *data, int resp, int last);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

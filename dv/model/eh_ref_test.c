@@ -1,0 +1,578 @@
+#include "eh_ref.h"
+
+#include <stdio.h>
+#include <string.h>
+
+/* OPCODES AS ON THE LINKS */
+enum { RS, RU, CU, WB, EV, AT };
+enum { S_INV, S_UNIQUE, S_SHARED, S_FWD_SHARED, S_FWD_UNIQUE };
+enum { U_SNP_RESP, U_COMP_ACK, U_INV_ACK };
+enum { D_COMP, D_DBID, D_RETRY, D_PCRD, D_INV_ACK };
+enum { UD_SNP_DATA, UD_WRITE, UD_ATOMIC, UD_FWD };
+enum { DD_COMP_DATA, DD_ATOMIC };
+enum { I, SC, UC, UDIRTY };
+
+static int cycle;
+static int passed, failed;
+
+static void tick(void) { eh_ref_cycle(++cycle); }
+
+/* line contents are a seed per line, so every value written is distinct */
+static void pattern(unsigned seed, int beat, uint32_t *w) {
+  int i;
+  for (i = 0; i < 4; i++) w[i] = seed * 0x9e3779b9u + (unsigned)beat * 0x01000193u + (unsigned)i * 0x10001u;
+}
+
+/* MESSAGE SEQUENCES */
+static void mem_read(int htid, uint32_t addr, unsigned seed, int poison_beat) {
+  uint32_t w[4];
+  int b;
+  eh_ref_mem_ar(htid, addr, 3, 4, 1);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(seed, b, w);
+    eh_ref_mem_r(htid, w, 0, b == 3, b == poison_beat);
+    tick();
+  }
+}
+
+static void mem_write(int htid, uint32_t addr, unsigned seed, int poison_beat) {
+  uint32_t w[4];
+  int b;
+  eh_ref_mem_aw(htid, addr, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    pattern(seed, b, w);
+    eh_ref_mem_w(w, 0xffff, b == 3, b == poison_beat);
+    tick();
+  }
+  eh_ref_mem_b(htid, 0);
+  tick();
+}
+
+static void comp_data(int cluster, int txn, int htid, int state, int ack, unsigned seed, int poison_beat) {
+  uint32_t w[4];
+  int b;
+  for (b = 0; b < 4; b++) {
+    pattern(seed, b, w);
+    eh_ref_dat_dn(cluster, DD_COMP_DATA, txn, htid, b, state, ack, 0, b == poison_beat, w);
+    tick();
+  }
+}
+
+static void data_up(int cluster, int opcode, int htid, int state, int dirty, int shared, int valid, unsigned seed) {
+  uint32_t w[4];
+  int b;
+  for (b = 0; b < 4; b++) {
+    pattern(seed, b, w);
+    eh_ref_dat_up(cluster, opcode, htid, b, state, dirty, shared, valid, 0, w);
+    tick();
+  }
+}
+
+/* ReadShared of a line nobody holds */
+static void read_shared_miss(int cluster, int txn, int htid, uint32_t addr, unsigned seed) {
+  eh_ref_req(cluster, RS, txn, addr, 1, 0, 0);
+  tick();
+  mem_read(htid, addr, seed, -1);
+  comp_data(cluster, txn, htid, SC, 0, seed, -1);
+  eh_ref_rsp_up(cluster, U_COMP_ACK, htid, 0, 0, 0, 0);
+  tick();
+}
+
+/* ReadUnique of a line shared by the clusters in mask */
+static void read_unique_shared(int cluster, int txn, int htid, uint32_t addr, unsigned mask, unsigned seed,
+                               int ack_count) {
+  int c, n = 0;
+  eh_ref_req(cluster, RU, txn, addr, 1, 0, 0);
+  tick();
+  for (c = 0; c < 8; c++)
+    if (mask & (1u << c)) eh_ref_snp(c, S_INV, htid, addr >> 6, cluster, txn);
+  tick();
+  mem_read(htid, addr, seed, -1);
+  for (c = 0; c < 8; c++) {
+    if (!(mask & (1u << c))) continue;
+    eh_ref_rsp_up(c, U_INV_ACK, htid, 1, 0, 0, 0);
+    tick();
+    eh_ref_rsp_dn(cluster, D_INV_ACK, txn, htid, 0, 0);
+    tick();
+    n++;
+  }
+  comp_data(cluster, txn, htid, UC, ack_count < 0 ? n : ack_count, seed, -1);
+  eh_ref_rsp_up(cluster, U_COMP_ACK, htid, 0, 0, 0, 0);
+  tick();
+}
+
+/* ReadShared of a line owned dirty by owner, data forwarded */
+static void read_shared_forward(int cluster, int txn, int htid, uint32_t addr, int owner, unsigned dirty_seed) {
+  eh_ref_req(cluster, RS, txn, addr, 1, 0, 0);
+  tick();
+  eh_ref_snp(owner, S_FWD_SHARED, htid, addr >> 6, cluster, txn);
+  tick();
+  data_up(owner, UD_FWD, htid, SC, 0, 0, 0, dirty_seed);
+  eh_ref_rsp_up(owner, U_SNP_RESP, htid, 1, 1, 1, 1);
+  tick();
+  comp_data(cluster, txn, htid, SC, 0, dirty_seed, -1);
+  mem_write(htid, addr, dirty_seed, -1);
+  eh_ref_rsp_up(cluster, U_COMP_ACK, htid, 0, 0, 0, 0);
+  tick();
+}
+
+static void write_back(int cluster, int txn, int htid, uint32_t addr, unsigned seed) {
+  eh_ref_req(cluster, WB, txn, addr, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(cluster, D_DBID, txn, htid, 0, 0);
+  tick();
+  data_up(cluster, UD_WRITE, htid, 0, 0, 0, 1, seed);
+  mem_write(htid, addr, seed, -1);
+}
+
+/* RESULTS */
+static void expect(const char *name, int want_errors) {
+  int errors = eh_ref_end();
+  int ok = want_errors ? errors > 0 : errors == 0;
+  while (eh_ref_pending_errors()) {
+    const char *text = eh_ref_next_error();
+    if (!ok || want_errors) printf("  %s: %s\n", name, text);
+  }
+  printf("%s %s (%d model errors)\n", ok ? "PASS" : "FAIL", name, errors);
+  if (ok)
+    passed++;
+  else
+    failed++;
+}
+
+static void start(int clusters, int io_ports) {
+  eh_ref_init(clusters, io_ports);
+  cycle = 0;
+  tick();
+}
+
+/* LEGAL SEQUENCES */
+static void legal_read_shared(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x1000, 11);
+  read_shared_miss(1, 4, 7, 0x1000, 11);
+  expect("legal ReadShared miss and hit", 0);
+}
+
+static void legal_read_unique_sharers(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x2000, 21);
+  read_shared_miss(1, 1, 4, 0x2000, 21);
+  read_unique_shared(2, 5, 9, 0x2000, 0x3, 21, -1);
+  expect("legal ReadUnique with two sharers invalidated", 0);
+}
+
+static void legal_invacks_after_data(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x2400, 22);
+  eh_ref_req(2, RU, 5, 0x2400, 1, 0, 0);
+  tick();
+  eh_ref_snp(0, S_INV, 9, 0x2400 >> 6, 2, 5);
+  tick();
+  mem_read(9, 0x2400, 22, -1);
+  comp_data(2, 5, 9, UC, 1, 22, -1);
+  eh_ref_rsp_up(0, U_INV_ACK, 9, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(2, D_INV_ACK, 5, 9, 0, 0);
+  tick();
+  eh_ref_rsp_up(2, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  expect("legal InvAck relayed after CompData", 0);
+}
+
+static void legal_forward_and_writeback(void) {
+  start(8, 2);
+  read_unique_shared(2, 5, 9, 0x3000, 0, 31, 0);
+  read_shared_forward(3, 6, 12, 0x3000, 2, 32);
+  /* both are sharers now; a ReadUnique from a third cluster invalidates both */
+  read_unique_shared(4, 1, 13, 0x3000, 0xc, 32, -1);
+  write_back(4, 2, 14, 0x3000, 33);
+  read_shared_miss(0, 1, 15, 0x3000, 33);
+  expect("legal forward, invalidation and WriteBack", 0);
+}
+
+static void legal_forward_unique_resp_first(void) {
+  start(8, 2);
+  read_unique_shared(2, 5, 9, 0x3400, 0, 34, 0);
+  eh_ref_req(5, RU, 3, 0x3400, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_FWD_UNIQUE, 20, 0x3400 >> 6, 5, 3);
+  tick();
+  eh_ref_rsp_up(2, U_SNP_RESP, 20, 1, 1, 1, 0);
+  tick();
+  data_up(2, UD_FWD, 20, UDIRTY, 0, 0, 0, 35);
+  comp_data(5, 3, 20, UDIRTY, 0, 35, -1);
+  eh_ref_rsp_up(5, U_COMP_ACK, 20, 0, 0, 0, 0);
+  tick();
+  write_back(5, 4, 21, 0x3400, 36);
+  expect("legal SnpFwdUnique with SnpResp before FwdData", 0);
+}
+
+static void legal_clean_unique(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x4000, 41);
+  read_shared_miss(1, 1, 4, 0x4000, 41);
+  eh_ref_req(1, CU, 2, 0x4000, 1, 0, 0);
+  tick();
+  eh_ref_snp(0, S_INV, 6, 0x4000 >> 6, 1, 2);
+  eh_ref_rsp_dn(1, D_COMP, 2, 6, 1, UC);
+  tick();
+  eh_ref_rsp_up(0, U_INV_ACK, 6, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_INV_ACK, 2, 6, 0, 0);
+  tick();
+  eh_ref_rsp_up(1, U_COMP_ACK, 6, 0, 0, 0, 0);
+  tick();
+  /* clean owner leaves by Evict, memory stays current */
+  eh_ref_req(1, EV, 3, 0x4000, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_COMP, 3, 8, 0, I);
+  tick();
+  read_shared_miss(2, 1, 9, 0x4000, 41);
+  expect("legal CleanUnique, Evict and reread", 0);
+}
+
+static void legal_retry(void) {
+  start(8, 2);
+  eh_ref_req(3, RS, 7, 0x5000, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_RETRY, 7, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_PCRD, 0, 0, 0, 0);
+  tick();
+  eh_ref_req(3, RS, 7, 0x5000, 0, 0, 0);
+  tick();
+  mem_read(2, 0x5000, 51, -1);
+  comp_data(3, 7, 2, SC, 0, 51, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 2, 0, 0, 0, 0);
+  tick();
+  expect("legal retry, credit grant and resend", 0);
+}
+
+static void legal_poison(void) {
+  start(8, 2);
+  eh_ref_req(0, RS, 1, 0x6000, 1, 0, 0);
+  tick();
+  mem_read(3, 0x6000, 61, 2);
+  comp_data(0, 1, 3, SC, 0, 61, 2);
+  eh_ref_rsp_up(0, U_COMP_ACK, 3, 0, 0, 0, 0);
+  tick();
+  expect("legal poisoned memory beat carried to the requester", 0);
+}
+
+static void legal_atomic(void) {
+  uint32_t operand[4] = {5, 0, 0, 0};
+  uint32_t old[4] = {0, 0, 0, 0};
+  uint32_t w[4];
+  start(8, 2);
+  read_shared_miss(1, 1, 3, 0x7000, 71);
+  eh_ref_req(0, AT, 2, 0x7010, 1, 0, 1);
+  tick();
+  eh_ref_snp(1, S_INV, 5, 0x7000 >> 6, 0, 2);
+  tick();
+  mem_read(5, 0x7000, 71, -1);
+  eh_ref_rsp_up(1, U_INV_ACK, 5, 1, 0, 0, 0);
+  eh_ref_rsp_dn(0, D_DBID, 2, 5, 0, 0);
+  tick();
+  eh_ref_dat_up(0, UD_ATOMIC, 5, 0, 0, 0, 0, 0, 0, operand);
+  tick();
+  pattern(71, 1, w);
+  old[0] = w[0];
+  old[1] = w[1];
+  eh_ref_dat_dn(0, DD_ATOMIC, 2, 5, 0, 0, 0, 0, 0, old);
+  tick();
+  {
+    uint64_t sum = (((uint64_t)w[1] << 32) | w[0]) + 5;
+    int b;
+    eh_ref_mem_aw(5, 0x7000, 3, 4, 1);
+    for (b = 0; b < 4; b++) {
+      pattern(71, b, w);
+      if (b == 1) {
+        w[0] = (uint32_t)sum;
+        w[1] = (uint32_t)(sum >> 32);
+      }
+      eh_ref_mem_w(w, 0xffff, b == 3, 0);
+      tick();
+    }
+    eh_ref_mem_b(5, 0);
+    tick();
+  }
+  expect("legal 64-bit atomic add on a shared line", 0);
+}
+
+static void legal_io(void) {
+  uint32_t w[4];
+  int b;
+  start(8, 2);
+  /* full-line write from port 1, then a 4-beat read from port 0 */
+  eh_ref_io_aw(1, 3, 0x8000, 3, 4, 1);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(81, b, w);
+    eh_ref_io_w(1, w, 0xffff, b == 3);
+    tick();
+  }
+  mem_write(17, 0x8000, 81, -1);
+  eh_ref_io_b(1, 3, 0);
+  tick();
+  eh_ref_io_ar(0, 2, 0x8000, 3, 4, 1);
+  tick();
+  mem_read(18, 0x8000, 81, -1);
+  for (b = 0; b < 4; b++) {
+    pattern(81, b, w);
+    eh_ref_io_r(0, 2, w, 0, b == 3);
+    tick();
+  }
+  expect("legal I/O full-line write and read back", 0);
+}
+
+/* SEQUENCES THE MODEL MUST FLAG */
+static void bad_ack_count(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x2000, 21);
+  read_shared_miss(1, 1, 4, 0x2000, 21);
+  read_unique_shared(2, 5, 9, 0x2000, 0x3, 21, 1);
+  expect("error: ack_count 1 with two SnpInv sent", 1);
+}
+
+static void bad_missed_sharer(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x2000, 21);
+  read_shared_miss(1, 1, 4, 0x2000, 21);
+  read_unique_shared(2, 5, 9, 0x2000, 0x1, 21, -1);
+  expect("error: unique grant with a sharer never snooped", 1);
+}
+
+static void bad_stale_data(void) {
+  start(8, 2);
+  read_unique_shared(2, 5, 9, 0x3000, 0, 31, 0);
+  /* the owner may have written the line, yet memory data is returned */
+  eh_ref_req(3, RS, 6, 0x3000, 1, 0, 0);
+  tick();
+  mem_read(12, 0x3000, 31, -1);
+  comp_data(3, 6, 12, SC, 0, 31, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 12, 0, 0, 0, 0);
+  tick();
+  expect("error: ReadShared of an owned line served from memory", 1);
+}
+
+static void bad_forward_data(void) {
+  start(8, 2);
+  read_unique_shared(2, 5, 9, 0x3000, 0, 31, 0);
+  eh_ref_req(3, RS, 6, 0x3000, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_FWD_SHARED, 12, 0x3000 >> 6, 3, 6);
+  tick();
+  data_up(2, UD_FWD, 12, SC, 0, 0, 0, 32);
+  eh_ref_rsp_up(2, U_SNP_RESP, 12, 1, 1, 1, 1);
+  tick();
+  comp_data(3, 6, 12, SC, 0, 31, -1);
+  mem_write(12, 0x3000, 32, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 12, 0, 0, 0, 0);
+  tick();
+  expect("error: forwarded line relayed with old data", 1);
+}
+
+static void bad_missing_completion(void) {
+  start(8, 2);
+  eh_ref_req(0, RS, 1, 0x1000, 1, 0, 0);
+  tick();
+  mem_read(3, 0x1000, 11, -1);
+  expect("error: request never completed", 1);
+}
+
+static void bad_duplicate_completion(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x1000, 11);
+  comp_data(0, 1, 3, SC, 0, 11, -1);
+  expect("error: second CompData for one request", 1);
+}
+
+static void bad_early_relay(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x2400, 22);
+  eh_ref_req(2, RU, 5, 0x2400, 1, 0, 0);
+  tick();
+  eh_ref_snp(0, S_INV, 9, 0x2400 >> 6, 2, 5);
+  tick();
+  eh_ref_rsp_dn(2, D_INV_ACK, 5, 9, 0, 0);
+  tick();
+  eh_ref_rsp_up(0, U_INV_ACK, 9, 1, 0, 0, 0);
+  tick();
+  mem_read(9, 0x2400, 22, -1);
+  comp_data(2, 5, 9, UC, 1, 22, -1);
+  eh_ref_rsp_up(2, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  expect("error: InvAck relayed before the sharer answered", 1);
+}
+
+static void bad_memory_write(void) {
+  start(8, 2);
+  read_unique_shared(2, 5, 9, 0x3000, 0, 31, 0);
+  eh_ref_req(2, WB, 6, 0x3000, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(2, D_DBID, 6, 10, 0, 0);
+  tick();
+  data_up(2, UD_WRITE, 10, 0, 0, 0, 1, 33);
+  mem_write(10, 0x3000, 34, -1);
+  expect("error: WriteBack data changed on its way to memory", 1);
+}
+
+static void bad_stale_writeback_written(void) {
+  start(8, 2);
+  read_unique_shared(2, 5, 9, 0x3000, 0, 31, 0);
+  read_shared_forward(3, 6, 12, 0x3000, 2, 32);
+  eh_ref_req(2, WB, 6, 0x3000, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(2, D_DBID, 6, 10, 0, 0);
+  tick();
+  data_up(2, UD_WRITE, 10, 0, 0, 0, 0, 32);
+  mem_write(10, 0x3000, 32, -1);
+  expect("error: WriteBack with still_valid 0 written to memory", 1);
+}
+
+static void bad_credit(void) {
+  start(8, 2);
+  eh_ref_rsp_dn(3, D_PCRD, 0, 0, 0, 0);
+  tick();
+  expect("error: PCrdGrant with no retry owed", 1);
+}
+
+static void bad_retry_never_granted(void) {
+  start(8, 2);
+  eh_ref_req(3, RS, 7, 0x5000, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_RETRY, 7, 0, 0, 0);
+  tick();
+  expect("error: retried request never granted a credit", 1);
+}
+
+static void bad_poison_lost(void) {
+  start(8, 2);
+  eh_ref_req(0, RS, 1, 0x6000, 1, 0, 0);
+  tick();
+  mem_read(3, 0x6000, 61, 2);
+  comp_data(0, 1, 3, SC, 0, 61, -1);
+  eh_ref_rsp_up(0, U_COMP_ACK, 3, 0, 0, 0, 0);
+  tick();
+  expect("error: poisoned memory beat delivered clean", 1);
+}
+
+static void bad_snoop_kind(void) {
+  start(8, 2);
+  read_unique_shared(2, 5, 9, 0x3000, 0, 31, 0);
+  eh_ref_req(3, RS, 6, 0x3000, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_INV, 12, 0x3000 >> 6, 3, 6);
+  tick();
+  eh_ref_rsp_up(2, U_INV_ACK, 12, 1, 0, 0, 0);
+  tick();
+  mem_read(12, 0x3000, 31, -1);
+  comp_data(3, 6, 12, SC, 0, 31, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 12, 0, 0, 0, 0);
+  tick();
+  expect("error: SnpInv to the dirty owner for a ReadShared", 1);
+}
+
+static void bad_early_reuse(void) {
+  start(8, 2);
+  read_unique_shared(2, 5, 9, 0x3000, 0, 31, 0);
+  eh_ref_req(3, RS, 6, 0x3000, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_FWD_SHARED, 12, 0x3000 >> 6, 3, 6);
+  tick();
+  data_up(2, UD_FWD, 12, SC, 0, 0, 0, 32);
+  comp_data(3, 6, 12, SC, 0, 32, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 12, 0, 0, 0, 0);
+  tick();
+  /* the tracker is reused before the owner's SnpResp */
+  eh_ref_req(4, RS, 1, 0x9000, 1, 0, 0);
+  tick();
+  mem_read(12, 0x9000, 91, -1);
+  expect("error: htid reused before the owner's SnpResp", 1);
+}
+
+static void bad_atomic_value(void) {
+  uint32_t operand[4] = {5, 0, 0, 0};
+  uint32_t old[4] = {0, 0, 0, 0};
+  start(8, 2);
+  eh_ref_req(0, AT, 2, 0x7010, 1, 0, 1);
+  tick();
+  mem_read(5, 0x7000, 71, -1);
+  eh_ref_rsp_dn(0, D_DBID, 2, 5, 0, 0);
+  tick();
+  eh_ref_dat_up(0, UD_ATOMIC, 5, 0, 0, 0, 0, 0, 0, operand);
+  tick();
+  eh_ref_dat_dn(0, DD_ATOMIC, 2, 5, 0, 0, 0, 0, 0, old);
+  tick();
+  mem_write(5, 0x7000, 71, -1);
+  expect("error: atomic returns a wrong old value and writes the old line", 1);
+}
+
+static void bad_io_read(void) {
+  uint32_t w[4];
+  int b;
+  start(8, 2);
+  eh_ref_io_ar(0, 2, 0x8000, 3, 4, 1);
+  tick();
+  mem_read(18, 0x8000, 81, -1);
+  for (b = 0; b < 4; b++) {
+    pattern(82, b, w);
+    eh_ref_io_r(0, 2, w, 0, b == 3);
+    tick();
+  }
+  expect("error: I/O read returns other data than memory", 1);
+}
+
+static void bad_io_write_lost(void) {
+  uint32_t w[4];
+  int b;
+  start(8, 2);
+  read_shared_miss(1, 1, 3, 0x8000, 80);
+  eh_ref_io_aw(1, 3, 0x8000, 3, 4, 1);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(81, b, w);
+    eh_ref_io_w(1, w, 0xffff, b == 3);
+    tick();
+  }
+  mem_write(17, 0x8000, 81, -1);
+  eh_ref_io_b(1, 3, 0);
+  tick();
+  expect("error: I/O write leaves a sharer holding the old line", 1);
+}
+
+int main(void) {
+  legal_read_shared();
+  legal_read_unique_sharers();
+  legal_invacks_after_data();
+  legal_forward_and_writeback();
+  legal_forward_unique_resp_first();
+  legal_clean_unique();
+  legal_retry();
+  legal_poison();
+  legal_atomic();
+  legal_io();
+
+  bad_ack_count();
+  bad_missed_sharer();
+  bad_stale_data();
+  bad_forward_data();
+  bad_missing_completion();
+  bad_duplicate_completion();
+  bad_early_relay();
+  bad_memory_write();
+  bad_stale_writeback_written();
+  bad_credit();
+  bad_retry_never_granted();
+  bad_poison_lost();
+  bad_snoop_kind();
+  bad_early_reuse();
+  bad_atomic_value();
+  bad_io_read();
+  bad_io_write_lost();
+
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,498 @@
+// AXI4 models: an I/O master for each I/O port and the memory slave behind the home.
+package eh_tb_axi_pkg;
+  import eh_pkg::*;
+  import eh_tb_pkg::*;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  // I/O MASTER TRANSFERS
+  class eh_tb_io_txn;
+    bit            write;
+    int            id;
+    line_t         line;
+    line_data_t    data;
+    int            beat;  // next W or R beat
+    eh_tb_io_write pending;
+    eh_tb_window   window;
+    bit            done;
+    int unsigned   ready_cycle;
+  endclass
+
+  class eh_tb_io_master;
+    int port;
+    virtual eh_tb_axi_if vif;
+
+    // KNOBS
+    int unsigned max_outstanding = 4;
+    int unsigned valid_delay = 0;  // most idle cycles before AW, W or AR
+    int unsigned ready_low = 0;  // percent of cycles RREADY and BREADY are low
+
+    eh_tb_io_txn aw_queue[$];
+    eh_tb_io_txn w_queue[$];
+    eh_tb_io_txn ar_queue[$];
+    eh_tb_io_txn reads[int][$];  // by ID, in issue order
+    eh_tb_io_txn writes[int][$];
+    int open_count;
+    int unsigned write_count;
+    int unsigned completed;
+    bit aw_shown;
+    bit w_shown;
+    bit ar_shown;
+    int unsigned w_ready_cycle;
+
+    function new(int port_index, virtual eh_tb_axi_if bus);
+      port = port_index;
+      vif  = bus;
+    endfunction
+
+    function string name();
+      return $sformatf("I/O port %0d", port);
+    endfunction
+
+    function void reset();
+      aw_queue.delete();
+      w_queue.delete();
+      ar_queue.delete();
+      reads.delete();
+      writes.delete();
+      open_count = 0;
+      aw_shown = 0;
+      w_shown = 0;
+      ar_shown = 0;
+      vif.awvalid <= 1'b0;
+      vif.wvalid  <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.bready  <= 1'b0;
+      vif.rready  <= 1'b0;
+    endfunction
+
+    function bit idle();
+      return open_count == 0;
+    endfunction
+
+    // Full-line transfers. A write to a line waits while another I/O write to it is open,
+    // because the golden memory could not order two of them.
+    function bit can_write(line_t line);
+      return !golden.write_busy.exists(line);
+    endfunction
+
+    function eh_tb_io_txn start_read(line_t line, int id);
+      eh_tb_io_txn txn = new();
+      txn.line = line;
+      txn.id = id;
+      txn.ready_cycle = cycle + urand_range(0, valid_delay);
+      ar_queue.push_back(txn);
+      open_count++;
+      return txn;
+    endfunction
+
+    function eh_tb_io_txn start_write(line_t line, int id);
+      eh_tb_io_txn txn = new();
+      if (!can_write(line)) fail($sformatf("%s: second I/O write to line 0x%07h", name(), line));
+      golden.write_busy[line] = 1;
+      txn.write = 1;
+      txn.line = line;
+      txn.id = id;
+      write_count++;
+      for (int beat = 0; beat < BEATS; beat++)
+      txn.data[beat*DATA_W+:DATA_W] = make_value(8'hD0 + 8'(port), write_count, line, beat);
+      txn.ready_cycle = cycle + urand_range(0, valid_delay);
+      aw_queue.push_back(txn);
+      w_queue.push_back(txn);
+      open_count++;
+      return txn;
+    endfunction
+
+    function void tick();
+      eh_tb_io_txn txn;
+
+      // handshakes of the cycle that ends now
+      if (aw_shown && vif.awready) begin
+        txn = aw_queue.pop_front();
+        writes[txn.id].push_back(txn);
+        aw_shown = 0;
+      end
+      if (w_shown && vif.wready) begin
+        txn = w_queue[0];
+        txn.beat++;
+        w_shown = 0;
+        if (txn.beat == BEATS) void'(w_queue.pop_front());
+        w_ready_cycle = cycle + urand_range(0, valid_delay);
+      end
+      if (ar_shown && vif.arready) begin
+        txn = ar_queue.pop_front();
+        reads[txn.id].push_back(txn);
+        ar_shown = 0;
+      end
+      if (vif.bvalid && vif.bready) on_b(vif.bid[AXI_ID_W-1:0], vif.bresp);
+      if (vif.rvalid && vif.rready) on_r(vif.rid[AXI_ID_W-1:0], vif.rdata, vif.rresp, vif.rlast);
+
+      // AW
+      if (!aw_shown && aw_queue.size() > 0 && cycle >= aw_queue[0].ready_cycle) begin
+        txn = aw_queue[0];
+        if (txn.pending == null) txn.pending = golden.io_write_begin(txn.line, txn.data);
+        aw_shown = 1;
+      end
+      vif.awvalid <= aw_shown;
+      if (aw_shown) begin
+        vif.awid    <= 5'(aw_queue[0].id);
+        vif.awaddr  <= {aw_queue[0].line, 6'b0};
+        vif.awlen   <= 8'd3;
+        vif.awsize  <= 3'd4;
+        vif.awburst <= BURST_INCR;
+        vif.awlock  <= 1'b0;
+        vif.awcache <= 4'b0011;
+        vif.awprot  <= 3'b000;
+      end
+
+      // W, in AW order and not ahead of its own AW
+      if (!w_shown && w_queue.size() > 0 && w_queue[0].pending != null && cycle >= w_ready_cycle)
+        w_shown = 1;
+      vif.wvalid <= w_shown;
+      if (w_shown) begin
+        txn = w_queue[0];
+        vif.wdata <= beat_of(txn.data, txn.beat);
+        vif.wstrb <= '1;
+        vif.wlast <= txn.beat == BEATS - 1;
+        vif.wuser <= 1'b0;
+      end
+
+      // AR
+      if (!ar_shown && ar_queue.size() > 0 && cycle >= ar_queue[0].ready_cycle) begin
+        txn = ar_queue[0];
+        if (txn.window == null) txn.window = golden.window_open(txn.line);
+        ar_shown = 1;
+      end
+      vif.arvalid <= ar_shown;
+      if (ar_shown) begin
+        vif.arid    <= 5'(ar_queue[0].id);
+        vif.araddr  <= {ar_queue[0].line, 6'b0};
+        vif.arlen   <= 8'd3;
+        vif.arsize  <= 3'd4;
+        vif.arburst <= BURST_INCR;
+        vif.arlock  <= 1'b0;
+        vif.arcache <= 4'b0011;
+        vif.arprot  <= 3'b000;
+      end
+
+      vif.bready <= !chance(ready_low);
+      vif.rready <= !chance(ready_low);
+    endfunction
+
+    function void on_b(int id, logic [1:0] resp);
+      eh_tb_io_txn txn;
+      if (!writes.exists(id) || writes[id].size() == 0) begin
+        fail($sformatf("%s: B for ID %0d with no write open", name(), id));
+        return;
+      end
+      txn = writes[id].pop_front();
+      if (txn.beat != BEATS) fail($sformatf("%s: B for ID %0d before its last W beat", name(), id));
+      if (resp != RESP_OKAY)
+        fail($sformatf("%s: BRESP %0d for line 0x%07h", name(), resp, txn.line));
+      golden.io_write_end(txn.pending);
+      golden.write_busy.delete(txn.line);
+      txn.done = 1;
+      open_count--;
+      completed++;
+    endfunction
+
+    function void on_r(int id, logic [DATA_W-1:0] value, logic [1:0] resp, bit last);
+      eh_tb_io_txn txn;
+      bit          poisoned;
+      if (!reads.exists(id) || reads[id].size() == 0) begin
+        fail($sformatf("%s: R for ID %0d with no read open", name(), id));
+        return;
+      end
+      txn = reads[id][0];
+      poisoned = golden.get_poison(txn.line) [txn.beat];
+      if (resp != (poisoned ? RESP_SLVERR : RESP_OKAY))
+        fail($sformatf(
+             "%s: RRESP %0d for line 0x%07h beat %0d, poison %0d",
+             name(),
+             resp,
+             txn.line,
+             txn.beat,
+             poisoned
+             ));
+      if (!poisoned && !golden.window_check(txn.window, txn.beat, value))
+        fail($sformatf(
+             "%s: read of line 0x%07h beat %0d returned %h, expected %h",
+             name(),
+             txn.line,
+             txn.beat,
+             value,
+             beat_of(
+                 golden.get(txn.line), txn.beat
+             )
+             ));
+      if (last != (txn.beat == BEATS - 1))
+        fail($sformatf("%s: RLAST %0d on beat %0d of line 0x%07h", name(), last, txn.beat, txn.line
+             ));
+      txn.beat++;
+      if (txn.beat == BEATS) begin
+        void'(reads[id].pop_front());
+        golden.window_close(txn.window);
+        txn.done = 1;
+        open_count--;
+        completed++;
+      end
+    endfunction
+  endclass
+
+  // MEMORY SLAVE TRANSFERS
+  class eh_tb_mem_txn;
+    int          id;
+    line_t       line;
+    int unsigned due;
+    int          beat;
+  endclass
+
+  class eh_tb_mem_slave;
+    virtual eh_tb_axi_if vif;
+
+    // KNOBS
+    int unsigned read_latency = 24;  // AR handshake to the first R beat
+    int unsigned write_latency = 4;  // last W beat to B
+    int unsigned ready_low = 0;  // percent of cycles each READY is low and R or B waits
+    bit out_of_order = 0;  // pick any due ID, not the oldest
+
+    line_data_t image[line_t];
+    logic [3:0] image_poison[line_t];
+    logic [3:0] inject[line_t];  // RUSER[0] forced on these beats
+    eh_tb_mem_txn reads[$];
+    eh_tb_mem_txn aw_queue[$];
+    logic [DATA_W-1:0] w_data[$];
+    logic [STRB_W-1:0] w_strb[$];
+    logic w_user[$];
+    logic w_last[$];
+    eh_tb_mem_txn b_queue[$];
+    eh_tb_mem_txn r_current;
+    eh_tb_mem_txn b_current;
+    int writes_open[line_t];  // AW taken, B not yet sent
+    int reads_open[line_t];  // AR taken, last R not yet sent
+    bit ar_counted;
+    bit r_shown;
+    bit b_shown;
+
+    // R channel occupancy
+    bit measuring;
+    int unsigned measured_cycles;
+    int unsigned r_busy_cycles;
+    int unsigned r_beats;
+    int unsigned read_count;
+    int unsigned write_count;
+
+    function new(virtual eh_tb_axi_if bus);
+      vif = bus;
+    endfunction
+
+    function line_data_t line_of_image(line_t line);
+      if (image.exists(line)) return image[line];
+      return initial_line(line);
+    endfunction
+
+    function logic [3:0] poison_of_image(line_t line);
+      logic [3:0] bits = image_poison.exists(line) ? image_poison[line] : 4'b0;
+      if (inject.exists(line)) bits |= inject[line];
+      return bits;
+    endfunction
+
+    // Pending transfers are dropped. A write whose last W beat was taken is already in the image.
+    function void reset();
+      reads.delete();
+      aw_queue.delete();
+      w_data.delete();
+      w_strb.delete();
+      w_user.delete();
+      w_last.delete();
+      b_queue.delete();
+      writes_open.delete();
+      reads_open.delete();
+      r_current = null;
+      b_current = null;
+      ar_counted = 0;
+      r_shown = 0;
+      b_shown = 0;
+      vif.awready <= 1'b0;
+      vif.wready  <= 1'b0;
+      vif.arready <= 1'b0;
+      vif.rvalid  <= 1'b0;
+      vif.bvalid  <= 1'b0;
+      vif.ruser   <= 1'b0;
+    endfunction
+
+    function bit idle();
+      return reads.size() == 0 && aw_queue.size() == 0 && w_data.size() == 0 && b_queue.size() == 0 &&
+             r_current == null && b_current == null;
+    endfunction
+
+    function int pick(ref eh_tb_mem_txn list[$]);
+      int candidates[$];
+      foreach (list[i]) begin
+        bit older_same_id = 0;
+        if (list[i].due > cycle) continue;
+        for (int j = 0; j < i; j++) if (list[j].id == list[i].id) older_same_id = 1;
+        if (older_same_id) continue;
+        candidates.push_back(i);
+        if (!out_of_order) break;
+      end
+      if (candidates.size() == 0) return -1;
+      return candidates[urand_range(0, candidates.size()-1)];
+    endfunction
+
+    function void tick();
+      eh_tb_mem_txn       txn;
+      line_data_t         value;
+      logic         [3:0] bits;
+      int                 index;
+
+      if (measuring) begin
+        measured_cycles++;
+        if (vif.rvalid) r_busy_cycles++;
+        if (vif.rvalid && vif.rready) r_beats++;
+      end
+
+      // first cycle of each ARVALID, for the miss latency
+      if (vif.arvalid && !ar_counted) begin
+        line_t line = vif.araddr[31:6];
+        ar_counted = 1;
+        if (req_sent_cycle.exists(line)) begin
+          miss_latency.push_back(cycle - req_sent_cycle[line]);
+          req_sent_cycle.delete(line);
+        end
+      end
+
+      // AR
+      if (vif.arvalid && vif.arready) begin
+        txn = new();
+        txn.id = vif.arid;
+        txn.line = vif.araddr[31:6];
+        txn.due = cycle + read_latency - 1;
+        ar_counted = 0;
+        if (vif.araddr[5:0] != 0 || vif.arlen != 3 || vif.arsize != 4 || vif.arburst != BURST_INCR)
+          fail($sformatf(
+               "memory: AR addr 0x%08h len %0d size %0d burst %0d is not one line",
+               vif.araddr,
+               vif.arlen,
+               vif.arsize,
+               vif.arburst
+               ));
+        if (writes_open.exists(txn.line))
+          fail($sformatf("memory: read of line 0x%07h while a write to it is open", txn.line));
+        foreach (reads[i])
+        if (reads[i].id == txn.id)
+          fail($sformatf("memory: ARID %0d reused while its read is open", txn.id));
+        reads.push_back(txn);
+        reads_open[txn.line]++;
+        read_count++;
+      end
+
+      // AW
+      if (vif.awvalid && vif.awready) begin
+        txn = new();
+        txn.id = vif.awid;
+        txn.line = vif.awaddr[31:6];
+        if (vif.awaddr[5:0] != 0 || vif.awlen != 3 || vif.awsize != 4 || vif.awburst != BURST_INCR)
+          fail($sformatf(
+               "memory: AW addr 0x%08h len %0d size %0d burst %0d is not one line",
+               vif.awaddr,
+               vif.awlen,
+               vif.awsize,
+               vif.awburst
+               ));
+        if (reads_open.exists(txn.line))
+          fail($sformatf("memory: write of line 0x%07h while a read of it is open", txn.line));
+        aw_queue.push_back(txn);
+        writes_open[txn.line]++;
+        write_count++;
+      end
+
+      // W
+      if (vif.wvalid && vif.wready) begin
+        w_data.push_back(vif.wdata);
+        w_strb.push_back(vif.wstrb);
+        w_user.push_back(vif.wuser);
+        w_last.push_back(vif.wlast);
+      end
+
+      // a whole write lands in the image
+      if (aw_queue.size() > 0 && w_data.size() >= BEATS) begin
+        txn   = aw_queue.pop_front();
+        value = line_of_image(txn.line);
+        bits  = image_poison.exists(txn.line) ? image_poison[txn.line] : 4'b0;
+        for (int beat = 0; beat < BEATS; beat++) begin
+          logic [DATA_W-1:0] word = w_data.pop_front();
+          logic [STRB_W-1:0] strb = w_strb.pop_front();
+          logic user = w_user.pop_front();
+          logic last = w_last.pop_front();
+          if (last != (beat == BEATS - 1))
+            fail($sformatf("memory: WLAST %0d on beat %0d", last, beat));
+          for (int byte_index = 0; byte_index < STRB_W; byte_index++)
+          if (strb[byte_index]) value[beat*DATA_W+byte_index*8+:8] = word[byte_index*8+:8];
+          if (strb != 0) bits[beat] = user;
+        end
+        image[txn.line] = value;
+        image_poison[txn.line] = bits;
+        txn.due = cycle + write_latency;
+        b_queue.push_back(txn);
+      end
+
+      // R, VALID held until READY
+      if (r_shown && vif.rready) begin
+        r_shown = 0;
+        r_current.beat++;
+        if (r_current.beat == BEATS) begin
+          reads_open[r_current.line]--;
+          if (reads_open[r_current.line] == 0) reads_open.delete(r_current.line);
+          r_current = null;
+        end
+      end
+      if (r_current == null) begin
+        index = pick(reads);
+        if (index >= 0) begin
+          r_current = reads[index];
+          reads.delete(index);
+        end
+      end
+      if (r_current != null && !r_shown && !chance(ready_low)) r_shown = 1;
+      vif.rvalid <= r_shown;
+      if (r_shown) begin
+        value = line_of_image(r_current.line);
+        bits  = poison_of_image(r_current.line);
+        vif.rid   <= 5'(r_current.id);
+        vif.rdata <= beat_of(value, r_current.beat);
+        vif.rresp <= RESP_OKAY;
+        vif.ruser <= bits[r_current.beat];
+        vif.rlast <= r_current.beat == BEATS - 1;
+      end
+
+      // B
+      if (b_shown && vif.bready) begin
+        b_shown = 0;
+        writes_open[b_current.line]--;
+        if (writes_open[b_current.line] == 0) writes_open.delete(b_current.line);
+        b_current = null;
+      end
+      if (b_current == null) begin
+        index = pick(b_queue);
+        if (index >= 0) begin
+          b_current = b_queue[index];
+          b_queue.delete(index);
+        end
+      end
+      if (b_current != null && !b_shown && !chance(ready_low)) b_shown = 1;
+      vif.bvalid <= b_shown;
+      if (b_shown) begin
+        vif.bid   <= 5'(b_current.id);
+        vif.bresp <= RESP_OKAY;
+      end
+
+      vif.arready <= !chance(ready_low);
+      vif.awready <= !chance(ready_low);
+      vif.wready  <= !chance(ready_low);
+    endfunction
+  endclass
+
+endpackage

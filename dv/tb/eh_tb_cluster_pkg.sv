@@ -1,0 +1,687 @@
+// Cluster model: an L2 with MESI-like states that drives one cluster link of the home node.
+package eh_tb_cluster_pkg;
+  import eh_pkg::*;
+  import eh_tb_pkg::*;
+
+  // OWN REQUEST
+  class eh_tb_cl_req;
+    req_op_e            op;
+    line_t              line;
+    int                 txn;
+    bit                 allow_retry  = 1;
+    bit                 retried;
+    int                 beats;
+    line_data_t         data;
+    logic         [3:0] poison;
+    cache_state_e       granted;
+    int                 ack_count;
+    bit                 have_data;
+    bit                 have_comp;
+    int                 inv_acks;
+    int                 htid;
+    bit                 done;
+    int unsigned        start_cycle;
+  endclass
+
+  // RECEIVED SNOOP
+  class eh_tb_cl_snoop;
+    snp_op_e     op;
+    int          htid;
+    line_t       line;
+    int unsigned arrival;
+  endclass
+
+  // UPSTREAM MESSAGES
+  typedef class eh_tb_up_rsp;
+
+  class eh_tb_up_data;
+    dat_up_op_e         op;
+    int                 htid;
+    cache_state_e       state;
+    bit                 dirty;
+    bit                 shared;
+    bit                 still_valid;
+    line_data_t         data;
+    logic         [3:0] poison;
+    int                 next_beat;
+    eh_tb_up_rsp        then_rsp;  // sent once the last beat is out
+    eh_tb_cl_req        finishes;  // WriteBack that completes with the last beat
+  endclass
+
+  class eh_tb_up_rsp;
+    rsp_up_op_e   op;
+    int           htid;
+    bit           held;
+    bit           dirty;
+    bit           fwd;
+    bit           shared;
+    eh_tb_up_data then_data;  // queued once this response is out
+  endclass
+
+  class eh_tb_cluster;
+    int id;
+    virtual eh_tb_link_if vif;
+
+    // KNOBS
+    int unsigned max_outstanding = 4;
+    bit evict_shared = 1;  // Evict a dropped SC line, else drop it silently
+    int unsigned credit_delay = 0;  // most cycles a SNP, RSP down or DAT down credit is held back
+    int unsigned snoop_delay = 0;  // most cycles a snoop waits before it is answered
+    int unsigned forward_order = 0;  // 0 random, 1 data first, 2 response first
+    bit interleave = 1;  // interleave upstream data messages
+    int unsigned snp_buffers = 8;
+    int unsigned rspd_buffers = 8;
+    int unsigned datd_buffers = 8;
+    int unsigned capacity = 64;  // lines held before the random traffic evicts
+
+    // LINE STORAGE
+    cache_state_e state[line_t];
+    line_data_t data[line_t];
+    logic [3:0] poison[line_t];
+    bit leaving[line_t];  // eviction buffer: WriteBack or Evict not complete
+
+    // OWN REQUESTS
+    eh_tb_cl_req by_txn[int];
+    eh_tb_cl_req by_line[line_t];
+    eh_tb_cl_req send_queue[$];
+    eh_tb_cl_req retry_queue[$];
+    int protocol_credits;
+    int retries_open;
+    int unsigned store_count;
+    int unsigned snoop_count[int];  // by snoop opcode
+    int unsigned completed;
+    int unsigned stale_writebacks;  // WriteData sent with still_valid low
+
+    // LINK STATE
+    int req_credits;
+    int rspu_credits;
+    int datu_credits;
+    int snp_home_credits;
+    int rspd_home_credits;
+    int datd_home_credits;
+    int unsigned snp_due[$];
+    int unsigned rspd_due[$];
+    int unsigned datd_due[$];
+    eh_tb_cl_snoop snoops[$];
+    int unsigned snoop_ready_cycle;
+    eh_tb_up_rsp rsp_queue[$];
+    eh_tb_up_data data_queue[$];
+    bit datd_open;  // a DAT down message is part way through
+    int datd_txn;
+    int datd_next_beat;
+
+    function new(int cluster_id, virtual eh_tb_link_if link);
+      id  = cluster_id;
+      vif = link;
+    endfunction
+
+    function string name();
+      return $sformatf("cluster %0d", id);
+    endfunction
+
+    // RESET
+    function void reset();
+      state.delete();
+      data.delete();
+      poison.delete();
+      leaving.delete();
+      by_txn.delete();
+      by_line.delete();
+      send_queue.delete();
+      retry_queue.delete();
+      snoops.delete();
+      rsp_queue.delete();
+      data_queue.delete();
+      snp_due.delete();
+      rspd_due.delete();
+      datd_due.delete();
+      protocol_credits  = 0;
+      retries_open      = 0;
+      req_credits       = 0;
+      rspu_credits      = 0;
+      datu_credits      = 0;
+      snp_home_credits  = 0;
+      rspd_home_credits = 0;
+      datd_home_credits = 0;
+      datd_open         = 0;
+      for (int i = 0; i < snp_buffers; i++) snp_due.push_back(0);
+      for (int i = 0; i < rspd_buffers; i++) rspd_due.push_back(0);
+      for (int i = 0; i < datd_buffers; i++) datd_due.push_back(0);
+      drive_idle();
+    endfunction
+
+    function void drive_idle();
+      vif.req_valid   <= 1'b0;
+      vif.rspu_valid  <= 1'b0;
+      vif.datu_valid  <= 1'b0;
+      vif.snp_credit  <= 1'b0;
+      vif.rspd_credit <= 1'b0;
+      vif.datd_credit <= 1'b0;
+    endfunction
+
+    // QUERIES
+    function cache_state_e state_of(line_t line);
+      if (state.exists(line)) return state[line];
+      return CST_I;
+    endfunction
+
+    function bit busy(line_t line);
+      return by_line.exists(line) || leaving.exists(line);
+    endfunction
+
+    function int outstanding();
+      return by_txn.num();
+    endfunction
+
+    function bit idle();
+      return by_txn.num() == 0 && snoops.size() == 0 && rsp_queue.size() == 0 &&
+             data_queue.size() == 0 && retry_queue.size() == 0 && send_queue.size() == 0;
+    endfunction
+
+    function int held_lines();
+      return state.num();
+    endfunction
+
+    // LOCAL ACCESSES
+    function bit load(line_t line);
+      if (state_of(line) == CST_I) begin
+        fail($sformatf("%s: load of line 0x%07h that is not held", name(), line));
+        return 0;
+      end
+      return golden.check_line(line, data[line], poison[line], $sformatf("%s load", name()));
+    endfunction
+
+    function void store(line_t line, int beat);
+      logic [DATA_W-1:0] value;
+      if (!(state_of(line) inside {CST_UC, CST_UD}) || leaving.exists(line)) begin
+        fail($sformatf("%s: store to line 0x%07h in state %s", name(), line, state_of(line).name()
+             ));
+        return;
+      end
+      store_count++;
+      value = make_value(8'hC0 + 8'(id), store_count, line, beat);
+      data[line][beat*DATA_W+:DATA_W] = value;
+      poison[line][beat] = 1'b0;
+      state[line] = CST_UD;
+      golden.store_beat(line, beat, value);
+    endfunction
+
+    function void drop_line(line_t line);
+      state.delete(line);
+      data.delete(line);
+      poison.delete(line);
+    endfunction
+
+    // Returns 0 when the line cannot take a new request now.
+    function bit can_start(req_op_e op, line_t line);
+      if (busy(line) || by_txn.num() >= 32) return 0;
+      case (op)
+        REQ_WRITE_BACK: return state_of(line) == CST_UD;
+        REQ_EVICT:      return state_of(line) inside {CST_UC, CST_SC};
+        default:        return 1;
+      endcase
+    endfunction
+
+    function eh_tb_cl_req start(req_op_e op, line_t line);
+      eh_tb_cl_req request;
+      if (!can_start(op, line)) begin
+        fail($sformatf(
+             "%s: %s on line 0x%07h cannot start (state %s, busy %0d)",
+             name(),
+             op.name(),
+             line,
+             state_of(
+                 line
+             ).name(),
+             busy(
+                 line
+             )
+             ));
+        return null;
+      end
+      request = new();
+      request.op = op;
+      request.line = line;
+      request.start_cycle = cycle;
+      for (int txn = 0; txn < 32; txn++)
+      if (!by_txn.exists(txn)) begin
+        request.txn = txn;
+        break;
+      end
+      by_txn[request.txn] = request;
+      by_line[line] = request;
+      if (op inside {REQ_WRITE_BACK, REQ_EVICT}) leaving[line] = 1;
+      send_queue.push_back(request);
+      return request;
+    endfunction
+
+    function void finish(eh_tb_cl_req request);
+      request.done = 1;
+      by_txn.delete(request.txn);
+      by_line.delete(request.line);
+      completed++;
+    endfunction
+
+    // DOWNSTREAM RESPONSES
+    function eh_tb_cl_req own(int txn, string what);
+      if (!by_txn.exists(txn)) begin
+        fail($sformatf("%s: %s for txn %0d that is not outstanding", name(), what, txn));
+        return null;
+      end
+      return by_txn[txn];
+    endfunction
+
+    function void on_rspd(rsp_dn_op_e op, int txn, int htid, int ack_count, cache_state_e st);
+      eh_tb_cl_req request;
+      case (op)
+        RSPD_PCRD_GRANT: begin
+          if (retries_open == 0) fail($sformatf("%s: PCrdGrant without an open RetryAck", name()));
+          else retries_open--;
+          protocol_credits++;
+          credit_grants++;
+        end
+
+        RSPD_RETRY_ACK: begin
+          request = own(txn, "RetryAck");
+          if (request == null) return;
+          if (!request.allow_retry || request.retried)
+            fail($sformatf("%s: RetryAck for txn %0d sent without allow_retry", name(), txn));
+          request.retried = 1;
+          retries_open++;
+          retries++;
+          retry_queue.push_back(request);
+        end
+
+        RSPD_COMP: begin
+          request = own(txn, "Comp");
+          if (request == null) return;
+          if (request.op == REQ_EVICT) begin
+            if (st != CST_I) fail($sformatf("%s: Comp for Evict with state %s", name(), st.name()));
+            leaving.delete(request.line);
+            drop_line(request.line);
+            finish(request);
+          end else if (request.op == REQ_CLEAN_UNIQUE) begin
+            if (request.have_comp || request.have_data)
+              fail($sformatf("%s: second completion for CleanUnique txn %0d", name(), txn));
+            if (st != CST_UC)
+              fail($sformatf("%s: Comp for CleanUnique with state %s", name(), st.name()));
+            if (state_of(request.line) != CST_SC)
+              fail($sformatf(
+                   "%s: Comp without data for CleanUnique of line 0x%07h, which is held %s",
+                   name(),
+                   request.line,
+                   state_of(
+                       request.line
+                   ).name()
+                   ));
+            request.have_comp = 1;
+            request.ack_count = ack_count;
+            request.htid = htid;
+            try_complete(request);
+          end else begin
+            fail($sformatf("%s: Comp for %s txn %0d", name(), request.op.name(), txn));
+          end
+        end
+
+        RSPD_DBID_RESP: begin
+          request = own(txn, "DBIDResp");
+          if (request == null) return;
+          if (request.op != REQ_WRITE_BACK) begin
+            fail($sformatf("%s: DBIDResp for %s txn %0d", name(), request.op.name(), txn));
+            return;
+          end
+          send_write_data(request, htid);
+        end
+
+        RSPD_INV_ACK: begin
+          request = own(txn, "InvAck");
+          if (request == null) return;
+          if (!(request.op inside {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE}))
+            fail($sformatf("%s: InvAck for %s txn %0d", name(), request.op.name(), txn));
+          request.inv_acks++;
+          try_complete(request);
+        end
+
+        default: fail($sformatf("%s: RSP down opcode %0d", name(), op));
+      endcase
+    endfunction
+
+    function void send_write_data(eh_tb_cl_req request, int htid);
+      eh_tb_up_data message = new();
+      message.op          = DATU_WRITE_DATA;
+      message.htid        = htid;
+      message.still_valid = state_of(request.line) == CST_UD;
+      message.data        = data.exists(request.line) ? data[request.line] : '0;
+      message.poison      = poison.exists(request.line) ? poison[request.line] : '0;
+      message.finishes    = request;
+      if (!message.still_valid) stale_writebacks++;
+      data_queue.push_back(message);
+      leaving.delete(request.line);
+      drop_line(request.line);
+    endfunction
+
+    function void on_datd(dat_dn_op_e op, int txn, int htid, int beat, cache_state_e st,
+                          int ack_count, bit err, bit poisoned, logic [DATA_W-1:0] value);
+      eh_tb_cl_req request;
+      if (datd_open && (txn != datd_txn || beat != datd_next_beat))
+        fail($sformatf(
+             "%s: DAT down beat %0d of txn %0d inside the message of txn %0d",
+             name(),
+             beat,
+             txn,
+             datd_txn
+             ));
+      else if (!datd_open && beat != 0)
+        fail($sformatf("%s: DAT down message of txn %0d starts with beat %0d", name(), txn, beat));
+      datd_open      = beat != BEATS - 1;
+      datd_txn       = txn;
+      datd_next_beat = beat + 1;
+
+      if (op != DATD_COMP_DATA) begin
+        fail($sformatf("%s: DAT down opcode %0d for txn %0d", name(), op, txn));
+        return;
+      end
+      request = own(txn, "CompData");
+      if (request == null) return;
+      if (!(request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE}) || request.have_comp) begin
+        fail($sformatf("%s: CompData for %s txn %0d", name(), request.op.name(), txn));
+        return;
+      end
+      if (request.retried)
+        fail($sformatf("%s: CompData for txn %0d that waits for a retry", name(), txn));
+      if (beat == 0) begin
+        request.granted   = st;
+        request.ack_count = ack_count;
+        request.htid      = htid;
+      end else if (st != request.granted || ack_count != request.ack_count || htid != request.htid) begin
+        fail($sformatf(
+             "%s: CompData beat %0d of txn %0d differs in state, ack count or htid",
+             name(),
+             beat,
+             txn
+             ));
+      end
+      if (err) fail($sformatf("%s: CompData with err for txn %0d", name(), txn));
+      request.data[beat*DATA_W+:DATA_W] = value;
+      request.poison[beat] = poisoned;
+      request.beats++;
+      if (request.beats < BEATS) return;
+
+      request.have_data = 1;
+      if (request.op == REQ_READ_SHARED && (st != CST_SC || ack_count != 0))
+        fail($sformatf(
+             "%s: ReadShared txn %0d granted %s with ack count %0d",
+             name(),
+             txn,
+             st.name(),
+             ack_count
+             ));
+      if (request.op != REQ_READ_SHARED && !(st inside {CST_UC, CST_UD}))
+        fail($sformatf("%s: %s txn %0d granted %s", name(), request.op.name(), txn, st.name()));
+      void'(golden.check_line(
+          request.line, request.data, request.poison, $sformatf("%s CompData txn %0d", name(), txn)
+      ));
+      try_complete(request);
+    endfunction
+
+    function void try_complete(eh_tb_cl_req request);
+      eh_tb_up_rsp ack;
+      if (!(request.have_data || request.have_comp)) return;
+      if (request.inv_acks > request.ack_count) begin
+        fail($sformatf(
+             "%s: %0d InvAcks for txn %0d with ack count %0d",
+             name(),
+             request.inv_acks,
+             request.txn,
+             request.ack_count
+             ));
+        return;
+      end
+      if (request.inv_acks < request.ack_count) return;
+      if (request.have_data) begin
+        state[request.line]  = request.op == REQ_READ_SHARED ? CST_SC : request.granted;
+        data[request.line]   = request.data;
+        poison[request.line] = request.poison;
+      end else if (data.exists(request.line)) begin
+        state[request.line] = CST_UC;
+      end
+      ack = new();
+      ack.op = RSPU_COMP_ACK;
+      ack.htid = request.htid;
+      rsp_queue.push_back(ack);
+      finish(request);
+    endfunction
+
+    // SNOOPS
+    function void answer(eh_tb_cl_snoop snoop);
+      cache_state_e current = state_of(snoop.line);
+      bit           held = current != CST_I;
+      bit           dirty = current == CST_UD;
+      eh_tb_up_rsp  response = new();
+      eh_tb_up_data message;
+      int unsigned  order;
+
+      snoop_count[snoop.op]++;
+      response.op   = RSPU_SNP_RESP;
+      response.htid = snoop.htid;
+      if (held && data.exists(snoop.line)) begin
+        message        = new();
+        message.htid   = snoop.htid;
+        message.data   = data[snoop.line];
+        message.poison = poison[snoop.line];
+      end
+
+      case (snoop.op)
+        SNP_INV: begin
+          response.op   = RSPU_INV_ACK;
+          response.held = held;
+          rsp_queue.push_back(response);
+          to_state(snoop.line, CST_I);
+        end
+
+        SNP_UNIQUE, SNP_SHARED: begin
+          if (dirty) begin
+            message.op     = DATU_SNP_RESP_DATA;
+            message.dirty  = 1;
+            message.shared = snoop.op == SNP_SHARED;
+            data_queue.push_back(message);
+          end else begin
+            response.held   = held;
+            response.shared = snoop.op == SNP_SHARED && held;
+            rsp_queue.push_back(response);
+          end
+          to_state(snoop.line, snoop.op == SNP_SHARED ? CST_SC : CST_I);
+        end
+
+        SNP_FWD_SHARED, SNP_FWD_UNIQUE: begin
+          if (!held) begin
+            rsp_queue.push_back(response);
+          end else begin
+            message.op      = DATU_FWD_DATA;
+            message.state   = snoop.op == SNP_FWD_SHARED ? CST_SC : (dirty ? CST_UD : CST_UC);
+            response.held   = 1;
+            response.fwd    = 1;
+            response.dirty  = dirty;
+            response.shared = snoop.op == SNP_FWD_SHARED;
+            order           = forward_order == 0 ? urand_range(0, 2) : forward_order;
+            if (order == 1) begin
+              message.then_rsp = response;
+              data_queue.push_back(message);
+              forwards_data_first++;
+            end else if (order == 2) begin
+              response.then_data = message;
+              rsp_queue.push_back(response);
+              forwards_resp_first++;
+            end else begin
+              data_queue.push_back(message);
+              rsp_queue.push_back(response);
+            end
+          end
+          to_state(snoop.line, snoop.op == SNP_FWD_SHARED ? CST_SC : CST_I);
+        end
+
+        default: fail($sformatf("%s: snoop opcode %0d", name(), snoop.op));
+      endcase
+    endfunction
+
+    function void to_state(line_t line, cache_state_e next);
+      if (state_of(line) == CST_I) return;
+      if (next == CST_I && !leaving.exists(line)) drop_line(line);
+      else state[line] = next;
+    endfunction
+
+    // CREDIT RETURN
+    function void schedule(ref int unsigned due[$]);
+      due.push_back(cycle + urand_range(0, credit_delay));
+    endfunction
+
+    function bit pulse(ref int unsigned due[$]);
+      foreach (due[i])
+      if (due[i] <= cycle) begin
+        due.delete(i);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // ONE CYCLE
+    function void tick();
+      eh_tb_cl_snoop snoop;
+      eh_tb_cl_req   request;
+      eh_tb_up_rsp   response;
+      eh_tb_up_data  message;
+      int            pick;
+      bit snp_pulse, rspd_pulse, datd_pulse;
+
+      // credits from the home
+      if (vif.req_credit) req_credits++;
+      if (vif.rspu_credit) rspu_credits++;
+      if (vif.datu_credit) datu_credits++;
+      if (req_credits > REQ_CREDITS || rspu_credits > RSP_UP_CREDITS || datu_credits > DAT_UP_CREDITS)
+        fail($sformatf(
+             "%s: home returned more link credits than it owns (REQ %0d RSP %0d DAT %0d)",
+             name(),
+             req_credits,
+             rspu_credits,
+             datu_credits
+             ));
+
+      // downstream channels
+      if (vif.rspd_valid) begin
+        if (rspd_home_credits == 0) fail($sformatf("%s: RSP down flit without a credit", name()));
+        rspd_home_credits--;
+        schedule(rspd_due);
+        on_rspd(rsp_dn_op_e'(vif.rspd_opcode), vif.rspd_txn_id, vif.rspd_htid, vif.rspd_ack_count,
+                cache_state_e'(vif.rspd_state));
+      end
+      if (vif.datd_valid) begin
+        if (datd_home_credits == 0) fail($sformatf("%s: DAT down flit without a credit", name()));
+        datd_home_credits--;
+        schedule(datd_due);
+        on_datd(dat_dn_op_e'(vif.datd_opcode), vif.datd_txn_id, vif.datd_htid, vif.datd_beat,
+                cache_state_e'(vif.datd_state), vif.datd_ack_count, vif.datd_err, vif.datd_poison,
+                vif.datd_data);
+      end
+      if (vif.snp_valid) begin
+        if (snp_home_credits == 0) fail($sformatf("%s: SNP flit without a credit", name()));
+        snp_home_credits--;
+        snoop         = new();
+        snoop.op      = snp_op_e'(vif.snp_opcode);
+        snoop.htid    = vif.snp_htid;
+        snoop.line    = vif.snp_line;
+        snoop.arrival = cycle;
+        snoops.push_back(snoop);
+      end
+
+      // one snoop answered a cycle
+      if (snoops.size() > 0 && cycle >= snoop_ready_cycle) begin
+        snoop = snoops.pop_front();
+        answer(snoop);
+        schedule(snp_due);
+        snoop_ready_cycle = cycle + urand_range(1, snoop_delay + 1);
+      end
+
+      // re-send a retried request once a protocol credit is held
+      if (protocol_credits > 0 && retry_queue.size() > 0) begin
+        request = retry_queue.pop_front();
+        request.retried = 0;
+        request.allow_retry = 0;
+        protocol_credits--;
+        send_queue.push_back(request);
+      end
+
+      // REQ
+      vif.req_valid <= 1'b0;
+      if (req_credits > 0 && send_queue.size() > 0) begin
+        request = send_queue.pop_front();
+        req_credits--;
+        vif.req_valid       <= 1'b1;
+        vif.req_opcode      <= request.op;
+        vif.req_txn_id      <= TXN_W'(request.txn);
+        vif.req_addr        <= {request.line, 6'b0};
+        vif.req_allow_retry <= request.allow_retry;
+        vif.req_atomic_op   <= '0;
+        vif.req_atomic_size <= 1'b0;
+        if (request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
+          req_sent_cycle[request.line] = cycle + 1;
+      end
+
+      // RSP UP
+      vif.rspu_valid <= 1'b0;
+      if (rspu_credits > 0 && rsp_queue.size() > 0) begin
+        response = rsp_queue.pop_front();
+        rspu_credits--;
+        vif.rspu_valid  <= 1'b1;
+        vif.rspu_opcode <= response.op;
+        vif.rspu_htid   <= TRK_W'(response.htid);
+        vif.rspu_held   <= response.held;
+        vif.rspu_dirty  <= response.dirty;
+        vif.rspu_fwd    <= response.fwd;
+        vif.rspu_shared <= response.shared;
+        if (response.then_data != null) data_queue.push_back(response.then_data);
+      end
+
+      // DAT UP
+      vif.datu_valid <= 1'b0;
+      if (datu_credits > 0 && data_queue.size() > 0) begin
+        pick = interleave ? urand_range(0, data_queue.size() - 1) : 0;
+        message = data_queue[pick];
+        datu_credits--;
+        vif.datu_valid       <= 1'b1;
+        vif.datu_opcode      <= message.op;
+        vif.datu_htid        <= TRK_W'(message.htid);
+        vif.datu_beat        <= BEAT_W'(message.next_beat);
+        vif.datu_state       <= message.state;
+        vif.datu_dirty       <= message.dirty;
+        vif.datu_shared      <= message.shared;
+        vif.datu_still_valid <= message.still_valid;
+        vif.datu_poison      <= message.poison[message.next_beat];
+        vif.datu_data        <= beat_of(message.data, message.next_beat);
+        message.next_beat++;
+        if (message.next_beat == BEATS) begin
+          data_queue.delete(pick);
+          if (message.then_rsp != null) rsp_queue.push_back(message.then_rsp);
+          if (message.finishes != null) finish(message.finishes);
+        end
+      end
+
+      // credits to the home
+      snp_pulse  = pulse(snp_due);
+      rspd_pulse = pulse(rspd_due);
+      datd_pulse = pulse(datd_due);
+      snp_home_credits += snp_pulse;
+      rspd_home_credits += rspd_pulse;
+      datd_home_credits += datd_pulse;
+      vif.snp_credit  <= snp_pulse;
+      vif.rspd_credit <= rspd_pulse;
+      vif.datd_credit <= datd_pulse;
+    endfunction
+
+    // Credits the home holds for this cluster's buffers and credits this cluster holds for the home's.
+    function bit credits_home_full();
+      return req_credits == REQ_CREDITS && rspu_credits == RSP_UP_CREDITS &&
+             datu_credits == DAT_UP_CREDITS;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,620 @@
+// Test sequences for the home node, selected by name.
+package eh_tb_test_pkg;
+  import eh_pkg::*;
+  import eh_tb_pkg::*;
+  import eh_tb_cluster_pkg::*;
+  import eh_tb_axi_pkg::*;
+  import eh_tb_env_pkg::*;
+
+  class eh_tb_tests extends eh_tb_env;
+    int unsigned mark_reads;
+    int unsigned mark_writes;
+    int unsigned mark_snoops [MAX_CLUSTERS] [5];
+    bit          used_lines  [      line_t];
+
+    task automatic run(string test);
+      case (test)
+        "init_reset":    test_init_reset();
+        "smoke":         test_smoke();
+        "flows":         test_flows();
+        "same_line":     test_same_line();
+        "same_set":      test_same_set();
+        "fwd_wb_cross":  test_fwd_wb_cross();
+        "fwd_order":     test_fwd_order();
+        "backpressure":  test_backpressure();
+        "reset_mid":     test_reset_mid();
+        "retry":         test_retry();
+        "poison":        test_poison();
+        "random":        test_random();
+        "lat_miss":      test_lat_miss();
+        "mem_occupancy": test_mem_occupancy();
+        default:         fail($sformatf("no test named %s", test));
+      endcase
+    endtask
+
+    task automatic start_up();
+      reset_dut(8);
+      wait_init();
+    endtask
+
+    // STEP CHECKS
+    function void mark();
+      mark_reads  = memory.read_count;
+      mark_writes = memory.write_count;
+      for (int c = 0; c < num_clusters; c++)
+      for (int kind = 0; kind < 5; kind++) mark_snoops[c][kind] = snoops_of(c, snp_op_e'(kind));
+    endfunction
+
+    // Compares the memory traffic and the snoops since mark() with a step of the flow table.
+    // Up to two clusters may expect one snoop each; every other count must stay unchanged.
+    task automatic expect_step(string step, int reads, int writes, int first = -1,
+                               snp_op_e first_op = SNP_INV, int second = -1,
+                               snp_op_e second_op = SNP_INV);
+      int errors_before = errors;
+      wait_quiet();
+      expect_value({step, ": memory reads"}, memory.read_count - mark_reads, reads);
+      expect_value({step, ": memory writes"}, memory.write_count - mark_writes, writes);
+      for (int c = 0; c < num_clusters; c++)
+        for (int kind = 0; kind < 5; kind++) begin
+          int expected = (c == first && kind == first_op) + (c == second && kind == second_op);
+          expect_value($sformatf("%s: cluster %0d %s snoops", step, c, snp_op_e'(kind)), snoops_of(
+                       c, snp_op_e'(kind)) - mark_snoops[c][kind], expected);
+        end
+      $display("step %s: %s", step, errors == errors_before ? "ok" : "FAILED");
+      mark();
+    endtask
+
+    function void expect_grant(string step, eh_tb_cl_req request, cache_state_e state,
+                               int ack_count, bit with_data);
+      if (request == null) return;
+      if (request.have_data != with_data)
+        fail($sformatf("%s: completed %s data", step, request.have_data ? "with" : "without"));
+      if (with_data && request.granted != state)
+        fail($sformatf("%s: granted %s, expected %s", step, request.granted.name(), state.name()));
+      expect_value({step, ": ack count"}, request.ack_count, ack_count);
+    endfunction
+
+    function void expect_state(string step, int c, line_t line, cache_state_e state);
+      if (clusters[c].state_of(line) != state)
+        fail($sformatf(
+             "%s: cluster %0d holds line 0x%07h %s, expected %s",
+             step,
+             c,
+             line,
+             clusters[c].state_of(
+                 line
+             ).name(),
+             state.name()
+             ));
+    endfunction
+
+    function line_t random_line();
+      line_t line;
+      do line = line_t'($urandom); while (used_lines.exists(line));
+      used_lines[line] = 1;
+      return line;
+    endfunction
+
+    // INITIALIZATION AND FIRST ACCESS
+    // Requests and AXI addresses are presented while the filter initializes. The checker in
+    // tb_eh fails any credit or READY in the first 1,024 cycles, and the queued requests go out
+    // in the first cycle a credit allows.
+    task automatic apb_access(logic [11:0] address, output bit answered);
+      int unsigned waited = 0;
+      ctl.psel    <= 1'b1;
+      ctl.penable <= 1'b0;
+      ctl.pwrite  <= 1'b0;
+      ctl.paddr   <= address;
+      ctl.pwdata  <= '0;
+      ctl.pstrb   <= '0;
+      ctl.pprot   <= '0;
+      @(negedge ctl.clk);
+      ctl.penable <= 1'b1;
+      answered = 0;
+      while (waited < 16) begin
+        @(posedge ctl.clk);
+        if (ctl.pready === 1'b1) begin
+          answered = 1;
+          break;
+        end
+        waited++;
+      end
+      @(negedge ctl.clk);
+      ctl.psel    <= 1'b0;
+      ctl.penable <= 1'b0;
+    endtask
+
+    task automatic test_init_reset();
+      for (int round = 0; round < 2; round++) begin
+        eh_tb_cl_req requests [$];
+        eh_tb_io_txn transfers[$];
+        bit          answered;
+
+        @(negedge ctl.clk);
+        ctl.rst_n <= 1'b0;
+        wait_cycles(round == 0 ? 8 : 1);
+        for (int c = 0; c < num_clusters; c++)
+        requests.push_back(clusters[c].start(c % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, fresh_line()
+                           ));
+        for (int p = 0; p < num_io; p++) begin
+          transfers.push_back(masters[p].start_read(fresh_line(), p));
+          transfers.push_back(masters[p].start_write(fresh_line(), p));
+        end
+        ctl.rst_n <= 1'b1;
+        @(negedge ctl.clk);
+        apb_access(12'h000, answered);
+        if (!answered) fail("APB access in the first cycle after reset got no PREADY in 16 cycles");
+        foreach (requests[i])
+        wait_done(requests[i], $sformatf("request of cluster %0d after reset", i));
+        foreach (transfers[i]) wait_io(transfers[i], "I/O transfer after reset");
+        $display("round %0d: first credit or READY %0d cycles after reset release", round,
+                 ctl.init_cycles);
+        for (int c = 0; c < num_clusters; c++) void'(clusters[c].load(requests[c].line));
+      end
+      final_check();
+    endtask
+
+    // SMOKE
+    task automatic test_smoke();
+      eh_tb_cl_req request;
+      line_t first = fresh_line();
+      line_t second = fresh_line();
+      start_up();
+      op(0, REQ_READ_SHARED, first, request);
+      void'(clusters[0].load(first));
+      op(1, REQ_READ_UNIQUE, second, request);
+      clusters[1].store(second, 2);
+      op(1, REQ_WRITE_BACK, second, request);
+      io_read(0, second);
+      io_write(num_io - 1, first);
+      final_check();
+    endtask
+
+    // FLOW TABLE, ONE STEP AT A TIME
+    task automatic test_flows();
+      eh_tb_cl_req request;
+      line_t line[14];
+      int    last_io = num_io - 1;
+      foreach (line[i]) line[i] = fresh_line();
+      start_up();
+      mark();
+
+      op(0, REQ_READ_SHARED, line[0], request);
+      expect_grant("ReadShared from I", request, CST_SC, 0, 1);
+      expect_step("ReadShared from I", 1, 0);
+      op(1, REQ_READ_SHARED, line[0], request);
+      expect_grant("ReadShared from S", request, CST_SC, 0, 1);
+      expect_step("ReadShared from S", 1, 0);
+      op(2, REQ_READ_UNIQUE, line[0], request);
+      expect_grant("ReadUnique from S", request, CST_UC, 2, 1);
+      expect_step("ReadUnique from S", 1, 0, 0, SNP_INV, 1, SNP_INV);
+      expect_state("ReadUnique from S", 0, line[0], CST_I);
+      clusters[2].store(line[0], 1);
+
+      op(3, REQ_READ_SHARED, line[0], request);
+      expect_grant("ReadShared from U dirty", request, CST_SC, 0, 1);
+      expect_step("ReadShared from U dirty", 0, 1, 2, SNP_FWD_SHARED);
+      expect_state("ReadShared from U dirty", 2, line[0], CST_SC);
+      op(3, REQ_READ_UNIQUE, line[0], request);
+      expect_grant("ReadUnique from S by a sharer", request, CST_UC, 1, 1);
+      expect_step("ReadUnique from S by a sharer", 1, 0, 2, SNP_INV);
+      op(0, REQ_READ_UNIQUE, line[0], request);
+      expect_grant("ReadUnique from U clean", request, CST_UC, 0, 1);
+      expect_step("ReadUnique from U clean", 0, 0, 3, SNP_FWD_UNIQUE);
+      clusters[0].store(line[0], 3);
+      op(1, REQ_READ_UNIQUE, line[0], request);
+      expect_grant("ReadUnique from U dirty", request, CST_UD, 0, 1);
+      expect_step("ReadUnique from U dirty", 0, 0, 0, SNP_FWD_UNIQUE);
+      void'(clusters[1].load(line[0]));
+
+      op(0, REQ_READ_UNIQUE, line[1], request);
+      expect_step("ReadUnique from I", 1, 0);
+      op(1, REQ_READ_SHARED, line[1], request);
+      expect_grant("ReadShared from U clean", request, CST_SC, 0, 1);
+      expect_step("ReadShared from U clean", 0, 0, 0, SNP_FWD_SHARED);
+
+      op(0, REQ_READ_SHARED, line[2], request);
+      op(1, REQ_READ_SHARED, line[2], request);
+      op(2, REQ_READ_SHARED, line[2], request);
+      mark();
+      op(0, REQ_CLEAN_UNIQUE, line[2], request);
+      expect_grant("CleanUnique with a copy", request, CST_UC, 2, 0);
+      expect_step("CleanUnique with a copy", 0, 0, 1, SNP_INV, 2, SNP_INV);
+      clusters[0].store(line[2], 0);
+
+      op(1, REQ_CLEAN_UNIQUE, line[3], request);
+      expect_grant("CleanUnique without a copy, line I", request, CST_UC, 0, 1);
+      expect_step("CleanUnique without a copy, line I", 1, 0);
+      op(2, REQ_READ_SHARED, line[4], request);
+      mark();
+      op(3, REQ_CLEAN_UNIQUE, line[4], request);
+      expect_grant("CleanUnique without a copy, line S", request, CST_UC, 1, 1);
+      expect_step("CleanUnique without a copy, line S", 1, 0, 2, SNP_INV);
+
+      op(0, REQ_WRITE_BACK, line[2], request);
+      expect_step("WriteBack", 0, 1);
+      op(2, REQ_READ_SHARED, line[2], request);
+      expect_step("ReadShared after WriteBack", 1, 0);
+      op(1, REQ_EVICT, line[3], request);
+      expect_step("Evict of UC", 0, 0);
+      op(2, REQ_READ_UNIQUE, line[3], request);
+      expect_grant("ReadUnique after Evict", request, CST_UC, 0, 1);
+      expect_step("ReadUnique after Evict", 1, 0);
+      op(2, REQ_READ_SHARED, line[5], request);
+      op(3, REQ_READ_SHARED, line[5], request);
+      mark();
+      op(2, REQ_EVICT, line[5], request);
+      expect_step("Evict of SC", 0, 0);
+      op(0, REQ_READ_UNIQUE, line[5], request);
+      expect_grant("ReadUnique after Evict of a sharer", request, CST_UC, 1, 1);
+      expect_step("ReadUnique after Evict of a sharer", 1, 0, 3, SNP_INV);
+
+      op(0, REQ_READ_UNIQUE, line[6], request);
+      mark();
+      io_read(0, line[6]);
+      expect_step("I/O read of U clean", 1, 0, 0, SNP_SHARED);
+      expect_state("I/O read of U clean", 0, line[6], CST_SC);
+      op(1, REQ_READ_UNIQUE, line[6], request);
+      expect_grant("ReadUnique after I/O read", request, CST_UC, 1, 1);
+      expect_step("ReadUnique after I/O read", 1, 0, 0, SNP_INV);
+
+      op(1, REQ_READ_UNIQUE, line[7], request);
+      clusters[1].store(line[7], 2);
+      mark();
+      io_read(last_io, line[7]);
+      expect_step("I/O read of U dirty", 0, 1, 1, SNP_SHARED);
+      expect_state("I/O read of U dirty", 1, line[7], CST_SC);
+      op(2, REQ_READ_UNIQUE, line[7], request);
+      expect_grant("ReadUnique after I/O read of dirty", request, CST_UC, 1, 1);
+      expect_step("ReadUnique after I/O read of dirty", 1, 0, 1, SNP_INV);
+
+      io_read(0, line[8]);
+      expect_step("I/O read of I", 1, 0);
+      op(2, REQ_READ_SHARED, line[9], request);
+      mark();
+      io_read(0, line[9]);
+      expect_step("I/O read of S", 1, 0);
+      op(3, REQ_READ_UNIQUE, line[9], request);
+      expect_grant("ReadUnique after I/O read of S", request, CST_UC, 1, 1);
+      expect_step("ReadUnique after I/O read of S", 1, 0, 2, SNP_INV);
+
+      op(0, REQ_READ_UNIQUE, line[10], request);
+      clusters[0].store(line[10], 1);
+      mark();
+      io_write(0, line[10]);
+      expect_step("I/O write of U dirty", 0, 1, 0, SNP_INV);
+      expect_state("I/O write of U dirty", 0, line[10], CST_I);
+      op(1, REQ_READ_SHARED, line[10], request);
+      expect_step("ReadShared after I/O write", 1, 0);
+      op(2, REQ_READ_SHARED, line[11], request);
+      op(3, REQ_READ_SHARED, line[11], request);
+      mark();
+      io_write(last_io, line[11]);
+      expect_step("I/O write of S", 0, 1, 2, SNP_INV, 3, SNP_INV);
+      io_write(0, line[12]);
+      expect_step("I/O write of I", 0, 1);
+
+      final_check();
+    endtask
+
+    // CONTENTION ON ONE LINE
+    task automatic test_same_line();
+      line_t pool[$];
+      start_up();
+      pool.push_back(fresh_line());
+      pool.push_back(fresh_line());
+      for (int c = 0; c < num_clusters; c++) clusters[c].max_outstanding = 2;
+      all_traffic(250, 60, pool, 30, 3);
+      final_check();
+    endtask
+
+    // CONTENTION ON ONE SET
+    // Twenty lines share set 0x2a5, so the eight ways overflow and victims back-invalidate.
+    // The filter is inclusive, so the lines of the set held at once may exceed eight only by
+    // the victims still in flight.
+    task automatic test_same_set();
+      line_t pool[$];
+      int    most_held;
+      start_up();
+      for (int tag = 1; tag <= 20; tag++) pool.push_back(line_in_set(12'h2a5, tag));
+      fork
+        all_traffic(300, 60, pool, 20, 3);
+        while (!stop) begin
+          bit held[line_t];
+          @(negedge ctl.clk);
+          for (int c = 0; c < num_clusters; c++)
+          foreach (clusters[c].state[line]) if (clusters[c].state[line] != CST_I) held[line] = 1;
+          if (held.num() > most_held) most_held = held.num();
+          if (held.num() > NUM_WAYS + INTERNAL_TRK) begin
+            fail($sformatf("%0d lines of one set are held at once", held.num()));
+            stop = 1;
+          end
+          if (all_idle() && cycle > 5000 && held.num() == 0) break;
+        end
+      join_any
+      stop = 0;
+      disable fork;
+      wait_quiet();
+      $display("same set: at most %0d lines of the set held at once", most_held);
+      if (most_held < NUM_WAYS) fail("the set never filled, so no victim was needed");
+      final_check();
+    endtask
+
+    // WRITEBACK AND EVICT CROSSING A FORWARD
+    task automatic test_fwd_wb_cross();
+      int unsigned stale;
+      start_up();
+      for (int round = 0; round < 48; round++) begin
+        automatic int owner = round % num_clusters;
+        automatic
+        int
+        requester = (owner + 1 + (round / num_clusters) % (num_clusters - 1)) % num_clusters;
+        automatic line_t line = fresh_line();
+        automatic bit dirty = round % 4 != 3;
+        eh_tb_cl_req request, leaving, reading;
+        op(owner, REQ_READ_UNIQUE, line, request);
+        if (dirty) clusters[owner].store(line, round % BEATS);
+        fork
+          begin
+            wait_cycles(urand_range(0, 3));
+            leaving = clusters[owner].start(dirty ? REQ_WRITE_BACK : REQ_EVICT, line);
+          end
+          begin
+            wait_cycles(urand_range(0, 3));
+            reading =
+                clusters[requester].start(round % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, line);
+          end
+        join
+        wait_done(leaving, "WriteBack or Evict crossing a forward");
+        wait_done(reading, "request crossing a WriteBack or Evict");
+        void'(clusters[requester].load(line));
+      end
+      wait_quiet();
+      for (int c = 0; c < num_clusters; c++) stale += clusters[c].stale_writebacks;
+      $display("crossings: %0d WriteBacks were overtaken by a snoop", stale);
+      if (stale == 0) fail("no WriteBack was overtaken by a snoop, so no crossing was exercised");
+      final_check();
+    endtask
+
+    // FORWARDED LINE AND SNPRESP IN EITHER ORDER
+    task automatic test_fwd_order();
+      line_t pool[$];
+      start_up();
+      for (int order = 1; order <= 2; order++) begin
+        for (int c = 0; c < num_clusters; c++) clusters[c].forward_order = order;
+        for (int round = 0; round < 24; round++) begin
+          automatic int owner = round % num_clusters;
+          automatic int requester = (owner + 1) % num_clusters;
+          automatic line_t line = fresh_line();
+          eh_tb_cl_req request;
+          op(owner, REQ_READ_UNIQUE, line, request);
+          if (round % 2) clusters[owner].store(line, 0);
+          op(requester, round % 3 ? REQ_READ_SHARED : REQ_READ_UNIQUE, line, request);
+          void'(clusters[requester].load(line));
+        end
+      end
+      for (int c = 0; c < num_clusters; c++) clusters[c].forward_order = 0;
+      for (int i = 0; i < 6; i++) pool.push_back(fresh_line());
+      all_traffic(150, 0, pool, 0, 2);
+      $display("forwards: %0d with the data first, %0d with the response first",
+               forwards_data_first, forwards_resp_first);
+      if (forwards_data_first == 0 || forwards_resp_first == 0)
+        fail("a forward order was not exercised");
+      final_check();
+    endtask
+
+    // BACKPRESSURE ON EVERY CHANNEL
+    task automatic test_backpressure();
+      line_t pool[$];
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].credit_delay   = 12;
+        clusters[c].snoop_delay    = 6;
+        clusters[c].snp_buffers    = 1 + c % 2;
+        clusters[c].rspd_buffers   = 1 + c % 3;
+        clusters[c].datd_buffers   = 1 + c % 4;
+        clusters[c].max_outstanding = 6;
+        clusters[c].evict_shared   = c % 2;
+      end
+      for (int p = 0; p < num_io; p++) begin
+        masters[p].valid_delay = 6;
+        masters[p].ready_low   = 40;
+      end
+      memory.ready_low     = 35;
+      memory.out_of_order  = 1;
+      memory.write_latency = 20;
+      start_up();
+      for (int i = 0; i < 12; i++) pool.push_back(fresh_line());
+      for (int tag = 1; tag <= 12; tag++) pool.push_back(line_in_set(12'h3c1, tag));
+      all_traffic(300, 80, pool, 30, 2);
+      final_check();
+    endtask
+
+    // RESET IN MID-TRAFFIC
+    task automatic test_reset_mid();
+      line_t pool[$];
+      eh_tb_cl_req first[$];
+      start_up();
+      for (int i = 0; i < 16; i++) pool.push_back(fresh_line());
+      for (int tag = 1; tag <= 10; tag++) pool.push_back(line_in_set(12'h155, tag));
+      fork
+        all_traffic(100000, 100000, pool, 30, 2);
+      join_none
+      wait_cycles(3000);
+      stop = 1;
+      @(negedge ctl.clk);
+      ctl.rst_n <= 1'b0;
+      wait fork;
+      wait_cycles(4);
+      golden.reset_to(memory.image, memory.image_poison);
+      stop = 0;
+      for (int c = 0; c < num_clusters; c++)
+        first.push_back(clusters[c].start(REQ_READ_SHARED, pool[c]));
+      ctl.rst_n <= 1'b1;
+      foreach (first[i]) wait_done(first[i], "first request after the reset");
+      for (int c = 0; c < num_clusters; c++) void'(clusters[c].load(pool[c]));
+      all_traffic(200, 50, pool, 30, 2);
+      final_check();
+    endtask
+
+    // RETRY AND PROTOCOL CREDITS
+    // Slow memory keeps trackers busy, so more requests arrive than 28 trackers can take.
+    task automatic test_retry();
+      line_t pool[$];
+      memory.read_latency = 300;
+      quiet_limit = 60000;
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].max_outstanding = 16;
+        clusters[c].capacity = 8;
+      end
+      start_up();
+      for (int i = 0; i < 2000; i++) pool.push_back(random_line());
+      all_traffic(120, 20, pool, 20, 0);
+      $display("retry: %0d RetryAcks, %0d PCrdGrants", retries, credit_grants);
+      if (retries == 0) fail("no request was retried");
+      final_check();
+    endtask
+
+    // POISON FROM MEMORY
+    task automatic test_poison();
+      eh_tb_cl_req request;
+      line_t poisoned[4];
+      line_t pool[$];
+      logic [3:0] masks[4] = '{4'b0101, 4'b0010, 4'b1000, 4'b1111};
+      start_up();
+      foreach (poisoned[i]) begin
+        poisoned[i] = fresh_line();
+        memory.inject[poisoned[i]] = masks[i];
+        golden.poison[poisoned[i]] = masks[i];
+        golden.touch(poisoned[i]);
+      end
+      op(0, REQ_READ_SHARED, poisoned[0], request);
+      void'(clusters[0].load(poisoned[0]));
+      op(1, REQ_READ_UNIQUE, poisoned[1], request);
+      op(2, REQ_READ_SHARED, poisoned[1], request);
+      void'(clusters[2].load(poisoned[1]));
+      op(3, REQ_READ_UNIQUE, poisoned[1], request);
+      io_read(0, poisoned[2]);
+      io_read(num_io - 1, poisoned[3]);
+      op(1, REQ_READ_UNIQUE, poisoned[3], request);
+      io_read(0, poisoned[3]);
+      foreach (poisoned[i]) pool.push_back(poisoned[i]);
+      for (int i = 0; i < 4; i++) pool.push_back(fresh_line());
+      all_traffic(80, 20, pool, 20, 2);
+      final_check();
+    endtask
+
+    // RANDOM TRAFFIC
+    task automatic test_random();
+      line_t pool[$];
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].max_outstanding = urand_range(1, 8);
+        clusters[c].evict_shared    = chance(50);
+        clusters[c].credit_delay    = urand_range(0, 4);
+        clusters[c].capacity        = urand_range(4, 32);
+      end
+      memory.out_of_order = chance(50);
+      memory.ready_low    = urand_range(0, 20);
+      start_up();
+      for (int i = 0; i < 40; i++) pool.push_back(random_line());
+      for (int set = 0; set < 4; set++)
+        for (int tag = 1; tag <= 6; tag++) pool.push_back(line_in_set(12'h800 + set * 12'h40, tag));
+      all_traffic(400, 100, pool, 30, 3);
+      final_check();
+    endtask
+
+    // MEASUREMENT: FILTER-MISS READ TO ARVALID
+    task automatic test_lat_miss();
+      int unsigned alone   [           $];
+      line_t       pools   [MAX_CLUSTERS] [$];
+      eh_tb_cl_req request;
+      start_up();
+      for (int i = 0; i < 16; i++) begin
+        miss_latency.delete();
+        op(i % num_clusters, i % 3 == 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, random_line(),
+           request);
+        wait_quiet();
+        if (miss_latency.size() != 1)
+          fail($sformatf("read %0d gave %0d ARVALID samples", i, miss_latency.size()));
+        else alone.push_back(miss_latency[0]);
+      end
+      report_latency("alone", alone);
+      if (alone.size() == 0 || alone.max() [0] > 6)
+        fail("a filter-miss read alone took more than 6 cycles from REQ to ARVALID");
+
+      miss_latency.delete();
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].max_outstanding = 6;
+        clusters[c].capacity = 8;
+        for (int i = 0; i < 120; i++) pools[c].push_back(random_line());
+      end
+      for (int c = 0; c < num_clusters; c++) begin
+        automatic int index = c;
+        fork
+          fresh_reads(index, pools[index]);
+        join_none
+      end
+      wait fork;
+      wait_quiet();
+      report_latency("under load", miss_latency);
+      final_check();
+    endtask
+
+    function void report_latency(string label, int unsigned samples[$]);
+      int unsigned total;
+      if (samples.size() == 0) begin
+        fail($sformatf("no miss latency samples %s", label));
+        return;
+      end
+      foreach (samples[i]) total += samples[i];
+      $display(
+          "MEASURE miss_latency %s: min %0d mean %0.2f max %0d cycles over %0d reads (requirement 6)",
+          label, samples.min() [0], real'(total) / samples.size(), samples.max() [0],
+          samples.size());
+    endfunction
+
+    // Each line of the pool is read once, and the clean copies leave by Evict.
+    task automatic fresh_reads(int c, line_t pool[$]);
+      foreach (pool[i]) begin
+        if (stop) break;
+        while (clusters[c].outstanding() >= clusters[c].max_outstanding) @(negedge ctl.clk);
+        if (clusters[c].held_lines() > clusters[c].capacity) void'(make_room(c));
+        void'(clusters[c].start(REQ_READ_SHARED, pool[i]));
+        @(negedge ctl.clk);
+      end
+    endtask
+
+    // MEASUREMENT: MEMORY READ CHANNEL OCCUPANCY
+    task automatic test_mem_occupancy();
+      line_t pools[MAX_CLUSTERS][$];
+      real occupancy;
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].max_outstanding = 32 / num_clusters + 2;
+        clusters[c].capacity = 4;
+        for (int i = 0; i < 6000; i++) pools[c].push_back(random_line());
+      end
+      start_up();
+      for (int c = 0; c < num_clusters; c++) begin
+        automatic int index = c;
+        fork
+          fresh_reads(index, pools[index]);
+        join_none
+      end
+      wait_cycles(3000);
+      memory.measuring = 1;
+      wait_cycles(20000);
+      memory.measuring = 0;
+      stop = 1;
+      wait fork;
+      stop = 0;
+      occupancy = 100.0 * memory.r_busy_cycles / memory.measured_cycles;
+      $display(
+          "MEASURE mem_r_occupancy: %0.1f %% (%0d of %0d cycles with RVALID, %0d beats taken, %0d clusters, requirement 85 %%)",
+          occupancy, memory.r_busy_cycles, memory.measured_cycles, memory.r_beats, num_clusters);
+      if (occupancy < 85.0) fail("memory R channel occupancy is below 85 %");
+      final_check();
+    endtask
+  endclass
+
+  eh_tb_tests tests = new();
+
+endpackage

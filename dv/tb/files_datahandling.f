@@ -1,0 +1,11 @@
+dv/model/eh_ref.c
+dv/tb/eh_tb_monitor.sv
+dv/tb/eh_tb_link_if.sv
+dv/tb/eh_tb_axi_if.sv
+dv/tb/eh_tb_ctl_if.sv
+dv/tb/eh_tb_pkg.sv
+dv/tb/eh_tb_cluster_pkg.sv
+dv/tb/eh_tb_axi_pkg.sv
+dv/tb/eh_tb_env_pkg.sv
+dv/tb/eh_tb_test_pkg.sv
+dv/tb/tb_eh.sv
