@@ -1,0 +1,68 @@
+// Error record and interrupt invariants of the error manager.
+module eh_err_mgr_sva
+  import eh_pkg::*;
+  import eh_csr_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+          eh_csr_if.mgr csr,
+    input logic         irq_ce,
+    input logic         irq_ue,
+    input logic         irq_fence
+);
+
+  // failures are counted so that a testbench can fold them into its verdict
+  int unsigned failures = 0;
+
+  function automatic void failed(input string name);
+    failures++;
+    $error("%s failed", name);
+  endfunction
+
+  // INTERRUPT OUTPUTS
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> {irq_fence, irq_ue, irq_ce} == $past(
+      csr.irq_status & csr.irq_enable
+  ))
+  else failed("a_irq_registered");
+
+  a_fence_never_set :
+  assert property (@(posedge clk) disable iff (!rst_n) !csr.irq_status[IRQ_FENCE])
+
+  else failed("a_fence_never_set");
+
+  // RECORDS
+  for (genvar k = 0; k < ERR_KINDS; k++) begin : g_record
+    a_empty_record :
+    assert property (@(posedge clk) disable iff (!rst_n) !csr.record[k].valid |->
+                     csr.record[k].count == '0 && !csr.record[k].overflow && csr.record[k].info == '0)
+    else failed("a_empty_record");
+
+    a_overflow_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) csr.record[k].overflow |-> csr.record[k].count > 1)
+
+    else failed("a_overflow_counted");
+
+    a_first_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) csr.record[k].valid && !csr.err_clear[k] |=>
+                     csr.record[k].valid && $stable(
+        csr.record[k].info
+    ))
+
+    else failed("a_first_kept");
+
+    a_count_saturates :
+    assert property (@(posedge clk) disable iff (!rst_n) csr.record[k].count == '1 && !csr.err_clear[k] |=>
+                     csr.record[k].count == '1)
+
+    else failed("a_count_saturates");
+
+    c_overflow :
+    cover property (@(posedge clk) disable iff (!rst_n) csr.record[k].overflow);
+  end
+
+endmodule
+
+bind eh_err_mgr eh_err_mgr_sva u_err_mgr_sva (.*);
