@@ -343,13 +343,42 @@ module eh_pe_tracker
     end
   end
 
+  // An I/O write completes only when memory has it and every stale copy is gone, so B never lets the
+  // master see the write before a cluster could still read the old line.
+  logic resp_todo;
+  logic mem_written;
+  logic mem_write_err;
+  logic resp_fire;
+
+  assign resp_fire = active && resp_todo && mem_written && snoops_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resp_todo     <= 1'b0;
+      mem_written   <= 1'b0;
+      mem_write_err <= 1'b0;
+    end else if (load) begin
+      resp_todo     <= launch.io_write;
+      mem_written   <= 1'b0;
+      mem_write_err <= 1'b0;
+    end else begin
+      if (wr_done && io_write && active) begin
+        mem_written   <= 1'b1;
+        mem_write_err <= wr_done_err;
+      end
+      if (resp_fire) begin
+        resp_todo <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_resp <= 1'b0;
       wr_err  <= 1'b0;
     end else begin
-      wr_resp <= wr_done && io_write && active;
-      wr_err  <= wr_done && io_write && active && wr_done_err;
+      wr_resp <= resp_fire;
+      wr_err  <= resp_fire && mem_write_err;
     end
   end
 
@@ -359,7 +388,8 @@ module eh_pe_tracker
   logic waits_clear;
   logic posts_clear;
 
-  assign posts_clear = !snp_todo && !rd_todo && !dn_todo && (inv_count == '0) && !wr_todo && !ordered_todo;
+  assign posts_clear = !snp_todo && !rd_todo && !dn_todo && (inv_count == '0) && !wr_todo && !ordered_todo &&
+                       !resp_todo;
   assign waits_clear = !snp_pending && !fwd_resp_wait && !fwd_write_arm &&
                        !(fwd_held && (fwd_beats != ALL_BEATS)) && !rd_wait && !dn_on_data && !dn_wait &&
                        !wr_wait && !ack_wait && !wb_wait && !op_wait && !io_resolve && !rdata_ready &&
