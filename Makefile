@@ -1,0 +1,61 @@
+# Eranthis-HN build and test targets.
+
+BUILD    ?= build
+SEED     ?= 1
+CFG      ?= payload
+TEST     ?= smoke
+PLUSARGS ?=
+include tools/tools.mk
+
+BUILDS           := payload datahandling
+TOP_payload      := eh_hn_payload
+TOP_datahandling := eh_hn_datahandling
+DEFS_payload      :=
+DEFS_datahandling := +define+EH_BUILD_DH
+
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+.PHONY: lint test elab unit top-test model ci
+
+# LINT
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint $$b"; \
+	  verilator --lint-only -Wall --timing $(LINT_WAIVERS) -f rtl/eh_$$b.f --top-module eh_hn_$$b; \
+	  slang -q -f rtl/eh_$$b.f --top eh_hn_$$b; \
+	done
+
+# TESTS
+test:
+	BUILD=$(BUILD) python3 dv/run_tests.py
+
+unit:
+	@test -n "$(U)" || { echo "usage: make unit U=<name>"; exit 2; }
+	@mkdir -p $(BUILD)/unit-$(U)
+	$(call SIM_RUN,dv/unit/$(U)/files.f,tb_$(U),$(SEED),$(SIM_CACHE) $(UNIT_ARGS))
+
+top-test:
+	@mkdir -p $(BUILD)/top-$(CFG)
+	$(call SIM_RUN,$(BUILD)/top-$(CFG)/files.f,tb_eh,$(SEED),$(SIM_CACHE) $(DEFS_$(CFG)) +test=$(TEST) $(PLUSARGS))
+
+$(BUILD)/top-%/files.f: rtl/eh_%.f dv/sva/top.f dv/tb/files_%.f
+	@mkdir -p $(dir $@)
+	cat $^ > $@
+
+top-test: $(BUILD)/top-$(CFG)/files.f
+
+# ELABORATION
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(call ELAB_CHECK,rtl/eh_$$b.f,eh_hn_$$b); \
+	done
+
+# MODEL CHECK, outside CI
+model:
+	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+
+ci: lint test elab
+
+tools-check:
+	@for t in $(TOOLS_USED); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
