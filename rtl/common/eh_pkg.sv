@@ -9,7 +9,6 @@ package eh_pkg;
   localparam int unsigned AGENT_W = 4;
 
   localparam int unsigned ADDR_W = 32;
-  localparam int unsigned LINE_BYTES = 64;
   localparam int unsigned OFFSET_W = 6;
   localparam int unsigned LINE_ADDR_W = ADDR_W - OFFSET_W;  // 26
   localparam int unsigned DATA_W = 128;
@@ -32,7 +31,6 @@ package eh_pkg;
   localparam int unsigned TRK_W = 5;
   localparam int unsigned AGENT_TRK = 28;  // most trackers agent requests may hold
   localparam int unsigned INTERNAL_TRK = 4;  // kept for victims and reclaims
-  localparam int unsigned RECLAIM_TRK = 2;  // most of the internal ones a reclaim may hold
   localparam int unsigned IO_PORT_TRK = 8;  // most trackers one I/O port may hold
 
   localparam int unsigned TXN_W = 5;  // cluster transaction id
@@ -280,6 +278,8 @@ package eh_pkg;
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
+  // Each helper takes a whole field and returns a slice of it.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
     return addr[ADDR_W-1:OFFSET_W];
   endfunction
@@ -299,5 +299,6 @@ package eh_pkg;
   function automatic logic [ROW_W-1:0] row_of(input logic [SET_W-1:0] set);
     return set[SET_W-1:BANK_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
