@@ -1,0 +1,90 @@
+# Eranthis-HN
+
+Eranthis-HN is the coherent home node of a radiation-tolerant multi-core payload processor. It sits
+between the cluster L2 caches, the I/O-coherent AXI4 ports and the DDR controller, keeps an inclusive
+SECDED-protected snoop filter of 32,768 lines, and runs every coherent transaction of the chip through
+32 trackers. Lines move directly between caches, relayed whole through the home.
+
+```
+             cluster links (REQ, SNP, RSP up/down, DAT up/down, credited)
+   cluster 0 ... cluster 7                           I/O port 0 ... 1 (AXI4 slaves)
+        |  |  |  |                                         |
+   +----v--v--v--v-----------------------------------------v-------------------+
+   |  request ingress  --->  tracker table (32, line CAM, chains)               |
+   |        |                     |                                              |
+   |        v                     v                                              |
+   |  snoop filter pipeline F0-F3 (4 banks x 1024 x 8 ways, SECDED, PLRU)        |
+   |        |                                                                    |
+   |        v                                                                    |
+   |  protocol engine (decision table, 32 flows) ---> snoop unit ---> SNP        |
+   |        |                    |                                               |
+   |        v                    v                                               |
+   |  response router <---> line buffer (32 slots) <---> I/O bridge              |
+   |        |                    |                                               |
+   |  error manager, APB registers            memory interface (AXI4 master)     |
+   +-----------------------------------------------------|------------------------+
+                                                          v
+                                                    DDR controller
+```
+
+## Features
+
+- Two builds from one top (`eh_home_node`): payload (`eh_hn_payload`, 8 clusters and 2 I/O ports) and
+  data-handling (`eh_hn_datahandling`, 4 clusters and 6 I/O ports).
+- ReadShared, ReadUnique, CleanUnique, WriteBack and Evict flows, with forwards from a unique owner
+  relayed as whole lines through the tracker's slot, sharer invalidation with the sharer count in the
+  grant, and InvAcks relayed to the requester.
+- Request ingress with credited queues per agent, age-ordered allocation, RetryAck and PCrdGrant with
+  reservations served oldest first.
+- Tracker table with a line CAM and same-line chains served in allocation order, busy ways excluded from
+  victim choice, and victims entered in the CAM.
+- Snoop filter of 4,096 sets by 8 ways in four banks of SRAM macros, SECDED correction in place,
+  pseudo-LRU replacement and back-invalidation of victims.
+- I/O coherence bridge for whole-line INCR bursts, with writes of one AXI ID kept in order behind the
+  previous write's lookup and snoops.
+- AXI4 memory port with the tracker as the transaction ID, poison carried per beat on RUSER and WUSER.
+- Error records and interrupts for filter, line buffer and memory errors, on an APB4 register block
+  with a C header (`sw/eh_regs.h`).
+
+Far atomics, the ERR-way broadcast recovery, agent timeouts and fencing, the scrubber, partial and
+narrow I/O transfers and the event counters are not built yet. `doc/known_issues.rst` lists every
+missing feature, failing test and missed target.
+
+## Measured results
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Filter-miss read, REQ handshake to ARVALID, read alone | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
+| Same, under load (payload) | reported | min 4, mean 10.5, max 34 cycles over 960 reads | `make top-test TEST=lat_miss CFG=payload` |
+| Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles | `make top-test TEST=mem_occupancy CFG=payload` |
+| Scrub pass and lookup slots | 40,000 cycles, 3 % | not built | |
+| Fenced cluster's work completed | 2,000 cycles | not built | |
+| Clock, 64 MHz at the IHP SG13G2 slow corner | met | not yet synthesized | |
+
+## Building and testing
+
+The test command is `make ci`, which runs `make lint`, `make test` and `make elab`. `.ci/run` installs
+what these need and calls it.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds; waivers in `rtl/lint_waivers.vlt`, each with its reason |
+| `make test` | every unit testbench, every top-level test of `dv/tests/top_tests.txt` on its build and seed, and the register header check; ends with a count of passed and failed tests |
+| `make elab` | synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make top-test TEST=t CFG=payload SEED=n` | one top-level test |
+| `make unit U=name SEED=n` | one unit testbench (`dv/unit/name`) |
+| `make model` | the Murphi models of the protocol and the filter pipeline (outside CI) |
+
+The tool commands live in `tools/`, whose README gives the versions and the step each tool runs.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one folder a unit, shared package and interfaces in `rtl/common`, top and build wrappers in `rtl/top`, file lists `eh_payload.f` and `eh_datahandling.f` |
+| `dv/` | top-level testbench (`dv/tb`), C reference model (`dv/model`), bound checkers (`dv/sva`), unit testbenches (`dv/unit`), test lists (`dv/tests`), mutants (`dv/mutants`) |
+| `doc/` | interface specification, architecture, verification plan, design review, model check, known issues |
+| `model/` | Murphi models |
+| `sw/` | register header |
+| `syn/` | synthesis constraints |
+| `tools/` | tool commands and versions |
