@@ -8,3 +8,6 @@ SIM_CACHE = --cache $(BUILD)/sim-cache
 
 # ELAB_CHECK: file list, top; refuses latches, combinational loops, undriven and multiply driven nets
 ELAB_CHECK = gatesyn lint --top $(2) --rules chip --no-latches -f $(1)
+
+# tools-check: the commands above exist
+TOOLS_USED = poppy gatesyn
