@@ -1,0 +1,342 @@
+Architecture
+============
+
+The home node sits between the cluster caches, the I/O masters and the memory controller, and every
+coherence message passes through it. We use that. Messages between two clusters, a forwarded line or an
+invalidation acknowledgement, are accepted by the home, kept in the tracker's state or line slot, and sent
+on to the requester from there. Upstream channels therefore never wait on another cluster's downstream
+credits, and the home can time out, fence and complete the work of a failed cluster on its own.
+
+We took four mechanisms from "DASH: A Scalable Shared-Memory Multiprocessor" (Urushibara). A read of a
+line dirty elsewhere is forwarded to the owner, which supplies the requester directly and writes the line
+back (section 2.1). An ownership grant carries the number of sharers being invalidated, the sharers
+acknowledge to the requester, and the requester acknowledges the home (section 2.1). A request to a line
+with a transaction in flight waits, here in a per-line chain of trackers. Fetch-and-op executes at the
+home (section 2.3). The article's board-level sizes, cluster buses and queue-based lock are not used.
+
+The whole block runs on one clock at 64 MHz on IHP SG13G2 with one synchronous, active-low reset. Both
+builds use the same RTL. ``eh_home_node`` takes the numbers of clusters and I/O ports as parameters, and
+``eh_hn_payload`` and ``eh_hn_datahandling`` fix them.
+
+Units
+-----
+
+Units connect only through the interfaces in ``rtl/common``. Each interface has a modport per side and a
+``monitor`` modport for checkers.
+
+====================  ===========================  ============  ================================================
+Unit                  Module                       Directory     Job
+====================  ===========================  ============  ================================================
+Request ingress       ``eh_req_ingress``           ingress       Agent queues, age order, tracker offers,
+                                                                 retries, protocol credit grants, REQ credits
+Tracker table         ``eh_tracker_table``         tracker       32 entries, line CAM, same-line chains, busy
+                                                                 ways, parking, victim entries, re-issue
+Filter pipeline       ``eh_filter_pipe``           filter        Banked SECDED arrays, F0 to F3, PLRU, victim
+                                                                 choice, initialization
+Protocol engine       ``eh_protocol_engine``       engine        F2 decision table, flow state per tracker,
+                                                                 snoop, message and memory posts
+Snoop unit            ``eh_snoop_unit``            snoop         Per-cluster snoop queues and SNP credits,
+                                                                 multicast, answer collection
+Response router       ``eh_rsp_router``            data          Upstream buffers and credits, downstream
+                                                                 queues, CompData reads from the slots
+Line buffer           ``eh_line_buffer``           data          One four-beat slot per tracker, two banks,
+                                                                 SECDED and poison per beat
+Memory interface      ``eh_mem_if``                mem           AXI4 master, read queue, write queues, write
+                                                                 data buffer, poison on RUSER and WUSER
+I/O bridge            ``eh_io_bridge``             io            AXI4 slave per port, line requests, per-ID
+                                                                 write order, R and B
+Error manager         ``eh_err_mgr``               err           Error records and interrupt status
+Registers             ``eh_regs``                  regs          APB4 slave
+Far atomics           ``eh_atomic_unit``           not present   Add, swap, CAS, min and max on a slot beat
+====================  ===========================  ============  ================================================
+
+Shared building blocks sit in ``rtl/common``: the flop FIFO ``eh_fifo``, the SECDED coder
+(``eh_secded_enc``, ``eh_secded_dec``) and the RAM wrappers ``eh_sram_1p`` and ``eh_sram_2p``.
+
+==================  ===========================================  ==============================================
+Interface           Between                                      Carries
+==================  ===========================================  ==============================================
+``eh_alloc_if``     ingress, tracker table, filter               The offered head, its tracker and F0 entry in
+                                                                 one cycle, agent slots, initialization done
+``eh_reissue_if``   tracker table to filter                      Released chain waiters and parked lookups
+``eh_busy_if``      filter, tracker table                        Set in F1, busy ways of that set for F2
+``eh_f2_if``        filter, protocol engine                      Lookup result and the decision, same cycle
+``eh_trk_ctl_if``   protocol engine, tracker table               Decided ways, parks, victims, closes, entries
+``eh_snp_if``       protocol engine to snoop unit                Snoops with targets, pending answers
+``eh_upev_if``      router to engine and snoop unit              Accepted responses and data beat headers
+``eh_dnmsg_if``     engine and ingress to router                 Downstream descriptors, sent pulses
+``eh_memreq_if``    protocol engine, memory interface            Reads, writes, completions
+``eh_io_if``        bridge, ingress and engine                   Line requests, allocations, per-tracker events
+``eh_lb_wr_if``     memory, router lanes, bridge to line buffer  Beat writes into slots
+``eh_lb_rd_if``     router, memory, bridge to line buffer        Beat reads, data two cycles after the grant
+``eh_err_if``       filter, line buffer, memory to error mgr     Error events
+``eh_csr_if``       error manager, registers                     Records, status, enables, clears
+==================  ===========================================  ==============================================
+
+Request path
+------------
+
+A request enters its agent's queue in the ingress. Each cycle the ingress offers the oldest eligible head
+to the tracker table and the filter. When the filter can take it (``f0_ready``), the head is allocated a
+tracker, compared against the line CAM and sent into F0 in the same cycle. Re-issued lookups win F0 over
+new allocations.
+
+=====  ======================================================================================
+Stage  Work
+=====  ======================================================================================
+F0     Allocation cycle. Set interlock, bank check, SRAM address and read enable.
+F1     SRAM read of the set's row in its bank. Macro outputs registered. The set is sent to the
+       tracker table for its busy ways.
+F2     SECDED decode and correction of 8 ways, tag compare, free way, busy mask, PLRU victim
+       choice, protocol engine decision, filter write data, memory read issue.
+F3     Write of the changed ways (bit mask), corrections folded in, new check bits, PLRU update.
+=====  ======================================================================================
+
+The check bits for F3 are encoded in F3 to keep the encoders off the F2 decision path. F0 sees only
+registered stage valids and sets, so F2's outcome never reaches the SRAM enables in one cycle.
+
+Cycle budget of a filter miss read alone:
+
+=====  ==================================================================
+Cycle  Event
+=====  ==================================================================
+0      REQ flit written into the cluster's queue
+1      Head visible, ingress arbitration, allocation, CAM compare, F0
+2      F1
+3      F2 decision. The read passes the empty read queue into the AR register
+4      ARVALID. F3 writes the set
+=====  ==================================================================
+
+The target is 6 cycles, so two cycles are left for a lost F0 slot, a bank conflict or the set interlock.
+
+Filter arrays
+-------------
+
+The filter has four banks selected by ``set[1:0]``, each with 1,024 rows. A row holds the 8 ways of one set.
+
+=====  ===========  =========================================
+Bits   Field        Meaning
+=====  ===========  =========================================
+7:0    presence     One bit per cluster
+9:8    state        I, S, U or ERR
+23:10  tag          ``line[25:12]``
+29:24  check        SECDED over bits 23:0
+31:30  spare        Written 0
+=====  ===========  =========================================
+
+The PLRU word of a set is a 7-bit tree with an even parity bit. Zero is a valid codeword of both, so
+initialization writes zeros to every row of all four banks at once in 1,024 cycles.
+
+===============  ===================  ==============  ========================================  ==========
+Array            Organisation         Wrapper         Macro                                     Macros
+===============  ===================  ==============  ========================================  ==========
+Filter entries   4 banks, 1024 x 256  ``eh_sram_1p``  ``RM_IHPSG13_1P_1024x64_c2_bm_bist``      4 a bank
+PLRU             4 banks, 1024 x 8    ``eh_sram_1p``  ``RM_IHPSG13_1P_1024x8_c2_bm_bist``       1 a bank
+Line buffer      2 banks, 64 x 144    ``eh_sram_2p``  ``RM_IHPSG13_2P_64x32_c2``                5 a bank
+===============  ===================  ==============  ========================================  ==========
+
+That is 30 macros in all.
+
+The wrappers map an array to macros only when ``EH_SRAM_MACROS`` is defined and the array holds more than
+4,096 bits. Otherwise they hold our own behavioral model, which is what simulation uses.
+
+Bank and set rules:
+
+- The filter macros are single-port, so a bank does one read or one write a cycle. An F3 write owns its
+  bank, and an F0 read of that bank waits a cycle. Reads and writes of different banks go together.
+- The set interlock keeps a read of a set in F0 while an earlier read of the same set is in F1, F2 or F3.
+  There is no forwarding, so back-to-back lookups of one set are four cycles apart.
+- The interlock is to cover scrub and sweep reads in both directions as well. Neither is built yet.
+
+Tracker table
+-------------
+
+The table holds 32 entries. Each entry keeps the request record, open and waiting flags, a successor
+pointer, the way it holds busy, and parking state.
+
+- Agent requests hold at most 28 entries. The other 4 are kept for home-internal transactions. Victims may
+  use all four, and reclaims (not built yet) at most two.
+- The ingress is offered the lowest free entry and a victim gets the highest, so the two never meet.
+- At allocation the line is compared with every open entry that has no successor. A match makes the new
+  entry that one's successor, and it waits. Closing an entry releases its successor into the re-issue
+  queue, so same-line requests are looked up in allocation order.
+- A lookup of an entry that is waiting when it reaches F2 is cancelled. It changes nothing in the filter
+  apart from corrections. An entry released while its own lookup is in F1 goes on in F2 and is not queued
+  again.
+- A victim is entered in the CAM in the F2 cycle that chooses it. It goes ahead of the undecided head of a
+  chain of its line, which is put back to waiting, or ahead of a same-cycle allocation of its line.
+- An entry that proceeds holding a way (hit or allocated) keeps that way busy until it closes. The busy
+  ways of the set in F1 are computed from the table and registered for F2, where they are taken out of the
+  victim choice.
+- A lookup that needs a victim and finds no candidate, or no internal entry free, is parked. The entries
+  holding busy ways of its set are watched, and the close of any watched entry or of any internal entry
+  re-issues every parked lookup. A lookup of another set may park again, which costs an F0 slot but saves
+  a set compare per pair of entries.
+- Re-issues are chosen round-robin and win F0 over new allocations.
+
+Request ingress
+---------------
+
+Cluster queues are 4 deep, one per REQ credit. I/O queues are 2 deep and fed by the bridge. Two age
+matrices order the agents, one by the cycle a head appeared and one by the cycle an agent joined the owed
+order.
+
+- A cluster head is offered if a tracker is free beyond the reservations and nothing is owed, or if it has
+  allow_retry = 0 and its cluster holds a reservation.
+- A cluster head with allow_retry = 1 that cannot be offered is answered RetryAck and leaves the queue,
+  which returns its REQ credit.
+- An I/O head that cannot be offered stays and joins the owed order. It is also held below its port's limit
+  of 8 trackers.
+- Grants reserve freed trackers for the oldest owed agent. A grant to a cluster takes the retry path ahead
+  of any RetryAck, so owed credits keep moving.
+- RetryAck and PCrdGrant go to the router on their own path (``eh_dnmsg_if``), into a per-cluster queue
+  that keeps their order.
+
+Protocol engine
+---------------
+
+``eh_pe_decide`` is the F2 decision table. It reads the hit entry, the free way and the victim, picks
+PROCEED, CANCEL or PARK, produces the filter write, the busy way, the victim and the memory read, and fills
+a launch record for the tracker. The memory read leaves in F2. The launch record is registered and loaded
+into the tracker's flow one cycle later, to keep the 32-way fan-out off the F2 path. Nothing a new flow
+waits for can arrive that early, except I/O write data, which each tracker records from its allocation.
+
+``eh_pe_tracker`` keeps per tracker what is still to be posted (snoop, downstream message, memory read,
+memory write, the I/O order pulse) and what is still awaited (snoop answers, forwarded beats, CompAck,
+WriteData, operand, read data, write response, the I/O read leaving on R). The tracker closes in the cycle
+both sets are empty. ``eh_pe_issue`` picks one snoop, one downstream message, one memory read and one
+memory write a cycle, round-robin over the trackers. The F2 read has the read port whenever it issues, and
+a memory write offer that was not taken stays unchanged until it is.
+
+Snoop unit
+----------
+
+A snoop is taken only when every target cluster's queue has room, so a multicast is never split. Each
+cluster has a 4-deep queue drained by its SNP credits, which start at zero after reset. One bit per tracker
+and cluster records an outstanding answer. It is set when the snoop is taken and cleared by the SnpResp,
+the InvAck or the last beat of SnpRespData. FwdData is not an answer, and only the owner's SnpResp ends a
+forward.
+
+Data path
+---------
+
+Router
+~~~~~~
+
+Each cluster has a 4-entry RSP up FIFO and an 8-beat DAT up FIFO. Their credits are returned as entries
+leave. RSP up drains one message a cycle across all clusters. DAT up drains in two lanes, one per line
+buffer bank chosen by ``htid[0]``, so the beats of one tracker always use one lane.
+
+Downstream, each cluster has an engine queue of 4 RSP messages, a retry queue of 4 and a queue of 4 DAT
+descriptors. RSP down takes the two queues in turn. A CompData descriptor reads its four beats from the
+slot, and a DAT down credit is taken when each beat's read is granted, so the beat goes straight onto the
+link when it returns. An AtomicData beat waits until no read of that cluster is in flight. A sent pulse per
+tracker tells the engine when the last flit of each message has left.
+
+Store-and-forward relay
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A forwarded line is written into the tracker's slot and relayed as CompData only when all four beats are
+in. InvAcks are counted per tracker and relayed one descriptor per InvAck as RSP down room allows. A sharer
+or owner is therefore never held by the requester's credits, and a missing beat of a fenced owner can be
+poisoned in the slot.
+
+Line buffer
+~~~~~~~~~~~
+
+The line buffer has one slot of four beats per tracker, in two banks on ``trk[0]``. A bank is a 2-port RAM
+of 64 words, each beat stored as two 64-bit halves with 8 check bits each, and a poison flop per beat.
+
+- Writers are memory read data, the two router lanes and the I/O bridge. Memory read data always wins its
+  bank, because RREADY is always high. The others take turns.
+- Readers are DAT down, memory write data and AXI R. They take turns.
+- Read data follows the grant by two cycles. A correctable error is corrected on the way out. An
+  uncorrectable one poisons the beat and is reported with the tracker.
+
+Memory interface
+~~~~~~~~~~~~~~~~
+
+The read queue has one entry per tracker and never refuses. When it is empty the F2 read goes straight into
+the AR register. R beats are registered, counted per ID and written into the slot of that tracker, with
+poison from RUSER or an error response. Writes go into an AW queue and a W queue of 8 each, in the same
+order. W beats are read from the slot into a 4-beat buffer, reading only while the buffer has room for the
+reads in flight.
+
+I/O bridge
+~~~~~~~~~~
+
+Each port has a write side and a read side with 4 command entries and 8 line entries each. A command is
+decoded into lines, and line requests enter one request register that takes reads and writes in turn while
+the port holds fewer than 8 lines. The ingress answers a port's requests in order, so a one-bit queue tells
+which side each tracker is for. A write line waits until every earlier write line of its ID has been
+ordered by the engine. R beats are read from the slot only while the R buffer has room for them, so the
+line buffer read never waits for RREADY.
+
+Errors and registers
+--------------------
+
+The filter reports correctable and uncorrectable way errors and PLRU parity errors. The line buffer
+reports uncorrectable errors and the memory interface poisoned beats. The error manager keeps one record
+per kind and the interrupt status. The register block is an APB4 slave without wait states.
+
+Flow control
+------------
+
+===============================  ===========  ===================================
+Buffer                           Depth        Drained by
+===============================  ===========  ===================================
+REQ queue, per cluster           4            allocation or RetryAck
+I/O request queue, per port      2            allocation
+SNP queue, per cluster           4            SNP credits of the cluster
+RSP up FIFO, per cluster         4            engine, one message a cycle
+DAT up FIFO, per cluster         8 beats      line buffer lanes
+RSP down queues, per cluster     4 and 4      RSP down credits
+DAT down queue, per cluster      4 messages   DAT down credits
+Memory read queue                32           AR handshakes
+Memory AW and W queues           8 each       AW handshakes, slot reads
+Memory write data buffer         4 beats      W handshakes
+I/O commands, per port and side  4            responses
+I/O lines, per port and side     8            R or B sent
+I/O W buffer, per port           2 beats      line buffer writes
+I/O R buffer, per port           4 beats      R handshakes
+===============================  ===========  ===================================
+
+Why it cannot deadlock
+----------------------
+
+We order the waits so that no cycle can close.
+
+- RSP up and DAT up are always sunk. Every upstream message lands in its tracker's flags, a relay count or
+  the tracker's slot, which exists from allocation. Upstream buffers wait only for the one-a-cycle drain and
+  the line buffer bank, and never for a request, a tracker or a downstream credit.
+- Snoops and responses never wait behind requests. SNP, RSP down and DAT down have their own queues and
+  credits, and every cluster sinks them whatever its own requests are doing.
+- A tracker is allocated before any snoop is sent for it, and a victim gets an internal tracker in the F2
+  cycle that chooses it. A lookup that finds no internal tracker parks instead of snooping.
+- The four internal trackers cannot be taken by agents, which hold at most 28. A victim therefore always
+  finds a tracker once an internal one closes, and internal trackers wait only on clusters and memory.
+- A tracker waits only on cluster answers, memory and downstream credits, never on a later tracker. A
+  same-line waiter waits only for earlier trackers of its line, and a victim, which goes ahead of undecided
+  waiters, waits on none of them.
+- A parked lookup waits for a tracker of its set to close. The trackers that hold busy ways have all been
+  decided and progress on their own.
+- A cluster request that cannot allocate is retried and leaves its queue, so REQ buffers never fill with
+  requests that wait for trackers. A re-sent request holds a reservation and always allocates. An I/O
+  request waits, but a head that waits is passed over and blocks no other agent.
+- RetryAck and PCrdGrant share one ordered path, and a grant wins it over a new RetryAck, so owed credits
+  keep moving while clusters are being retried.
+- The memory read queue has room for every tracker, and memory read data is never stalled.
+
+The remaining dependence is on the clusters themselves. A hung cluster holds every tracker that waits on
+it. The agent timeout and fencing break that wait. They are not built yet, so for now a hung cluster stops
+traffic to the lines it is involved in.
+
+Not built yet
+-------------
+
+- The far-atomics unit. Atomics are answered with an error.
+- ERR-way broadcast recovery, software clearing of ERR ways, the scrubber, agent timers, fencing, the sweep
+  and re-admission.
+- I/O shapes other than whole-line INCR bursts, partial writes merged with snooped data, and masked memory
+  writes.
+- Error injection and event counters in the registers.

@@ -1,0 +1,158 @@
+Design review
+=============
+
+The plan was reviewed before design work began. Each fault kept here was shown with a concrete failing
+case, and each fix is part of the interface specification and the architecture. DR-01 to DR-12 come from
+the first review of the plan and DR-13 to DR-18 from a second one.
+
+The last column names the test or run written for the case, from ``make test`` or ``make model``. A case
+without one is marked not yet covered. Where a fix depends on a feature that is not built yet, the row says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-01
+     - A's ReadUnique of V (S {B}) writes U {A} and waits for memory. Later hits turn the PLRU to V's way,
+       and C's miss in the set picks V as its victim. The victim snoops A, which has no data yet and
+       answers I, and closes. A then receives the line and writes it untracked, so a later reader gets
+       stale memory.
+     - Data corruption
+     - A way looked up by a tracker that is still open is busy and never a victim. With no candidate the
+       lookup parks until a tracker of that set closes.
+     - Unit ``tracker_table``, top ``same_set``
+   * - DR-02
+     - Owner O sends the forwarded line before its answer. Counting the data as O's answer lets R's
+       CompAck close the tracker, a waiting ReadUnique reads stale memory, and O's late answer lands on a
+       reused tracker.
+     - Data corruption
+     - A forward completes only when the owner's SnpResp and all four beats are in, and then after the
+       write response of any dirty write.
+     - Top ``fwd_order``
+   * - DR-03
+     - Clusters keep more requests outstanding than 28 trackers. Every freed tracker goes to an owed
+       cluster and an I/O request, never retried, never allocates. Taken literally, the I/O head becomes
+       the oldest and blocks the re-sent cluster requests that hold reservations.
+     - Starvation, deadlock
+     - I/O requests join the owed order and use their reservation without a message. Heads waiting for a
+       reservation or their port limit are passed over.
+     - Unit ``req_ingress``, top ``retry``
+   * - DR-04
+     - A sweep reads a set between a lookup's read and its write, then writes the stale entry back and
+       deletes the lookup's new presence bit. A later ReadUnique does not invalidate that sharer.
+     - Data corruption
+     - The set interlock covers scrub and sweep reads as well as lookups, in both directions.
+     - Not yet covered. Scrub and sweep are not built. Unit ``filter_pipe`` covers the interlock between
+       lookups
+   * - DR-05
+     - O holds a line clean in U. A 4-byte AXI write snoops O, which answers without data, and 60 undefined
+       bytes are written to memory. An I/O read of such a line returns garbage.
+     - Data corruption
+     - A snoop answered without data means memory is current. The flow reads memory or makes a masked
+       write.
+     - I/O read: top ``flows``, unit ``pe_flow``. Partial writes are not built, not yet covered
+   * - DR-06
+     - F's ReadUnique gets its data and F hangs before CompAck. No snoop is outstanding, so nothing times
+       out, and every other request to the line waits forever. WriteData and atomic operands that never
+       come do the same.
+     - Hang of healthy agents
+     - Every wait on a cluster's message runs the agent timer, and expiry fences that cluster.
+     - Not yet covered. Not built
+   * - DR-07
+     - Requester R hangs with its RSP down buffers full. A sharer's InvAck to R cannot move, blocks that
+       sharer's RSP up, and the timeout fences the healthy sharer. An owner fenced after two of four
+       forwarded beats leaves R's DAT down in mid-message.
+     - Wrong cluster fenced, hang
+     - Every upstream message is accepted into tracker state or the slot. Forwarded lines are relayed whole
+       from the slot and InvAcks from a count. Missing beats of a fenced owner are poisoned.
+     - Relay under backpressure: top ``backpressure``. Fencing not built, not yet covered
+   * - DR-08
+     - O holds a line dirty and its way becomes ERR. O's WriteBack misses and is answered as stale, so the
+       dirty data is lost. A stale WriteBack, whose data a forward took earlier, could instead overwrite
+       newer data.
+     - Silent data loss
+     - Every WriteBack gets DBIDResp, its data carries still_valid, and memory is written only with valid
+       data.
+     - Stale WriteBacks: top ``fwd_wb_cross``. ERR part not built, not yet covered
+   * - DR-09
+     - A scrub slot of four sets loses bank conflicts to F3 writes and costs 1.6 to 3 slots at 85 % load,
+       4 to 8 % of all slots. Restarting its interval pushes a pass past 40,000 cycles.
+     - Target missed
+     - Scrub reads use free banks with their own decoder on a fixed grid of one row per bank every 36
+       cycles, 36,864 cycles a pass, and take lookup slots only for corrections.
+     - Not yet covered. Not built
+   * - DR-10
+     - The stage sum was exactly 6 cycles. A scrub slot, a same-cycle arrival or a bank conflict made about
+       a quarter of loaded misses take 7.
+     - Target missed
+     - F0 runs in the allocation cycle and a lookup whose CAM check matches is cancelled in F2. ARVALID
+       comes in cycle 4, leaving two cycles of slack.
+     - Top ``lat_miss``
+   * - DR-11
+     - A fenced cluster can own 2,048 dirty lines, 8,192 poisoned write beats, four times the 2,000-cycle
+       budget. The sweep alone takes about 1,900 cycles.
+     - Target missed
+     - Lookups ignore the fenced cluster's presence and treat its U lines as lost on access. The 2,000
+       cycles cover its snoops and open trackers, and the sweep is measured separately.
+     - Not yet covered. Not built
+   * - DR-12
+     - 2,048 reclaims occupy the four internal trackers for about 15,000 cycles. Every lookup that needs a
+       victim holds F2 meanwhile and stops the other clusters.
+     - Other clusters stop
+     - Reclaims use at most two internal trackers. A sweep read that finds none is repeated later and
+       never holds F2.
+     - Not yet covered. Not built
+   * - DR-13
+     - H is a hung sharer and R a healthy ReadUnique requester, which cannot send CompAck without H's
+       InvAck. With one timer per tracker, or a CompAck timer started at the CompData, R's wait expires
+       first and R is fenced. A forward to a hung owner does the same.
+     - Wrong cluster fenced
+     - Each cluster's snoop answer is timed from its own snoop. R's CompAck timer starts only after the
+       home has sent the data or Comp and the last relayed InvAck.
+     - Not yet covered. Not built. Model switch ``PLAN_TIMER``, run pending
+   * - DR-14
+     - I/O write W1 (line A) waits behind C1's open ReadShared of A. W2 of the same ID (line B) is looked
+       up, invalidates and closes. C0 reads the new B while it still holds the old A, because W1's SnpInv
+       has not been sent yet.
+     - Ordering violation, stale data
+     - The next write of an ID is sent only after the previous one has been looked up and all its snoop
+       answers have arrived.
+     - Not yet covered. Model switch ``PLAN_IO_ORDER``, run pending
+   * - DR-15
+     - C0 holds L1 SC and sends CleanUnique. C1's ReadShared of L0 takes L1's way as victim, and C0 loses
+       L1. The way now holds L0 U {C1} and takes an uncorrectable error. C0's CleanUnique misses, and
+       counting C0 as a holder releases the ERR way that stood for C1's dirty L0 and sends Comp without
+       data to a cluster in I.
+     - Data corruption
+     - CleanUnique includes the requester in the broadcast and returns data as ReadUnique. An ERR way is
+       released only when a snoop answer says the line was held.
+     - Not yet covered. Not built. Model switch ``PLAN_CU_ERR``, run pending
+   * - DR-16
+     - A poisoned line is forwarded from one cluster to another, or written back. Without poison on DAT
+       up, the poison is dropped and the bad data is used as good.
+     - Silent data corruption
+     - DAT up carries a poison bit per beat, which is stored in the slot. Clusters keep poison with the
+       line.
+     - Forward: top ``poison``. WriteBack not yet covered
+   * - DR-17
+     - C0's request A is retried and PCrdGrant reserves a tracker for C0. C0's new request B, with
+       allow_retry 1, reaches the head first and takes the reservation. A arrives with allow_retry 0,
+       finds no reservation and no free tracker, and cannot be retried.
+     - Deadlock
+     - Only a request with allow_retry 0 may use a cluster's reservation.
+     - Unit ``req_ingress``. Model switch ``PLAN_RESERVATION``, run pending
+   * - DR-18
+     - F holds L0 dirty, the way of L0 takes an uncorrectable error, and F hangs and is fenced. R's
+       ReadShared of L0 misses, the broadcast finds no holder, and memory returns the old value without
+       poison.
+     - Silent data corruption
+     - When a cluster is fenced, every ERR way counts as possibly its dirty line. Until software clears the
+       ERR ways, a miss in such a set that no live cluster holds returns poison, writes poison and is
+       logged.
+     - Not yet covered. Not built. Model switch ``PLAN_FENCE_ERR``, run pending

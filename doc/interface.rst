@@ -1,0 +1,867 @@
+Interface
+=========
+
+Eranthis-HN is the home node of one coherent memory system. Every coherent cluster, every I/O-coherent
+AXI4 master and the memory controller connect to it and to nothing else, so every message of the
+coherence protocol passes through it. The home keeps an inclusive snoop filter of 4,096 sets of 8 ways,
+serves requests on 32 transaction trackers, and talks to memory through one AXI4 master port.
+
+This document covers everything seen at the ports and registers. Where a feature is specified but not
+built yet, its section says so in one line and states what the block does meanwhile.
+
+Builds
+------
+
+Two builds ship. They differ only in the numbers of clusters and I/O ports, so the port tables below use
+N for the number of clusters and M for the number of I/O ports.
+
+================  ========================  =====  =====  ======
+Build             Top module                N      M      Agents
+================  ========================  =====  =====  ======
+Payload           ``eh_hn_payload``         8      2      10
+Data handling     ``eh_hn_datahandling``    4      6      10
+================  ========================  =====  =====  ======
+
+Cluster c is agent c. I/O port p is agent N + p. Sizes shared by both builds:
+
+- Byte addresses are 32 bits and lines are 64 bytes, so a line address is ``addr[31:6]`` (26 bits).
+- The filter set of a line is ``line[11:0]`` and its tag is ``line[25:12]``.
+- Data beats are 128 bits. Beat b of a line holds bytes 16b to 16b+15, little-endian.
+- Tracker numbers (htid) run from 0 to 31. A tracker number also names the tracker's line slot and is
+  the AXI ID of its memory accesses.
+
+Top-level ports
+---------------
+
+All ports are synchronous to ``clk``. A port written as N x 3 is a packed array ``[N-1:0][2:0]`` whose
+element c belongs to cluster c, and M x 4 likewise belongs to I/O port p.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+=========  =========  =====  ===========================================================
+Port       Direction  Width  Meaning
+=========  =========  =====  ===========================================================
+``clk``    in         1      The one clock of the home node and all its ports, 64 MHz
+``rst_n``  in         1      Synchronous reset, active low
+=========  =========  =====  ===========================================================
+
+Cluster links
+~~~~~~~~~~~~~
+
+Each cluster link has six channels. Every channel is a valid bit, its fields and a credit pulse from the
+receiver. Field meanings and encodings are given under `Link messages`_.
+
+=========================  =========  ==============  ====================================
+Port                       Direction  Width           Meaning
+=========================  =========  ==============  ====================================
+``cl_req_valid``           in         N               REQ flit
+``cl_req_opcode``          in         N x 3           Request opcode
+``cl_req_txn_id``          in         N x 5           Cluster transaction ID
+``cl_req_addr``            in         N x 32          Byte address
+``cl_req_allow_retry``     in         N               The request may be retried
+``cl_req_atomic_op``       in         N x 3           Atomic operation
+``cl_req_atomic_size``     in         N               Atomic operand size, 0 for 32 bit, 1 for 64
+``cl_req_credit``          out        N               One REQ buffer freed
+``cl_snp_valid``           out        N               SNP flit
+``cl_snp_opcode``          out        N x 3           Snoop opcode
+``cl_snp_htid``            out        N x 5           Tracker of the snoop
+``cl_snp_line``            out        N x 26          Line address
+``cl_snp_req_agent``       out        N x 4           Requesting agent
+``cl_snp_req_txn``         out        N x 5           Requester's transaction ID
+``cl_snp_credit``          in         N               One SNP buffer freed
+``cl_rspu_valid``          in         N               RSP up flit
+``cl_rspu_opcode``         in         N x 2           Response opcode
+``cl_rspu_htid``           in         N x 5           Tracker answered
+``cl_rspu_held``           in         N               A copy was held
+``cl_rspu_dirty``          in         N               The copy was dirty
+``cl_rspu_fwd``            in         N               The line went to the requester
+``cl_rspu_shared``         in         N               A clean copy is kept
+``cl_rspu_credit``         out        N               One RSP up buffer freed
+``cl_rspd_valid``          out        N               RSP down flit
+``cl_rspd_opcode``         out        N x 3           Response opcode
+``cl_rspd_txn_id``         out        N x 5           Requester's transaction ID
+``cl_rspd_htid``           out        N x 5           Tracker
+``cl_rspd_ack_count``      out        N x 3           InvAcks the requester must collect
+``cl_rspd_state``          out        N x 2           Cache state granted
+``cl_rspd_credit``         in         N               One RSP down buffer freed
+``cl_datu_valid``          in         N               DAT up beat
+``cl_datu_opcode``         in         N x 2           Data opcode
+``cl_datu_htid``           in         N x 5           Tracker the beat belongs to
+``cl_datu_beat``           in         N x 2           Beat index
+``cl_datu_state``          in         N x 2           FwdData: state for the requester
+``cl_datu_dirty``          in         N               SnpRespData: the copy was dirty
+``cl_datu_shared``         in         N               SnpRespData: a clean copy is kept
+``cl_datu_still_valid``    in         N               WriteData: the copy was still dirty unique
+``cl_datu_poison``         in         N               The beat is poisoned
+``cl_datu_data``           in         N x 128         Beat data
+``cl_datu_credit``         out        N               One DAT up beat buffer freed
+``cl_datd_valid``          out        N               DAT down beat
+``cl_datd_opcode``         out        N               Data opcode
+``cl_datd_txn_id``         out        N x 5           Requester's transaction ID
+``cl_datd_htid``           out        N x 5           Tracker
+``cl_datd_beat``           out        N x 2           Beat index
+``cl_datd_state``          out        N x 2           Cache state granted
+``cl_datd_ack_count``      out        N x 3           InvAcks the requester must collect
+``cl_datd_err``            out        N               AtomicData: the atomic failed
+``cl_datd_poison``         out        N               The beat is poisoned
+``cl_datd_data``           out        N x 128         Beat data
+``cl_datd_credit``         in         N               One DAT down beat buffer freed
+=========================  =========  ==============  ====================================
+
+I/O ports
+~~~~~~~~~
+
+Each I/O port is an AXI4 slave with 4-bit IDs and 128-bit data. There are no user signals on these ports.
+
+=================  =========  =======  ==========================================
+Port               Direction  Width    Meaning
+=================  =========  =======  ==========================================
+``io_awid``        in         M x 4    Write ID
+``io_awaddr``      in         M x 32   Write address
+``io_awlen``       in         M x 8    Beats less one
+``io_awsize``      in         M x 3    Bytes per beat, log2
+``io_awburst``     in         M x 2    Burst type
+``io_awlock``      in         M        Exclusive access, ignored
+``io_awcache``     in         M x 4    Ignored
+``io_awprot``      in         M x 3    Ignored
+``io_awvalid``     in         M
+``io_awready``     out        M
+``io_wdata``       in         M x 128
+``io_wstrb``       in         M x 16
+``io_wlast``       in         M        Ignored, the beat count follows from AWLEN
+``io_wvalid``      in         M
+``io_wready``      out        M
+``io_bid``         out        M x 4
+``io_bresp``       out        M x 2    OKAY or SLVERR
+``io_bvalid``      out        M
+``io_bready``      in         M
+``io_arid``        in         M x 4    Read ID
+``io_araddr``      in         M x 32
+``io_arlen``       in         M x 8
+``io_arsize``      in         M x 3
+``io_arburst``     in         M x 2
+``io_arlock``      in         M        Exclusive access, ignored
+``io_arcache``     in         M x 4    Ignored
+``io_arprot``      in         M x 3    Ignored
+``io_arvalid``     in         M
+``io_arready``     out        M
+``io_rid``         out        M x 4
+``io_rdata``       out        M x 128
+``io_rresp``       out        M x 2    OKAY or SLVERR
+``io_rlast``       out        M
+``io_rvalid``      out        M
+``io_rready``      in         M
+=================  =========  =======  ==========================================
+
+Memory port
+~~~~~~~~~~~
+
+The memory port is one AXI4 master with 5-bit IDs and 128-bit data. One user bit per beat carries poison
+in each direction.
+
+=================  =========  =====  ==========================================
+Port               Direction  Width  Meaning
+=================  =========  =====  ==========================================
+``mem_awid``       out        5      Tracker
+``mem_awaddr``     out        32     Line aligned
+``mem_awlen``      out        8      Always 3
+``mem_awsize``     out        3      Always 4 (16 bytes)
+``mem_awburst``    out        2      Always INCR
+``mem_awlock``     out        1      Always 0
+``mem_awcache``    out        4      Always 0b0011
+``mem_awprot``     out        3      Always 0
+``mem_awvalid``    out        1
+``mem_awready``    in         1
+``mem_wdata``      out        128
+``mem_wstrb``      out        16
+``mem_wlast``      out        1
+``mem_wuser``      out        1      The beat is poisoned
+``mem_wvalid``     out        1
+``mem_wready``     in         1
+``mem_bid``        in         5
+``mem_bresp``      in         2
+``mem_bvalid``     in         1
+``mem_bready``     out        1      High after the first cycle out of reset
+``mem_arid``       out        5      Tracker
+``mem_araddr``     out        32     Line aligned
+``mem_arlen``      out        8      Always 3
+``mem_arsize``     out        3      Always 4
+``mem_arburst``    out        2      Always INCR
+``mem_arlock``     out        1      Always 0
+``mem_arcache``    out        4      Always 0b0011
+``mem_arprot``     out        3      Always 0
+``mem_arvalid``    out        1
+``mem_arready``    in         1
+``mem_rid``        in         5
+``mem_rdata``      in         128
+``mem_rresp``      in         2      SLVERR or DECERR poisons the beat
+``mem_rlast``      in         1      Not used, beats are counted per ID
+``mem_ruser``      in         1      The beat is poisoned
+``mem_rvalid``     in         1
+``mem_rready``     out        1      High after the first cycle out of reset
+=================  =========  =====  ==========================================
+
+Registers and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================  =========  =====  ==========================================
+Port               Direction  Width  Meaning
+=================  =========  =====  ==========================================
+``apb_psel``       in         1      APB4 slave, see `Registers`_
+``apb_penable``    in         1
+``apb_pwrite``     in         1
+``apb_paddr``      in         12     Byte address
+``apb_pwdata``     in         32
+``apb_pstrb``      in         4
+``apb_pprot``      in         3      Ignored
+``apb_prdata``     out        32
+``apb_pready``     out        1
+``apb_pslverr``    out        1
+``irq_ce``         out        1      Corrected errors, level
+``irq_ue``         out        1      Uncorrectable errors and poison, level
+``irq_fence``      out        1      A cluster was fenced, level
+=================  =========  =====  ==========================================
+
+Link messages
+-------------
+
+A flit is transferred in every cycle its valid bit is high. There is no ready signal. A sender may send a
+flit only while it holds a credit for that channel, and each flit uses one credit. A data message is four
+beats, or one beat for AtomicData, and each beat is a flit.
+
+Credits
+~~~~~~~
+
+The receiver of each channel owns its buffers and returns one credit pulse for each buffer entry it frees.
+At most one credit is returned per channel and cycle.
+
+=========  =============  ===============  ============================  ========================
+Channel    Direction      Buffers held by  Count                         Credit pulse
+=========  =============  ===============  ============================  ========================
+REQ        cluster, home  home             4 requests                    ``cl_req_credit``
+SNP        home, cluster  cluster          chosen by the cluster, 1-15   ``cl_snp_credit``
+RSP up     cluster, home  home             4 messages                    ``cl_rspu_credit``
+RSP down   home, cluster  cluster          chosen by the cluster, 1-15   ``cl_rspd_credit``
+DAT up     cluster, home  home             8 beats                       ``cl_datu_credit``
+DAT down   home, cluster  cluster          chosen by the cluster, 1-15   ``cl_datd_credit``
+=========  =============  ===============  ============================  ========================
+
+- After reset the home holds no credit for SNP, RSP down or DAT down. The cluster returns its full count
+  on each, one pulse a cycle. Pulses while ``rst_n`` is low are lost. A cluster never has more than 15
+  credits outstanding on a channel.
+- After reset and the filter initialization the home returns 4 REQ, 4 RSP up and 8 DAT up credits to each
+  cluster, one pulse a cycle on each channel. No credit is returned before that (see `Reset`_).
+- The home frees a REQ entry when the request is allocated a tracker or answered with RetryAck, an RSP up
+  entry when the message has been applied to its tracker, and a DAT up entry when the beat has been written
+  into its tracker's slot. RSP up and DAT up entries never wait for a request, a tracker or another
+  cluster.
+
+Encodings
+~~~~~~~~~
+
+======  ===========  ==========  ============  ========  =========
+Code    REQ          Atomic      SNP           RSP up    RSP down
+======  ===========  ==========  ============  ========  =========
+0       ReadShared   ADD         SnpInv        SnpResp   Comp
+1       ReadUnique   SWAP        SnpUnique     CompAck   DBIDResp
+2       CleanUnique  CAS         SnpShared     InvAck    RetryAck
+3       WriteBack    SMIN        SnpFwdShared  reserved  PCrdGrant
+4       Evict        SMAX        SnpFwdUnique            InvAck
+5       Atomic       UMIN        reserved                reserved
+6       reserved     UMAX        reserved                reserved
+7       reserved     reserved    reserved                reserved
+======  ===========  ==========  ============  ========  =========
+
+======  =============  ==========  =================
+Code    DAT up         DAT down    Cache state
+======  =============  ==========  =================
+0       SnpRespData    CompData    I
+1       WriteData      AtomicData  SC (shared clean)
+2       AtomicData                 UC (unique clean)
+3       FwdData                    UD (unique dirty)
+======  =============  ==========  =================
+
+Reserved codes must not be sent. SMIN and SMAX compare signed, UMIN and UMAX unsigned, and ADD wraps.
+
+Fields
+~~~~~~
+
+A field not listed for a message is 0 when the home sends it and ignored when the home receives it.
+
+REQ (45 bits):
+
+=================  =====  ==============================================================
+Field              Width  Meaning
+=================  =====  ==============================================================
+opcode             3      Request
+txn_id             5      The cluster's own ID, unique among its outstanding requests
+addr               32     Byte address. Bits 5:0 are ignored except for Atomic, whose address
+                          is naturally aligned to its operand size
+allow_retry        1      1 on a first send, 0 on a re-send that uses a protocol credit
+atomic_op          3      Atomic only
+atomic_size        1      Atomic only, 0 for 32 bit and 1 for 64 bit
+=================  =====  ==============================================================
+
+SNP (43 bits):
+
+=================  =====  ==============================================================
+Field              Width  Meaning
+=================  =====  ==============================================================
+opcode             3      Snoop
+htid               5      Tracker, echoed in every answer
+line               26     Line address
+req_agent          4      Agent of the request being served, meaningful for forwards and for
+                          SnpInv sent for ReadUnique or CleanUnique
+req_txn            5      That request's txn_id, same rule
+=================  =====  ==============================================================
+
+RSP up (11 bits):
+
+=================  =====  ==============================================================
+Field              Width  Meaning
+=================  =====  ==============================================================
+opcode             2      SnpResp, CompAck or InvAck
+htid               5      Tracker of the snoop, or of the CompData or Comp being acknowledged
+held               1      SnpResp and InvAck: the cluster held a copy when the snoop arrived
+dirty              1      SnpResp: that copy was dirty
+fwd                1      SnpResp: the line was sent on DAT up as FwdData
+shared             1      SnpResp: the cluster keeps a clean copy
+=================  =====  ==============================================================
+
+RSP down (18 bits):
+
+=================  =====  ==============================================================
+Field              Width  Meaning
+=================  =====  ==============================================================
+opcode             3      Comp, DBIDResp, RetryAck, PCrdGrant or InvAck
+txn_id             5      The request's txn_id. 0 on PCrdGrant
+htid               5      Tracker. 0 on RetryAck and PCrdGrant
+ack_count          3      Comp: InvAcks the requester must collect
+state              2      Comp: UC for CleanUnique, I for Evict
+=================  =====  ==============================================================
+
+DAT up (143 bits):
+
+=================  =====  ==============================================================
+Field              Width  Meaning
+=================  =====  ==============================================================
+opcode             2      SnpRespData, WriteData, AtomicData or FwdData
+htid               5      Tracker of the snoop, or of the DBIDResp being answered
+beat               2      Beat index, 0 for AtomicData
+state              2      FwdData: state for the requester, SC, UC or UD
+dirty              1      SnpRespData: the copy was dirty
+shared             1      SnpRespData: the cluster keeps a clean copy
+still_valid        1      WriteData: the same on all four beats, see `Cluster obligations`_
+poison             1      The beat is poisoned
+data               128    Beat data
+=================  =====  ==============================================================
+
+DAT down (148 bits):
+
+=================  =====  ==============================================================
+Field              Width  Meaning
+=================  =====  ==============================================================
+opcode             1      CompData or AtomicData
+txn_id             5      The request's txn_id
+htid               5      Tracker, echoed in CompAck
+beat               2      Beat index, 0 for AtomicData
+state              2      CompData: state granted, the same on all four beats
+ack_count          3      CompData: InvAcks the requester must collect
+err                1      AtomicData: the atomic was not performed
+poison             1      The beat is poisoned
+data               128    Beat data
+=================  =====  ==============================================================
+
+Channel rules
+~~~~~~~~~~~~~
+
+- Snoops to one cluster arrive in the order the home issued them. A multicast snoop is one flit on each
+  target link.
+- Every downstream message of a tracker goes to that tracker's requester. RSP down messages of one tracker
+  arrive in the order the home issued them, and so do DAT down messages. RSP down and DAT down are
+  independent, so an InvAck can arrive before or after the CompData it belongs to.
+- A DAT down message goes out whole, with beats 0 to 3 in order and no beat of another message between
+  them.
+- The beats of one DAT up message are sent in order 0 to 3. They may interleave with beats of other DAT up
+  messages of the same cluster, because every beat carries its htid and index.
+- RetryAck and PCrdGrant to one cluster travel on one ordered path, separate from the tracker messages.
+  Their order relative to other RSP down messages is free.
+- The AtomicData operand is in bits 63:0, with the CAS swap value in bits 127:64 and the CAS compare value
+  in bits 63:0. A 32-bit operand is in the low 32 bits of each half. The old value returned on DAT down is
+  in bits 63:0, or in bits 31:0 for a 32-bit atomic.
+
+Cluster obligations
+-------------------
+
+The home relies on every cluster to do the following. The cluster models of the testbench implement
+exactly this.
+
+- A cluster has at most one outstanding request per line. Its txn_id values are unique among its
+  outstanding requests.
+- SNP, RSP down and DAT down are always accepted and credited, and never wait for the cluster's own
+  requests.
+- A cluster sends ReadShared only for a line it does not hold, ReadUnique for a line it does not hold or
+  holds SC, and CleanUnique only for a line it holds SC.
+- A Shared line may be dropped silently, or leave by Evict. A Unique line leaves only by WriteBack (dirty)
+  or Evict (clean). The line stays in the cluster's eviction buffer, and answers snoops from there, until
+  the home completes that request.
+- The still_valid bit of WriteData is 1 only if the copy was still dirty unique when the data was sent,
+  that is, no snoop has invalidated or downgraded it since the WriteBack was sent.
+- Every ReadShared, ReadUnique and CleanUnique ends with one CompAck, sent after the CompData or Comp and
+  all ack_count InvAcks have arrived. CompAck carries the htid of the CompData or Comp.
+- A request answered with RetryAck is dropped by the home. The cluster re-sends it with allow_retry = 0
+  once it holds a protocol credit, and each such re-send uses one credit. Credits are not tied to a
+  particular request. A cluster never sends allow_retry = 0 without a credit.
+- Snoops are answered from the cluster's current state, including the eviction buffer and lines with a
+  request of its own outstanding.
+- Poison is kept per beat with the line and returned on FwdData, SnpRespData and WriteData. A cluster never
+  clears poison by forwarding or writing back.
+
+Snoop answers
+~~~~~~~~~~~~~
+
+========================  ==========================  =====================================================  =============
+Snoop                     Cluster holds               Answer                                                 Final state
+========================  ==========================  =====================================================  =============
+SnpInv                    any or nothing              InvAck with held. Never data, a dirty copy is dropped  I
+SnpUnique                 dirty copy                  SnpRespData x4, dirty 1, shared 0                      I
+SnpUnique                 clean copy or nothing       SnpResp with held, dirty 0, shared 0                   I
+SnpShared                 dirty copy                  SnpRespData x4, dirty 1, shared 1                      SC
+SnpShared                 clean copy or nothing       SnpResp with held, shared = held                       SC or I
+SnpFwdShared              a copy                      FwdData x4 state SC, and SnpResp held 1, fwd 1,        SC
+                                                      dirty as held, shared 1
+SnpFwdShared              nothing                     SnpResp held 0, fwd 0                                  I
+SnpFwdUnique              a copy                      FwdData x4 state UD if dirty else UC, and SnpResp      I
+                                                      held 1, fwd 1, dirty as held, shared 0
+SnpFwdUnique              nothing                     SnpResp held 0, fwd 0                                  I
+========================  ==========================  =====================================================  =============
+
+FwdData goes to the home, which relays it to the requester. The FwdData beats and the SnpResp of a forward
+may be sent in either order. A snoop answered without data means that memory holds the current line.
+
+Flows
+-----
+
+The filter keeps one entry per tracked line with a state and an 8-bit presence vector (the data-handling
+build uses the low four bits). The states are I, S (presence lists the sharers), U (one owner, possibly
+dirty) and ERR (a way lost to an uncorrectable error). Below, R is the requester and O the owner. The home
+treats a U line as dirty wherever data could otherwise be lost.
+
+Every request is allocated a tracker before anything is sent for it, and the filter is updated at the
+lookup. A read-type request (ReadShared, ReadUnique, CleanUnique) that misses allocates a way. The I/O
+requests, WriteBack, Evict and Atomic never allocate.
+
+ReadShared
+~~~~~~~~~~
+
+Line I, or S without R:
+
+1. R sends ReadShared.
+2. The home reads the line from memory.
+3. The home sends CompData x4 to R, state SC, ack_count 0.
+4. R sends CompAck.
+
+Final state S, presence with R added.
+
+Line U at O:
+
+1. R sends ReadShared.
+2. The home sends SnpFwdShared to O.
+3. O sends FwdData x4 (state SC) and SnpResp (held 1, fwd 1, shared 1), in either order.
+4. When all four beats are in, the home sends them to R as CompData, state SC, ack_count 0.
+5. If the SnpResp says dirty, the home writes the line to memory.
+6. R sends CompAck.
+
+Final state S {O, R}. If O answers held 0, the home reads memory and sends CompData SC instead. The final
+entry is still S {O, R}, which is allowed because presence may list more clusters than hold the line.
+
+ReadUnique
+~~~~~~~~~~
+
+Line I:
+
+1. R sends ReadUnique.
+2. The home reads memory and sends CompData x4, state UC, ack_count 0.
+3. R sends CompAck.
+
+Line S, with n sharers other than R:
+
+1. R sends ReadUnique.
+2. The home sends SnpInv to each of the n sharers and reads memory at the same time.
+3. Each sharer sends InvAck to the home, and the home sends one InvAck to R (RSP down, R's txn_id) for
+   each InvAck it receives.
+4. The home sends CompData x4, state UC, ack_count n.
+5. R sends CompAck after the CompData and n InvAcks.
+
+Line U at O:
+
+1. R sends ReadUnique.
+2. The home sends SnpFwdUnique to O.
+3. O sends FwdData x4 (UC, or UD if its copy was dirty) and SnpResp (held 1, fwd 1, shared 0).
+4. When all four beats are in, the home sends them to R as CompData with the FwdData state, ack_count 0.
+   Memory is not written.
+5. R sends CompAck.
+
+If O answers held 0, the home reads memory and sends CompData UC. Final state U {R} in every case.
+
+CleanUnique
+~~~~~~~~~~~
+
+Line S with R present, n other sharers:
+
+1. R sends CleanUnique.
+2. The home sends SnpInv to the n other sharers and Comp to R, state UC, ack_count n. Memory is not
+   accessed.
+3. InvAcks are relayed to R as for ReadUnique.
+4. R sends CompAck after the Comp and n InvAcks.
+
+If the filter does not show R as a holder (R lost its copy to a snoop while the CleanUnique was on its
+way), the request is served exactly as a ReadUnique of the state found, with CompData. R must accept
+CompData in answer to CleanUnique. Final state U {R}.
+
+WriteBack and Evict
+~~~~~~~~~~~~~~~~~~~
+
+WriteBack:
+
+1. R sends WriteBack.
+2. The home sends DBIDResp, which carries the htid.
+3. R sends WriteData x4 with still_valid. The WriteBack is then complete for R, and no CompAck follows.
+4. The home writes the line to memory only if still_valid is 1.
+
+Evict:
+
+1. R sends Evict.
+2. The home sends Comp, state I. The Evict is complete.
+
+In both cases the entry becomes I if R was the U owner. Otherwise R's presence bit is cleared, and the
+entry becomes I when no bit is left. A WriteBack or Evict that misses in the filter changes nothing.
+
+Atomic
+~~~~~~
+
+1. R sends Atomic with the operand address, operation and size.
+2. The home sends DBIDResp.
+3. R sends one AtomicData beat with the operand.
+4. The home sends SnpUnique to the U owner, or SnpInv to every sharer, R included in both cases. Answers
+   go to the home only.
+5. The line comes into the tracker's slot from SnpRespData, or else from memory.
+6. The home performs the operation on the addressed 32 or 64 bits and sends one AtomicData beat to R with
+   the old value, err 0.
+7. The home writes the line to memory. No CompAck follows.
+
+Final state I. A misaligned atomic is answered AtomicData err 1 after the operand, with no snoop, no memory
+access and no change to the filter. If the addressed beat is poisoned, the old value is returned with
+poison 1 and the beat stays poisoned in memory.
+
+Not built yet. Every atomic is answered DBIDResp, then AtomicData err 1 after the operand, and changes
+nothing.
+
+I/O requests
+~~~~~~~~~~~~
+
+Each AXI burst is split into line requests, and each line request is a tracker of its own. Snoop answers
+for I/O requests go to the home only.
+
+I/O read, line U at O:
+
+1. The home sends SnpShared to O.
+2. O answers SnpRespData (dirty) or SnpResp. Without data, the home reads memory.
+3. The line is returned on AXI R from the slot.
+4. Dirty data is also written to memory.
+
+Final state S {O}.
+
+I/O read, line I or S: the home reads memory and returns the line. The filter is unchanged.
+
+I/O write of a whole line:
+
+1. The home sends SnpInv to every holder. A dirty copy at a U owner is dropped, because the write replaces
+   the whole line.
+2. The AXI data is written to memory. The write may be issued before the snoop answers are in.
+3. The line is complete when every snoop is answered and the write response is in.
+
+Final state I.
+
+I/O write of part of a line, line U at O:
+
+1. The home sends SnpUnique to O.
+2. If O returns the line, the AXI bytes are merged over it and the whole line is written. If O answers
+   without data, only the written bytes go to memory (WSTRB from the byte mask).
+
+Final state I.
+
+I/O write of part of a line, line I or S: SnpInv to every sharer, then a masked write. Final state I.
+
+Not built yet. Partial-line writes are not served, see `I/O ports (AXI4 slave)`_.
+
+Victims
+~~~~~~~
+
+A read-type miss in a set with no I way takes the pseudo-LRU choice among the ways that are valid, not ERR
+and not busy. A way is busy while a tracker that looked it up is open. The victim's line moves at once to a
+home-internal victim transaction on a tracker of its own:
+
+1. The home sends SnpUnique to a U owner, or SnpInv to every sharer. Answers go to the home only.
+2. Dirty data returned on SnpRespData is written to memory.
+3. The victim closes on the write response, or on the last answer when nothing is written.
+
+The request that needed the way goes on in parallel and takes the way at once. If every candidate way is
+busy, or no internal tracker is free, the lookup waits and is repeated when a tracker of that set closes.
+
+Close rule
+~~~~~~~~~~
+
+A tracker closes when every event it waits for has arrived. These are the CompAck (ReadShared, ReadUnique,
+CleanUnique), an answer from every cluster snooped (for a forward, the owner's SnpResp and all four FwdData
+beats), the memory read data sent on, the write response of any memory write the tracker made, the
+WriteData of a WriteBack, the AtomicData operand, and for an I/O read the line sent on R. The tracker and
+its slot are then freed and the next request waiting on the line is released.
+
+Retries and protocol credits
+----------------------------
+
+The home keeps 28 trackers for agent requests and 4 for its own transactions. Requests from all agents are
+taken in age order, the age of a request counting from the cycle it reached the head of its agent's queue.
+
+- A request allocates a tracker if one is free beyond those reserved and no agent is owed one, or if it has
+  allow_retry = 0 and its agent holds a reservation.
+- A cluster request with allow_retry = 1 that cannot allocate is answered RetryAck, and its cluster joins
+  the owed order. While any agent is owed a tracker, every new cluster request with allow_retry = 1 is
+  retried.
+- An I/O request is never retried. It joins the owed order without a message and waits at the head of its
+  port's queue.
+- A freed tracker is reserved for the oldest owed agent. A cluster is sent PCrdGrant for it. An I/O port
+  uses its reservation directly. An agent still owed after a grant goes to the back of the owed order.
+- Only a request with allow_retry = 0 may use a cluster's reservation. A new request therefore never takes
+  the tracker reserved for a retried one.
+- A head that waits for a reservation, or for its port's limit of 8 trackers, is passed over, so it never
+  blocks other agents.
+- Each RetryAck is answered by exactly one PCrdGrant. The grant follows its RetryAck on the same ordered
+  path, at the earliest in the next cycle.
+
+Not built yet. Reservations of a fenced cluster are to be released when it is fenced.
+
+Requests that meet
+------------------
+
+Where two requests can meet on one line, set, tracker or port, the outcome is as follows.
+
+- Requests of one line, from any agents, are served in allocation order. A request allocated while another
+  tracker of its line is open waits until that tracker closes, and is looked up then.
+- A victim is entered in the line CAM in the cycle its set is written. A request for the victim's line that
+  is allocated but not yet decided, or allocated in that same cycle, is put back to wait and is looked up
+  after the victim closes.
+- Lookups of one set are serialized, and each sees the entry written by the one before. Lookups that wait
+  for a busy way are repeated in no fixed order.
+- When a read of a set waits while a dirty line of that set is back-invalidated, the victim and the read
+  run on separate trackers. The read is not delayed by the victim's snoop. A later read of the victim's
+  line waits until the victim has written its data.
+- A PCrdGrant never arrives before the RetryAck it answers, but it can arrive in the next cycle. A cluster
+  must accept a credit at any time and may use it for any of its retried requests.
+- A new request of a cluster that is owed a credit is retried, and never uses the reservation of a retried
+  one.
+- When a forward crosses a WriteBack or Evict of the owner O, the allocation order decides. If R's request
+  came first, O answers the forward from its eviction buffer, and its WriteData then carries still_valid 0
+  and is not written. If the WriteBack came first, it completes and writes memory, and R's request then
+  misses and reads memory. O always still holds the line when a forward reaches it.
+- FwdData and the owner's SnpResp arrive in either order. The forward completes when both are in.
+- InvAcks and the CompData or Comp reach R in either order. R sends CompAck after both.
+- A snoop to a cluster that has its own request outstanding for the line is answered from the cluster's
+  current state. A CleanUnique whose copy is invalidated this way is served as a ReadUnique.
+- A far atomic on a line dirty in another cluster sends SnpUnique to the owner, which returns SnpRespData.
+  The operation is done on that data, the line is written to memory and the owner ends in I.
+- The next write line of an AXI ID is sent to the home only after the previous write line of that ID has
+  been looked up and all its snoop answers have arrived. A cluster that caches the first line therefore
+  never sees the second write first.
+- I/O reads and writes of one port are independent of each other, as AXI allows.
+- Two I/O writes, or an I/O write and a cluster request, to one line are served in allocation order.
+- Memory reads and writes of one line never overlap, because a tracker holds its line until its write
+  response and each tracker makes at most one read and one write.
+- Upstream messages of a tracker land only in its own state and slot, and a tracker closes only after
+  every answer it waits for, so late messages of a closed tracker cannot exist.
+
+I/O ports (AXI4 slave)
+----------------------
+
+Each port serves INCR, WRAP and FIXED bursts, narrow and unaligned transfers, and partial strobes. Bursts
+are split at line boundaries into line requests, and partial lines are merged with snooped data as in
+`I/O requests`_.
+
+- Read data returns in order per ID. Order across IDs is free.
+- B responses return in order per ID. Order across IDs is free.
+- Exclusive accesses are served as normal accesses and answered OKAY, never EXOKAY.
+- A poisoned read beat is answered SLVERR. A write answers SLVERR if any of its memory writes got an error
+  response.
+- A port holds at most 8 trackers. Up to 4 read bursts and 4 write bursts are accepted before their
+  responses have been sent. ARREADY and AWREADY are low beyond that.
+- Write data is accepted only after its burst's AW, and for a line only once that line has a tracker.
+- Writes of one ID are ordered as in `Requests that meet`_.
+- B for a burst is sent only after every line of it has its memory write response and all its snoop
+  answers.
+
+Built now: INCR bursts with AxSIZE 4 (16 bytes), a line-aligned address and AxLEN + 1 a multiple of 4 (one
+to 64 lines). Any other shape is answered SLVERR without reaching the home. A write's data beats are taken
+and dropped and one B SLVERR is sent. A read returns AxLEN + 1 beats of zero data with SLVERR.
+
+Not built yet. WRAP, FIXED, narrow, unaligned and part-line bursts, and partial strobes. A beat of a served
+write with WSTRB not all ones is written to memory poisoned and the burst is answered SLVERR.
+
+Not built yet. B waits only for the memory write responses, not for the snoop answers.
+
+Memory port (AXI4 master)
+-------------------------
+
+- ARID and AWID are the tracker number. Each tracker has at most one read and one write outstanding, so an
+  ID is never reused before its response has arrived.
+- Every access is one line: AxLEN 3, AxSIZE 4, INCR, line-aligned address, AxLOCK 0, AxCACHE 0b0011,
+  AxPROT 0.
+- Reads complete in any order across IDs, and R beats of different IDs may interleave. Beats of one ID come
+  in order.
+- RREADY and BREADY are high in every cycle after the first cycle out of reset. The memory never needs to
+  wait, because every read has its slot.
+- W beats follow AW order and may be sent before their AW.
+- RUSER[0], or RRESP SLVERR or DECERR, marks a read beat poisoned. WUSER[0] marks a written beat poisoned.
+- A write response other than OKAY is passed to the I/O port for an I/O write, and is otherwise not
+  reported.
+- A read and a write of the same line are never outstanding together.
+- A read that misses in the filter is issued from the lookup with no queue wait when no earlier read is
+  waiting. ARVALID then rises in the fourth cycle after the REQ handshake.
+
+Not built yet. Masked writes for partial I/O writes. WSTRB is all ones.
+
+Errors
+------
+
+Filter errors
+~~~~~~~~~~~~~
+
+Every filter way holds its entry and 6 SECDED check bits. The PLRU bits of a set carry one parity bit.
+
+- A single-bit error found by a lookup is corrected in that lookup, and the corrected way is written back.
+  The event is counted in the FILT_CE record with its set and way and sets IRQ_STATUS.CE.
+- A double-bit error makes the way unknown. The way is written as ERR with valid check bits and stands for
+  a line possibly held by every cluster. The event is counted in FILT_UE and sets IRQ_STATUS.UE.
+- A PLRU parity error resets that set's PLRU bits. It is counted in PLRU and sets IRQ_STATUS.CE.
+- One event of each kind is reported per lookup, naming the lowest way affected.
+
+An ERR way is never a hit, a free way or a victim.
+
+Broadcast recovery
+~~~~~~~~~~~~~~~~~~
+
+A read-type request, an Atomic or an I/O request whose line misses the valid ways of a set that holds an
+ERR way is served in two passes.
+
+1. The first lookup only decides a broadcast and writes nothing. The home sends SnpUnique to every
+   unfenced cluster other than R. For CleanUnique and Atomic, R is included.
+2. Dirty data returned is written to memory and serves the request.
+3. When every answer is in, the tracker is looked up again. If an answer (SnpResp, SnpRespData or InvAck)
+   said held 1, the line was one of the lost ones. One ERR way then becomes the line's entry, or returns to
+   I for a request that does not allocate. Otherwise the line allocates as a normal miss.
+
+Rules for the corner cases:
+
+- Only a snoop answer counts as held. A CleanUnique in such a set is answered with CompData as a
+  ReadUnique, because R may have lost its copy while its request was on the way, and the ERR way may stand
+  for another line.
+- A miss whose only ways not busy are ERR, and whose broadcast found no holder, waits and raises
+  IRQ_STATUS.UE. It goes on once software has cleared the ERR ways or a way of the set frees.
+- A WriteBack that misses in a set with an ERR way writes data that is still valid, and releases no ERR
+  way.
+- Software clears the ERR ways after a flush of every cluster's cache, through a register in the range
+  kept for it.
+
+Not built yet. A miss in a set with an ERR way is served as a normal miss, without the broadcast.
+
+Agent timeout and fencing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every wait of a tracker on a cluster runs a timer, by default 1,024 cycles and set by a register. When a
+timer expires, that cluster is fenced and IRQ_STATUS.FENCE is set. Timers are kept so that a hung cluster
+never gets a healthy one fenced:
+
+- Each cluster's snoop answer has its own timer, started when the snoop is sent on that cluster's link.
+- R's CompAck timer starts only when the home has sent R the CompData or Comp and the last relayed InvAck.
+  A hung sharer or a hung owner of a forward therefore runs out first.
+- The WriteData of a WriteBack and the operand of an Atomic are timed from the DBIDResp.
+- A downstream message that waits for a credit of its cluster is timed from the cycle it is ready.
+
+When cluster F is fenced:
+
+- Its links are isolated. Upstream flits from F are dropped, nothing is sent to F, no credit is returned
+  to F, and F's reservations and owed place are released.
+- Every snoop pending at F is answered on its behalf at once, with InvAck relayed to the requester where
+  one is due, and SnpResp held 0 at the home.
+- A forward to F, or a snoop to F as the U owner, completes with poisoned data to the requester (beats not
+  received are poisoned) and a poisoned memory write, and the line is logged.
+- Trackers of F's own requests close without their remaining messages. A WriteBack whose data did not come
+  writes poison if the lookup found F the U owner, or missed in a set with an ERR way, and writes nothing
+  otherwise.
+- From then on the lookup ignores F's presence bits. A line F held in U is treated as lost. Its next access
+  gets poisoned data, writes poison to memory and is logged.
+- Every ERR way counts as possibly a dirty line of F. Until software clears the ERR ways, a miss in such a
+  set whose broadcast finds no live holder returns poisoned data, writes poison and is logged.
+- F's pending snoops are answered at once and its open trackers all close within 2,000 cycles of the
+  timeout.
+
+Not built yet. There is no timer, fencing or isolation. A hung cluster holds the trackers that wait on it.
+
+Sweep and re-admission
+~~~~~~~~~~~~~~~~~~~~~~
+
+After fencing, the filter is walked in banks that no lookup uses in that cycle. F's presence bits are
+cleared, and each line F held in U gets a reclaim transaction that writes poison to memory, logs the line
+and sets the entry to I. Reclaims use at most two of the four internal trackers, and a sweep read that
+finds none is repeated later. The sweep is not part of the 2,000-cycle bound. Software re-admits F after
+the sweep. F's caches must be empty by then, and the home then returns F's full link credits as after
+reset.
+
+Not built yet.
+
+Poison
+~~~~~~
+
+- A memory read beat is poisoned when RUSER[0] is 1 or RRESP is SLVERR or DECERR. Each such beat is counted
+  in the POISON record and sets IRQ_STATUS.UE.
+- Poison travels per beat in the slot. It goes out on CompData, AtomicData, AXI R (as SLVERR) and memory
+  writes (WUSER), and it survives forwards and WriteBacks through the clusters.
+- An uncorrectable error found in a line slot poisons that beat and is counted in the LB_UE record.
+  Correctable slot errors are corrected without a record.
+
+Scrubber
+~~~~~~~~
+
+A background scrubber reads one row per bank every 36 cycles (a register), in banks that no lookup uses in
+that cycle, so a pass over the filter takes 36,864 cycles. It corrects single-bit errors in place and
+writes uncorrectable ways as ERR, with the records and interrupts above. It takes a lookup slot only for a
+write.
+
+Not built yet.
+
+Reset
+-----
+
+The block has one clock and one synchronous, active-low reset. Reset clears all control state, discards
+every transaction, and starts the filter initialization, which writes every set to I with valid check bits
+in 1,024 cycles.
+
+- While ``rst_n`` is low and during the initialization, no link credit is returned, AWREADY, WREADY and
+  ARREADY are low on every I/O port, and the memory port issues nothing. No transfer is accepted.
+- Taking the first cycle with ``rst_n`` high as cycle 1, the initialization runs in cycles 1 to 1,024.
+  REQ credits and AXI READY can appear from cycle 1,025, RSP up and DAT up credits from cycle 1,026.
+- A request or AXI address presented earlier waits and is served from the first cycle it can be accepted.
+  A REQ flit cannot be sent before its credit.
+- APB answers from the first cycle after reset. A transfer whose setup phase is in cycle 1 completes in its
+  access phase in cycle 2. STATUS.INIT_DONE reads 0 until the initialization is over.
+- After reset every line misses in the filter, every error record and interrupt is clear, and every
+  register has its reset value.
+- A reset in mid-traffic discards every transaction without a response. The clusters, the I/O masters and
+  the memory must be reset with the home, and the clusters must come out of it with empty caches. A memory
+  write that had all its beats accepted may or may not have been done.
+
+A cluster reset on its own is seen by the home as a hung cluster, which is fenced and later re-admitted.
+Until fencing is built, a cluster must not be reset without the home.
+
+.. include:: registers.rst

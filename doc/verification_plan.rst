@@ -1,0 +1,388 @@
+Verification plan
+=================
+
+We verify the home node against the interface specification. One top-level testbench runs either build
+with behavioral clusters, AXI masters and a memory, and a passive monitor feeds every handshake to a
+transaction-level reference model written in C. The hardest units also have testbenches of their own.
+Expected values come from the reference model, the golden memory or the testbench's own models, never
+from the design. Bound checkers carry the concurrent assertions, and they run in every simulation.
+
+The protocol is also model-checked at message level, outside CI.
+
+Running
+-------
+
+====================================================  ==================================================
+Command                                               Runs
+====================================================  ==================================================
+``make test``                                         Every test in ``dv/tests/unit_tests.txt``,
+                                                      ``top_tests.txt`` and ``checks.txt``
+``make top-test TEST=<name> CFG=<build> SEED=<n>``    One top-level test, ``CFG`` is ``payload`` or
+                                                      ``datahandling``
+``make unit U=<name> SEED=<n>``                       One unit testbench
+``make model``                                        The model check
+====================================================  ==================================================
+
+A test passes when it ends without an error, a failed assertion or a watchdog expiry. Tests that fail for a
+known reason stay in the suite and are listed in the known issues.
+
+Top-level testbench
+-------------------
+
+``tb_eh`` instantiates one build with these models around it:
+
+- Cluster models follow the cluster obligations and snoop answers of the specification exactly. They write
+  unique values, check every read against the golden memory, and can be slowed per channel (credit delay,
+  snoop delay, 1 to 4 downstream buffers).
+- AXI masters issue one-line INCR bursts on the I/O ports and check read data against the golden memory.
+- The memory slave answers reads after 24 cycles by default and writes after 4, optionally out of order and
+  with READY held low, and can poison chosen beats through RUSER.
+- The golden memory keeps the last value and poison of every byte the test touched.
+- The monitor ``eh_tb_monitor`` decodes every handshake of a cycle and calls the reference model, messages
+  into the home first and messages out of it second.
+- A checker in ``tb_eh`` fails any credit, READY or memory VALID during reset or the 1,024-cycle filter
+  initialization, and fails when none comes within 256 cycles after it.
+
+Every test ends with the same check. The clusters flush their caches, every cluster must hold its full home
+credits and no unused protocol credit, memory must equal the golden memory on every touched line (poisoned
+beats excepted), and the monitor reports every transaction still open.
+
+The suite runs every test on both builds. The seeds are listed in ``dv/tests/top_tests.txt``.
+
+====================  ==============================================================================
+Test                  Purpose
+====================  ==============================================================================
+``init_reset``        Requests and AXI transfers presented during reset (8 cycles, then 1), an APB
+                      access set up in the first cycle after reset, every queued request completed
+``smoke``             A read, a write-back, an I/O read and an I/O write
+``flows``             The flow table one step at a time, with memory reads and writes, snoops per
+                      cluster, granted state, ack_count and final cache states compared per step
+``same_line``         All agents on two lines
+``same_set``          20 lines of one set, victims and busy ways. Fails if the set never fills or more
+                      than 12 of its lines are held at once
+``fwd_wb_cross``      WriteBack or Evict of the owner against a forwarded request, 0 to 3 cycles apart.
+                      Fails if no WriteBack was overtaken
+``fwd_order``         FwdData first and SnpResp first, forced. Fails if either order was not seen
+``backpressure``      Slow credits and snoop answers, few downstream buffers, AXI and memory READY low,
+                      memory out of order
+``reset_mid``         Reset after 3,000 cycles of traffic, first requests queued across it, traffic
+                      after it
+``retry``             Memory latency 300 cycles and 16 requests a cluster, so trackers run out. Fails if
+                      nothing was retried
+``poison``            Poisoned beats read by clusters, forwarded, and read on I/O ports
+``random``            Random cluster and memory settings on random and set-conflict lines
+``lat_miss``          Filter-miss latency, see `Measurements`_
+``mem_occupancy``     Memory R channel occupancy, see `Measurements`_
+====================  ==============================================================================
+
+Unit testbenches
+----------------
+
+Each unit testbench checks its unit against a model of its own and fails if a listed scenario was never
+reached.
+
+=================  ===================================================================================
+Unit testbench     Scope
+=================  ===================================================================================
+``req_ingress``    Both builds side by side against an ingress model: age order, retries, grants,
+                   reservations, the port limit, reset in mid-traffic
+``tracker_table``  Against a model in allocation ranks: chains, cancels, victims ahead of chains, busy
+                   ways, parking, slot limits, reset in mid-traffic
+``filter_pipe``    Against a model of the filter contents: initialization length, set interlock, bank
+                   rule, re-issue priority, fill and victim, injected single and double bit errors, PLRU
+                   parity, random traffic
+``pe_decide``      The F2 decision table, directed flows and random lookups against the flow rules
+``pe_flow``        Protocol engine and snoop unit with behavioral clusters, memory, router and bridge,
+                   one directed case per flow
+``line_buffer``    Against a slot model, with errors injected into the RAM array
+``mem_if``         Against an AXI4 memory model and a slot model
+``io_bridge``      AXI masters, a behavioral home and a golden memory
+``regs``           Register block and error manager of both builds, map read from the header
+=================  ===================================================================================
+
+Cover points
+------------
+
+A cover point counts only where a test fails when it is not reached, or where a covergroup records it in
+the coverage database. No covergroup exists yet, so the status below names the test that requires the
+point, or says that a test only reaches it by chance.
+
+Flows
+~~~~~
+
+=======  ========================================================  ==========================================
+ID       Point                                                     Status
+=======  ========================================================  ==========================================
+CP-F01   ReadShared of an I line, of an S line                     ``flows``
+CP-F02   ReadShared forwarded by a dirty owner, with memory write  ``flows``, ``pe_flow``
+CP-F03   ReadShared forwarded by a clean owner                     ``flows``, ``pe_flow``
+CP-F04   Forward answered held 0, memory read instead              ``pe_flow``
+CP-F05   ReadUnique of I, of S, of S held by the requester         ``flows``
+CP-F06   ReadUnique forwarded, UC and UD granted                   ``flows``
+CP-F07   CleanUnique with a copy, n other sharers                  ``flows``
+CP-F08   CleanUnique without a copy, line I and line S             ``flows``
+CP-F09   CleanUnique without a copy, line U elsewhere              not yet covered
+CP-F10   WriteBack with still_valid 1 and 0                        ``flows``, ``fwd_wb_cross``
+CP-F11   Evict of UC and of SC                                     ``flows``
+CP-F12   Atomic, every operation and size, aligned                 not yet covered
+CP-F13   Atomic misaligned                                         not yet covered
+CP-F14   I/O read of I, S, U clean, U dirty                        ``flows``
+CP-F15   I/O write of a whole line to I, S, U dirty                ``flows``
+CP-F16   I/O partial write, owner returns data, owner returns      not yet covered
+         none, line I or S
+CP-F17   Victim of an S line, a clean U line, a dirty U line       dirty U: ``pe_flow``. Others reached by
+                                                                   ``same_set``, not required
+CP-F18   Lookup parked with every way busy, parked for want of an  ``tracker_table``
+         internal tracker, released
+=======  ========================================================  ==========================================
+
+Corner cases
+~~~~~~~~~~~~
+
+=======  ========================================================  ==========================================
+ID       Point                                                     Status
+=======  ========================================================  ==========================================
+CP-C01   Owner's WriteBack crossing a forwarded snoop              ``fwd_wb_cross``
+CP-C02   Back-invalidation of a dirty line while a read to the     reached by ``same_set``, not required
+         same set waits
+CP-C03   RetryAck and PCrdGrant to one cluster in flight together  not required in simulation
+CP-C04   Far atomic on a line dirty in another cluster             not yet covered
+CP-C05   Uncorrectable filter error on a dirty line                not yet covered
+CP-C06   FwdData before SnpResp and after it                       ``fwd_order``
+CP-C07   InvAcks before and after the CompData                     reached by ``flows``, not required
+CP-C08   Victim entered ahead of a waiting chain, of a released    ``tracker_table``
+         head, of a same-cycle allocation
+CP-C09   New request retried while its cluster holds a             ``req_ingress``
+         reservation
+CP-C10   I/O head using its reservation, port at its limit         ``req_ingress``
+CP-C11   Two I/O writes of one ID, the first behind an open        not yet covered
+         cluster request
+CP-C12   Poison from memory to a cluster, through a forward, to    ``poison``
+         an I/O read
+CP-C13   Reset in mid-traffic                                      ``reset_mid``, ``tracker_table``,
+                                                                   ``req_ingress``
+CP-C14   A transfer presented in the first cycle after reset and   ``init_reset``, ``filter_pipe``
+         after initialization
+=======  ========================================================  ==========================================
+
+Design review findings
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each finding of the design review gets the cover point below. The status is kept in the review table.
+
+======  =========================================================================================
+ID      Point
+======  =========================================================================================
+DR-01   A victim chosen in a set where another way is held by an open tracker
+DR-02   A forward whose data arrives before the owner's SnpResp, with a request of the line waiting
+DR-03   An I/O request owed a tracker while clusters are being retried
+DR-04   A scrub or sweep read of a set that a lookup is writing
+DR-05   A snoop answered without data for an I/O read and for a partial I/O write
+DR-06   A requester that never sends CompAck, WriteData or its operand
+DR-07   A requester with full RSP down buffers while a sharer's InvAck arrives
+DR-08   A WriteBack missing in a set with an ERR way, and a stale WriteBack
+DR-09   A full scrub pass under the occupancy load
+DR-10   A filter miss under load, timed
+DR-11   A fenced cluster with dirty lines and open trackers
+DR-12   A sweep with more U lines than reclaim trackers
+DR-13   A hung sharer while a healthy requester waits for its InvAck
+DR-14   Two writes of one AXI ID, the first waiting behind a cluster request
+DR-15   A CleanUnique that lost its copy, in a set with an ERR way
+DR-16   A poisoned line forwarded, and written back
+DR-17   A new request at the head while its cluster holds a reservation
+DR-18   A miss in a set with an ERR way after the owner was fenced
+======  =========================================================================================
+
+Reference model
+---------------
+
+The reference model (``dv/model/eh_ref.c``) follows every transaction from the messages at the ports. It
+knows the specification and nothing of the RTL.
+
+It checks these properties:
+
+- Every message is legal for its channel. Opcode, tracker, txn_id and credits are checked, and so are a
+  second request to one line and allow_retry 0 without a credit.
+- The snoops of each flow match the holders when the transaction started, the requester is never snooped,
+  and ack_count equals the SnpInv sent and the InvAcks relayed.
+- There is one writer or many readers. CompData, FwdData and I/O read data equal the last written value,
+  memory writes equal the expected line, and poison is right per beat.
+- Every request gets exactly one completion, with the right state, and CompAck follows the data and the
+  InvAcks. A WriteBack writes memory exactly when still_valid is 1, and an Evict or WriteBack never reads
+  memory.
+- An atomic executes after its operand and line are in, and returns the right old value, error and poison.
+- Memory and I/O AXI traffic is one line per memory access, with the right IDs, beat counts, LAST and
+  responses.
+- At the end, no transaction is left open. Each open one is reported with what it is missing.
+
+It does not yet model fencing, the ERR-way recovery or injected filter errors, so a test of those will
+see model errors until they are added. It does not follow filter contents, PLRU choices, arbitration order
+or timing, and it does not check that an I/O write's B waits for its snoop answers.
+
+Assertions
+----------
+
+Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RTL, and run with every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Checker
+     - Bound into
+     - Checks
+   * - ``eh_link_sva``
+     - each cluster link
+     - Valid, credit and fields known. The home holds at most 4 REQ, 4 RSP up and 8 DAT up buffers. Every
+       flit in either direction uses a credit returned earlier. Downstream counts stay within 15
+   * - ``eh_axi_sva``
+     - each I/O port and the memory port
+     - Signals known. VALID held with a stable payload until READY on all five channels. WLAST and RLAST on
+       beat LEN, W may lead AW. B and R only for open IDs, B only after the last W beat
+   * - ``eh_apb_sva``
+     - APB port
+     - Setup then access, stable until PREADY, PENABLE drops after a transfer, PSTRB 0 on reads, signals
+       known
+   * - ``eh_regs_sva``
+     - ``eh_regs``
+     - No wait states, PREADY low in reset, read data stable, known responses
+   * - ``eh_req_ingress_sva``
+     - ``eh_req_ingress``
+     - REQ credits at most 4 and only after initialization. Offers and retries only after initialization.
+       Reservations within the agent slots. Retry path room. A port holds at most 8 trackers
+   * - ``eh_tracker_table_sva``
+     - ``eh_tracker_table``
+     - Allocation and victims only to closed entries. Agent slots plus agent entries equal 28, internal
+       entries at most 4. One chain head per line, successors of the same line, at most one predecessor.
+       Closes, re-issues, decisions and parks only of open entries that do not wait
+   * - ``eh_filter_pipe_sva``
+     - ``eh_filter_pipe``
+     - Nothing before initialization, which takes 1,024 cycles on all banks. Re-issue wins F0. Set
+       interlock. An F3 write owns its bank. One read a cycle. One tag match, hits and free ways never ERR,
+       legal victims
+   * - ``eh_protocol_engine_sva``
+     - ``eh_protocol_engine``
+     - A tracker closes only after its snoops, memory accesses, forward, CompAck, WriteData, operand and
+       I/O events. Order pulses after the snoops. Messages only to the requester, CompData only with the
+       line in the slot, one read and one write per tracker, held write offers, consistent decisions and
+       filter writes
+   * - ``eh_snoop_unit_sva``
+     - ``eh_snoop_unit``
+     - A multicast only with room at every target. Credits counted and bounded, a flit only with a credit.
+       Queue order and bounds. One post and one answer per tracker and cluster
+   * - ``eh_line_buffer_sva``
+     - ``eh_line_buffer``
+     - Memory data always taken. One write and one read per bank a cycle. Nothing taken in reset. Read data
+       two cycles after each grant and only then
+   * - ``eh_mem_if_sva``
+     - ``eh_mem_if``
+     - One-line INCR bursts, WLAST on the fourth beat, no second read or write of an open ID, RREADY and
+       BREADY high, R and B only for open IDs, nothing before initialization, slot writes never wait,
+       poison reported with its beat
+   * - ``eh_io_bridge_sva``
+     - ``eh_io_bridge``
+     - No READY in reset or initialization. AXI stability per channel, B after W, no EXOKAY. Stable slot
+       requests and line requests. W only for an accepted AW, R only for an accepted AR, LAST placed
+   * - ``eh_err_mgr_sva``
+     - ``eh_err_mgr``
+     - Registered interrupts, records kept and saturating, FENCE never set while fencing is not built
+   * - ``eh_fifo_sva``
+     - every ``eh_fifo``
+     - No push into a full FIFO without a pop, no pop from an empty one, count, empty and full consistent
+
+Measurements
+------------
+
+Each target is measured in simulation against the memory slave with its 24-cycle read latency.
+
+=====================  ==========================================  ===================================================
+Target                 Method                                      Make target
+=====================  ==========================================  ===================================================
+Filter miss to the     The testbench records the cycle of each     ``make top-test TEST=lat_miss CFG=payload`` and
+memory port within     read-type REQ handshake and the first       ``CFG=datahandling``
+6 cycles               cycle of ARVALID for its line. Sixteen
+                       reads alone must all take 6 cycles or
+                       less. Then every cluster reads 120 fresh
+                       lines with 6 outstanding, and the minimum,
+                       mean and maximum are printed
+R channel at least     Every cluster reads distinct random lines   ``make top-test TEST=mem_occupancy CFG=payload``
+85 % busy              with 32/N + 2 outstanding and keeps at
+                       most 4 lines, evicting the rest. After
+                       3,000 cycles of warm-up we count the
+                       cycles with RVALID over 20,000 cycles
+Scrub pass within      Under the occupancy load, record the cycle  not written
+40,000 cycles, at      each set is scrubbed and the F0 slots
+most 3 % of slots      taken by scrub writes
+Fenced work done       Hang one cluster under load and time from   not written
+within 2,000 cycles    its timeout to the close of its last open
+                       tracker. The sweep is timed separately
+=====================  ==========================================  ===================================================
+
+The under-load miss latency is reported as minimum, mean and maximum only. A histogram is not printed yet.
+The occupancy requirement names eight clusters, so the payload run measures it. The test applies the same
+limit to the data-handling build with its four clusters.
+
+Mutants
+-------
+
+We draw 30 one-line faults once, with ``shuf``, from the RTL of all units. Fifteen are drawn from control
+lines (valid, ready, enable, state, pointer, counter and select logic) and fifteen from datapath lines. A
+script draws the lines and picks each fault from a fixed list of operators:
+
+- invert a condition
+- swap ``&&`` and ``||``, or ``&`` and ``|``
+- swap ``==`` and ``!=``, or ``<`` and ``<=``
+- change a constant by one
+- replace a signal by a constant 0 or 1
+- drop one term of a sum or an OR
+
+The table of faults is kept in ``dv/mutants`` as old text, new text and the test that catches each, and it
+is committed before any run. A row leaves it only if it does not build or its line is gone, and later
+draws only add rows. Each fault is applied to a copy of the RTL and run against its test. A survivor gets a
+new test or is proved equivalent, with at most two waived, each with its reason. A unit's share joins CI in
+the landing where its own tests first pass. No fault has been drawn yet.
+
+Model check
+-----------
+
+``model/eh_protocol.m`` is a Murphi model of the protocol at message level, run by ``make model`` outside
+CI. The generated C is compiled with ``-O2 -mcx16`` and idle record fields are left undefined.
+
+- Sizes: 2 clusters, 1 I/O port, 2 lines in one filter set of one way, 3 trackers of which 2 serve
+  agents, link channels 2 deep, at most one uncorrectable filter error and one hung cluster per run.
+- Rules: every request of the clusters and the I/O port, retries and grants, lookups with victims and
+  parking, the ERR broadcast, atomics, the agent timeout and fencing, the sweep, and software clearing of
+  ERR ways.
+- Invariants: one writer or many readers, presence covers every cached copy, cached data is the last
+  written value, a U owner is the only holder, only a hung cluster is fenced, and ack_count equals the
+  invalidations sent and relayed.
+- Liveness: every request completes.
+- Covers: the corner cases of the requirements, a CleanUnique that lost its copy in a set with an ERR way,
+  a forward to a cluster that is then fenced, a second I/O write looked up while the first waits, and a
+  fenced cluster with an ERR way in its set.
+
+Five switches each restore one rule of the plan that the model showed to fail: ``PLAN_CU_ERR``,
+``PLAN_RESERVATION``, ``PLAN_IO_ORDER``, ``PLAN_TIMER`` and ``PLAN_FENCE_ERR``. With every switch off the
+model holds the rules of the specification. Each counterexample found with a switch on is to become a
+test.
+
+The model leaves out the filter pipeline cycle by cycle, more than two clusters, partial I/O writes and the
+data-handling build. A second model of the pipeline, with its tables and only the stalls and bypasses of
+the architecture, is not written yet. The results of the runs, their state counts and times, are not
+recorded here yet.
+
+Not covered yet
+---------------
+
+- Atomics. The atomics unit is not built and the cluster models send none.
+- ERR-way recovery, agent timers, fencing, the sweep, re-admission, the scrubber and error injection.
+- I/O bursts other than whole-line INCR, partial strobes, and masked memory writes.
+- A test of the per-ID I/O write order, and of B waiting for the snoop answers, which the RTL does not do
+  yet.
+- Covergroups and the line and branch coverage run (target 90 %), with reasons for exclusions.
+- Formal proofs of ordering, exclusive ownership, nothing lost or duplicated and bounded progress, each also
+  written as concurrent SVA.
+- The mutant draw and runs.
+- One top-level test on the synthesized netlist, and a start from X that leaves reset with every control
+  output known.
+- A cluster reset without the home, which depends on fencing.
