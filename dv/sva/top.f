@@ -10,6 +10,7 @@ dv/sva/eh_mem_if_sva.sv
 dv/sva/eh_protocol_engine_sva.sv
 dv/sva/eh_regs_sva.sv
 dv/sva/eh_req_ingress_sva.sv
+dv/sva/eh_rsp_router_sva.sv
 dv/sva/eh_snoop_unit_sva.sv
 dv/sva/eh_tracker_table_sva.sv
 dv/sva/eh_top_binds.sv

@@ -1,0 +1,108 @@
+// Assertions on the line buffer ports.
+module eh_line_buffer_sva
+  import eh_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          eh_lb_wr_if.buffer wr_mem,
+          eh_lb_wr_if.buffer wr_up0,
+          eh_lb_wr_if.buffer wr_up1,
+          eh_lb_wr_if.buffer wr_io,
+          eh_lb_rd_if.buffer rd_dn,
+          eh_lb_rd_if.buffer rd_mem,
+          eh_lb_rd_if.buffer rd_io,
+          eh_err_if.lbuf     err
+);
+
+  localparam int unsigned WRITERS = 4;
+  localparam int unsigned READERS = 3;
+
+  // failures are counted so that a testbench can fold them into its verdict
+  int unsigned failures = 0;
+
+  function automatic void failed(input string name);
+    failures++;
+    $error("%s failed", name);
+  endfunction
+
+  logic [WRITERS-1:0] wr_fire;
+  logic [WRITERS-1:0] wr_bank;
+  logic [WRITERS-1:0] wr_ready;
+  logic [WRITERS-1:0] wr_valid;
+  logic [READERS-1:0] rd_fire;
+  logic [READERS-1:0] rd_bank;
+  logic [READERS-1:0] rd_ready;
+  logic [READERS-1:0] rd_valid;
+  logic [READERS-1:0] rvalid;
+
+  assign wr_valid = {wr_io.valid, wr_up1.valid, wr_up0.valid, wr_mem.valid};
+  assign wr_ready = {wr_io.ready, wr_up1.ready, wr_up0.ready, wr_mem.ready};
+  assign wr_bank  = {wr_io.trk[0], wr_up1.trk[0], wr_up0.trk[0], wr_mem.trk[0]};
+  assign wr_fire  = wr_valid & wr_ready;
+  assign rd_valid = {rd_io.valid, rd_mem.valid, rd_dn.valid};
+  assign rd_ready = {rd_io.ready, rd_mem.ready, rd_dn.ready};
+  assign rd_bank  = {rd_io.trk[0], rd_mem.trk[0], rd_dn.trk[0]};
+  assign rd_fire  = rd_valid & rd_ready;
+  assign rvalid   = {rd_io.rvalid, rd_mem.rvalid, rd_dn.rvalid};
+
+  // MEMORY READ DATA NEVER WAITS
+  a_wr_mem_ready :
+  assert property (@(posedge clk) rst_n |-> wr_mem.ready)
+  else failed("a_wr_mem_ready");
+
+  // ONE WRITE AND ONE READ A BANK
+  a_one_write_bank0 :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(wr_fire & ~wr_bank) <= 1)
+  else failed("a_one_write_bank0");
+  a_one_write_bank1 :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(wr_fire & wr_bank) <= 1)
+  else failed("a_one_write_bank1");
+  a_one_read_bank0 :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(rd_fire & ~rd_bank) <= 1)
+  else failed("a_one_read_bank0");
+  a_one_read_bank1 :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(rd_fire & rd_bank) <= 1)
+  else failed("a_one_read_bank1");
+
+  // HANDSHAKES
+  a_write_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_ready[WRITERS-1:1] & ~wr_valid[WRITERS-1:1]) == '0)
+  else failed("a_write_ready_needs_valid");
+  a_read_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_ready & ~rd_valid) == '0)
+  else failed("a_read_ready_needs_valid");
+  a_nothing_taken_in_reset :
+  assert property (@(posedge clk) !rst_n |-> (wr_fire == '0) && (rd_fire == '0))
+  else failed("a_nothing_taken_in_reset");
+
+  // READ LATENCY
+  for (genvar r = 0; r < READERS; r++) begin : g_reader
+    a_read_returns :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_fire[r] |-> ##LB_RD_LAT rvalid[r])
+    else failed("a_read_returns");
+    a_read_return_was_asked :
+    assert property (@(posedge clk) disable iff (!rst_n) rvalid[r] |-> $past(rd_fire[r], LB_RD_LAT))
+    else failed("a_read_return_was_asked");
+  end
+
+  // KNOWN CONTROL
+  a_known_control :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {wr_ready, rd_ready, rvalid, err.lb_ue}
+  ))
+  else failed("a_known_control");
+
+endmodule
+
+bind eh_line_buffer eh_line_buffer_sva u_sva (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .wr_mem(wr_mem),
+    .wr_up0(wr_up0),
+    .wr_up1(wr_up1),
+    .wr_io (wr_io),
+    .rd_dn (rd_dn),
+    .rd_mem(rd_mem),
+    .rd_io (rd_io),
+    .err   (err)
+);

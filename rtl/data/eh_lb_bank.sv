@@ -1,0 +1,198 @@
+// One line buffer bank: write and read arbitration, SECDED, poison flops and the 2-port RAM.
+module eh_lb_bank
+  import eh_pkg::*;
+#(
+    parameter int unsigned WRITERS  = 4,
+    parameter int unsigned READERS  = 3,
+    parameter int unsigned READER_W = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // WRITERS, index 0 always wins
+    input  logic [WRITERS-1:0]             wr_req,
+    input  logic [WRITERS-1:0][ TRK_W-2:0] wr_slot,
+    input  logic [WRITERS-1:0][BEAT_W-1:0] wr_beat,
+    input  logic [WRITERS-1:0][DATA_W-1:0] wr_data,
+    input  logic [WRITERS-1:0]             wr_poison,
+    output logic [WRITERS-1:0]             wr_grant,
+
+    // READERS
+    input  logic [READERS-1:0]             rd_req,
+    input  logic [READERS-1:0][ TRK_W-2:0] rd_slot,
+    input  logic [READERS-1:0][BEAT_W-1:0] rd_beat,
+    output logic [READERS-1:0]             rd_grant,
+
+    // DECODED READ, one cycle after the grant
+    output logic                out_valid,
+    output logic [READER_W-1:0] out_reader,
+    output logic [   TRK_W-2:0] out_slot,
+    output logic [  DATA_W-1:0] out_data,
+    output logic                out_poison,
+    output logic                out_ue
+);
+
+  localparam int unsigned SLOT_W = TRK_W - 1;
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned SLOT_ROW_W = SLOT_W + BEAT_W;
+  localparam int unsigned HALF_W = DATA_W / 2;
+  localparam int unsigned CODE_W = HALF_W + LB_ECC_W;
+  localparam int unsigned WORD_W = 2 * CODE_W;
+  localparam int unsigned RR_W = WRITERS - 1;
+
+  // ---------------------------------------------------------------------------
+  // WRITE ARBITRATION
+  // ---------------------------------------------------------------------------
+  logic [        RR_W-1:0] wr_rr_grant;
+  logic [$clog2(RR_W)-1:0] wr_rr_idx;
+  logic                    wr_rr_valid;
+  logic                    wr_en;
+  logic [  SLOT_ROW_W-1:0] wr_addr;
+  logic [      DATA_W-1:0] wr_sel_data;
+  logic                    wr_sel_poison;
+  logic [      WORD_W-1:0] wr_word;
+
+  eh_data_rr_arb #(
+      .N(RR_W)
+  ) u_wr_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (wr_req[WRITERS-1:1]),
+      .accept     (!wr_req[0]),
+      .grant      (wr_rr_grant),
+      .grant_idx  (wr_rr_idx),
+      .grant_valid(wr_rr_valid)
+  );
+
+  assign wr_grant = wr_req[0] ? WRITERS'(1) : {wr_rr_grant, 1'b0};
+  assign wr_en    = wr_req[0] || wr_rr_valid;
+
+  always_comb begin
+    if (wr_req[0]) begin
+      wr_addr       = {wr_slot[0], wr_beat[0]};
+      wr_sel_data   = wr_data[0];
+      wr_sel_poison = wr_poison[0];
+    end else begin
+      wr_addr       = {wr_slot[wr_rr_idx+1], wr_beat[wr_rr_idx+1]};
+      wr_sel_data   = wr_data[wr_rr_idx+1];
+      wr_sel_poison = wr_poison[wr_rr_idx+1];
+    end
+  end
+
+  // CHECK BITS PER HALF
+  for (genvar h = 0; h < 2; h++) begin : g_enc
+    logic [LB_ECC_W-1:0] ecc;
+
+    eh_secded_enc #(
+        .DATA_W(HALF_W),
+        .ECC_W (LB_ECC_W)
+    ) u_enc (
+        .data(wr_sel_data[h*HALF_W+:HALF_W]),
+        .ecc (ecc)
+    );
+
+    assign wr_word[h*CODE_W+:CODE_W] = {ecc, wr_sel_data[h*HALF_W+:HALF_W]};
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ ARBITRATION
+  // ---------------------------------------------------------------------------
+  logic [  READER_W-1:0] rd_idx;
+  logic                  rd_en;
+  logic [SLOT_ROW_W-1:0] rd_addr;
+
+  eh_data_rr_arb #(
+      .N    (READERS),
+      .IDX_W(READER_W)
+  ) u_rd_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (rd_req),
+      .accept     (1'b1),
+      .grant      (rd_grant),
+      .grant_idx  (rd_idx),
+      .grant_valid(rd_en)
+  );
+
+  assign rd_addr = {rd_slot[rd_idx], rd_beat[rd_idx]};
+
+  // ---------------------------------------------------------------------------
+  // STORAGE
+  // ---------------------------------------------------------------------------
+  logic [WORD_W-1:0]            rd_word;
+  logic [ SLOTS-1:0][BEATS-1:0] poison_q;
+
+  eh_sram_2p #(
+      .DEPTH(SLOTS * BEATS),
+      .WIDTH(WORD_W)
+  ) u_sram (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_word),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_word)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poison_q <= '0;
+    end else if (wr_en) begin
+      poison_q[wr_addr[SLOT_ROW_W-1:BEAT_W]][wr_addr[BEAT_W-1:0]] <= wr_sel_poison;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RAM READ STAGE
+  // ---------------------------------------------------------------------------
+  logic                s1_valid_q;
+  logic [READER_W-1:0] s1_reader_q;
+  logic [  SLOT_W-1:0] s1_slot_q;
+  logic                s1_poison_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= rd_en;
+    end
+  end
+
+  // the poison flop is sampled with the RAM, so a same-cycle write is seen by neither
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      s1_reader_q <= rd_idx;
+      s1_slot_q   <= rd_addr[SLOT_ROW_W-1:BEAT_W];
+      s1_poison_q <= poison_q[rd_addr[SLOT_ROW_W-1:BEAT_W]][rd_addr[BEAT_W-1:0]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DECODE AND CORRECT
+  // ---------------------------------------------------------------------------
+  logic [1:0] half_ue;
+
+  // correctable errors are fixed on the way out and not reported, the slot is rewritten on next use
+  for (genvar h = 0; h < 2; h++) begin : g_dec
+    /* verilator lint_off PINCONNECTEMPTY */
+    eh_secded_dec #(
+        .DATA_W(HALF_W),
+        .ECC_W (LB_ECC_W)
+    ) u_dec (
+        .data    (rd_word[h*CODE_W+:HALF_W]),
+        .ecc     (rd_word[h*CODE_W+HALF_W+:LB_ECC_W]),
+        .data_out(out_data[h*HALF_W+:HALF_W]),
+        .ce      (),
+        .ue      (half_ue[h])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  assign out_valid  = s1_valid_q;
+  assign out_reader = s1_reader_q;
+  assign out_slot   = s1_slot_q;
+  assign out_ue     = s1_valid_q && (half_ue != '0);
+  assign out_poison = s1_poison_q || (half_ue != '0);
+
+endmodule

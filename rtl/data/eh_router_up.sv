@@ -1,0 +1,97 @@
+// Upstream receive buffers of one cluster link: RSP up and DAT up, always sunk.
+module eh_router_up
+  import eh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // LINK
+    input  logic         rspu_valid,
+    input  rsp_up_flit_t rspu_flit,
+    output logic         rspu_credit,
+    input  logic         datu_valid,
+    input  dat_up_flit_t datu_flit,
+    output logic         datu_credit,
+
+    // BUFFER HEADS
+    output logic         rsp_head_valid,
+    output rsp_up_flit_t rsp_head,
+    input  logic         rsp_pop,
+    output logic         dat_head_valid,
+    output dat_up_flit_t dat_head,
+    input  logic         dat_pop
+);
+
+  localparam int unsigned RSP_W = $bits(rsp_up_flit_t);
+  localparam int unsigned DAT_W = $bits(dat_up_flit_t);
+
+  // ---------------------------------------------------------------------------
+  // RSP UP
+  // ---------------------------------------------------------------------------
+  logic rsp_empty;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  eh_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(RSP_UP_CREDITS)
+  ) u_rsp_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (rspu_valid),
+      .wdata(rspu_flit),
+      .pop  (rsp_pop),
+      .rdata(rsp_head),
+      .empty(rsp_empty),
+      .full (),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign rsp_head_valid = !rsp_empty;
+
+  eh_credit_return #(
+      .CREDITS(RSP_UP_CREDITS)
+  ) u_rsp_credit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .freed    (rsp_pop),
+      .credit   (rspu_credit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DAT UP
+  // ---------------------------------------------------------------------------
+  logic dat_empty;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  eh_fifo #(
+      .WIDTH(DAT_W),
+      .DEPTH(DAT_UP_CREDITS)
+  ) u_dat_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (datu_valid),
+      .wdata(datu_flit),
+      .pop  (dat_pop),
+      .rdata(dat_head),
+      .empty(dat_empty),
+      .full (),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign dat_head_valid = !dat_empty;
+
+  eh_credit_return #(
+      .CREDITS(DAT_UP_CREDITS)
+  ) u_dat_credit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .freed    (dat_pop),
+      .credit   (datu_credit)
+  );
+
+endmodule
