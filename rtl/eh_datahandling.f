@@ -38,13 +38,12 @@ rtl/filter/eh_filter_plru_victim.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_flow.sv
 rtl/engine/eh_pe_issue.sv
-rtl/engine/eh_pe_rr_arb.sv
+rtl/common/eh_rr_arb.sv
 rtl/engine/eh_pe_tracker.sv
 rtl/engine/eh_protocol_engine.sv
 rtl/snoop/eh_snoop_unit.sv
 rtl/snoop/eh_snp_collect.sv
 rtl/data/eh_credit_return.sv
-rtl/data/eh_data_rr_arb.sv
 rtl/data/eh_lb_bank.sv
 rtl/data/eh_line_buffer.sv
 rtl/data/eh_router_dn.sv

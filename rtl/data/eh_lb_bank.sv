@@ -52,16 +52,16 @@ module eh_lb_bank
   logic                    wr_sel_poison;
   logic [      WORD_W-1:0] wr_word;
 
-  eh_data_rr_arb #(
+  eh_rr_arb #(
       .N(RR_W)
   ) u_wr_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (wr_req[WRITERS-1:1]),
-      .accept     (!wr_req[0]),
-      .grant      (wr_rr_grant),
-      .grant_idx  (wr_rr_idx),
-      .grant_valid(wr_rr_valid)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (wr_req[WRITERS-1:1]),
+      .accept(!wr_req[0]),
+      .grant (wr_rr_grant),
+      .index (wr_rr_idx),
+      .any   (wr_rr_valid)
   );
 
   assign wr_grant = wr_req[0] ? WRITERS'(1) : {wr_rr_grant, 1'b0};
@@ -101,17 +101,17 @@ module eh_lb_bank
   logic                  rd_en;
   logic [SLOT_ROW_W-1:0] rd_addr;
 
-  eh_data_rr_arb #(
-      .N    (READERS),
-      .IDX_W(READER_W)
+  eh_rr_arb #(
+      .N      (READERS),
+      .INDEX_W(READER_W)
   ) u_rd_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (rd_req),
-      .accept     (1'b1),
-      .grant      (rd_grant),
-      .grant_idx  (rd_idx),
-      .grant_valid(rd_en)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (rd_req),
+      .accept(1'b1),
+      .grant (rd_grant),
+      .index (rd_idx),
+      .any   (rd_en)
   );
 
   assign rd_addr = {rd_slot[rd_idx], rd_beat[rd_idx]};

@@ -111,17 +111,17 @@ module eh_rsp_router
   // ---------------------------------------------------------------------------
   logic [IDX_W-1:0] rsp_idx;
 
-  eh_data_rr_arb #(
-      .N    (NUM_CLUSTERS),
-      .IDX_W(IDX_W)
+  eh_rr_arb #(
+      .N      (NUM_CLUSTERS),
+      .INDEX_W(IDX_W)
   ) u_rsp_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (rsp_head_valid),
-      .accept     (1'b1),
-      .grant      (rsp_pop),
-      .grant_idx  (rsp_idx),
-      .grant_valid(up.rsp_valid)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (rsp_head_valid),
+      .accept(1'b1),
+      .grant (rsp_pop),
+      .index (rsp_idx),
+      .any   (up.rsp_valid)
   );
 
   assign up.rsp_cluster = CLUSTER_W'(rsp_idx);
@@ -146,17 +146,17 @@ module eh_rsp_router
       assign lane_req[c] = dat_head_valid[c] && (dat_head[c].htid[0] == 1'(l));
     end
 
-    eh_data_rr_arb #(
-        .N    (NUM_CLUSTERS),
-        .IDX_W(IDX_W)
+    eh_rr_arb #(
+        .N      (NUM_CLUSTERS),
+        .INDEX_W(IDX_W)
     ) u_lane_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (lane_req),
-        .accept     (lane_ready[l]),
-        .grant      (lane_grant),
-        .grant_idx  (lane_idx[l]),
-        .grant_valid(lane_valid[l])
+        .clk   (clk),
+        .rst_n (rst_n),
+        .req   (lane_req),
+        .accept(lane_ready[l]),
+        .grant (lane_grant),
+        .index (lane_idx[l]),
+        .any   (lane_valid[l])
     );
 
     assign lane_pop[l]               = lane_ready[l] ? lane_grant : '0;
@@ -192,17 +192,17 @@ module eh_rsp_router
   logic [       IDX_W-1:0] rd_idx;
   logic                    rd_any;
 
-  eh_data_rr_arb #(
-      .N    (NUM_CLUSTERS),
-      .IDX_W(IDX_W)
+  eh_rr_arb #(
+      .N      (NUM_CLUSTERS),
+      .INDEX_W(IDX_W)
   ) u_rd_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (rd_req),
-      .accept     (lbr.ready),
-      .grant      (rd_pick),
-      .grant_idx  (rd_idx),
-      .grant_valid(rd_any)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (rd_req),
+      .accept(lbr.ready),
+      .grant (rd_pick),
+      .index (rd_idx),
+      .any   (rd_any)
   );
 
   assign lbr.valid = rd_any;

@@ -47,7 +47,7 @@ module eh_pe_issue
     assign snp_ready[t] = snp_req[t] && ((snp_targets[t] & ~snp.room) == '0);
   end
 
-  eh_pe_rr_arb #(
+  eh_rr_arb #(
       .N(NUM_TRK)
   ) u_snp_arb (
       .clk   (clk),
@@ -80,7 +80,7 @@ module eh_pe_issue
     assign dn_ready[t] = dn_req[t] && dn.room[entry[t].agent[2:0]];
   end
 
-  eh_pe_rr_arb #(
+  eh_rr_arb #(
       .N(NUM_TRK)
   ) u_dn_arb (
       .clk   (clk),
@@ -114,7 +114,7 @@ module eh_pe_issue
   logic [NUM_TRK-1:0] rd_pick;
   logic [  TRK_W-1:0] rd_index;
 
-  eh_pe_rr_arb #(
+  eh_rr_arb #(
       .N(NUM_TRK)
   ) u_rd_arb (
       .clk   (clk),
@@ -144,7 +144,7 @@ module eh_pe_issue
 
   assign wr_offer = wr_hold ? wr_hold_pick : wr_req;
 
-  eh_pe_rr_arb #(
+  eh_rr_arb #(
       .N(NUM_TRK)
   ) u_wr_arb (
       .clk   (clk),

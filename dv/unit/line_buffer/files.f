@@ -6,7 +6,7 @@ rtl/common/eh_err_if.sv
 rtl/common/eh_sram_2p.sv
 rtl/common/eh_secded_enc.sv
 rtl/common/eh_secded_dec.sv
-rtl/data/eh_data_rr_arb.sv
+rtl/common/eh_rr_arb.sv
 rtl/data/eh_lb_bank.sv
 rtl/data/eh_line_buffer.sv
 dv/sva/eh_line_buffer_sva.sv

@@ -12,7 +12,7 @@ rtl/engine/eh_pe_pkg.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_tracker.sv
 rtl/engine/eh_pe_flow.sv
-rtl/engine/eh_pe_rr_arb.sv
+rtl/common/eh_rr_arb.sv
 rtl/engine/eh_pe_issue.sv
 rtl/engine/eh_protocol_engine.sv
 rtl/snoop/eh_snp_collect.sv

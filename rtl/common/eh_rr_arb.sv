@@ -1,7 +1,7 @@
 // Round-robin choice of one requester, the pointer moving past each accepted grant.
-module eh_pe_rr_arb #(
+module eh_rr_arb #(
     parameter int unsigned N       = 32,
-    parameter int unsigned INDEX_W = $clog2(N)
+    parameter int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic               clk,
     input  logic               rst_n,
