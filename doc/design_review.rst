@@ -26,7 +26,7 @@ so.
      - Data corruption
      - A way looked up by a tracker that is still open is busy and never a victim. With no candidate the
        lookup parks until a tracker of that set closes.
-     - Unit ``tracker_table``, top ``same_set``
+     - Top ``victim_busy``, unit ``tracker_table``
    * - DR-02
      - Owner O sends the forwarded line before its answer. Counting the data as O's answer lets R's
        CompAck close the tracker, a waiting ReadUnique reads stale memory, and O's late answer lands on a
@@ -34,7 +34,7 @@ so.
      - Data corruption
      - A forward completes only when the owner's SnpResp and all four beats are in, and then after the
        write response of any dirty write.
-     - Top ``fwd_order``
+     - Top ``fwd_wait``, ``fwd_order``
    * - DR-03
      - Clusters keep more requests outstanding than 28 trackers. Every freed tracker goes to an owed
        cluster and an I/O request, never retried, never allocates. Taken literally, the I/O head becomes
@@ -42,7 +42,7 @@ so.
      - Starvation, deadlock
      - I/O requests join the owed order and use their reservation without a message. Heads waiting for a
        reservation or their port limit are passed over.
-     - Unit ``req_ingress``, top ``retry``
+     - Top ``reserve_starve``, unit ``req_ingress``
    * - DR-04
      - A sweep reads a set between a lookup's read and its write, then writes the stale entry back and
        deletes the lookup's new presence bit. A later ReadUnique does not invalidate that sharer.
@@ -56,14 +56,15 @@ so.
      - Data corruption
      - A snoop answered without data means memory is current. The flow reads memory or makes a masked
        write.
-     - I/O read: top ``flows``, unit ``pe_flow``. Partial writes are not built, not yet covered
+     - I/O read and full-line write: top ``io_uclean``, unit ``pe_flow``. Partial writes are not built,
+       not yet covered
    * - DR-06
      - F's ReadUnique gets its data and F hangs before CompAck. No snoop is outstanding, so nothing times
        out, and every other request to the line waits forever. WriteData and atomic operands that never
        come do the same.
      - Hang of healthy agents
      - Every wait on a cluster's message runs the agent timer, and expiry fences that cluster.
-     - Not yet covered. Not built
+     - Not yet covered. The agent timer and fencing are not built
    * - DR-07
      - Requester R hangs with its RSP down buffers full. A sharer's InvAck to R cannot move, blocks that
        sharer's RSP up, and the timeout fences the healthy sharer. An owner fenced after two of four
@@ -71,7 +72,7 @@ so.
      - Wrong cluster fenced, hang
      - Every upstream message is accepted into tracker state or the slot. Forwarded lines are relayed whole
        from the slot and InvAcks from a count. Missing beats of a fenced owner are poisoned.
-     - Relay under backpressure: top ``backpressure``. Fencing not built, not yet covered
+     - Relay to a stalled requester: top ``relay_stall``. Fencing is not built, not yet covered
    * - DR-08
      - O holds a line dirty and its way becomes ERR. O's WriteBack misses and is answered as stale, so the
        dirty data is lost. A stale WriteBack, whose data a forward took earlier, could instead overwrite
@@ -79,35 +80,35 @@ so.
      - Silent data loss
      - Every WriteBack gets DBIDResp, its data carries still_valid, and memory is written only with valid
        data.
-     - Stale WriteBacks: top ``fwd_wb_cross``. ERR part not built, not yet covered
+     - Stale WriteBacks: top ``wb_stale``, ``fwd_wb_cross``. ERR ways are not built, not yet covered
    * - DR-09
      - A scrub slot of four sets loses bank conflicts to F3 writes and costs 1.6 to 3 slots at 85 % load,
        4 to 8 % of all slots. Restarting its interval pushes a pass past 40,000 cycles.
      - Target missed
      - Scrub reads use free banks with their own decoder on a fixed grid of one row per bank every 36
        cycles, 36,864 cycles a pass, and take lookup slots only for corrections.
-     - Not yet covered. Not built
+     - Not yet covered. The scrubber is not built
    * - DR-10
      - The stage sum was exactly 6 cycles. A scrub slot, a same-cycle arrival or a bank conflict made about
        a quarter of loaded misses take 7.
      - Target missed
      - F0 runs in the allocation cycle and a lookup whose CAM check matches is cancelled in F2. ARVALID
        comes in cycle 4, leaving two cycles of slack.
-     - Top ``lat_miss``
+     - Top ``lat_miss``, ``lat_pair``. Scrub slots are not built
    * - DR-11
      - A fenced cluster can own 2,048 dirty lines, 8,192 poisoned write beats, four times the 2,000-cycle
        budget. The sweep alone takes about 1,900 cycles.
      - Target missed
      - Lookups ignore the fenced cluster's presence and treat its U lines as lost on access. The 2,000
        cycles cover its snoops and open trackers, and the sweep is measured separately.
-     - Not yet covered. Not built
+     - Not yet covered. Fencing and the sweep are not built
    * - DR-12
      - 2,048 reclaims occupy the four internal trackers for about 15,000 cycles. Every lookup that needs a
        victim holds F2 meanwhile and stops the other clusters.
      - Other clusters stop
      - Reclaims use at most two internal trackers. A sweep read that finds none is repeated later and
        never holds F2.
-     - Not yet covered. Not built
+     - Not yet covered. The sweep and its reclaims are not built
    * - DR-13
      - H is a hung sharer and R a healthy ReadUnique requester, which cannot send CompAck without H's
        InvAck. With one timer per tracker, or a CompAck timer started at the CompData, R's wait expires
@@ -123,7 +124,7 @@ so.
      - Ordering violation, stale data
      - The next write of an ID is sent only after the previous one has been looked up and all its snoop
        answers have arrived.
-     - Not yet covered. Model switch ``PLAN_IO_ORDER``, run pending
+     - Top ``io_order``. Model switch ``PLAN_IO_ORDER``, run pending
    * - DR-15
      - C0 holds L1 SC and sends CleanUnique. C1's ReadShared of L0 takes L1's way as victim, and C0 loses
        L1. The way now holds L0 U {C1} and takes an uncorrectable error. C0's CleanUnique misses, and
@@ -139,14 +140,14 @@ so.
      - Silent data corruption
      - DAT up carries a poison bit per beat, which is stored in the slot. Clusters keep poison with the
        line.
-     - Forward: top ``poison``. WriteBack not yet covered
+     - Top ``poison_fwd``
    * - DR-17
      - C0's request A is retried and PCrdGrant reserves a tracker for C0. C0's new request B, with
        allow_retry 1, reaches the head first and takes the reservation. A arrives with allow_retry 0,
        finds no reservation and no free tracker, and cannot be retried.
      - Deadlock
      - Only a request with allow_retry 0 may use a cluster's reservation.
-     - Unit ``req_ingress``. Model switch ``PLAN_RESERVATION``, run pending
+     - Top ``reserve_starve``, unit ``req_ingress``. Model switch ``PLAN_RESERVATION``, run pending
    * - DR-18
      - F holds L0 dirty, the way of L0 takes an uncorrectable error, and F hangs and is fenced. R's
        ReadShared of L0 misses, the broadcast finds no holder, and memory returns the old value without

@@ -708,7 +708,6 @@ and dropped and one B SLVERR is sent. A read returns AxLEN + 1 beats of zero dat
 Not built yet. WRAP, FIXED, narrow, unaligned and part-line bursts, and partial strobes. A beat of a served
 write with WSTRB not all ones is written to memory poisoned and the burst is answered SLVERR.
 
-Not built yet. B waits only for the memory write responses, not for the snoop answers.
 
 Memory port (AXI4 master)
 -------------------------

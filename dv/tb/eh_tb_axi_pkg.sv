@@ -18,6 +18,8 @@ package eh_tb_axi_pkg;
     eh_tb_window   window;
     bit            done;
     int unsigned   ready_cycle;
+    int unsigned   start_cycle;
+    int unsigned   done_cycle;
   endclass
 
   class eh_tb_io_master;
@@ -37,6 +39,7 @@ package eh_tb_axi_pkg;
     int open_count;
     int unsigned write_count;
     int unsigned completed;
+    int unsigned longest_wait;  // start to B or last R beat
     bit aw_shown;
     bit w_shown;
     bit ar_shown;
@@ -82,6 +85,7 @@ package eh_tb_axi_pkg;
       eh_tb_io_txn txn = new();
       txn.line = line;
       txn.id = id;
+      txn.start_cycle = cycle;
       txn.ready_cycle = cycle + urand_range(0, valid_delay);
       ar_queue.push_back(txn);
       open_count++;
@@ -95,6 +99,7 @@ package eh_tb_axi_pkg;
       txn.write = 1;
       txn.line = line;
       txn.id = id;
+      txn.start_cycle = cycle;
       write_count++;
       for (int beat = 0; beat < BEATS; beat++)
       txn.data[beat*DATA_W+:DATA_W] = make_value(8'hD0 + 8'(port), write_count, line, beat);
@@ -181,6 +186,11 @@ package eh_tb_axi_pkg;
       vif.rready <= !chance(ready_low);
     endfunction
 
+    function void note_done(eh_tb_io_txn txn);
+      if (cycle - txn.start_cycle > longest_wait) longest_wait = cycle - txn.start_cycle;
+      if (last_retry_cycle > txn.start_cycle) io_during_retry++;
+    endfunction
+
     function void on_b(int id, logic [1:0] resp);
       eh_tb_io_txn txn;
       if (!writes.exists(id) || writes[id].size() == 0) begin
@@ -194,6 +204,8 @@ package eh_tb_axi_pkg;
       golden.io_write_end(txn.pending);
       golden.write_busy.delete(txn.line);
       txn.done = 1;
+      txn.done_cycle = cycle;
+      note_done(txn);
       open_count--;
       completed++;
     endfunction
@@ -235,6 +247,8 @@ package eh_tb_axi_pkg;
         void'(reads[id].pop_front());
         golden.window_close(txn.window);
         txn.done = 1;
+        txn.done_cycle = cycle;
+        note_done(txn);
         open_count--;
         completed++;
       end
@@ -261,6 +275,9 @@ package eh_tb_axi_pkg;
     line_data_t image[line_t];
     logic [3:0] image_poison[line_t];
     logic [3:0] inject[line_t];  // RUSER[0] forced on these beats
+    int unsigned latency_of[line_t];  // read latency of chosen lines
+    int unsigned reads_of[line_t];  // AR handshakes by line
+    int unsigned writes_of[line_t];  // AW handshakes by line
     eh_tb_mem_txn reads[$];
     eh_tb_mem_txn aw_queue[$];
     logic [DATA_W-1:0] w_data[$];
@@ -369,7 +386,7 @@ package eh_tb_axi_pkg;
         txn = new();
         txn.id = vif.arid;
         txn.line = vif.araddr[31:6];
-        txn.due = cycle + read_latency - 1;
+        txn.due = cycle + (latency_of.exists(txn.line) ? latency_of[txn.line] : read_latency) - 1;
         ar_counted = 0;
         if (vif.araddr[5:0] != 0 || vif.arlen != 3 || vif.arsize != 4 || vif.arburst != BURST_INCR)
           fail($sformatf(
@@ -386,6 +403,7 @@ package eh_tb_axi_pkg;
           fail($sformatf("memory: ARID %0d reused while its read is open", txn.id));
         reads.push_back(txn);
         reads_open[txn.line]++;
+        reads_of[txn.line]++;
         read_count++;
       end
 
@@ -406,6 +424,7 @@ package eh_tb_axi_pkg;
           fail($sformatf("memory: write of line 0x%07h while a read of it is open", txn.line));
         aw_queue.push_back(txn);
         writes_open[txn.line]++;
+        writes_of[txn.line]++;
         write_count++;
       end
 

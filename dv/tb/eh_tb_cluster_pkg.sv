@@ -8,7 +8,7 @@ package eh_tb_cluster_pkg;
     req_op_e            op;
     line_t              line;
     int                 txn;
-    bit                 allow_retry  = 1;
+    bit                 allow_retry       = 1;
     bit                 retried;
     int                 beats;
     line_data_t         data;
@@ -21,6 +21,11 @@ package eh_tb_cluster_pkg;
     int                 htid;
     bit                 done;
     int unsigned        start_cycle;
+    int unsigned        sent_cycle;
+    int unsigned        retry_cycle;
+    int unsigned        resend_cycle;
+    int unsigned        done_cycle;
+    bit                 sent_with_credit;
   endclass
 
   // RECEIVED SNOOP
@@ -29,6 +34,7 @@ package eh_tb_cluster_pkg;
     int          htid;
     line_t       line;
     int unsigned arrival;
+    bit          own_open;  // the cluster had its own request of the line outstanding
   endclass
 
   // UPSTREAM MESSAGES
@@ -37,6 +43,7 @@ package eh_tb_cluster_pkg;
   class eh_tb_up_data;
     dat_up_op_e         op;
     int                 htid;
+    line_t              line;
     cache_state_e       state;
     bit                 dirty;
     bit                 shared;
@@ -55,6 +62,8 @@ package eh_tb_cluster_pkg;
     bit           dirty;
     bit           fwd;
     bit           shared;
+    line_t        line;
+    int unsigned  due;  // not sent before this cycle
     eh_tb_up_data then_data;  // queued once this response is out
   endclass
 
@@ -73,6 +82,12 @@ package eh_tb_cluster_pkg;
     int unsigned rspd_buffers = 8;
     int unsigned datd_buffers = 8;
     int unsigned capacity = 64;  // lines held before the random traffic evicts
+    int unsigned ack_delay = 0;  // cycles a CompAck is held back
+    int unsigned snoop_wait = 0;  // cycles a snoop waits after its arrival
+    int unsigned fwd_resp_delay = 0;  // SnpResp held back after the last FwdData beat
+    int unsigned resend_hold = 0;  // cycles a granted credit waits before the re-send
+    bit hold_rspd_credits = 0;  // RSP down credits are not returned
+    bit log_snoops = 0;
 
     // LINE STORAGE
     cache_state_e state[line_t];
@@ -91,6 +106,13 @@ package eh_tb_cluster_pkg;
     int unsigned snoop_count[int];  // by snoop opcode
     int unsigned completed;
     int unsigned stale_writebacks;  // WriteData sent with still_valid low
+    int unsigned grant_cycles[$];  // arrival of each unused protocol credit
+    int unsigned new_while_reserved;  // allow_retry 1 sends while a credit was unused
+    int unsigned retried_while_reserved;
+    int unsigned resent_count;
+    int unsigned longest_retry_wait;  // last RetryAck to completion
+    int unsigned answer_sent[line_t];  // cycle the last snoop answer of a line reached the home
+    eh_tb_cl_snoop snoop_log[$];
 
     // LINK STATE
     int req_credits;
@@ -135,8 +157,9 @@ package eh_tb_cluster_pkg;
       snp_due.delete();
       rspd_due.delete();
       datd_due.delete();
-      protocol_credits  = 0;
-      retries_open      = 0;
+      protocol_credits = 0;
+      retries_open     = 0;
+      grant_cycles.delete();
       req_credits       = 0;
       rspu_credits      = 0;
       datu_credits      = 0;
@@ -165,8 +188,12 @@ package eh_tb_cluster_pkg;
       return CST_I;
     endfunction
 
+    // A held CompAck keeps its line busy, because the home still counts the request open.
     function bit busy(line_t line);
-      return by_line.exists(line) || leaving.exists(line);
+      if (by_line.exists(line) || leaving.exists(line)) return 1;
+      foreach (rsp_queue[i])
+      if (rsp_queue[i].op == RSPU_COMP_ACK && rsp_queue[i].line == line) return 1;
+      return 0;
     endfunction
 
     function int outstanding();
@@ -257,6 +284,12 @@ package eh_tb_cluster_pkg;
 
     function void finish(eh_tb_cl_req request);
       request.done = 1;
+      request.done_cycle = cycle;
+      if (request.resend_cycle != 0) begin
+        resent_count++;
+        if (cycle - request.retry_cycle > longest_retry_wait)
+          longest_retry_wait = cycle - request.retry_cycle;
+      end
       by_txn.delete(request.txn);
       by_line.delete(request.line);
       completed++;
@@ -278,6 +311,7 @@ package eh_tb_cluster_pkg;
           if (retries_open == 0) fail($sformatf("%s: PCrdGrant without an open RetryAck", name()));
           else retries_open--;
           protocol_credits++;
+          grant_cycles.push_back(cycle);
           credit_grants++;
         end
 
@@ -287,6 +321,9 @@ package eh_tb_cluster_pkg;
           if (!request.allow_retry || request.retried)
             fail($sformatf("%s: RetryAck for txn %0d sent without allow_retry", name(), txn));
           request.retried = 1;
+          request.retry_cycle = cycle;
+          last_retry_cycle = cycle;
+          if (request.sent_with_credit) retried_while_reserved++;
           retries_open++;
           retries++;
           retry_queue.push_back(request);
@@ -350,6 +387,7 @@ package eh_tb_cluster_pkg;
       eh_tb_up_data message = new();
       message.op          = DATU_WRITE_DATA;
       message.htid        = htid;
+      message.line        = request.line;
       message.still_valid = state_of(request.line) == CST_UD;
       message.data        = data.exists(request.line) ? data[request.line] : '0;
       message.poison      = poison.exists(request.line) ? poison[request.line] : '0;
@@ -448,6 +486,8 @@ package eh_tb_cluster_pkg;
       ack = new();
       ack.op = RSPU_COMP_ACK;
       ack.htid = request.htid;
+      ack.line = request.line;
+      ack.due = cycle + ack_delay;
       rsp_queue.push_back(ack);
       finish(request);
     endfunction
@@ -464,9 +504,12 @@ package eh_tb_cluster_pkg;
       snoop_count[snoop.op]++;
       response.op   = RSPU_SNP_RESP;
       response.htid = snoop.htid;
+      response.line = snoop.line;
+      if (log_snoops) snoop_log.push_back(snoop);
       if (held && data.exists(snoop.line)) begin
         message        = new();
         message.htid   = snoop.htid;
+        message.line   = snoop.line;
         message.data   = data[snoop.line];
         message.poison = poison[snoop.line];
       end
@@ -585,16 +628,18 @@ package eh_tb_cluster_pkg;
       if (vif.snp_valid) begin
         if (snp_home_credits == 0) fail($sformatf("%s: SNP flit without a credit", name()));
         snp_home_credits--;
-        snoop         = new();
-        snoop.op      = snp_op_e'(vif.snp_opcode);
-        snoop.htid    = vif.snp_htid;
-        snoop.line    = vif.snp_line;
-        snoop.arrival = cycle;
+        snoop          = new();
+        snoop.op       = snp_op_e'(vif.snp_opcode);
+        snoop.htid     = vif.snp_htid;
+        snoop.line     = vif.snp_line;
+        snoop.arrival  = cycle;
+        snoop.own_open = by_line.exists(snoop.line);
         snoops.push_back(snoop);
       end
 
       // one snoop answered a cycle
-      if (snoops.size() > 0 && cycle >= snoop_ready_cycle) begin
+      if (snoops.size() > 0 && cycle >= snoop_ready_cycle &&
+          cycle >= snoops[0].arrival + snoop_wait) begin
         snoop = snoops.pop_front();
         answer(snoop);
         schedule(snp_due);
@@ -602,11 +647,13 @@ package eh_tb_cluster_pkg;
       end
 
       // re-send a retried request once a protocol credit is held
-      if (protocol_credits > 0 && retry_queue.size() > 0) begin
+      if (protocol_credits > 0 && retry_queue.size() > 0 &&
+          cycle >= grant_cycles[0] + resend_hold) begin
         request = retry_queue.pop_front();
         request.retried = 0;
         request.allow_retry = 0;
         protocol_credits--;
+        void'(grant_cycles.pop_front());
         send_queue.push_back(request);
       end
 
@@ -615,6 +662,12 @@ package eh_tb_cluster_pkg;
       if (req_credits > 0 && send_queue.size() > 0) begin
         request = send_queue.pop_front();
         req_credits--;
+        if (request.sent_cycle == 0) request.sent_cycle = cycle + 1;
+        if (!request.allow_retry) request.resend_cycle = cycle + 1;
+        else if (protocol_credits > 0) begin
+          request.sent_with_credit = 1;
+          new_while_reserved++;
+        end
         vif.req_valid       <= 1'b1;
         vif.req_opcode      <= request.op;
         vif.req_txn_id      <= TXN_W'(request.txn);
@@ -628,9 +681,17 @@ package eh_tb_cluster_pkg;
 
       // RSP UP
       vif.rspu_valid <= 1'b0;
-      if (rspu_credits > 0 && rsp_queue.size() > 0) begin
-        response = rsp_queue.pop_front();
+      pick = -1;
+      foreach (rsp_queue[i])
+      if (rsp_queue[i].due <= cycle) begin
+        pick = i;
+        break;
+      end
+      if (rspu_credits > 0 && pick >= 0) begin
+        response = rsp_queue[pick];
+        rsp_queue.delete(pick);
         rspu_credits--;
+        if (response.op != RSPU_COMP_ACK) answer_sent[response.line] = cycle + 1;
         vif.rspu_valid  <= 1'b1;
         vif.rspu_opcode <= response.op;
         vif.rspu_htid   <= TRK_W'(response.htid);
@@ -660,14 +721,18 @@ package eh_tb_cluster_pkg;
         message.next_beat++;
         if (message.next_beat == BEATS) begin
           data_queue.delete(pick);
-          if (message.then_rsp != null) rsp_queue.push_back(message.then_rsp);
+          if (message.op != DATU_WRITE_DATA) answer_sent[message.line] = cycle + 1;
+          if (message.then_rsp != null) begin
+            message.then_rsp.due = cycle + fwd_resp_delay;
+            rsp_queue.push_back(message.then_rsp);
+          end
           if (message.finishes != null) finish(message.finishes);
         end
       end
 
       // credits to the home
       snp_pulse  = pulse(snp_due);
-      rspd_pulse = pulse(rspd_due);
+      rspd_pulse = hold_rspd_credits ? 1'b0 : pulse(rspd_due);
       datd_pulse = pulse(datd_due);
       snp_home_credits += snp_pulse;
       rspd_home_credits += rspd_pulse;

@@ -357,19 +357,8 @@ module eh_tb_monitor
       end else begin
         eh_ref_cycle(cycle);
 
-        // cluster requests and answers
+        // cluster answers, then requests, because a cluster may reuse a txn_id in the cycle it completes
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
-          if (cl_req_valid[c] === 1'b1) begin
-            void'(eh_ref_req(
-                c,
-                int'(cl_req_opcode[c]),
-                int'(cl_req_txn_id[c]),
-                cl_req_addr[c],
-                int'(cl_req_allow_retry[c]),
-                int'(cl_req_atomic_op[c]),
-                int'(cl_req_atomic_size[c])
-            ));
-          end
           if (cl_rspu_valid[c] === 1'b1) begin
             void'(eh_ref_rsp_up(
                 c,
@@ -393,6 +382,17 @@ module eh_tb_monitor
                 int'(cl_datu_still_valid[c]),
                 int'(cl_datu_poison[c]),
                 cl_datu_data[c]
+            ));
+          end
+          if (cl_req_valid[c] === 1'b1) begin
+            void'(eh_ref_req(
+                c,
+                int'(cl_req_opcode[c]),
+                int'(cl_req_txn_id[c]),
+                cl_req_addr[c],
+                int'(cl_req_allow_retry[c]),
+                int'(cl_req_atomic_op[c]),
+                int'(cl_req_atomic_size[c])
             ));
           end
         end

@@ -209,6 +209,8 @@ package eh_tb_pkg;
   int unsigned req_sent_cycle[line_t];  // read-type REQ handshakes, by line
   int unsigned miss_latency[$];  // REQ handshake to ARVALID, in cycles
   int unsigned retries;
+  int unsigned last_retry_cycle;
+  int unsigned io_during_retry;  // I/O transfers open while a cluster request was retried
   int unsigned credit_grants;
   int unsigned forwards_data_first;
   int unsigned forwards_resp_first;

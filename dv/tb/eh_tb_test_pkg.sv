@@ -14,21 +14,30 @@ package eh_tb_test_pkg;
 
     task automatic run(string test);
       case (test)
-        "init_reset":    test_init_reset();
-        "smoke":         test_smoke();
-        "flows":         test_flows();
-        "same_line":     test_same_line();
-        "same_set":      test_same_set();
-        "fwd_wb_cross":  test_fwd_wb_cross();
-        "fwd_order":     test_fwd_order();
-        "backpressure":  test_backpressure();
-        "reset_mid":     test_reset_mid();
-        "retry":         test_retry();
-        "poison":        test_poison();
-        "random":        test_random();
-        "lat_miss":      test_lat_miss();
-        "mem_occupancy": test_mem_occupancy();
-        default:         fail($sformatf("no test named %s", test));
+        "init_reset":     test_init_reset();
+        "smoke":          test_smoke();
+        "flows":          test_flows();
+        "same_line":      test_same_line();
+        "same_set":       test_same_set();
+        "fwd_wb_cross":   test_fwd_wb_cross();
+        "fwd_order":      test_fwd_order();
+        "backpressure":   test_backpressure();
+        "reset_mid":      test_reset_mid();
+        "retry":          test_retry();
+        "poison":         test_poison();
+        "random":         test_random();
+        "lat_miss":       test_lat_miss();
+        "mem_occupancy":  test_mem_occupancy();
+        "io_order":       test_io_order();
+        "poison_fwd":     test_poison_fwd();
+        "reserve_starve": test_reserve_starve();
+        "victim_busy":    test_victim_busy();
+        "fwd_wait":       test_fwd_wait();
+        "io_uclean":      test_io_uclean();
+        "relay_stall":    test_relay_stall();
+        "wb_stale":       test_wb_stale();
+        "lat_pair":       test_lat_pair();
+        default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
 
@@ -56,9 +65,10 @@ package eh_tb_test_pkg;
       expect_value({step, ": memory writes"}, memory.write_count - mark_writes, writes);
       for (int c = 0; c < num_clusters; c++)
         for (int kind = 0; kind < 5; kind++) begin
+          snp_op_e snoop_op = snp_op_e'(kind);
           int expected = (c == first && kind == first_op) + (c == second && kind == second_op);
-          expect_value($sformatf("%s: cluster %0d %s snoops", step, c, snp_op_e'(kind)), snoops_of(
-                       c, snp_op_e'(kind)) - mark_snoops[c][kind], expected);
+          expect_value($sformatf("%s: cluster %0d %s snoops", step, c, snoop_op.name()), snoops_of(
+                       c, snoop_op) - mark_snoops[c][kind], expected);
         end
       $display("step %s: %s", step, errors == errors_before ? "ok" : "FAILED");
       mark();
@@ -611,6 +621,517 @@ package eh_tb_test_pkg;
           "MEASURE mem_r_occupancy: %0.1f %% (%0d of %0d cycles with RVALID, %0d beats taken, %0d clusters, requirement 85 %%)",
           occupancy, memory.r_busy_cycles, memory.measured_cycles, memory.r_beats, num_clusters);
       if (occupancy < 85.0) fail("memory R channel occupancy is below 85 %");
+      final_check();
+    endtask
+
+    // WRITES OF ONE AXI ID SEEN IN ORDER
+    // The observer holds D shared. The first write (D) is held up, in even rounds behind a read of
+    // D whose CompAck is late, in odd rounds by a late snoop answer of the observer. The second
+    // write of the same ID goes to the flag line G. Once the observer reads the new G it must
+    // no longer hold the old D.
+    task automatic test_io_order();
+      int          observer = 0;
+      int          holder = 1;
+      int unsigned early_polls;
+      start_up();
+      for (int round = 0; round < 8; round++) begin
+        automatic int port = round % num_io;
+        automatic int id = (3 * round + 1) % 16;
+        automatic bit chained = round % 2 == 0;
+        automatic line_t d = fresh_line();
+        automatic line_t g = fresh_line();
+        automatic int unsigned start;
+        eh_tb_cl_req request;
+        eh_tb_io_txn first, second;
+        bit seen_new;
+
+        op(observer, REQ_READ_SHARED, d, request);
+        if (chained) begin
+          clusters[holder].ack_delay = 1500;
+          op(holder, REQ_READ_SHARED, d, request);
+          clusters[holder].ack_delay = 0;
+        end else begin
+          clusters[observer].snoop_wait = 1500;
+        end
+        @(negedge ctl.clk);
+        first  = masters[port].start_write(d, id);
+        second = masters[port].start_write(g, id);
+        start  = cycle;
+
+        while (!seen_new && cycle - start < 8000) begin
+          op(observer, REQ_READ_SHARED, g, request);
+          if (request.data === second.data) begin
+            seen_new = 1;
+          end else begin
+            early_polls++;
+            op(observer, REQ_EVICT, g, request);
+          end
+        end
+        if (!seen_new)
+          fail($sformatf("round %0d: the observer never read the new flag line", round));
+        if (clusters[observer].state_of(d) != CST_I)
+          fail($sformatf(
+               "round %0d: the observer read the new line 0x%07h while still holding 0x%07h %s",
+               round,
+               g,
+               d,
+               clusters[observer].state_of(
+                   d
+               ).name()
+               ));
+        else begin
+          op(observer, REQ_READ_SHARED, d, request);
+          if (request.data !== first.data)
+            fail($sformatf(
+                 "round %0d: the observer read the new line 0x%07h and then the old 0x%07h",
+                 round,
+                 g,
+                 d
+                 ));
+        end
+        wait_io(first, "first write of the ID");
+        wait_io(second, "second write of the ID");
+        clusters[observer].snoop_wait = 0;
+
+        // B only after every snoop of the write is answered
+        if (!clusters[observer].answer_sent.exists(d))
+          fail($sformatf("round %0d: the observer was never snooped for line 0x%07h", round, d));
+        else if (first.done_cycle <= clusters[observer].answer_sent[d])
+          fail($sformatf(
+               "round %0d: B of line 0x%07h in cycle %0d, before the observer's answer in cycle %0d",
+               round,
+               d,
+               first.done_cycle,
+               clusters[observer].answer_sent[d]
+               ));
+        if (chained && clusters[holder].answer_sent.exists(
+                d
+            ) && first.done_cycle <= clusters[holder].answer_sent[d])
+          fail($sformatf(
+               "round %0d: B of line 0x%07h in cycle %0d, before the reader's answer in cycle %0d",
+               round,
+               d,
+               first.done_cycle,
+               clusters[holder].answer_sent[d]
+               ));
+        wait_quiet();
+      end
+      $display("io order: %0d reads of the old flag line while the first write was held up",
+               early_polls);
+      if (early_polls == 0) fail("the flag line was never read while the first write was held up");
+      final_check();
+    endtask
+
+    // POISON THROUGH FORWARDS AND WRITEBACKS
+    // Memory returns X with one poisoned beat. The owner takes it unique and writes another beat.
+    // The poison must reach the next reader through the forward, the home's dirty write and a
+    // later WriteBack.
+    function void expect_memory_poison(string step, line_t line, logic [3:0] bits);
+      logic [3:0] seen = memory.image_poison.exists(line) ? memory.image_poison[line] : 4'b0;
+      if (seen !== bits)
+        fail($sformatf(
+             "%s: memory line 0x%07h written with WUSER %b, expected %b", step, line, seen, bits));
+    endfunction
+
+    function int writes_of(line_t line);
+      return memory.writes_of.exists(line) ? memory.writes_of[line] : 0;
+    endfunction
+
+    function int reads_of(line_t line);
+      return memory.reads_of.exists(line) ? memory.reads_of[line] : 0;
+    endfunction
+
+    task automatic test_poison_fwd();
+      start_up();
+      for (int round = 0; round < 6; round++) begin
+        automatic int owner = round % num_clusters;
+        automatic int reader = (owner + 1) % num_clusters;
+        automatic int bad_beat = (round + 2) % BEATS;
+        automatic int written_beat = (bad_beat + 1) % BEATS;
+        automatic logic [3:0] bits = 4'b0001 << bad_beat;
+        automatic line_t line = fresh_line();
+        automatic int writes_before;
+        eh_tb_cl_req request;
+
+        memory.inject[line] = bits;
+        golden.poison[line] = bits;
+        golden.touch(line);
+        op(owner, REQ_READ_UNIQUE, line, request);
+        memory.inject.delete(line);
+        if (request.poison !== bits)
+          fail($sformatf("round %0d: owner got poison %b, expected %b", round, request.poison, bits
+               ));
+        clusters[owner].store(line, written_beat);
+        wait_quiet();
+        writes_before = writes_of(line);
+
+        case (round % 3)
+          0: begin
+            op(reader, REQ_READ_SHARED, line, request);
+            wait_quiet();
+            expect_value($sformatf("round %0d: memory writes of the shared forward", round),
+                         writes_of(line) - writes_before, 1);
+            expect_memory_poison($sformatf("round %0d, shared forward", round), line, bits);
+            op(reader, REQ_CLEAN_UNIQUE, line, request);
+          end
+          1: begin
+            op(reader, REQ_READ_UNIQUE, line, request);
+            wait_quiet();
+            expect_value($sformatf("round %0d: memory writes of the unique forward", round),
+                         writes_of(line) - writes_before, 0);
+          end
+          default: begin
+            io_read(round % num_io, line);
+            wait_quiet();
+            expect_value($sformatf("round %0d: memory writes of the I/O read", round), writes_of(
+                         line) - writes_before, 1);
+            expect_memory_poison($sformatf("round %0d, I/O read of a dirty line", round), line,
+                                 bits);
+            op(reader, REQ_READ_UNIQUE, line, request);
+          end
+        endcase
+        if (clusters[reader].poison[line] !== bits)
+          fail($sformatf(
+               "round %0d: reader holds poison %b, expected %b",
+               round,
+               clusters[reader].poison[line],
+               bits
+               ));
+
+        clusters[reader].store(line, (bad_beat + 2) % BEATS);
+        writes_before = writes_of(line);
+        op(reader, REQ_WRITE_BACK, line, request);
+        wait_quiet();
+        expect_value($sformatf("round %0d: memory writes of the WriteBack", round), writes_of(line
+                     ) - writes_before, 1);
+        expect_memory_poison($sformatf("round %0d, WriteBack", round), line, bits);
+        io_read((round + 1) % num_io, line);
+      end
+      final_check();
+    endtask
+
+    // RESERVATIONS UNDER A FULL TRACKER POOL
+    // Slow memory keeps all agent trackers busy. The target cluster holds each granted credit for a
+    // while before its re-send, so its new requests reach the head while it holds a reservation.
+    // Every retried request must still be served, and every I/O transfer too.
+    task automatic test_reserve_starve();
+      int          target = 0;
+      int unsigned bound = 5000;
+      line_t       pool         [$];
+      memory.read_latency = 400;
+      quiet_limit = 60000;
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].max_outstanding = 12;
+        clusters[c].capacity = 8;
+      end
+      clusters[target].resend_hold = 120;
+      start_up();
+      for (int i = 0; i < 3000; i++) pool.push_back(random_line());
+      all_traffic(160, 30, pool, 20, 0);
+      wait_quiet();
+      $display(
+          "reserve starve: %0d retries, target sent %0d new requests holding a credit, %0d retried, %0d re-sent, longest retry to completion %0d cycles",
+          retries, clusters[target].new_while_reserved, clusters[target].retried_while_reserved,
+          clusters[target].resent_count, clusters[target].longest_retry_wait);
+      $display("reserve starve: %0d I/O transfers open across a retry", io_during_retry);
+      if (clusters[target].retried_while_reserved == 0)
+        fail("no new request of the target was retried while it held a reservation");
+      if (clusters[target].resent_count == 0) fail("no request of the target was re-sent");
+      for (int c = 0; c < num_clusters; c++)
+        if (clusters[c].longest_retry_wait > bound + clusters[c].resend_hold)
+          fail($sformatf(
+               "cluster %0d: a retried request took %0d cycles to complete",
+               c,
+               clusters[c].longest_retry_wait
+               ));
+      for (int p = 0; p < num_io; p++)
+        if (masters[p].longest_wait > bound)
+          fail($sformatf("I/O port %0d: a transfer took %0d cycles", p, masters[p].longest_wait));
+      if (io_during_retry == 0) fail("no I/O transfer was open while clusters were retried");
+      clusters[target].resend_hold = 0;
+      final_check();
+    endtask
+
+    // NO VICTIM ON A BUSY WAY
+    // A ReadUnique of V waits for slow memory while other clusters hit and miss in V's set, so
+    // the pseudo-LRU passes over V's way many times. V must never be snooped as a victim, and
+    // the requester must be the one forwarded to afterwards.
+    task automatic test_victim_busy();
+      int unsigned set = 12'h5a3;
+      int          requester = 0;
+      int          sharer = 1;
+      line_t       victim_line = line_in_set(set, 1);
+      line_t       held_lines                        [     $];
+      bit          victims                           [line_t];
+      eh_tb_cl_req request, waiting;
+      int unsigned window_start, window_end;
+      start_up();
+      for (int c = 0; c < num_clusters; c++) clusters[c].log_snoops = 1;
+
+      op(sharer, REQ_READ_SHARED, victim_line, request);
+      for (int tag = 2; tag <= NUM_WAYS; tag++) begin
+        line_t line = line_in_set(set, tag);
+        op(1 + tag % (num_clusters - 1), REQ_READ_SHARED, line, request);
+        held_lines.push_back(line);
+      end
+      wait_quiet();
+
+      memory.latency_of[victim_line] = 8000;
+      window_start = cycle;
+      waiting = clusters[requester].start(REQ_READ_UNIQUE, victim_line);
+      wait_cycles(40);
+      for (int miss = 0; miss < 24; miss++) begin
+        automatic int c = 1 + miss % (num_clusters - 1);
+        automatic line_t line = line_in_set(set, 20 + miss);
+        for (int hit = 0; hit < 2 && held_lines.size() > 0; hit++) begin
+          line_t present = held_lines[urand_range(0, held_lines.size()-1)];
+          int reader = 1 + (miss + hit + 1) % (num_clusters - 1);
+          if (clusters[reader].state_of(present) == CST_I && !clusters[reader].busy(present))
+            op(reader, REQ_READ_SHARED, present, request);
+        end
+        op(c, REQ_READ_SHARED, line, request);
+        held_lines.push_back(line);
+        if (held_lines.size() > NUM_WAYS) held_lines.delete(0);
+      end
+      window_end = cycle;
+      if (waiting.done)
+        fail("the ReadUnique of V completed before the other misses, so its way was never busy");
+      wait_done(waiting, "ReadUnique of V behind slow memory");
+      memory.latency_of.delete(victim_line);
+
+      for (int c = 0; c < num_clusters; c++)
+        foreach (clusters[c].snoop_log[i]) begin
+          eh_tb_cl_snoop snoop = clusters[c].snoop_log[i];
+          if (snoop.line == victim_line && c == requester && snoop.own_open)
+            fail($sformatf(
+                 "cluster %0d was snooped %s for V in cycle %0d while its ReadUnique was open",
+                 c,
+                 snoop.op.name(),
+                 snoop.arrival
+                 ));
+          if (snoop.arrival < window_start || snoop.arrival > window_end) continue;
+          if (snoop.line != victim_line && snoop.op inside {SNP_INV, SNP_UNIQUE})
+            victims[snoop.line] = 1;
+        end
+      $display("victim busy: %0d victims taken in the set while V was open", victims.num());
+      if (victims.num() < 16) fail("fewer than 16 victims were taken while V's way was busy");
+
+      clusters[requester].store(victim_line, 1);
+      mark();
+      op(sharer, REQ_READ_SHARED, victim_line, request);
+      expect_step("ReadShared of V after the busy window", 0, 1, requester, SNP_FWD_SHARED);
+      for (int c = 0; c < num_clusters; c++) clusters[c].log_snoops = 0;
+      final_check();
+    endtask
+
+    // FORWARD WITH ITS RESPONSE LATE AND A REQUEST WAITING
+    // The owner sends the forwarded line at once and its SnpResp 400 cycles later. A ReadUnique of
+    // the line waits meanwhile and must be served only after the owner's response and the dirty
+    // write.
+    task automatic test_fwd_wait();
+      start_up();
+      for (int round = 0; round < 8; round++) begin
+        automatic int owner = round % num_clusters;
+        automatic int reader = (owner + 1) % num_clusters;
+        automatic int next = (owner + 2) % num_clusters;
+        automatic line_t line = fresh_line();
+        automatic bit dirty = round % 4 != 3;
+        eh_tb_cl_req request, reading, waiting;
+
+        op(owner, REQ_READ_UNIQUE, line, request);
+        if (dirty) clusters[owner].store(line, round % BEATS);
+        clusters[owner].forward_order  = 1;
+        clusters[owner].fwd_resp_delay = 400;
+        @(negedge ctl.clk);
+        reading = clusters[reader].start(round % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, line);
+        while (reading.sent_cycle == 0) @(negedge ctl.clk);
+        wait_cycles(3);
+        waiting = clusters[next].start(REQ_READ_UNIQUE, line);
+        wait_done(reading, "forwarded request");
+        wait_done(waiting, "ReadUnique waiting behind a forward");
+        clusters[owner].forward_order  = 0;
+        clusters[owner].fwd_resp_delay = 0;
+
+        if (!clusters[owner].answer_sent.exists(line))
+          fail($sformatf("round %0d: the owner never answered a snoop", round));
+        else begin
+          if (waiting.sent_cycle >= clusters[owner].answer_sent[line])
+            fail($sformatf("round %0d: the second request was sent after the owner's answer", round
+                 ));
+          if (waiting.done_cycle <= clusters[owner].answer_sent[line])
+            fail($sformatf(
+                 "round %0d: the waiting ReadUnique completed in cycle %0d, before the owner's SnpResp in cycle %0d",
+                 round,
+                 waiting.done_cycle,
+                 clusters[owner].answer_sent[line]
+                 ));
+        end
+        void'(clusters[next].load(line));
+      end
+      $display("forwards: %0d with the data first", forwards_data_first);
+      if (forwards_data_first < 8) fail("a forward did not send its data first");
+      final_check();
+    endtask
+
+    // I/O READ AND WRITE OF A LINE HELD UNIQUE CLEAN
+    task automatic test_io_uclean();
+      eh_tb_cl_req request;
+      start_up();
+      for (int round = 0; round < 2 * num_io; round++) begin
+        automatic int owner = round % num_clusters;
+        automatic int port = round % num_io;
+        automatic line_t line = fresh_line();
+        op(owner, REQ_READ_UNIQUE, line, request);
+        mark();
+        io_read(port, line);
+        expect_step("I/O read of a U clean line", 1, 0, owner, SNP_SHARED);
+        expect_state("I/O read of a U clean line", owner, line, CST_SC);
+        op(owner, REQ_READ_UNIQUE, line, request);
+        expect_grant("ReadUnique after the I/O read", request, CST_UC, 0, 1);
+        mark();
+        io_write(port, line);
+        expect_step("I/O write of a U clean line", 0, 1, owner, SNP_INV);
+        expect_state("I/O write of a U clean line", owner, line, CST_I);
+        if (memory.line_of_image(line) !== golden.get(line))
+          fail($sformatf("memory line 0x%07h does not hold the I/O write", line));
+        op((owner + 1) % num_clusters, REQ_READ_SHARED, line, request);
+        expect_step("ReadShared after the I/O write", 1, 0);
+      end
+      final_check();
+    endtask
+
+    // INVACK RELAY TO A STALLED REQUESTER
+    // The requester has one RSP down buffer and returns no credit, so only one of three InvAcks
+    // can reach it. The sharers' InvAcks must still be taken at once and the sharers go on.
+    task automatic test_relay_stall();
+      int          requester = 0;
+      eh_tb_cl_req request;
+      clusters[requester].rspd_buffers = 1;
+      start_up();
+      for (int round = 0; round < 4; round++) begin
+        automatic line_t line = fresh_line();
+        automatic int sharers = num_clusters > 4 ? 3 : num_clusters - 1;
+        eh_tb_cl_req reading;
+        for (int c = 1; c <= sharers; c++) op(c, REQ_READ_SHARED, line, request);
+        wait_quiet();
+        clusters[requester].hold_rspd_credits = 1;
+        reading = clusters[requester].start(REQ_READ_UNIQUE, line);
+        wait_cycles(200);
+        if (reading.done)
+          fail($sformatf("round %0d: the requester completed without its InvAcks", round));
+        for (int c = 1; c <= sharers; c++) begin
+          if (!clusters[c].answer_sent.exists(line) || cycle - clusters[c].answer_sent[line] < 32)
+            fail($sformatf("round %0d: cluster %0d did not answer its SnpInv in time", round, c));
+          else if (clusters[c].rspu_credits != RSP_UP_CREDITS)
+            fail($sformatf(
+                 "round %0d: cluster %0d holds %0d RSP up credits while the requester is stalled",
+                 round,
+                 c,
+                 clusters[c].rspu_credits
+                 ));
+          op(c, REQ_READ_SHARED, fresh_line(), request);
+        end
+        if (reading.done)
+          fail($sformatf("round %0d: the requester completed while stalled", round));
+        clusters[requester].hold_rspd_credits = 0;
+        wait_done(reading, "ReadUnique with InvAcks held up");
+        expect_grant("ReadUnique with InvAcks held up", reading, CST_UC, sharers, 1);
+        expect_value("InvAcks relayed", reading.inv_acks, sharers);
+      end
+      final_check();
+    endtask
+
+    // WRITEBACK CROSSING A FORWARD, IN A FIXED ORDER
+    // Even rounds allocate the forwarded request first, so the WriteData is stale and must not be
+    // written. Odd rounds allocate the WriteBack first, which writes, and the request reads memory.
+    task automatic test_wb_stale();
+      int unsigned stale_before;
+      start_up();
+      for (int round = 0; round < 16; round++) begin
+        automatic int owner = round % num_clusters;
+        automatic int reader = (owner + 1 + round / 2 % (num_clusters - 1)) % num_clusters;
+        automatic bit forward_first = round % 2 == 0;
+        automatic bit unique_read = round % 4 >= 2;
+        automatic line_t line = fresh_line();
+        automatic int writes_before, reads_before;
+        eh_tb_cl_req request, first, second;
+
+        op(owner, REQ_READ_UNIQUE, line, request);
+        clusters[owner].store(line, round % BEATS);
+        wait_quiet();
+        writes_before = writes_of(line);
+        reads_before  = reads_of(line);
+        stale_before  = clusters[owner].stale_writebacks;
+        @(negedge ctl.clk);
+        if (forward_first)
+          first = clusters[reader].start(unique_read ? REQ_READ_UNIQUE : REQ_READ_SHARED, line);
+        else first = clusters[owner].start(REQ_WRITE_BACK, line);
+        while (first.sent_cycle == 0) @(negedge ctl.clk);
+        wait_cycles(2);
+        if (forward_first) second = clusters[owner].start(REQ_WRITE_BACK, line);
+        else second = clusters[reader].start(unique_read ? REQ_READ_UNIQUE : REQ_READ_SHARED, line);
+        wait_done(first, "first of a WriteBack and a forward");
+        wait_done(second, "second of a WriteBack and a forward");
+        wait_quiet();
+
+        if (forward_first) begin
+          expect_value($sformatf("round %0d: stale WriteData", round),
+                       clusters[owner].stale_writebacks - stale_before, 1);
+          expect_value($sformatf("round %0d: memory writes", round), writes_of(line
+                       ) - writes_before, unique_read ? 0 : 1);
+          expect_value($sformatf("round %0d: memory reads", round), reads_of(line) - reads_before,
+                       0);
+        end else begin
+          expect_value($sformatf("round %0d: stale WriteData", round),
+                       clusters[owner].stale_writebacks - stale_before, 0);
+          expect_value($sformatf("round %0d: memory writes", round), writes_of(line
+                       ) - writes_before, 1);
+          expect_value($sformatf("round %0d: memory reads", round), reads_of(line) - reads_before,
+                       1);
+        end
+        void'(clusters[reader].load(line));
+        if (clusters[reader].state_of(line) inside {CST_UC, CST_UD})
+          clusters[reader].store(line, 0);
+      end
+      final_check();
+    endtask
+
+    // MISSES ARRIVING TOGETHER
+    // Two or three clusters send a filter miss in the same cycle, to one bank or to different
+    // banks. Each must reach ARVALID within 6 cycles of its REQ handshake.
+    task automatic test_lat_pair();
+      int unsigned worst;
+      start_up();
+      for (int round = 0; round < 24; round++) begin
+        automatic int count = 2 + round % 2;
+        automatic bit same_bank = round % 4 < 2;
+        eh_tb_cl_req requests[$];
+        miss_latency.delete();
+        @(negedge ctl.clk);
+        for (int i = 0; i < count; i++) begin
+          line_t line = random_line();
+          if (same_bank) line[BANK_W-1:0] = 2'(round);
+          else line[BANK_W-1:0] = 2'(round + i);
+          requests.push_back(clusters[(round+i)%num_clusters].start(
+                             i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, line));
+        end
+        foreach (requests[i]) wait_done(requests[i], "miss sent together with others");
+        wait_quiet();
+        if (requests[0].sent_cycle != requests[count-1].sent_cycle)
+          fail($sformatf("round %0d: the misses were not sent in one cycle", round));
+        if (miss_latency.size() != count)
+          fail($sformatf(
+               "round %0d: %0d ARVALID samples for %0d misses", round, miss_latency.size(), count));
+        foreach (miss_latency[i]) if (miss_latency[i] > worst) worst = miss_latency[i];
+        if (miss_latency.size() > 0 && miss_latency.max() [0] > 6)
+          fail($sformatf(
+               "round %0d: %0d misses sent together, one took %0d cycles to ARVALID",
+               round,
+               count,
+               miss_latency.max() [0]
+               ));
+      end
+      $display("MEASURE miss_latency together: max %0d cycles (requirement 6)", worst);
       final_check();
     endtask
   endclass
