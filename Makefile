@@ -6,6 +6,7 @@ CFG      ?= payload
 TEST     ?= smoke
 PLUSARGS ?=
 include tools/tools.mk
+include tools/synth.mk
 
 BUILDS           := payload datahandling
 TOP_payload      := eh_hn_payload
@@ -15,7 +16,7 @@ DEFS_datahandling := +define+EH_BUILD_DH
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test elab unit top-test model ci
+.PHONY: lint test elab unit top-test model ci synth
 
 # LINT
 lint:
@@ -59,3 +60,21 @@ ci: lint test elab
 
 tools-check:
 	@for t in $(TOOLS_USED); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# SYNTHESIS AND TIMING, outside CI
+synth:
+	@set -e; for b in $(BUILDS); do \
+	  out=$(BUILD)/synth/$$b; \
+	  mkdir -p $$out; \
+	  rm -f $$out/summary.txt $$out/sta_summary.txt; \
+	  echo "synth $$b"; \
+	  $(call SYNTH_RUN,eh_hn_$$b,rtl/eh_$$b.f,$$out) > $$out/synth.log 2>&1 || { tail -20 $$out/synth.log; exit 1; }; \
+	  $(call STA_RUN,eh_hn_$$b,$$out/eh_hn_$$b.v,$$out) > $$out/sta.log 2>&1 || { tail -20 $$out/sta.log; exit 1; }; \
+	  cat $$out/summary.txt $$out/sta_summary.txt; \
+	done
+	@fail=0; for b in $(BUILDS); do \
+	  awk -v build=$$b '$$1 == "latches" { seen++; if ($$2 > 0) { print build ": latches in the netlist"; bad = 1 } } \
+	    $$1 == "setup_wns_slow_ns" { seen++; if ($$2 < 0) { print build ": setup missed at the slow corner"; bad = 1 } } \
+	    END { if (seen != 2) { print build ": summary incomplete"; bad = 1 }; exit bad }' \
+	    $(BUILD)/synth/$$b/summary.txt || fail=1; \
+	done; exit $$fail
