@@ -10,8 +10,13 @@ module eh_filter_pipe_sva
     input logic                                   init_done,
     input logic                                   alloc_valid,
     input logic                                   alloc_ready,
+    input logic                                   alloc_fire,
+    input logic       [     TRK_W-1:0]            alloc_trk,
+    input trk_req_t                               alloc_req,
     input logic                                   reissue_valid,
     input logic                                   reissue_ready,
+    input logic       [     TRK_W-1:0]            reissue_trk,
+    input trk_req_t                               reissue_req,
     input logic                                   f0_fire,
     input logic       [     SET_W-1:0]            f0_set,
     input logic       [LOCK_SLOTS-1:0]            lock_valid,
@@ -19,6 +24,9 @@ module eh_filter_pipe_sva
     input logic       [ NUM_BANKS-1:0]            bank_entry_wr_en,
     input logic       [ NUM_BANKS-1:0]            bank_plru_wr_en,
     input logic       [ NUM_BANKS-1:0]            bank_rd_en,
+    input logic                                   f1_valid,
+    input logic       [     TRK_W-1:0]            f1_trk,
+    input trk_req_t                               f1_req,
     input logic                                   f2_valid,
     input f2_lookup_t                             lk,
     input logic       [  NUM_WAYS-1:0]            match,
@@ -43,9 +51,58 @@ module eh_filter_pipe_sva
   assert property ((alloc_ready || reissue_ready) |-> init_done && rst_n)
   else $error("F0 ready while initializing or in reset");
 
+  // A re-issue can enter when no earlier read of its set is in F1 to F3 and no F3 write holds its bank.
+  logic [SET_W-1:0] reissue_set;
+  logic             reissue_can_enter;
+
+  assign reissue_set = set_of(line_of(reissue_req.addr));
+
+  always_comb begin
+    reissue_can_enter = reissue_valid && init_done && rst_n &&
+        !bank_entry_wr_en[bank_of(reissue_set)] && !bank_plru_wr_en[bank_of(reissue_set)];
+    for (int s = 0; s < LOCK_SLOTS; s++) begin
+      if (lock_valid[s] && lock_set[s] == reissue_set) begin
+        reissue_can_enter = 1'b0;
+      end
+    end
+  end
+
+  a_reissue_taken :
+  assert property (reissue_can_enter |-> reissue_ready)
+  else $error("re-issue refused although its set and bank were free");
+
   a_reissue_wins :
-  assert property (reissue_valid |-> !alloc_ready)
-  else $error("allocation offered F0 beside a re-issue");
+  assert property (reissue_can_enter |-> !alloc_fire)
+  else $error("allocation took F0 from a re-issue that could enter");
+
+  // F1 ENTRY
+  a_f1_one_source :
+  assert property (disable iff (!rst_n) f1_valid == ((int'($past(
+      reissue_valid && reissue_ready
+  )) + int'($past(
+      alloc_fire
+  ))) == 1))
+  else $error("F1 entry without exactly one source");
+
+  a_f1_reissue :
+  assert property (disable iff (!rst_n) $past(
+      reissue_valid && reissue_ready
+  ) |-> f1_trk == $past(
+      reissue_trk
+  ) && f1_req == $past(
+      reissue_req
+  ))
+  else $error("F1 holds another lookup than the re-issue that entered");
+
+  a_f1_alloc :
+  assert property (disable iff (!rst_n) $past(
+      alloc_fire
+  ) |-> f1_trk == $past(
+      alloc_trk
+  ) && f1_req == $past(
+      alloc_req
+  ))
+  else $error("F1 holds another lookup than the allocation that entered");
 
   for (genvar s = 0; s < LOCK_SLOTS; s++) begin : g_lock
     a_set_interlock :
@@ -108,6 +165,8 @@ module eh_filter_pipe_sva
   else $error("error event has unknown bits");
 
   // COVERAGE
+  c_alloc_beside_reissue :
+  cover property (alloc_fire && reissue_valid);
   c_interlock_stall :
   cover property (alloc_valid && !reissue_valid && init_done && !alloc_ready);
   c_bank_stall :
@@ -132,8 +191,13 @@ bind eh_filter_pipe eh_filter_pipe_sva #(
     .init_done       (init_done),
     .alloc_valid     (alloc.valid),
     .alloc_ready     (alloc.f0_ready),
+    .alloc_fire      (alloc.fire),
+    .alloc_trk       (alloc.trk),
+    .alloc_req       (alloc.req),
     .reissue_valid   (reissue.valid),
     .reissue_ready   (reissue.ready),
+    .reissue_trk     (reissue.trk),
+    .reissue_req     (reissue.req),
     .f0_fire         (f0_fire),
     .f0_set          (f0_set),
     .lock_valid      (lock_valid),
@@ -141,6 +205,9 @@ bind eh_filter_pipe eh_filter_pipe_sva #(
     .bank_entry_wr_en(bank_entry_wr_en),
     .bank_plru_wr_en (bank_plru_wr_en),
     .bank_rd_en      (bank_rd_en),
+    .f1_valid        (f1_valid),
+    .f1_trk          (f1_trk),
+    .f1_req          (f1_req),
     .f2_valid        (f2.valid),
     .lk              (f2.lk),
     .match           (u_lookup.match),

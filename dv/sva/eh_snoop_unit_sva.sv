@@ -5,17 +5,15 @@ module eh_snoop_unit_sva
     parameter int unsigned NUM_CLUSTERS = 8,
     parameter int unsigned QUEUE_DEPTH  = 4
 ) (
-    input logic                                                clk,
-    input logic                                                rst_n,
-          eh_snp_if.snoop                                      snp,
-          eh_upev_if.sink                                      up,
-    input logic           [NUM_CLUSTERS-1:0]                   cl_snp_valid,
-    input snp_flit_t      [NUM_CLUSTERS-1:0]                   cl_snp_flit,
-    input logic           [NUM_CLUSTERS-1:0]                   cl_snp_credit,
-    input logic                                                take,
-    input logic           [NUM_CLUSTERS-1:0][    CREDIT_W-1:0] credit,
-    input logic           [NUM_CLUSTERS-1:0]                   send,
-    input logic           [     NUM_TRK-1:0][NUM_CLUSTERS-1:0] outstanding
+    input logic                                            clk,
+    input logic                                            rst_n,
+          eh_snp_if.snoop                                  snp,
+          eh_upev_if.sink                                  up,
+    input logic           [NUM_CLUSTERS-1:0]               cl_snp_valid,
+    input snp_flit_t      [NUM_CLUSTERS-1:0]               cl_snp_flit,
+    input logic           [NUM_CLUSTERS-1:0]               cl_snp_credit,
+    input logic           [NUM_CLUSTERS-1:0][CREDIT_W-1:0] credit,
+    input logic           [NUM_CLUSTERS-1:0]               send
 );
 
   localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
@@ -27,9 +25,10 @@ module eh_snoop_unit_sva
   // ---------------------------------------------------------------------------
   // MULTICAST
   // ---------------------------------------------------------------------------
-  a_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    take == (snp.valid && ((snp.targets & ~snp.room) == '0)));
+  // handshake as the engine sees it, every target must have room
+  logic accepted;
+
+  assign accepted = snp.valid && ((snp.targets & ~snp.room) == '0);
 
   a_targets :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,8 +59,8 @@ module eh_snoop_unit_sva
         tail        <= 0;
       end else begin
         link_credit <= link_credit + (CREDIT_W + 1)'(cl_snp_credit[c]) - (CREDIT_W + 1)'(cl_snp_valid[c]);
-        queued <= queued + SLOT_W'(take && snp.targets[c]) - SLOT_W'(cl_snp_valid[c]);
-        if (take && snp.targets[c]) begin
+        queued <= queued + SLOT_W'(accepted && snp.targets[c]) - SLOT_W'(cl_snp_valid[c]);
+        if (accepted && snp.targets[c]) begin
           expected[tail] <= pushed;
           tail           <= (tail + 1) % SLOTS;
         end
@@ -105,50 +104,91 @@ module eh_snoop_unit_sva
   // ---------------------------------------------------------------------------
   // OUTSTANDING ANSWERS
   // ---------------------------------------------------------------------------
-  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] expect_answer;
-  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] answer;
+  // Each snoop is followed from the handshake through its flit on the cluster's link to the one answer
+  // that cluster gives: SnpResp, InvAck or the last SnpRespData beat. FwdData is never an answer.
+  int unsigned queued_snoops[NUM_TRK][NUM_CLUSTERS];  // accepted, not yet on the link
+  int unsigned sent_snoops[NUM_TRK][NUM_CLUSTERS];  // on the link, not answered
+  int unsigned answers[NUM_TRK][NUM_CLUSTERS];  // answers seen this cycle
+  logic [NUM_TRK-1:0] waiting_answer;
 
   always_comb begin
-    answer = '0;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (up.rsp_valid && ((up.rsp.opcode == RSPU_SNP_RESP) || (up.rsp.opcode == RSPU_INV_ACK)) &&
-          (up.rsp_cluster == 3'(c))) begin
-        answer[up.rsp.htid][c] = 1'b1;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        answers[t][c] = 0;
       end
-      for (int l = 0; l < up.LANES; l++) begin
-        if (up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_SNP_RESP_DATA) &&
-            (up.dat_hdr[l].beat == LAST_BEAT) && (up.dat_cluster[l] == 3'(c))) begin
-          answer[up.dat_hdr[l].htid][c] = 1'b1;
-        end
+    end
+    if (up.rsp_valid && ((up.rsp.opcode == RSPU_SNP_RESP) || (up.rsp.opcode == RSPU_INV_ACK)) &&
+        (int'(up.rsp_cluster) < NUM_CLUSTERS)) begin
+      answers[up.rsp.htid][up.rsp_cluster]++;
+    end
+    for (int l = 0; l < up.LANES; l++) begin
+      if (up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_SNP_RESP_DATA) &&
+          (up.dat_hdr[l].beat == LAST_BEAT) && (int'(up.dat_cluster[l]) < NUM_CLUSTERS)) begin
+        answers[up.dat_hdr[l].htid][up.dat_cluster[l]]++;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      expect_answer <= '0;
-    end else begin
-      expect_answer <= expect_answer & ~answer;
-      if (take) begin
-        expect_answer[snp.trk] <= (expect_answer[snp.trk] & ~answer[snp.trk]) | snp.targets[NUM_CLUSTERS-1:0];
+    for (int t = 0; t < NUM_TRK; t++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (!rst_n) begin
+          queued_snoops[t][c] <= 0;
+          sent_snoops[t][c]   <= 0;
+        end else begin
+          queued_snoops[t][c] <= queued_snoops[t][c] +
+              int'(accepted && (snp.trk == TRK_W'(t)) && snp.targets[c]) -
+              int'(cl_snp_valid[c] && (cl_snp_flit[c].htid == TRK_W'(t)));
+          sent_snoops[t][c] <= sent_snoops[t][c] +
+              int'(cl_snp_valid[c] && (cl_snp_flit[c].htid == TRK_W'(t))) - answers[t][c];
+        end
       end
     end
   end
 
-  a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding == expect_answer);
+  always_comb begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      waiting_answer[t] = 1'b0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (queued_snoops[t][c] != 0 || sent_snoops[t][c] != 0) begin
+          waiting_answer[t] = 1'b1;
+        end
+      end
+    end
+  end
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_trk
+    // the engine closes a tracker only while pending is low
     a_pending :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      snp.pending[t] == (expect_answer[t] != '0));
+    assert property (@(posedge clk) disable iff (!rst_n) snp.pending[t] == waiting_answer[t])
+    else
+      $error(
+          "tracker %0d pending is %b with snoops unanswered %b",
+          t,
+          $sampled(
+              snp.pending[t]
+          ),
+          $sampled(
+              waiting_answer[t]
+          )
+      );
 
-    a_post_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      take && (snp.trk == TRK_W'(t)) |-> ((expect_answer[t] & snp.targets[NUM_CLUSTERS-1:0]) == '0));
+    for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+      a_post_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        accepted && (snp.trk == TRK_W'(t)) && snp.targets[c] |->
+          (queued_snoops[t][c] == 0) && (sent_snoops[t][c] == 0))
+      else $error("second snoop of tracker %0d to cluster %0d before the first was answered", t, c);
 
-    a_answer_once :
-    assert property (@(posedge clk) disable iff (!rst_n) (answer[t] & ~expect_answer[t]) == '0);
+      a_flit_accepted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        cl_snp_valid[c] && (cl_snp_flit[c].htid == TRK_W'(t)) |-> queued_snoops[t][c] != 0)
+      else $error("snoop flit of tracker %0d on link %0d without a handshake", t, c);
+
+      a_answer_once :
+      assert property (@(posedge clk) disable iff (!rst_n) answers[t][c] <= sent_snoops[t][c])
+      else $error("answer from cluster %0d for tracker %0d without a snoop sent", c, t);
+    end
   end
 
 endmodule
@@ -164,8 +204,6 @@ bind eh_snoop_unit eh_snoop_unit_sva #(
     .cl_snp_valid (cl_snp_valid),
     .cl_snp_flit  (cl_snp_flit),
     .cl_snp_credit(cl_snp_credit),
-    .take         (take),
     .credit       (credit),
-    .send         (send),
-    .outstanding  (u_collect.outstanding)
+    .send         (send)
 );

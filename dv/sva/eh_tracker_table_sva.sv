@@ -2,35 +2,40 @@
 module eh_tracker_table_sva
   import eh_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                alloc_fire,
-    input logic [  TRK_W-1:0]                  alloc_trk,
-    input logic [    TRK_W:0]                  agent_slots,
-    input logic                                reissue_valid,
-    input logic                                reissue_ready,
-    input logic [  TRK_W-1:0]                  reissue_trk,
-    input logic                                decided_valid,
-    input logic [  TRK_W-1:0]                  decided_trk,
-    input logic                                park_valid,
-    input logic [  TRK_W-1:0]                  park_trk,
-    input logic                                victim_valid,
-    input logic [NUM_TRK-1:0]                  close,
-    input logic                                int_free_valid,
-    input logic [  TRK_W-1:0]                  int_free_trk,
-    input logic [NUM_TRK-1:0]                  open,
-    input logic [NUM_TRK-1:0]                  waiting,
-    input logic [NUM_TRK-1:0]                  internal,
-    input logic [NUM_TRK-1:0]                  ready,
-    input logic [NUM_TRK-1:0]                  succ_valid,
-    input logic [NUM_TRK-1:0][      TRK_W-1:0] succ,
-    input logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] line
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    alloc_fire,
+    input logic [      TRK_W-1:0]                  alloc_trk,
+    input logic [     ADDR_W-1:0]                  alloc_addr,
+    input logic [        TRK_W:0]                  agent_slots,
+    input logic                                    reissue_valid,
+    input logic                                    reissue_ready,
+    input logic [      TRK_W-1:0]                  reissue_trk,
+    input logic                                    decided_valid,
+    input logic [      TRK_W-1:0]                  decided_trk,
+    input logic                                    park_valid,
+    input logic [      TRK_W-1:0]                  park_trk,
+    input logic                                    victim_valid,
+    input logic [LINE_ADDR_W-1:0]                  victim_line,
+    input logic [    NUM_TRK-1:0]                  close,
+    input logic                                    int_free_valid,
+    input logic [      TRK_W-1:0]                  int_free_trk,
+    input logic [    NUM_TRK-1:0]                  open,
+    input logic [    NUM_TRK-1:0]                  waiting,
+    input logic [    NUM_TRK-1:0]                  internal,
+    input logic [    NUM_TRK-1:0]                  ready,
+    input logic [    NUM_TRK-1:0]                  park_int,
+    input logic [    NUM_TRK-1:0]                  succ_valid,
+    input logic [    NUM_TRK-1:0][      TRK_W-1:0] succ,
+    input logic [    NUM_TRK-1:0][LINE_ADDR_W-1:0] line
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  localparam int unsigned WAKE_BOUND = 4000;  // cycles a lookup may wait for a free internal entry
 
   int unsigned failures = 0;  // read by the testbench for its verdict
 
@@ -81,18 +86,52 @@ module eh_tracker_table_sva
     $error("victim_to_free_entry");
   end
 
+  // a victim is opened one cycle after its decision, so the next victim and allocation must avoid it
+  victim_pair_apart :
+  assert property ($past(victim_valid) && victim_valid |-> int_free_trk != $past(int_free_trk))
+  else begin
+    failures++;
+    $error("victim_pair_apart");
+  end
+
+  alloc_apart_from_victim :
+  assert property ($past(victim_valid) && alloc_fire |-> alloc_trk != $past(int_free_trk))
+  else begin
+    failures++;
+    $error("alloc_apart_from_victim");
+  end
+
+  victim_opened :
+  assert property ($past(
+      victim_valid, 2
+  ) |-> open[$past(
+      int_free_trk, 2
+  )] && internal[$past(
+      int_free_trk, 2
+  )] && line[$past(
+      int_free_trk, 2
+  )] == $past(
+      victim_line, 2
+  ))
+  else begin
+    failures++;
+    $error("victim_opened");
+  end
+
+  // The table does not chain an allocation of the victim's line in the cycle the victim is entered,
+  // because the set interlock holds every allocation of that set until then.
+  no_alloc_at_victim_entry :
+  assert property ($past(victim_valid) && alloc_fire |-> line_of(alloc_addr) != $past(victim_line))
+  else begin
+    failures++;
+    $error("no_alloc_at_victim_entry");
+  end
+
   internal_apart_from_agent :
   assert property (int_free_valid && agent_slots != '0 |-> int_free_trk != alloc_trk)
   else begin
     failures++;
     $error("internal_apart_from_agent");
-  end
-
-  reissue_beats_alloc :
-  assert property (!(alloc_fire && reissue_valid && reissue_ready))
-  else begin
-    failures++;
-    $error("reissue_beats_alloc");
   end
 
   agent_slot_count :
@@ -103,10 +142,29 @@ module eh_tracker_table_sva
   end
 
   internal_count :
-  assert property (count_ones(open & internal) <= INTERNAL_TRK)
+  assert property (count_ones(open & internal) + int'($past(victim_valid)) <= INTERNAL_TRK)
   else begin
     failures++;
     $error("internal_count");
+  end
+
+  int_free_count :
+  assert property (int_free_valid == (count_ones(
+      open & internal
+  ) + int'($past(
+      victim_valid
+  )) < INTERNAL_TRK))
+  else begin
+    failures++;
+    $error("int_free_count");
+  end
+
+  // PARKED FOR AN INTERNAL ENTRY
+  one_wake :
+  assert property (count_ones($past(park_int) & ~park_int & ready) <= 1)
+  else begin
+    failures++;
+    $error("one_wake");
   end
 
   // CHAINS
@@ -152,6 +210,23 @@ module eh_tracker_table_sva
       failures++;
       $error("ready_not_waiting");
     end
+
+    int unsigned parked_with_free;  // cycles parked for an internal entry while one is free
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !(park_int[i] && int_free_valid)) begin
+        parked_with_free <= 0;
+      end else begin
+        parked_with_free <= parked_with_free + 1;
+      end
+    end
+
+    wake_in_time :
+    assert property (parked_with_free < WAKE_BOUND)
+    else begin
+      failures++;
+      $error("wake_in_time");
+    end
   end
 
   // RE-ISSUE
@@ -195,6 +270,7 @@ bind eh_tracker_table eh_tracker_table_sva u_tracker_table_sva (
     .rst_n         (rst_n),
     .alloc_fire    (alloc.fire),
     .alloc_trk     (alloc.trk),
+    .alloc_addr    (alloc.req.addr),
     .agent_slots   (alloc.agent_slots),
     .reissue_valid (reissue.valid),
     .reissue_ready (reissue.ready),
@@ -204,6 +280,7 @@ bind eh_tracker_table eh_tracker_table_sva u_tracker_table_sva (
     .park_valid    (ctl.park_valid),
     .park_trk      (ctl.park_trk),
     .victim_valid  (ctl.victim_valid),
+    .victim_line   (ctl.victim_line),
     .close         (ctl.close),
     .int_free_valid(ctl.int_free_valid),
     .int_free_trk  (ctl.int_free_trk),
@@ -211,6 +288,7 @@ bind eh_tracker_table eh_tracker_table_sva u_tracker_table_sva (
     .waiting       (waiting_q),
     .internal      (internal_q),
     .ready         (ready_q),
+    .park_int      (park_int_q),
     .succ_valid    (succ_valid_q),
     .succ          (succ_q),
     .line          (entry_line)

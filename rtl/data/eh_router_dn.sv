@@ -214,8 +214,12 @@ module eh_router_dn
     end
   end
 
+  // the link fields are reset too, so that no output is unknown after reset
   always_ff @(posedge clk) begin
-    if (ret_valid) begin
+    if (!rst_n) begin
+      datd_flit    <= '0;
+      dat_sent_trk <= '0;
+    end else if (ret_valid) begin
       datd_flit    <= ret_flit;
       dat_sent_trk <= ret_flit.htid;
     end else if (atomic_load) begin
@@ -260,7 +264,10 @@ module eh_router_dn
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_load) begin
+    if (!rst_n) begin
+      rspd_flit    <= '0;
+      rsp_sent_trk <= '0;
+    end else if (rsp_load) begin
       rspd_flit    <= pick_retry ? retry_head : eng_rsp_head;
       rsp_sent_trk <= eng_rsp_head.htid;
     end

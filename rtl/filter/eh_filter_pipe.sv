@@ -55,6 +55,7 @@ module eh_filter_pipe
   logic     [     SET_W-1:0]            alloc_set;
   logic                                 reissue_free;
   logic                                 alloc_free;
+  logic                                 reissue_enter;
 
   logic                                 f0_fire;
   logic     [     SET_W-1:0]            f0_set;
@@ -94,13 +95,15 @@ module eh_filter_pipe
     end
   end
 
-  assign reissue.ready = reissue_free;
-  assign alloc.f0_ready = !reissue.valid && alloc_free;
+  // A re-issue that can enter wins F0. One held by the interlock or a bank lets an allocation pass.
+  assign reissue_enter  = reissue.valid && reissue_free;
+  assign reissue.ready  = reissue_free;
+  assign alloc.f0_ready = !reissue_enter && alloc_free;
 
-  assign f0_fire = (reissue.valid && reissue_free) || alloc.fire;
-  assign f0_set = reissue.valid ? reissue_set : alloc_set;
-  assign f0_trk = reissue.valid ? reissue.trk : alloc.trk;
-  assign f0_req = reissue.valid ? reissue.req : alloc.req;
+  assign f0_fire        = reissue_enter || alloc.fire;
+  assign f0_set         = reissue_enter ? reissue_set : alloc_set;
+  assign f0_trk         = reissue_enter ? reissue.trk : alloc.trk;
+  assign f0_req         = reissue_enter ? reissue.req : alloc.req;
 
   // ---------------------------------------------------------------------------
   // BANKS

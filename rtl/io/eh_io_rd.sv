@@ -103,6 +103,7 @@ module eh_io_rd
   rtag_t                       tag_in;
   rtag_t                       tag_out;
   rbeat_t                      rbuf_in;
+  rbeat_t                      rbuf_head;
   rbeat_t                      rbuf_out;
   logic                        rbuf_empty;
   logic    [   RBUF_CNT_W-1:0] rbuf_count;
@@ -203,11 +204,14 @@ module eh_io_rd
       .push (tag_out.valid),
       .wdata(rbuf_in),
       .pop  (r_fire),
-      .rdata(rbuf_out),
+      .rdata(rbuf_head),
       .empty(rbuf_empty),
       .full (unused_rbuf_full),
       .count(rbuf_count)
   );
+
+  // the head reads as zero while the buffer is empty, so that no output is unknown after reset
+  assign rbuf_out = rbuf_empty ? '0 : rbuf_head;
 
   assign rvalid = !rbuf_empty;
   assign rid    = rbuf_out.id;

@@ -325,8 +325,12 @@ module eh_io_wr
     end
   end
 
+  // B fields are reset too, so that no output is unknown after reset
   always_ff @(posedge clk) begin
-    if (b_load) begin
+    if (!rst_n) begin
+      bid_q   <= '0;
+      bresp_q <= AXI_RESP_OKAY;
+    end else if (b_load) begin
       bid_q   <= cmd_q[resp_idx].id;
       bresp_q <= resp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end

@@ -87,8 +87,12 @@ module eh_mem_rd
     end
   end
 
+  // AR fields are reset too, so that no output is unknown after reset
   always_ff @(posedge clk) begin
-    if (from_queue) begin
+    if (!rst_n) begin
+      ar_trk_q  <= '0;
+      ar_line_q <= '0;
+    end else if (from_queue) begin
       {ar_trk_q, ar_line_q} <= queue_head;
     end else if (bypass) begin
       ar_trk_q  <= rd_trk;

@@ -117,8 +117,12 @@ module eh_mem_wr
     end
   end
 
+  // AW fields are reset too, so that no output is unknown after reset
   always_ff @(posedge clk) begin
-    if (aw_pop) begin
+    if (!rst_n) begin
+      aw_trk_q  <= '0;
+      aw_line_q <= '0;
+    end else if (aw_pop) begin
       {aw_trk_q, aw_line_q} <= aw_head;
     end
   end
@@ -166,6 +170,7 @@ module eh_mem_wr
   // ---------------------------------------------------------------------------
   logic                            wbuf_empty;
   logic [$clog2(WBUF_DEPTH+1)-1:0] wbuf_fill;
+  logic [              WBUF_W-1:0] wbuf_head;
 
   /* verilator lint_off PINCONNECTEMPTY */
   eh_fifo #(
@@ -177,12 +182,15 @@ module eh_mem_wr
       .push (lbr_rvalid),
       .wdata({pipe_last_q[LB_RD_LAT-1], lbr_rpoison || pipe_poison_q[LB_RD_LAT-1], lbr_rdata}),
       .pop  (mem_wvalid && mem_wready),
-      .rdata({mem_wlast, mem_wuser, mem_wdata}),
+      .rdata(wbuf_head),
       .empty(wbuf_empty),
       .full (),
       .count(wbuf_fill)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // W fields read as zero while the buffer is empty, so that no output is unknown after reset
+  assign {mem_wlast, mem_wuser, mem_wdata} = wbuf_empty ? '0 : wbuf_head;
 
   assign wbuf_count = SPACE_W'(wbuf_fill);
   assign mem_wvalid = !wbuf_empty;

@@ -54,23 +54,43 @@ module eh_tracker_table
   assign head_next = live & (~waiting_q | released);
 
   // ---------------------------------------------------------------------------
+  // VICTIM REGISTER
+  // ---------------------------------------------------------------------------
+  // A victim decided in F2 is opened and entered in the CAM one cycle later, in F3, to keep the F2
+  // decision off the CAM, the free search and the counters. The set interlock keeps every lookup and
+  // allocation of the victim's set out of F0 in both cycles.
+  logic                   victim_valid_q;
+  logic [      TRK_W-1:0] victim_trk_q;
+  logic [LINE_ADDR_W-1:0] victim_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      victim_valid_q <= 1'b0;
+      victim_trk_q   <= '0;
+      victim_line_q  <= '0;
+    end else begin
+      victim_valid_q <= ctl.victim_valid;
+      victim_trk_q   <= ctl.int_free_trk;
+      victim_line_q  <= ctl.victim_line;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // LINE CAM
   // ---------------------------------------------------------------------------
   logic [LINE_ADDR_W-1:0] alloc_line;
   logic [    NUM_TRK-1:0] alloc_tail;
   logic [    NUM_TRK-1:0] victim_head;
-  logic                   alloc_behind_victim;
   logic                   alloc_wait;
 
   assign alloc_line = line_of(alloc.req.addr);
 
   for (genvar i = 0; i < NUM_TRK; i++) begin : g_cam
     assign alloc_tail[i]  = live[i] && !succ_valid_q[i] && (entry_line[i] == alloc_line);
-    assign victim_head[i] = ctl.victim_valid && head_next[i] && (entry_line[i] == ctl.victim_line);
+    assign victim_head[i] = victim_valid_q && head_next[i] && (entry_line[i] == victim_line_q);
   end
 
-  assign alloc_behind_victim = ctl.victim_valid && (alloc_line == ctl.victim_line);
-  assign alloc_wait          = (|alloc_tail) || alloc_behind_victim;
+  assign alloc_wait = |alloc_tail;
 
   // ---------------------------------------------------------------------------
   // OPENS
@@ -82,40 +102,40 @@ module eh_tracker_table
   trk_req_t               victim_req;
 
   always_comb begin
-    alloc_open                    = '0;
-    victim_open                   = '0;
-    alloc_open[alloc.trk]         = alloc.fire;
-    victim_open[ctl.int_free_trk] = ctl.victim_valid;
+    alloc_open                = '0;
+    victim_open               = '0;
+    alloc_open[alloc.trk]     = alloc.fire;
+    victim_open[victim_trk_q] = victim_valid_q;
   end
 
-  // The victim goes ahead of an existing chain of its line, else ahead of a same-cycle allocation.
+  // the victim goes ahead of an existing chain of its line
   always_comb begin
     victim_succ_valid = 1'b0;
-    victim_succ       = alloc.trk;
+    victim_succ       = '0;
     for (int i = 0; i < NUM_TRK; i++) begin
       if (victim_head[i]) begin
         victim_succ_valid = 1'b1;
         victim_succ       = TRK_W'(i);
       end
     end
-    if (!victim_succ_valid && alloc.fire && alloc_behind_victim) begin
-      victim_succ_valid = 1'b1;
-    end
   end
 
   always_comb begin
     victim_req      = '0;
     victim_req.op   = TOP_VICTIM;
-    victim_req.addr = {ctl.victim_line, OFFSET_W'(0)};
+    victim_req.addr = {victim_line_q, OFFSET_W'(0)};
   end
 
   // ---------------------------------------------------------------------------
   // PARKING
   // ---------------------------------------------------------------------------
+  // A lookup parked while int_free_valid was low waits for an internal entry, any other parked lookup
+  // waits for a busy way of its set.
   logic [NUM_TRK-1:0] park_sel;
   logic [NUM_TRK-1:0] decided_sel;
   logic [NUM_TRK-1:0] holders_q;  // entries holding a busy way of the set now in F2
   logic [NUM_TRK-1:0] watch_all;
+  logic               way_park;
   logic               release_parked;
 
   always_comb begin
@@ -125,10 +145,77 @@ module eh_tracker_table
     decided_sel[ctl.decided_trk] = ctl.decided_valid;
   end
 
-  // Any close of a watched holder releases every parked lookup. A lookup of another set finds its ways
-  // still busy and parks again, which costs an F0 slot but saves a set compare per pair of entries.
-  assign watch_all      = watch_q | (ctl.park_valid ? holders_q : '0);
-  assign release_parked = |(ctl.close & (watch_all | (internal_q & open_q)));
+  assign way_park       = ctl.park_valid && ctl.int_free_valid;
+
+  // Any close of a watched holder releases every lookup parked on busy ways. A lookup of another set
+  // finds its ways still busy and parks again, which costs an F0 slot but saves a set compare per pair
+  // of entries.
+  assign watch_all      = watch_q | (way_park ? holders_q : '0);
+  assign release_parked = |(ctl.close & watch_all);
+
+  // WAKE FOR AN INTERNAL ENTRY
+  // One lookup is woken for each internal close. A woken lookup that reaches F2 and takes no internal
+  // entry hands the wake on, else a free internal entry could be left with lookups still parked for it.
+  logic [NUM_TRK-1:0] park_int_q;  // parked for want of an internal entry
+  logic [NUM_TRK-1:0] woken_q;  // woken for an internal entry, not looked up yet
+  logic               f2_valid_q;
+  logic [  TRK_W-1:0] f2_trk_q;
+  logic               int_used;
+  logic               wake_passed;
+  logic               wake_event_q;
+  logic [  TRK_W-1:0] wake_last_q;
+  logic [  TRK_W-1:0] wake_trk;
+  logic               wake_valid;
+  logic [NUM_TRK-1:0] wake_sel;
+
+  assign int_used = ctl.victim_valid || (ctl.park_valid && !ctl.int_free_valid);
+  assign wake_passed = (f2_valid_q && woken_q[f2_trk_q] && !int_used) ||
+      |(victim_head & (woken_q | wake_sel));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_event_q <= 1'b0;
+    end else begin
+      wake_event_q <= |(ctl.close & open_q & internal_q) || wake_passed;
+    end
+  end
+
+  // round robin over the lookups parked for an internal entry
+  always_comb begin
+    logic [TRK_W-1:0] lowest;
+    logic             above_valid;
+
+    lowest      = '0;
+    wake_trk    = '0;
+    above_valid = 1'b0;
+    for (int i = NUM_TRK - 1; i >= 0; i--) begin
+      if (park_int_q[i]) begin
+        lowest = TRK_W'(i);
+      end
+      if (park_int_q[i] && (TRK_W'(i) > wake_last_q)) begin
+        wake_trk    = TRK_W'(i);
+        above_valid = 1'b1;
+      end
+    end
+    if (!above_valid) begin
+      wake_trk = lowest;
+    end
+  end
+
+  assign wake_valid = wake_event_q && |park_int_q;
+
+  always_comb begin
+    wake_sel           = '0;
+    wake_sel[wake_trk] = wake_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_last_q <= TRK_W'(NUM_TRK - 1);
+    end else if (wake_valid) begin
+      wake_last_q <= wake_trk;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // RE-ISSUE
@@ -151,7 +238,7 @@ module eh_tracker_table
     reissue_take[reissue.trk] = reissue.valid && reissue.ready;
   end
 
-  // LOOKUP IN F1
+  // LOOKUP IN F1 AND F2
   // An entry released while its lookup is in F1 reaches F2 with waiting low and proceeds there, so it
   // must not be queued for re-issue as well.
   logic               f1_valid_q;
@@ -162,9 +249,13 @@ module eh_tracker_table
     if (!rst_n) begin
       f1_valid_q <= 1'b0;
       f1_trk_q   <= '0;
+      f2_valid_q <= 1'b0;
+      f2_trk_q   <= '0;
     end else begin
       f1_valid_q <= alloc.fire || (reissue.valid && reissue.ready);
       f1_trk_q   <= (reissue.valid && reissue.ready) ? reissue.trk : alloc.trk;
+      f2_valid_q <= f1_valid_q;
+      f2_trk_q   <= f1_trk_q;
     end
   end
 
@@ -183,37 +274,23 @@ module eh_tracker_table
       internal_q   <= '0;
       holds_q      <= '0;
       parked_q     <= '0;
+      park_int_q   <= '0;
+      woken_q      <= '0;
       ready_q      <= '0;
       succ_valid_q <= '0;
       watch_q      <= '0;
     end else begin
       for (int i = 0; i < NUM_TRK; i++) begin
-        if (alloc_open[i]) begin
-          open_q[i]       <= 1'b1;
-          waiting_q[i]    <= alloc_wait;
-          internal_q[i]   <= 1'b0;
+        if (alloc_open[i] || victim_open[i] || ctl.close[i]) begin
+          open_q[i]       <= !ctl.close[i];
+          waiting_q[i]    <= alloc_open[i] && alloc_wait;
+          internal_q[i]   <= victim_open[i];
           holds_q[i]      <= 1'b0;
           parked_q[i]     <= 1'b0;
+          park_int_q[i]   <= 1'b0;
+          woken_q[i]      <= 1'b0;
           ready_q[i]      <= 1'b0;
-          succ_valid_q[i] <= 1'b0;
-          watch_q[i]      <= 1'b0;
-        end else if (victim_open[i]) begin
-          open_q[i]       <= 1'b1;
-          waiting_q[i]    <= 1'b0;
-          internal_q[i]   <= 1'b1;
-          holds_q[i]      <= 1'b0;
-          parked_q[i]     <= 1'b0;
-          ready_q[i]      <= 1'b0;
-          succ_valid_q[i] <= victim_succ_valid;
-          watch_q[i]      <= 1'b0;
-        end else if (ctl.close[i]) begin
-          open_q[i]       <= 1'b0;
-          waiting_q[i]    <= 1'b0;
-          internal_q[i]   <= 1'b0;
-          holds_q[i]      <= 1'b0;
-          parked_q[i]     <= 1'b0;
-          ready_q[i]      <= 1'b0;
-          succ_valid_q[i] <= 1'b0;
+          succ_valid_q[i] <= victim_open[i] && victim_succ_valid;
           watch_q[i]      <= 1'b0;
         end else begin
           if (alloc.fire && alloc_tail[i]) begin
@@ -226,23 +303,34 @@ module eh_tracker_table
 
           if (release_parked) begin
             watch_q[i] <= 1'b0;
-          end else if (ctl.park_valid && holders_q[i]) begin
+          end else if (way_park && holders_q[i]) begin
             watch_q[i] <= 1'b1;
+          end
+
+          if (f2_valid_q && f2_trk_q == TRK_W'(i)) begin
+            woken_q[i] <= 1'b0;
           end
 
           // a victim of this line puts the chain head back to waiting, even one released just now
           if (victim_head[i]) begin
-            waiting_q[i] <= 1'b1;
-            parked_q[i]  <= 1'b0;
-            ready_q[i]   <= 1'b0;
+            waiting_q[i]  <= 1'b1;
+            parked_q[i]   <= 1'b0;
+            park_int_q[i] <= 1'b0;
+            woken_q[i]    <= 1'b0;
+            ready_q[i]    <= 1'b0;
           end else if (released[i]) begin
             waiting_q[i] <= 1'b0;
             ready_q[i]   <= !in_f1[i];
-          end else if ((parked_q[i] || park_sel[i]) && release_parked) begin
+          end else if ((parked_q[i] || (park_sel[i] && way_park)) && release_parked) begin
             parked_q[i] <= 1'b0;
             ready_q[i]  <= 1'b1;
           end else if (park_sel[i]) begin
-            parked_q[i] <= 1'b1;
+            parked_q[i]   <= way_park;
+            park_int_q[i] <= !way_park;
+          end else if (wake_sel[i]) begin
+            park_int_q[i] <= 1'b0;
+            woken_q[i]    <= 1'b1;
+            ready_q[i]    <= 1'b1;
           end else if (reissue_take[i]) begin
             ready_q[i] <= 1'b0;
           end
@@ -304,54 +392,93 @@ module eh_tracker_table
   // ---------------------------------------------------------------------------
   // FREE ENTRIES
   // ---------------------------------------------------------------------------
+  // Both searches run with and without the entry a victim takes this cycle, and only the final choice
+  // waits for ctl.victim_valid. A victim in two cycles in a row therefore gets two distinct entries.
   logic [NUM_TRK-1:0] open_next;
-  logic [NUM_TRK-1:0] internal_next;
   logic [NUM_TRK-1:0] free_next;
+  logic [NUM_TRK-1:0] free_after_victim;
+  logic [NUM_TRK-1:0] int_free_sel;
   logic [  TRK_W-1:0] lowest_free;
   logic [  TRK_W-1:0] highest_free;
-  logic [ SLOT_W-1:0] agent_held;
-  logic [ SLOT_W-1:0] internal_held;
-  logic [ SLOT_W-1:0] agent_slots_next;
-
-  assign open_next     = live | alloc_open | victim_open;
-  assign internal_next = (internal_q & live) | victim_open;
-  assign free_next     = ~open_next;
+  logic [  TRK_W-1:0] lowest_after_victim;
+  logic [  TRK_W-1:0] highest_after_victim;
 
   always_comb begin
-    lowest_free   = '0;
-    highest_free  = '0;
-    agent_held    = '0;
-    internal_held = '0;
+    int_free_sel                   = '0;
+    int_free_sel[ctl.int_free_trk] = 1'b1;
+  end
+
+  assign open_next         = live | alloc_open | victim_open;
+  assign free_next         = ~open_next;
+  assign free_after_victim = free_next & ~int_free_sel;
+
+  always_comb begin
+    lowest_free          = '0;
+    highest_free         = '0;
+    lowest_after_victim  = '0;
+    highest_after_victim = '0;
     for (int i = NUM_TRK - 1; i >= 0; i--) begin
       if (free_next[i]) begin
         lowest_free = TRK_W'(i);
+      end
+      if (free_after_victim[i]) begin
+        lowest_after_victim = TRK_W'(i);
       end
     end
     for (int i = 0; i < NUM_TRK; i++) begin
       if (free_next[i]) begin
         highest_free = TRK_W'(i);
       end
-      agent_held    = agent_held + SLOT_W'(open_next[i] && !internal_next[i]);
-      internal_held = internal_held + SLOT_W'(internal_next[i]);
+      if (free_after_victim[i]) begin
+        highest_after_victim = TRK_W'(i);
+      end
     end
   end
 
-  // With fewer than INTERNAL_TRK internal entries open, an agent slot leaves at least two entries free,
-  // so the highest free entry never meets the lowest one offered to the ingress.
-  assign agent_slots_next = SLOT_W'(AGENT_TRK) - agent_held;
+  // ---------------------------------------------------------------------------
+  // ENTRY COUNTS
+  // ---------------------------------------------------------------------------
+  // The counts include a victim from its F2 cycle on. With fewer than INTERNAL_TRK internal entries
+  // counted and at most AGENT_TRK agent entries, at least one entry is free for the victim.
+  logic [SLOT_W-1:0] agent_closes;
+  logic [SLOT_W-1:0] internal_closes;
+  logic [SLOT_W-1:0] agent_slots_q;
+  logic [SLOT_W-1:0] internal_count_q;
+  logic [SLOT_W-1:0] internal_left;
+
+  always_comb begin
+    agent_closes    = '0;
+    internal_closes = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      agent_closes    = agent_closes + SLOT_W'(ctl.close[i] && open_q[i] && !internal_q[i]);
+      internal_closes = internal_closes + SLOT_W'(ctl.close[i] && open_q[i] && internal_q[i]);
+    end
+  end
+
+  assign internal_left = internal_count_q - internal_closes;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      agent_slots_q      <= SLOT_W'(AGENT_TRK);
+      internal_count_q   <= '0;
       alloc.trk          <= '0;
-      alloc.agent_slots  <= SLOT_W'(AGENT_TRK);
       ctl.int_free_trk   <= TRK_W'(NUM_TRK - 1);
       ctl.int_free_valid <= 1'b1;
     end else begin
-      alloc.trk          <= lowest_free;
-      alloc.agent_slots  <= agent_slots_next;
-      ctl.int_free_trk   <= highest_free;
-      ctl.int_free_valid <= (internal_held < SLOT_W'(INTERNAL_TRK)) && (|free_next);
+      agent_slots_q    <= agent_slots_q + agent_closes - SLOT_W'(alloc.fire);
+      internal_count_q <= internal_left + SLOT_W'(ctl.victim_valid);
+      if (ctl.victim_valid) begin
+        alloc.trk          <= lowest_after_victim;
+        ctl.int_free_trk   <= highest_after_victim;
+        ctl.int_free_valid <= internal_left < SLOT_W'(INTERNAL_TRK - 1);
+      end else begin
+        alloc.trk          <= lowest_free;
+        ctl.int_free_trk   <= highest_free;
+        ctl.int_free_valid <= internal_left < SLOT_W'(INTERNAL_TRK);
+      end
     end
   end
+
+  assign alloc.agent_slots = agent_slots_q;
 
 endmodule

@@ -78,13 +78,13 @@ module tb_filter_pipe;
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  set_model_t              model               [int];
-  stage_t                  stage               [     1:3];
+  set_model_t              model                                                       [int];
+  stage_t                  stage                                                       [     1:3];
   f3_expect_t              f3_now;
   f3_expect_t              f3_next;
   policy_e                 policy;
-  logic        [SET_W-1:0] hot_set             [HOT_SETS];
-  logic        [TAG_W-1:0] hot_tag             [HOT_TAGS];
+  logic        [SET_W-1:0] hot_set                                                     [HOT_SETS];
+  logic        [TAG_W-1:0] hot_tag                                                     [HOT_TAGS];
 
   int unsigned             cycle;
   int unsigned             init_cycles;
@@ -103,6 +103,7 @@ module tb_filter_pipe;
   int unsigned             n_no_victim;
   int unsigned             n_busy_skips;
   int unsigned             n_reissues;
+  int unsigned             n_alloc_past_reissue;  // allocations beside a held re-issue
   int unsigned             n_lock_stalls;
   int unsigned             n_bank_stalls;
   int unsigned             n_ce;
@@ -655,9 +656,10 @@ module tb_filter_pipe;
       end
 
       // readies, exactly
-      open         = rst_n && init_cycles >= INIT_CYCLES;
+      open = rst_n && init_cycles >= INIT_CYCLES;
       want_reissue = open && !set_locked(reissue_set) && !bank_taken(reissue_set);
-      want_alloc   = open && !reissue_if.valid && !set_locked(alloc_set) && !bank_taken(alloc_set);
+      want_alloc = open && !(reissue_if.valid && want_reissue) && !set_locked(alloc_set) &&
+          !bank_taken(alloc_set);
       if (reissue_if.ready !== want_reissue) begin
         fail($sformatf("reissue.ready is %b, expected %b", reissue_if.ready, want_reissue));
       end
@@ -668,7 +670,7 @@ module tb_filter_pipe;
         if (set_locked(reissue_set)) n_lock_stalls++;
         else n_bank_stalls++;
       end
-      if (open && alloc_if.valid && !reissue_if.valid && !want_alloc) begin
+      if (open && alloc_if.valid && !(reissue_if.valid && want_reissue) && !want_alloc) begin
         if (set_locked(alloc_set)) n_lock_stalls++;
         else n_bank_stalls++;
       end
@@ -719,6 +721,7 @@ module tb_filter_pipe;
       end else if (alloc_if.valid && alloc_if.f0_ready) begin
         fired = 1'b1;
         fresh = '{valid: 1'b1, set: alloc_set, trk: alloc_if.trk, req: alloc_if.req};
+        if (reissue_if.valid) n_alloc_past_reissue++;
       end
       if (rst_n && init_cycles == INIT_CYCLES) begin
         inits_completed++;
@@ -992,6 +995,21 @@ module tb_filter_pipe;
     if (!last_fire) fail("allocation did not follow the re-issue");
     drain();
 
+    // ALLOCATION BESIDE A HELD RE-ISSUE
+    // A re-issue held by the set interlock lets an allocation of a free set take F0 in that cycle.
+    lookup(set_a, absent_tag(set_a), t0);
+    offer_reissue(set_a, hot_tag[3]);
+    offer_alloc(set_c ^ SET_W'(8), hot_tag[3]);
+    @(negedge clk);
+    if (!last_fire || stage[1].req !== alloc_if.req)
+      fail("allocation waited behind a held re-issue");
+    alloc_if.valid = 1'b0;
+    do @(negedge clk); while (!last_fire);
+    if (stage[1].req !== reissue_if.req || last_fire_cycle != t0 + 4)
+      fail("held re-issue did not follow");
+    idle_inputs();
+    drain();
+
     // FILL AND VICTIM
     for (int i = 0; i < HOT_TAGS; i++) begin
       lookup(hot_set[1], hot_tag[i], t1);
@@ -1062,13 +1080,14 @@ module tb_filter_pipe;
         n_lookups, n_hits, n_victims, n_no_victim, n_reissues);
     $display("tb_filter_pipe: %0d interlock stalls, %0d bank stalls, %0d CANCEL, %0d PARK",
              n_lock_stalls, n_bank_stalls, n_cancel, n_park);
+    $display("tb_filter_pipe: %0d allocations beside a held re-issue", n_alloc_past_reissue);
     $display(
         "tb_filter_pipe: %0d CE (%0d with several ways), %0d UE, %0d PLRU errors, %0d resets, %0d audits",
         n_ce, n_multi_ce, n_ue, n_plru_err, resets, n_audits);
     $display("tb_filter_pipe: %0d victims past busy ways, %0d lookups of a tag lost to a UE",
              n_busy_skips, n_err_hit_avoided);
     if (n_lookups < 20000 || n_hits < 1000 || n_victims < 500 || n_no_victim < 50 || n_busy_skips < 100 ||
-        n_reissues < 1000 || n_lock_stalls < 1000 || n_bank_stalls < 200 || n_ce < 50 || n_ue < 20 ||
+        n_reissues < 1000 || n_alloc_past_reissue < 200 || n_lock_stalls < 1000 || n_bank_stalls < 200 || n_ce < 50 || n_ue < 20 ||
         n_multi_ce < 1 || n_plru_err < 20 || n_cancel < 100 || n_park < 100 || n_err_hit_avoided < 1 ||
         inits_completed != 3 || first_cycle_lookups != inits_completed) begin
       fail("a case was not reached often enough");

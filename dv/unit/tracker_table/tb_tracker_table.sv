@@ -41,22 +41,31 @@ module tb_tracker_table;
   // ---------------------------------------------------------------------------
   // Same-line order is kept as a rank per entry. An entry waits while an open entry of its line has a
   // smaller rank. Allocations take increasing ranks and a victim takes one below the smallest of its line.
-  bit                      m_open      [NUM_TRK];
-  trk_req_t                m_req       [NUM_TRK];
-  bit                      m_internal  [NUM_TRK];
-  longint                  m_rank      [NUM_TRK];
-  bit                      m_holds     [NUM_TRK];
-  int                      m_way       [NUM_TRK];
-  bit                      m_parked    [NUM_TRK];
-  bit                      m_ready     [NUM_TRK];
-  bit                      m_watch     [NUM_TRK];
-  bit                      m_holders   [NUM_TRK];
-  bit                      m_done      [NUM_TRK];  // looked up and went on, the engine may close it
-  logic     [NUM_WAYS-1:0] m_busy;
-  longint                  m_next_rank;
-  int                      m_rr_last;
-  bit                      m_hold;
-  int                      m_hold_trk;
+  // A victim decided in F2 is opened one cycle later and counts as taken from its F2 cycle on.
+  bit m_open[NUM_TRK];
+  trk_req_t m_req[NUM_TRK];
+  bit m_internal[NUM_TRK];
+  longint m_rank[NUM_TRK];
+  bit m_holds[NUM_TRK];
+  int m_way[NUM_TRK];
+  bit m_parked[NUM_TRK];
+  bit m_ready[NUM_TRK];
+  bit m_watch[NUM_TRK];
+  bit m_holders[NUM_TRK];
+  bit m_done[NUM_TRK];  // looked up and went on, the engine may close it
+  bit m_park_int[NUM_TRK];  // parked for want of an internal entry
+  bit m_woken[NUM_TRK];  // woken for an internal entry, not looked up yet
+  bit m_wake_event;
+  bit m_wake_passed;  // the wake event comes from a hand-on only
+  int m_wake_last;
+  bit m_pend;  // victim decided last cycle, opened this cycle
+  int m_pend_trk;
+  logic [LINE_ADDR_W-1:0] m_pend_line;
+  logic [NUM_WAYS-1:0] m_busy;
+  longint m_next_rank;
+  int m_rr_last;
+  bit m_hold;
+  int m_hold_trk;
 
   function automatic logic [LINE_ADDR_W-1:0] m_line(int i);
     return line_of(m_req[i].addr);
@@ -82,13 +91,17 @@ module tb_tracker_table;
     return n;
   endfunction
 
+  function automatic bit m_free(int i);
+    return !m_open[i] && !(m_pend && m_pend_trk == i);
+  endfunction
+
   function automatic int m_lowest_free();
-    for (int i = 0; i < NUM_TRK; i++) if (!m_open[i]) return i;
+    for (int i = 0; i < NUM_TRK; i++) if (m_free(i)) return i;
     return -1;
   endfunction
 
   function automatic int m_highest_free();
-    for (int i = NUM_TRK - 1; i >= 0; i--) if (!m_open[i]) return i;
+    for (int i = NUM_TRK - 1; i >= 0; i--) if (m_free(i)) return i;
     return -1;
   endfunction
 
@@ -97,9 +110,7 @@ module tb_tracker_table;
   endfunction
 
   function automatic bit m_int_free_valid();
-    if (m_internal_held() >= INTERNAL_TRK) return 1'b0;
-    if (m_lowest_free() < 0) return 1'b0;
-    return (m_lowest_free() != m_highest_free()) || (m_agent_slots() == 0);
+    return m_internal_held() + int'(m_pend) < INTERNAL_TRK;
   endfunction
 
   // held choice first, then the first ready entry after the last one taken
@@ -122,14 +133,22 @@ module tb_tracker_table;
       m_watch[i]    = 0;
       m_holders[i]  = 0;
       m_done[i]     = 0;
+      m_park_int[i] = 0;
+      m_woken[i]    = 0;
       m_rank[i]     = 0;
       m_req[i]      = '0;
     end
-    m_busy      = '0;
-    m_next_rank = 1;
-    m_rr_last   = NUM_TRK - 1;
-    m_hold      = 0;
-    m_hold_trk  = 0;
+    m_wake_event  = 0;
+    m_wake_passed = 0;
+    m_wake_last   = NUM_TRK - 1;
+    m_pend        = 0;
+    m_pend_trk    = 0;
+    m_pend_line   = '0;
+    m_busy        = '0;
+    m_next_rank   = 1;
+    m_rr_last     = NUM_TRK - 1;
+    m_hold        = 0;
+    m_hold_trk    = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -141,6 +160,7 @@ module tb_tracker_table;
   int checks;
   bit allocs_on;
   int p_close;  // per mille, per closable entry and cycle
+  int p_int_close;  // per mille, per internal entry and cycle
   int p_alloc;  // percent
   int p_take;  // percent, F0 takes an offered re-issue
   int p_no_way;  // percent of lookups that go on without holding a way
@@ -170,6 +190,7 @@ module tb_tracker_table;
   bit in_victim;
   int in_victim_trk;
   logic [LINE_ADDR_W-1:0] in_victim_line;
+  bit in_int_free;  // int_free_valid as the engine saw it in this F2 cycle
   bit in_f1_valid;
   logic [SET_W-1:0] in_f1_set;
 
@@ -182,10 +203,14 @@ module tb_tracker_table;
   int c_victim_chain;
   int c_victim_ready_head;
   int c_victim_on_release;
-  int c_victim_alloc;
+  int c_victim_pair;
+  int c_alloc_at_victim_open;
   int c_park;
   int c_park_release;
   int c_park_no_internal;
+  int c_int_wake;
+  int c_wake_passed;
+  int c_wake_after_pass;
   int c_multi_close;
   int c_slots_zero;
   int c_int_full;
@@ -233,13 +258,12 @@ module tb_tracker_table;
     return 1'b0;
   endfunction
 
-  // A victim line has no entry that looked it up, holds a way or is itself a victim. One closing in
-  // this cycle is let through, so that a victim also meets a chain head released in the same cycle.
+  // A victim line has no entry that holds a way or is itself a victim. An entry that went on without a
+  // way is let through and closed in the next cycle, when the victim is entered, so that a victim also
+  // meets a chain head released in its entry cycle.
   function automatic bit victim_ok(logic [LINE_ADDR_W-1:0] line);
     for (int j = 0; j < NUM_TRK; j++) begin
-      if (m_open[j] && !in_close[j] && m_line(
-              j
-          ) == line && (m_done[j] || m_holds[j] || m_internal[j])) begin
+      if (m_open[j] && !in_close[j] && m_line(j) == line && (m_holds[j] || m_internal[j])) begin
         return 1'b0;
       end
     end
@@ -306,14 +330,13 @@ module tb_tracker_table;
   // ---------------------------------------------------------------------------
   task automatic generate_inputs();
     int n_close;
-    bit victim_alloc;
 
     in_fire          = 0;
     in_take          = 0;
     in_decided       = 0;
     in_park          = 0;
     in_victim        = 0;
-    victim_alloc     = 0;
+    in_int_free      = m_int_free_valid();
     in_reissue_trk   = m_reissue_trk();
     in_reissue_valid = in_reissue_trk >= 0;
 
@@ -323,7 +346,14 @@ module tb_tracker_table;
       bit in_pipe;
       in_pipe = (p_f1_valid && p_f1_trk == i) || (p_f2_valid && p_f2_trk == i);
       in_close[i] = m_open[i] && (m_done[i] || m_internal[i]) && !m_waiting(i) && !in_pipe &&
-          ($urandom_range(999) < (m_internal[i] ? 4 * p_close : p_close));
+          ($urandom_range(999) < (m_internal[i] ? p_int_close : p_close));
+      if (m_pend && m_open[i] && m_done[i] && !m_internal[i] && m_line(
+              i
+          ) == m_pend_line && !m_waiting(
+              i
+          ) && !in_pipe) begin
+        in_close[i] = 1;
+      end
       if (in_close[i]) n_close++;
     end
     if (n_close > 1) c_multi_close++;
@@ -379,7 +409,7 @@ module tb_tracker_table;
         end
         if (in_victim) begin
           in_victim_trk = m_highest_free();
-          victim_alloc  = allocs_on && $urandom_range(3) == 0;
+          if (m_pend) c_victim_pair++;
         end
       end
     end
@@ -399,16 +429,10 @@ module tb_tracker_table;
     alloc_if.f0_ready = !in_take && !set_locked(set_of(line_of(in_req.addr))) &&
         $urandom_range(9) != 0;
 
-    // The set interlock would hold an allocation of the victim's set, so this case is forced.
-    if (victim_alloc && m_agent_slots() > 0 && !in_take) begin
-      in_req            = random_req(in_victim_line);
-      alloc_if.valid    = 1;
-      alloc_if.f0_ready = 1;
-    end
     alloc_if.req = in_req;
-    in_fire      = alloc_if.valid && alloc_if.f0_ready;
+    in_fire = alloc_if.valid && alloc_if.f0_ready;
     in_alloc_trk = m_lowest_free();
-    if (in_fire && in_victim && line_of(in_req.addr) == in_victim_line) c_victim_alloc++;
+    if (in_fire && m_pend) c_alloc_at_victim_open++;
 
     // DRIVE
     reissue_if.ready     = in_take;
@@ -447,10 +471,15 @@ module tb_tracker_table;
   // MODEL STEP
   // ---------------------------------------------------------------------------
   task automatic model_step();
-    bit                  prev_waiting  [NUM_TRK];
-    bit                  closed_waiting[NUM_TRK];
+    bit                  prev_waiting    [NUM_TRK];
+    bit                  closed_waiting  [NUM_TRK];
     bit                  release_all;
-    bit                  holders_next  [NUM_TRK];
+    bit                  way_park;
+    bit                  wake_next;
+    bit                  opened;
+    bit                  internal_closed;
+    int                  opened_trk;
+    bit                  holders_next    [NUM_TRK];
     logic [NUM_WAYS-1:0] busy_next;
 
     // busy ways of the F1 set, closing entries excluded
@@ -461,11 +490,43 @@ module tb_tracker_table;
       if (holders_next[i]) busy_next[m_way[i]] = 1;
     end
 
-    release_all = 0;
+    // only a lookup parked while int_free_valid was high waits on busy ways
+    way_park        = in_park && in_int_free;
+    release_all     = 0;
+    wake_next       = 0;
+    internal_closed = 0;
     for (int i = 0; i < NUM_TRK; i++) begin
-      if (in_close[i] && (m_watch[i] || (in_park && m_holders[i]) || m_internal[i]))
-        release_all = 1;
+      if (in_close[i] && (m_watch[i] || (way_park && m_holders[i]))) release_all = 1;
+      if (in_close[i] && m_internal[i]) begin
+        wake_next       = 1;
+        internal_closed = 1;
+      end
       prev_waiting[i] = m_waiting(i);
+    end
+
+    // A woken lookup that takes no internal entry in F2 hands its wake on.
+    if (p_f2_valid && m_woken[p_f2_trk]) begin
+      if (!in_victim && !(in_park && !in_int_free)) begin
+        wake_next = 1;
+        c_wake_passed++;
+      end
+      m_woken[p_f2_trk] = 0;
+    end
+
+    // one lookup parked for an internal entry is woken, round robin
+    if (m_wake_event) begin
+      for (int k = 1; k <= NUM_TRK; k++) begin
+        int i = (m_wake_last + k) % NUM_TRK;
+        if (m_park_int[i]) begin
+          m_park_int[i] = 0;
+          m_woken[i]    = 1;
+          m_ready[i]    = 1;
+          m_wake_last   = i;
+          c_int_wake++;
+          if (m_wake_passed) c_wake_after_pass++;
+          break;
+        end
+      end
     end
 
     // closes
@@ -478,19 +539,21 @@ module tb_tracker_table;
         m_ready[i]    = 0;
         m_watch[i]    = 0;
         m_done[i]     = 0;
+        m_park_int[i] = 0;
+        m_woken[i]    = 0;
       end
     end
 
     for (int i = 0; i < NUM_TRK; i++) closed_waiting[i] = m_waiting(i);
 
-    // victim goes in front of its line
-    if (in_victim) begin
+    // victim of the last cycle goes in front of its line
+    if (m_pend) begin
       longint rank;
       bit     found;
       found = 0;
       rank  = 0;
       for (int j = 0; j < NUM_TRK; j++) begin
-        if (m_open[j] && m_line(j) == in_victim_line && (!found || m_rank[j] < rank)) begin
+        if (m_open[j] && m_line(j) == m_pend_line && (!found || m_rank[j] < rank)) begin
           rank  = m_rank[j];
           found = 1;
         end
@@ -502,14 +565,19 @@ module tb_tracker_table;
         rank = m_next_rank++;
       end
       c_victim++;
-      m_open[in_victim_trk]     = 1;
-      m_internal[in_victim_trk] = 1;
-      m_req[in_victim_trk]      = '0;
-      m_req[in_victim_trk].op   = TOP_VICTIM;
-      m_req[in_victim_trk].addr = {in_victim_line, OFFSET_W'(0)};
-      m_rank[in_victim_trk]     = rank;
-      m_done[in_victim_trk]     = 1;
+      m_open[m_pend_trk]     = 1;
+      m_internal[m_pend_trk] = 1;
+      m_req[m_pend_trk]      = '0;
+      m_req[m_pend_trk].op   = TOP_VICTIM;
+      m_req[m_pend_trk].addr = {m_pend_line, OFFSET_W'(0)};
+      m_rank[m_pend_trk]     = rank;
+      m_done[m_pend_trk]     = 1;
     end
+    opened      = m_pend;
+    opened_trk  = m_pend_trk;
+    m_pend      = in_victim;
+    m_pend_trk  = in_victim_trk;
+    m_pend_line = in_victim_line;
 
     if (in_fire) begin
       m_open[in_alloc_trk]     = 1;
@@ -521,6 +589,8 @@ module tb_tracker_table;
       m_ready[in_alloc_trk]    = 0;
       m_watch[in_alloc_trk]    = 0;
       m_done[in_alloc_trk]     = 0;
+      m_park_int[in_alloc_trk] = 0;
+      m_woken[in_alloc_trk]    = 0;
     end
 
     if (in_decided) begin
@@ -530,7 +600,8 @@ module tb_tracker_table;
 
     // parking and its release
     if (in_park) begin
-      m_parked[in_park_trk] = 1;
+      if (way_park) m_parked[in_park_trk] = 1;
+      else m_park_int[in_park_trk] = 1;
       c_park++;
     end
     for (int i = 0; i < NUM_TRK; i++) begin
@@ -541,7 +612,7 @@ module tb_tracker_table;
           c_park_release++;
         end
         m_watch[i] = 0;
-      end else if (in_park && m_holders[i] && m_open[i]) begin
+      end else if (way_park && m_holders[i] && m_open[i]) begin
         m_watch[i] = 1;
       end
     end
@@ -553,7 +624,7 @@ module tb_tracker_table;
       bit now_waiting;
       bit is_new;
       now_waiting = m_waiting(i);
-      is_new      = (in_fire && i == in_alloc_trk) || (in_victim && i == in_victim_trk);
+      is_new      = (in_fire && i == in_alloc_trk) || (opened && i == opened_trk);
       if (!m_open[i] || is_new) continue;
       if (prev_waiting[i] && !closed_waiting[i] && now_waiting) c_victim_on_release++;
       if (prev_waiting[i] && !now_waiting) begin
@@ -562,10 +633,18 @@ module tb_tracker_table;
         else m_ready[i] = 1;
       end else if (!prev_waiting[i] && now_waiting) begin
         if (m_ready[i]) c_victim_ready_head++;
-        m_ready[i]  = 0;
-        m_parked[i] = 0;
+        if (m_woken[i]) begin
+          wake_next = 1;
+          c_wake_passed++;
+        end
+        m_ready[i]    = 0;
+        m_parked[i]   = 0;
+        m_park_int[i] = 0;
+        m_woken[i]    = 0;
       end
     end
+    m_wake_passed = wake_next && !internal_closed;
+    m_wake_event  = wake_next;
     if (in_fire) begin
       int len = 0;
       for (int j = 0; j < NUM_TRK; j++) if (m_open[j] && m_line(j) == line_of(in_req.addr)) len++;
@@ -643,12 +722,13 @@ module tb_tracker_table;
   endtask
 
   task automatic set_phase(phase_e p, int alloc_pct, int close_pm, int take_pct);
-    phase     = p;
-    p_alloc   = alloc_pct;
-    p_close   = close_pm;
-    p_take    = take_pct;
-    allocs_on = (p != PH_DRAIN);
-    p_no_way  = (p == PH_HOT_SET) ? 5 : 20;
+    phase       = p;
+    p_alloc     = alloc_pct;
+    p_close     = close_pm;
+    p_int_close = 4 * close_pm;
+    p_take      = take_pct;
+    allocs_on   = (p != PH_DRAIN);
+    p_no_way    = (p == PH_HOT_SET) ? 5 : 20;
   endtask
 
   task automatic drain();
@@ -701,6 +781,11 @@ module tb_tracker_table;
     set_phase(PH_WIDE, 60, 40, 80);
     run_cycles(500);
 
+    // FEW INTERNAL CLOSES, MANY LOOKUPS PARKED FOR ONE
+    set_phase(PH_WIDE, 70, 40, 80);
+    p_int_close = 8;
+    run_cycles(3000);
+
     // RESET IN MID-TRAFFIC
     set_phase(PH_HOT_SET, 70, 30, 70);
     run_cycles(400);
@@ -724,11 +809,15 @@ module tb_tracker_table;
     require(c_victim_chain, "victim in front of a waiting chain");
     require(c_victim_ready_head, "victim in front of a released head");
     require(c_victim_on_release, "victim in front of a head released in the same cycle");
-    require(c_victim_alloc, "allocation behind a victim in the same cycle");
+    require(c_victim_pair, "victims in two cycles in a row");
+    require(c_alloc_at_victim_open, "allocation in the cycle a victim opens");
     require(c_park, "parked lookup");
     require(c_park_release, "parked lookup released");
     require(c_all_busy, "all ways busy");
     require(c_park_no_internal, "parked for want of an internal entry");
+    require(c_int_wake, "lookup woken for an internal entry");
+    require(c_wake_passed, "wake handed on");
+    require(c_wake_after_pass, "lookup woken by a wake handed on");
     require(c_multi_close, "several closes in one cycle");
     require(c_slots_zero, "agent slots exhausted");
     require(c_int_full, "internal entries exhausted");
