@@ -78,8 +78,9 @@ Request path
 
 A request enters its agent's queue in the ingress. Each cycle the ingress offers the oldest eligible head
 to the tracker table and the filter. When the filter can take it (``f0_ready``), the head is allocated a
-tracker, compared against the line CAM and sent into F0 in the same cycle. Re-issued lookups win F0 over
-new allocations.
+tracker, compared against the line CAM and sent into F0 in the same cycle. A re-issued lookup that can
+enter F0 wins it over a new allocation. One held back by the set interlock or a bank lets the allocation
+take F0 in that cycle.
 
 =====  ======================================================================================
 Stage  Work
@@ -163,16 +164,19 @@ pointer, the way it holds busy, and parking state.
 - A lookup of an entry that is waiting when it reaches F2 is cancelled. It changes nothing in the filter
   apart from corrections. An entry released while its own lookup is in F1 goes on in F2 and is not queued
   again.
-- A victim is entered in the CAM in the F2 cycle that chooses it. It goes ahead of the undecided head of a
-  chain of its line, which is put back to waiting, or ahead of a same-cycle allocation of its line.
+- A victim chosen in F2 is registered and entered in the CAM in the F3 cycle. It goes ahead of the
+  undecided head of a chain of its line, which is put back to waiting. The set interlock keeps every
+  allocation of the victim's set out of F0 in the F2 and F3 cycles, so no allocation of its line can meet
+  it there. Registering the victim keeps the F2 decision off the table's free search and counters.
 - An entry that proceeds holding a way (hit or allocated) keeps that way busy until it closes. The busy
   ways of the set in F1 are computed from the table and registered for F2, where they are taken out of the
   victim choice.
-- A lookup that needs a victim and finds no candidate, or no internal entry free, is parked. The entries
-  holding busy ways of its set are watched, and the close of any watched entry or of any internal entry
-  re-issues every parked lookup. A lookup of another set may park again, which costs an F0 slot but saves
-  a set compare per pair of entries.
-- Re-issues are chosen round-robin and win F0 over new allocations.
+- A lookup that needs a victim and finds no candidate is parked, and the entries holding busy ways of its
+  set are watched. The close of a watched entry re-issues it.
+- A lookup that finds no internal entry free is parked for one. Each internal close wakes one such lookup,
+  round robin. A woken lookup that takes no internal entry in F2 hands the wake on, so a freed entry is
+  never left unused while lookups wait for it.
+- Re-issues are chosen round-robin. One that can enter F0 wins it over a new allocation.
 
 Request ingress
 ---------------

@@ -651,8 +651,7 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
 - Requests of one line, from any agents, are served in allocation order. A request allocated while another
   tracker of its line is open waits until that tracker closes, and is looked up then.
 - A victim is entered in the line CAM in the cycle its set is written. A request for the victim's line that
-  is allocated but not yet decided, or allocated in that same cycle, is put back to wait and is looked up
-  after the victim closes.
+  is allocated but not yet decided is put back to wait and is looked up after the victim closes.
 - Lookups of one set are serialized, and each sees the entry written by the one before. Lookups that wait
   for a busy way are repeated in no fixed order.
 - When a read of a set waits while a dirty line of that set is back-invalidated, the victim and the read

@@ -150,8 +150,8 @@ CP-C04   Far atomic on a line dirty in another cluster             not yet cover
 CP-C05   Uncorrectable filter error on a dirty line                not yet covered
 CP-C06   FwdData before SnpResp and after it                       ``fwd_order``
 CP-C07   InvAcks before and after the CompData                     reached by ``flows``, not required
-CP-C08   Victim entered ahead of a waiting chain, of a released    ``tracker_table``
-         head, of a same-cycle allocation
+CP-C08   Victim entered ahead of a waiting chain and of a          ``tracker_table``
+         released head
 CP-C09   New request retried while its cluster holds a             ``req_ingress``
          reservation
 CP-C10   I/O head using its reservation, port at its limit         ``req_ingress``
@@ -257,7 +257,7 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
        Closes, re-issues, decisions and parks only of open entries that do not wait
    * - ``eh_filter_pipe_sva``
      - ``eh_filter_pipe``
-     - Nothing before initialization, which takes 1,024 cycles on all banks. Re-issue wins F0. Set
+     - Nothing before initialization, which takes 1,024 cycles on all banks. A re-issue that can enter wins F0. Set
        interlock. An F3 write owns its bank. One read a cycle. One tag match, hits and free ways never ERR,
        legal victims
    * - ``eh_protocol_engine_sva``

@@ -4,7 +4,7 @@ interface eh_alloc_if;
 
   logic valid;  // ingress offers its oldest eligible head
   trk_req_t req;
-  logic f0_ready;  // F0 takes it this cycle: no re-issue, set interlock and bank free
+  logic f0_ready;  // F0 takes it this cycle: no re-issue that can enter, set interlock and bank free
   logic [TRK_W-1:0] trk;  // tracker the head gets, valid while agent_slots is not zero
   logic [TRK_W:0] agent_slots;  // trackers agents may still take, registered
   logic init_done;  // filter initialization over, nothing is accepted before

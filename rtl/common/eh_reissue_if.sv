@@ -1,4 +1,4 @@
-// Released chain waiters and parked lookups going back into F0; wins over new allocations.
+// Released chain waiters and parked lookups going back into F0, ahead of new allocations when they can enter.
 interface eh_reissue_if;
   import eh_pkg::*;
 

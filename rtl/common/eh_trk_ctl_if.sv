@@ -8,7 +8,7 @@ interface eh_trk_ctl_if;
   logic [WAY_W-1:0] decided_way;
   logic park_valid;
   logic [TRK_W-1:0] park_trk;
-  logic victim_valid;  // open victim_line on int_free_trk, entered in the CAM
+  logic victim_valid;  // open victim_line on int_free_trk in the next cycle, entered in the CAM
   logic [LINE_ADDR_W-1:0] victim_line;
   logic [WAY_W-1:0] victim_way;
   logic [NUM_TRK-1:0] close;  // trackers closing this cycle
