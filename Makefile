@@ -16,7 +16,7 @@ DEFS_datahandling := +define+EH_BUILD_DH
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test elab unit top-test model ci synth
+.PHONY: lint test elab unit top-test model ci synth mutants
 
 # LINT
 lint:
@@ -51,6 +51,10 @@ elab:
 	  echo "elab $$b"; \
 	  $(call ELAB_CHECK,rtl/eh_$$b.f,eh_hn_$$b); \
 	done
+
+# MUTANTS: each row of dv/mutants/mutants.tsv applied to a copy and run against its test
+mutants:
+	BUILD=$(BUILD) python3 dv/mutants/run.py $(MUTANT_ARGS)
 
 # MODEL CHECK, outside CI
 model:
