@@ -11,6 +11,10 @@ module tb_pe_flow;
   localparam int unsigned VICTIM_TRK = 31;
   localparam int unsigned TIMEOUT = 3000;
   localparam int unsigned LOAD_READS = 24;
+  localparam int unsigned RACE_ROUNDS = 8;
+  localparam int unsigned RACE_FIRST_TRK = 21;
+  localparam int unsigned RACE_LAST_TRK = 30;
+  localparam int unsigned LATE_DATA = 30;
 
   logic clk;
   logic rst_n;
@@ -278,6 +282,7 @@ module tb_pe_flow;
     logic         rdata_seen;
     logic         closed;
     logic         still_valid;
+    logic         wdata_in;
   } trk_log_t;
 
   trk_log_t    trk_log[NUM_TRK];
@@ -370,6 +375,9 @@ module tb_pe_flow;
       trk_log[mem_if.wr_trk].writes++;
       trk_log[mem_if.wr_trk].masked = mem_if.wr_masked;
       check("write line", mem_if.wr_line == line_of(trk_if.entry[mem_if.wr_trk].addr));
+      if (trk_if.entry[mem_if.wr_trk].op == TOP_IO_WRITE) begin
+        check("I/O write data in before the memory write", trk_log[mem_if.wr_trk].wdata_in);
+      end
       fork
         automatic int unsigned tt = int'(mem_if.wr_trk);
         complete_write(tt);
@@ -404,8 +412,14 @@ module tb_pe_flow;
 
   always @(posedge clk) begin
     for (int t = 0; t < NUM_TRK; t++) begin
+      if (rst_n && io_if.wdata_done[t]) begin
+        trk_log[t].wdata_in = 1'b1;
+      end
       if (rst_n && trk_if.close[t]) begin
         check("close of an open tracker", trk_if.open[t]);
+        if (trk_if.entry[t].op == TOP_IO_WRITE) begin
+          check("I/O write closes after its data", trk_log[t].wdata_in);
+        end
         trk_log[t].closed = 1'b1;
         trk_if.open[t] <= 1'b0;
       end
@@ -695,6 +709,245 @@ module tb_pe_flow;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // INTERLEAVED ALLOCATIONS
+  // ---------------------------------------------------------------------------
+  typedef enum int unsigned {
+    JOB_READ,
+    JOB_WRITE_MISS,
+    JOB_WRITE_SHARED,
+    JOB_WRITE_PARTIAL
+  } job_kind_e;
+
+  // cycles count from the first clock edge of a batch
+  typedef struct {
+    job_kind_e              kind;
+    int unsigned            trk;
+    logic [LINE_ADDR_W-1:0] line;
+    int unsigned            alloc_at;
+    int unsigned            decide_at;
+    int unsigned            data_at;
+  } job_t;
+
+  function automatic logic is_write(input job_kind_e kind);
+    return kind != JOB_READ;
+  endfunction
+
+  function automatic f2_lookup_t job_lookup(input job_kind_e kind);
+    case (kind)
+      JOB_WRITE_SHARED: return hit_lookup(FST_S, 8'h05);
+      JOB_WRITE_PARTIAL: return hit_lookup(FST_U, 8'h08);
+      default: return miss_lookup();
+    endcase
+  endfunction
+
+  function automatic job_t make_job(input job_kind_e kind, input int unsigned trk,
+                                    input logic [LINE_ADDR_W-1:0] line, input int unsigned alloc_at,
+                                    input int unsigned decide_at, input int unsigned data_at = 0);
+    job_t job;
+    job.kind      = kind;
+    job.trk       = trk;
+    job.line      = line;
+    job.alloc_at  = alloc_at;
+    job.decide_at = decide_at;
+    job.data_at   = data_at;
+    return job;
+  endfunction
+
+  function automatic trk_req_t job_entry(input job_t job);
+    trk_req_t req;
+    req = '0;
+    req.op = is_write(job.kind) ? TOP_IO_WRITE : TOP_READ_SHARED;
+    req.agent = is_write(job.kind) ? AGENT_W'(NUM_CLUSTERS + job.trk % NUM_IO_PORTS) :
+        AGENT_W'(job.trk % NUM_CLUSTERS);
+    req.txn_id = TXN_W'(job.trk);
+    req.addr = {job.line, 6'd0};
+    req.io_full = job.kind != JOB_WRITE_PARTIAL;
+    return req;
+  endfunction
+
+  function automatic int unsigned max_of(input int unsigned a, input int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  task automatic check_job(input job_t job);
+    int unsigned t;
+    t = job.trk;
+    check($sformatf("tracker %0d closes", t), trk_log[t].closed);
+    case (job.kind)
+      JOB_READ: begin
+        check("CompData SC from memory",
+              trk_log[t].reads == 1 && trk_log[t].grants == 1 && trk_log[t].grant_kind == DN_COMP_DATA &&
+              trk_log[t].grant_state == CST_SC && trk_log[t].writes == 0);
+      end
+      JOB_WRITE_MISS: begin
+        check("no snoop", total_snoops(t) == 0);
+      end
+      JOB_WRITE_SHARED: begin
+        check("one snoop to each sharer",
+              snoops_seen[t][0] == 1 && snoops_seen[t][2] == 1 && total_snoops(t) == 2);
+        check("SnpInv", snoop_op[t][0] == SNP_INV && snoop_op[t][2] == SNP_INV);
+        check("sharer 0 invalidated", state_of(job.line, 0) == CST_I);
+        check("sharer 2 invalidated", state_of(job.line, 2) == CST_I);
+      end
+      JOB_WRITE_PARTIAL: begin
+        check("SnpUnique to the owner",
+              snoops_seen[t][3] == 1 && snoop_op[t][3] == SNP_UNIQUE && total_snoops(t) == 1);
+      end
+      default: begin
+      end
+    endcase
+    if (is_write(job.kind)) begin
+      check("data, one write, ordered, answered",
+            trk_log[t].wdata_in && trk_log[t].writes == 1 && trk_log[t].reads == 0 &&
+            trk_log[t].ordered == 1 && trk_log[t].wr_resps == 1);
+      check("masked only for a partial write of a clean line",
+            trk_log[t].masked == (job.kind == JOB_WRITE_PARTIAL));
+    end
+  endtask
+
+  // Allocations, lookups and I/O write data land on the cycles each job names, so a tracker can see
+  // other allocations between its own allocation and its lookup, and its data on either side of the lookup.
+  task automatic run_jobs(input job_t jobs[$]);
+    int unsigned last;
+    int unsigned waited;
+    logic        all_closed;
+
+    // PREPARE
+    last = 0;
+    foreach (jobs[j]) begin
+      trk_log[jobs[j].trk] = '{default: '0, grant_kind: DN_COMP, grant_state: CST_I};
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        snoops_seen[jobs[j].trk][c] = 0;
+      end
+      if (jobs[j].kind == JOB_WRITE_SHARED) begin
+        cache[key(jobs[j].line, 0)] = CST_SC;
+        cache[key(jobs[j].line, 2)] = CST_SC;
+      end
+      if (jobs[j].kind == JOB_WRITE_PARTIAL) begin
+        cache[key(jobs[j].line, 3)] = CST_UC;
+      end
+      last = max_of(last, max_of(jobs[j].decide_at, is_write(jobs[j].kind) ? jobs[j].data_at : 0));
+    end
+
+    // SCHEDULE
+    pipe.get(1);
+    @(posedge clk);
+    for (int unsigned cycle = 0; cycle <= last; cycle++) begin
+      // wdata_pending set now is driven from the next falling edge, so it is seen at this cycle's edge
+      foreach (jobs[j]) begin
+        if (is_write(jobs[j].kind) && (jobs[j].data_at == cycle)) begin
+          wdata_pending[jobs[j].trk] = 1'b1;
+        end
+      end
+
+      @(negedge clk);
+      alloc_if.valid = 1'b0;
+      f2_if.valid    = 1'b0;
+      foreach (jobs[j]) begin
+        if (is_write(jobs[j].kind) && (jobs[j].data_at == cycle)) begin
+          check("nothing written or answered before the data",
+                trk_log[jobs[j].trk].writes == 0 && trk_log[jobs[j].trk].wr_resps == 0 &&
+                !trk_log[jobs[j].trk].closed);
+        end
+        if (jobs[j].alloc_at == cycle) begin
+          trk_if.entry[jobs[j].trk] = job_entry(jobs[j]);
+          trk_if.open[jobs[j].trk]  = 1'b1;
+          alloc_if.valid            = 1'b1;
+          alloc_if.f0_ready         = 1'b1;
+          alloc_if.trk              = TRK_W'(jobs[j].trk);
+          alloc_if.req              = trk_if.entry[jobs[j].trk];
+        end
+        if (jobs[j].decide_at == cycle) begin
+          f2_if.valid  = 1'b1;
+          f2_if.lk     = job_lookup(jobs[j].kind);
+          f2_if.lk.trk = TRK_W'(jobs[j].trk);
+          f2_if.lk.req = trk_if.entry[jobs[j].trk];
+        end
+      end
+
+      @(posedge clk);
+      foreach (jobs[j]) begin
+        if (jobs[j].decide_at == cycle) begin
+          check("proceeds", f2_if.outcome == F2_PROCEED);
+        end
+      end
+    end
+    @(negedge clk);
+    alloc_if.valid = 1'b0;
+    f2_if.valid    = 1'b0;
+    pipe.put(1);
+
+    // COMPLETION
+    waited = 0;
+    do begin
+      all_closed = 1'b1;
+      foreach (jobs[j]) begin
+        all_closed &= trk_log[jobs[j].trk].closed;
+      end
+      if (!all_closed) begin
+        @(posedge clk);
+        waited++;
+      end
+    end while (!all_closed && (waited < TIMEOUT));
+    foreach (jobs[j]) begin
+      check_job(jobs[j]);
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic races();
+    job_t        jobs  [$];
+    job_t        job;
+    int unsigned pool  [$];
+    int unsigned count;
+
+    // An allocation of another tracker must not drop write data that came in before the lookup.
+    test = "I/O write data before the lookup, another allocation between";
+    jobs.delete();
+    jobs.push_back(make_job(JOB_WRITE_MISS, 25, 26'h3000, 0, 3, 1));
+    jobs.push_back(make_job(JOB_READ, 26, 26'h3001, 2, 4));
+    run_jobs(jobs);
+
+    // The second write must wait for its own data, not take the first one's.
+    test = "two I/O writes on one tracker, the second one's data late";
+    jobs.delete();
+    jobs.push_back(make_job(JOB_WRITE_MISS, 27, 26'h3002, 0, 2, 1));
+    run_jobs(jobs);
+    jobs.delete();
+    jobs.push_back(make_job(JOB_WRITE_SHARED, 27, 26'h3003, 0, 2, 2 + LATE_DATA));
+    run_jobs(jobs);
+
+    // RANDOM ROUNDS
+    for (int round = 0; round < RACE_ROUNDS; round++) begin
+      test = $sformatf("interleaved allocations, round %0d", round);
+      pool.delete();
+      for (int unsigned t = RACE_FIRST_TRK; t <= RACE_LAST_TRK; t++) begin
+        pool.push_back(t);
+      end
+      pool.shuffle();
+      jobs.delete();
+      count = $urandom_range(2, 4);
+      for (int j = 0; j < count; j++) begin
+        job.kind      = ($urandom_range(3) == 0) ? JOB_READ : job_kind_e'($urandom_range(3, 1));
+        job.trk       = pool[j];
+        job.line      = 26'h3100 + LINE_ADDR_W'(round * 8 + j);
+        job.alloc_at  = (j == 0) ? 0 : jobs[j-1].alloc_at + $urandom_range(3, 1);
+        job.decide_at = job.alloc_at + 2 + $urandom_range(4);
+        if (j != 0) begin
+          job.decide_at = max_of(job.decide_at, jobs[j-1].decide_at + 1);
+        end
+        if ($urandom_range(1) == 0) begin
+          job.data_at = $urandom_range(job.decide_at, job.alloc_at + 1);
+        end else begin
+          job.data_at = job.decide_at + $urandom_range(LATE_DATA, 1);
+        end
+        jobs.push_back(job);
+      end
+      run_jobs(jobs);
+    end
+  endtask
+
   initial begin
     passed              = 0;
     failed              = 0;
@@ -723,6 +976,7 @@ module tb_pe_flow;
       credit_owed[c] = SNP_CREDITS;
     end
     directed();
+    races();
     load();
     repeat (20) @(posedge clk);
     check("no snoop left", snp_if.pending == '0);
