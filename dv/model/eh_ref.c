@@ -48,6 +48,8 @@ typedef struct {
   uint8_t state[MAX_CLUSTERS];
   int owner;                  /* cluster granted U, or -1 */
   int owner_pending;          /* data of an ex-owner still in flight */
+  uint8_t inv_due;            /* holders an I/O write that reached memory has yet to invalidate */
+  int inv_due_cycle;
 } line_t;
 
 static line_t *line_table;
@@ -66,7 +68,7 @@ typedef struct {
 } request_t;
 
 /* TRANSACTIONS */
-enum { TK_UNKNOWN, TK_CLUSTER };
+enum { TK_UNKNOWN, TK_CLUSTER, TK_IO_READ, TK_IO_WRITE };
 
 typedef struct {
   int open;
@@ -91,8 +93,13 @@ typedef struct {
   uint8_t snp_held[MAX_CLUSTERS];
   uint8_t snp_dirty[MAX_CLUSTERS];
   uint8_t snp_beats[MAX_CLUSTERS];    /* next data beat expected */
+  uint8_t snp_pending[MAX_CLUSTERS];  /* the snoop took the owner's data in flight */
+  uint8_t snp_owner_in[MAX_CLUSTERS]; /* the owner's answer has given the line back */
+  line_value_t owner_before;          /* the line's value before the owner's answer */
   line_value_t snp_data[MAX_CLUSTERS];
   int fwd_state;
+  int named_cluster;                  /* requester a SnpInv named, before the tracker is bound */
+  int named_txn;
   int inv_sent;                       /* SnpInv to clusters other than the requester */
   int invack_received;
   int invack_relayed;
@@ -104,6 +111,7 @@ typedef struct {
   int ack_count;
   int compdata_beats;                 /* mask of beats sent */
   int compack;
+  int granted;                        /* 0 none, 1 shared, 2 unique */
   int dbid;
   int wb_was_owner;
   int wd_beats;
@@ -127,6 +135,10 @@ typedef struct {
   int need_write;                     /* dirty data taken that memory must receive */
   line_value_t slot;
   uint8_t slot_source[BEATS];         /* 0 none, 1 memory, 2 cluster */
+
+  /* I/O read */
+  int io_r_beats;
+  int io_r_expected;
 } trk_t;
 
 /* I/O WRITES AND READS */
@@ -341,11 +353,23 @@ static void check_single_writer(line_t *l, int cluster) {
     ERR_LINE(cluster, l->line, "line held unique by %d and shared by %d clusters at once", unique, shared);
 }
 
+/* the line is used again while a holder has not been sent the SnpInv of an earlier I/O write */
+static void inv_due_check(line_t *l, const char *what) {
+  int c;
+  if (!l->inv_due) return;
+  for (c = 0; c < num_clusters; c++)
+    if ((l->inv_due >> c) & 1)
+      ERR_LINE(c, l->line, "%s while cluster %d still holds the line that an I/O write replaced in cycle %d", what, c,
+               l->inv_due_cycle);
+  l->inv_due = 0;
+}
+
 /* TRANSACTION STATE */
 static void trk_reset(trk_t *t) {
   memset(t, 0, sizeof *t);
   t->req_cluster = -1;
   t->req_op = -1;
+  t->named_cluster = -1;
   memset(t->snp_op, -1, sizeof t->snp_op);
 }
 
@@ -399,8 +423,36 @@ static int completion_done(const trk_t *t) {
 
 static int trk_done(const trk_t *t) {
   if (!snoops_done(t) || !memory_done(t)) return 0;
-  if (t->kind == TK_CLUSTER) return completion_done(t);
-  return 1;
+  switch (t->kind) {
+    case TK_CLUSTER: return completion_done(t);
+    case TK_IO_READ: return t->io_r_expected > 0 && t->io_r_beats >= t->io_r_expected;
+    case TK_IO_WRITE: return t->aw && t->b;
+    default: return 1;
+  }
+}
+
+static int atomic_waits_for_line(uint32_t line);
+static int others_hold(const line_t *l, int requester, int unique_only);
+
+/*
+ * A transaction of unknown kind that only invalidated (SnpInv, SnpUnique) and read no memory is a victim or an
+ * I/O write whose memory write has not started. It has nothing left to send once its answers and its write are
+ * in, so it is closed then; a later message on its htid starts a new transaction.
+ */
+static int trk_victim_done(const trk_t *t) {
+  int c, snooped = 0;
+  if (t->kind != TK_UNKNOWN || !t->line_known || t->ar) return 0;
+  for (c = 0; c < num_clusters; c++) {
+    if (t->snp_op[c] < 0) continue;
+    if (t->snp_op[c] != SNP_INV && t->snp_op[c] != SNP_UNIQUE) return 0;
+    snooped = 1;
+  }
+  if (!snooped || !snoops_done(t) || !memory_done(t)) return 0;
+  if (t->named_cluster >= 0) {
+    const request_t *r = &requests[t->named_cluster][t->named_txn];
+    if (r->valid && r->htid < 0) return 0;
+  }
+  return !atomic_waits_for_line(t->line);
 }
 
 static const char *trk_missing(const trk_t *t, char *buf, size_t size) {
@@ -413,6 +465,8 @@ static const char *trk_missing(const trk_t *t, char *buf, size_t size) {
   if (t->ar && t->r_beats < BEATS && n < size) n += (size_t)snprintf(buf + n, size - n, " memory read data,");
   if ((t->aw || t->need_write) && !t->b && n < size)
     n += (size_t)snprintf(buf + n, size - n, " memory write and its response,");
+  if (t->kind == TK_IO_READ && t->io_r_beats < t->io_r_expected && n < size)
+    n += (size_t)snprintf(buf + n, size - n, " I/O read data,");
   if (t->kind == TK_CLUSTER && !completion_done(t) && n < size) {
     if (t->comp_count == 0 && !t->dbid)
       n += (size_t)snprintf(buf + n, size - n, " completion,");
@@ -468,7 +522,7 @@ static void check_flow(int htid, trk_t *t) {
                req_name[t->req_op], requester, want < 0 ? "no snoop" : snp_name[want], c, st_name[t->snap[c]],
                t->snp_op[c] < 0 ? "none" : snp_name[t->snp_op[c]]);
     }
-    if (t->snp_op[c] >= SNP_FWD_SHARED && t->snp_fwd[c]) forwarded = 1;
+    if (t->snp_op[c] >= SNP_FWD_SHARED && (t->snp_fwd[c] || t->snp_beats[c] == BEATS)) forwarded = 1;
   }
 
   if (t->req_op == REQ_READ_SHARED || plain_read) {
@@ -490,25 +544,47 @@ static void check_flow(int htid, trk_t *t) {
   if (t->req_op == REQ_EVICT && t->aw) ERR_LINE(requester, t->line, "htid %d Evict wrote memory", htid);
 }
 
+/* a grant is checked once the transaction has sent and collected all its snoops, in whatever order */
+static void grant_check(int htid, const trk_t *t) {
+  line_t *l = line_get(t->line);
+  int unique = t->granted == 2;
+  int other = others_hold(l, t->req_cluster, !unique);
+  if (other >= 0)
+    ERR_LINE(t->req_cluster, t->line, "htid %d granted %s while cluster %d still holds the line %s without a snoop",
+             htid, unique ? "unique" : "shared", other, st_name[l->state[other]]);
+  check_single_writer(l, t->req_cluster);
+}
+
+static const char *trk_kind_name(const trk_t *t) {
+  switch (t->kind) {
+    case TK_CLUSTER: return req_name[t->req_op];
+    case TK_IO_READ: return "I/O read";
+    case TK_IO_WRITE: return "I/O write";
+    default: return "home-internal or I/O";
+  }
+}
+
 static void trk_close(int htid, const char *why) {
   trk_t *t = &trk[htid];
   char missing[256];
   if (!t->open) return;
   if (!trk_done(t)) {
     ERR(t->req_cluster, "htid %d (line 0x%07x, opened cycle %d, %s) %s with%s outstanding", htid, t->line,
-        t->first_cycle, t->kind == TK_CLUSTER ? req_name[t->req_op] : "home-internal or I/O", why,
-        trk_missing(t, missing, sizeof missing));
+        t->first_cycle, trk_kind_name(t), why, trk_missing(t, missing, sizeof missing));
     if (t->kind == TK_CLUSTER && snoops_done(t) && t->comp_count) check_flow(htid, t);
   } else if (t->kind == TK_CLUSTER) {
     check_flow(htid, t);
   }
+  if (t->granted && snoops_done(t)) grant_check(htid, t);
   if (t->ar && t->r_beats < BEATS) mem_ar_open[htid] = 0;
   trace("htid %d closed (%s)", htid, why);
   trk_reset(t);
 }
 
 static void trk_retire_if_done(int htid) {
-  if (trk[htid].open && trk[htid].kind == TK_CLUSTER && trk_done(&trk[htid])) trk_close(htid, "closed");
+  trk_t *t = &trk[htid];
+  if (!t->open) return;
+  if ((t->kind != TK_UNKNOWN && trk_done(t)) || trk_victim_done(t)) trk_close(htid, "closed");
 }
 
 /*
@@ -521,12 +597,25 @@ static trk_t *trk_for_output(int htid, int has_line, uint32_t line, int cluster,
   if (t->open) {
     if (has_line && t->line_known && t->line != line) conflict = 1;
     if (cluster >= 0 && t->kind == TK_CLUSTER && (t->req_cluster != cluster || t->req_txn != txn)) conflict = 1;
-    if (cluster >= 0 && t->kind == TK_UNKNOWN && t->line_known && trk_done(t) && !t->ar) conflict = 1;
+    if (cluster >= 0 && (t->kind == TK_IO_READ || t->kind == TK_IO_WRITE)) conflict = 1;
+    if (cluster >= 0 && t->kind == TK_UNKNOWN && t->line_known && trk_done(t) && !t->ar &&
+        (t->named_cluster != cluster || t->named_txn != txn))
+      conflict = 1;
     if (conflict) trk_close(htid, "reused");
   }
   if (!t->open) trk_open(htid);
   if (has_line && !t->line_known) trk_set_line(t, line);
   return t;
+}
+
+/* a request that a SnpInv seemed to name was retried or bound elsewhere, so that tracker was not its own */
+static void unname_request(int cluster, int txn, int except_htid) {
+  int h;
+  for (h = 0; h < NUM_TRK; h++) {
+    if (h == except_htid || !trk[h].open || trk[h].named_cluster != cluster || trk[h].named_txn != txn) continue;
+    trk[h].named_cluster = -1;
+    trk_retire_if_done(h);
+  }
 }
 
 static int bind_request(int htid, trk_t *t, int cluster, int txn) {
@@ -545,7 +634,52 @@ static int bind_request(int htid, trk_t *t, int cluster, int txn) {
   t->atomic_op = r->atomic_op;
   t->atomic_size = r->atomic_size;
   r->htid = htid;
+  unname_request(cluster, txn, htid);
   return 1;
+}
+
+static int atomic_waits_for_line(uint32_t line) {
+  int c, x;
+  for (c = 0; c < num_clusters; c++)
+    for (x = 0; x < NUM_TXN; x++) {
+      const request_t *r = &requests[c][x];
+      if (r->valid && r->opcode == REQ_ATOMIC && r->htid < 0 && (r->addr >> 6) == line) return 1;
+    }
+  return 0;
+}
+
+static uint32_t axi_beat_addr(const axi_burst_t *b, int beat);
+static uint32_t axi_lanes(const axi_burst_t *b, int beat);
+
+/* bytes of a line that an accepted AXI burst writes */
+static uint64_t burst_line_mask(const axi_burst_t *b, uint32_t line) {
+  uint64_t mask = 0;
+  int k;
+  for (k = 0; k <= b->len; k++) {
+    uint32_t addr = axi_beat_addr(b, k);
+    if ((addr >> 6) != line) continue;
+    mask |= (uint64_t)axi_lanes(b, k) << (addr & 0x30);
+  }
+  return mask;
+}
+
+/* an I/O write that covers the whole line is accepted and has not reached memory yet */
+static int io_full_write_pending(uint32_t line) {
+  const io_write_t *w;
+  int p, k;
+  for (w = io_pending; w; w = w->next)
+    if (w->line == line && w->mask == ~0ull) return 1;
+  for (p = 0; p < num_io_ports; p++) {
+    const io_port_t *port = &io_ports[p];
+    for (k = port->aw_head; k != port->aw_tail; k++)
+      if (burst_line_mask(&port->aw[k % AXI_QUEUE], line) == ~0ull) return 1;
+  }
+  return 0;
+}
+
+static void request_done(int cluster, int txn, int htid) {
+  request_t *r = &requests[cluster][txn];
+  if (r->htid == htid) r->valid = 0;
 }
 
 /* SETUP */
@@ -673,12 +807,25 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
     }
   }
 
-  /* forwards and SnpInv name the requester */
-  if ((opcode == SNP_FWD_SHARED || opcode == SNP_FWD_UNIQUE || opcode == SNP_INV) && req_agent < num_clusters &&
-      req_agent >= 0 && t->kind == TK_UNKNOWN) {
+  /*
+   * A forward names its requester, so it binds the tracker at once. A SnpInv names one only for ReadUnique and
+   * CleanUnique, and the field is 0 otherwise, so a victim's SnpInv looks like one for cluster 0 txn 0. The name
+   * is kept aside and the tracker is bound by the relayed InvAck or the completion.
+   */
+  if (req_agent >= 0 && req_agent < num_clusters && t->kind == TK_UNKNOWN) {
     request_t *r = &requests[req_agent][req_txn & (NUM_TXN - 1)];
-    if (r->valid && (r->addr >> 6) == line && r->htid < 0) bind_request(htid, t, req_agent, req_txn);
+    int waiting = r->valid && (r->addr >> 6) == line && r->htid < 0;
+    if (waiting && opcode == SNP_FWD_SHARED && r->opcode == REQ_READ_SHARED)
+      bind_request(htid, t, req_agent, req_txn & (NUM_TXN - 1));
+    if (waiting && opcode == SNP_FWD_UNIQUE && (r->opcode == REQ_READ_UNIQUE || r->opcode == REQ_CLEAN_UNIQUE))
+      bind_request(htid, t, req_agent, req_txn & (NUM_TXN - 1));
+    if (opcode == SNP_INV && t->named_cluster < 0 && waiting && req_agent != cluster &&
+        (r->opcode == REQ_READ_UNIQUE || r->opcode == REQ_CLEAN_UNIQUE)) {
+      t->named_cluster = req_agent;
+      t->named_txn = req_txn & (NUM_TXN - 1);
+    }
   }
+  if (t->kind == TK_UNKNOWN && cluster == t->named_cluster) t->named_cluster = -1;
   if ((opcode == SNP_FWD_SHARED || opcode == SNP_FWD_UNIQUE)) {
     if (t->kind != TK_CLUSTER || t->req_cluster != req_agent)
       ERR_LINE(cluster, line, "htid %d %s names requester %d/%d, which has no request to this line", htid,
@@ -691,12 +838,12 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
   t->snp_op[cluster] = (int8_t)opcode;
   t->snp_was[cluster] = l->state[cluster];
   t->snp_beats[cluster] = 0;
-  if (opcode == SNP_INV && (t->kind != TK_CLUSTER || cluster != t->req_cluster)) t->inv_sent++;
+  if (opcode == SNP_INV && cluster != t->req_cluster) t->inv_sent++;
 
   /* the home drops or downgrades the holder when it snoops */
   switch (opcode) {
     case SNP_INV:
-      if (l->state[cluster] == ST_U)
+      if (l->state[cluster] == ST_U && !io_full_write_pending(line) && !((l->inv_due >> cluster) & 1))
         ERR_LINE(cluster, line, "SnpInv sent to the unique owner, whose dirty data would be dropped");
       l->state[cluster] = ST_I;
       break;
@@ -714,22 +861,32 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
   if ((opcode == SNP_FWD_SHARED || opcode == SNP_FWD_UNIQUE) && t->snp_was[cluster] != ST_U)
     ERR_LINE(cluster, line, "htid %d %s to a cluster that does not own the line (held %s)", htid,
              snp_name[opcode], st_name[t->snp_was[cluster]]);
+  if (opcode == SNP_INV || opcode == SNP_UNIQUE)
+    l->inv_due &= (uint8_t)~(1u << cluster);
+  else
+    inv_due_check(l, snp_name[opcode]);
+
+  /* a SnpInv answer carries no data, so the owner's copy is gone and a full-line I/O write replaces it */
   if (l->owner == cluster) {
     l->owner = -1;
-    l->owner_pending++;
+    if (opcode != SNP_INV) {
+      l->owner_pending++;
+      t->snp_pending[cluster] = 1;
+    }
   }
   return call_errors;
 }
 
 /* SNOOP ANSWERS */
+/* the owner's copy is at the home; a forwarded line counts once its four beats are in, before the SnpResp */
 static void owner_answered(trk_t *t, int cluster, const line_value_t *data) {
   line_t *l = line_get(t->line);
-  if (t->snp_was[cluster] != ST_U) return;
-  if (l->owner_pending > 0) l->owner_pending--;
-  if (data) {
-    l->val = *data;
-    if (t->snp_op[cluster] != SNP_FWD_UNIQUE) t->need_write |= t->snp_dirty[cluster];
-  }
+  if (t->snp_was[cluster] != ST_U || t->snp_owner_in[cluster]) return;
+  t->snp_owner_in[cluster] = 1;
+  if (t->snp_pending[cluster] && l->owner_pending > 0) l->owner_pending--;
+  t->snp_pending[cluster] = 0;
+  t->owner_before = l->val;
+  if (data) l->val = *data;
 }
 
 static void snoop_finish(int htid, trk_t *t, int cluster) {
@@ -747,12 +904,13 @@ static void snoop_finish(int htid, trk_t *t, int cluster) {
   }
   t->snp_done[cluster] = 1;
   l = line_get(t->line);
+  owner_answered(t, cluster, has_data ? &t->snp_data[cluster] : NULL);
   if (has_data && op >= SNP_FWD_SHARED && t->snp_was[cluster] == ST_U && !t->snp_dirty[cluster] &&
-      value_differs(&l->val, &t->snp_data[cluster]))
+      value_differs(&t->owner_before, &t->snp_data[cluster]))
     ERR_LINE(cluster, t->line, "htid %d FwdData from a clean owner differs from the line's last value", htid);
+  if (has_data && op != SNP_FWD_UNIQUE && t->snp_was[cluster] == ST_U) t->need_write |= t->snp_dirty[cluster];
   if ((op == SNP_SHARED || op == SNP_FWD_SHARED) && !t->snp_held[cluster] && l->state[cluster] == ST_S)
     l->state[cluster] = ST_I;
-  owner_answered(t, cluster, has_data ? &t->snp_data[cluster] : NULL);
   trace("htid %d snoop of cluster %d answered", htid, cluster);
 }
 
@@ -781,7 +939,7 @@ int eh_ref_rsp_up(int cluster, int opcode, int htid, int held, int dirty, int fw
           ERR_LINE(cluster, t->line, "CompAck for htid %d after %d of %d InvAcks", htid, t->invack_relayed,
                    t->ack_count);
         t->compack = 1;
-        requests[cluster][t->req_txn].valid = 0;
+        request_done(cluster, t->req_txn, htid);
       }
       break;
     case RSPU_INV_ACK:
@@ -863,6 +1021,7 @@ int eh_ref_dat_up(int cluster, int opcode, int htid, int beat, int state, int di
         ERR_LINE(cluster, t->line, "SnpRespData from a cluster that did not own the line");
       t->snp_beats[cluster]++;
       if (t->snp_beats[cluster] == BEATS) {
+        if (fwd) owner_answered(t, cluster, &t->snp_data[cluster]);
         snoop_finish(htid, t, cluster);
       }
       break;
@@ -892,7 +1051,7 @@ int eh_ref_dat_up(int cluster, int opcode, int htid, int beat, int state, int di
           l->val = t->wd;
           t->need_write = 1;
         }
-        requests[cluster][t->req_txn].valid = 0;
+        request_done(cluster, t->req_txn, htid);
       }
       break;
     case DATU_ATOMIC_DATA:
@@ -922,19 +1081,17 @@ static int others_hold(const line_t *l, int requester, int unique_only) {
   return -1;
 }
 
-static void grant(int htid, trk_t *t, int unique) {
+/* Comp may leave before the SnpInvs it counts, so the other holders are checked when the transaction closes */
+static void grant(trk_t *t, int unique) {
   line_t *l = line_get(t->line);
-  int requester = t->req_cluster;
-  int other = others_hold(l, requester, !unique);
-  if (other >= 0)
-    ERR_LINE(requester, t->line, "htid %d grants %s while cluster %d still holds the line %s without a snoop",
-             htid, unique ? "unique" : "shared", other, st_name[l->state[other]]);
-  l->state[requester] = unique ? ST_U : ST_S;
-  check_single_writer(l, requester);
+  inv_due_check(l, "grant");
+  l->state[t->req_cluster] = unique ? ST_U : ST_S;
+  t->granted = unique ? 2 : 1;
 }
 
 static trk_t *completion_target(int cluster, int txn_id, int htid, const char *what) {
-  trk_t *t = trk_for_output(htid, 0, 0, cluster, txn_id & (NUM_TXN - 1));
+  request_t *r = &requests[cluster][txn_id & (NUM_TXN - 1)];
+  trk_t *t = trk_for_output(htid, r->valid, r->addr >> 6, cluster, txn_id & (NUM_TXN - 1));
   if (!bind_request(htid, t, cluster, txn_id & (NUM_TXN - 1))) {
     ERR(cluster, "%s htid %d txn %d answers no outstanding request", what, htid, txn_id);
     return NULL;
@@ -967,6 +1124,7 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
         if (!r->allow_retry) ERR_LINE(cluster, r->addr >> 6, "RetryAck for a request sent without allow_retry");
         r->valid = 0;
         credits_owed[cluster]++;
+        unname_request(cluster, txn_id, -1);
       }
       return call_errors;
     case RSPD_PCRD_GRANT:
@@ -979,6 +1137,7 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
       return call_errors;
     case RSPD_INV_ACK:
       t = &trk[htid];
+      if (t->open && t->kind == TK_UNKNOWN) bind_request(htid, t, cluster, txn_id);
       if (!t->open || t->kind != TK_CLUSTER || t->req_cluster != cluster || t->req_txn != txn_id) {
         ERR(cluster, "relayed InvAck htid %d txn %d for no transaction of this requester", htid, txn_id);
         return call_errors;
@@ -1026,7 +1185,7 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
       if (l->state[cluster] != ST_S)
         ERR_LINE(cluster, t->line, "Comp without data for a CleanUnique from a cluster that holds %s",
                  st_name[l->state[cluster]]);
-      grant(htid, t, 1);
+      grant(t, 1);
       l->owner = cluster;
     } else {
       if (state != CST_I) ERR_LINE(cluster, t->line, "Comp for Evict carries state %d, not I", state);
@@ -1204,19 +1363,19 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
     if (t->req_op == REQ_READ_SHARED) {
       if (state != CST_SC) ERR_LINE(cluster, t->line, "CompData for ReadShared grants state %d, not SC", state);
       if (ack_count) ERR_LINE(cluster, t->line, "CompData for ReadShared carries ack_count %d", ack_count);
-      grant(htid, t, 0);
+      grant(t, 0);
     } else {
       int c, forwarded = -1;
       if (t->req_op == REQ_CLEAN_UNIQUE && l->state[cluster] == ST_S)
         ERR_LINE(cluster, t->line, "CompData for a CleanUnique from a cluster that still holds the line");
       for (c = 0; c < num_clusters; c++)
-        if (t->snp_op[c] == SNP_FWD_UNIQUE && t->snp_fwd[c] && t->snp_beats[c] == BEATS) forwarded = c;
+        if (t->snp_op[c] == SNP_FWD_UNIQUE && t->snp_beats[c] == BEATS) forwarded = c;
       if (forwarded >= 0 && state != t->fwd_state)
         ERR_LINE(cluster, t->line, "CompData state %d differs from the forwarded state %d", state, t->fwd_state);
       if (forwarded < 0 && state != CST_UC)
         ERR_LINE(cluster, t->line, "CompData for %s from memory grants state %d, not UC", req_name[t->req_op],
                  state);
-      grant(htid, t, 1);
+      grant(t, 1);
     }
   } else {
     t = &trk[htid];
@@ -1387,6 +1546,8 @@ static void memory_write_done(const mem_aw_t *aw) {
     if (t->atomic_err) ERR_LINE(t->req_cluster, l->line, "htid %d misaligned atomic wrote memory", aw->htid);
   }
 
+  inv_due_check(l, "memory write");
+
   /* an I/O write to this line, oldest per AXI ID first */
   if (!(t->open && t->kind == TK_CLUSTER) && io_candidates(l->line, cand, 16)) {
     for (i = 0; i < 16 && cand[i] && !matched; i++) {
@@ -1394,13 +1555,23 @@ static void memory_write_done(const mem_aw_t *aw) {
       if (!written_matches(&expected, write_byte, write_mask)) continue;
       if ((cand[i]->mask & ~write_mask) != 0) continue;
       matched = 1;
-      holder = others_hold(l, -1, 0);
-      if (holder >= 0)
-        ERR_LINE(holder, l->line, "I/O write reached memory while cluster %d still holds the line %s", holder,
-                 st_name[l->state[holder]]);
+
+      /*
+       * The write may reach memory while a SnpInv still waits for a snoop credit. Holders left then must be
+       * invalidated before anything else uses the line. A whole-line write replaces an owner's copy.
+       */
+      for (holder = 0; holder < num_clusters; holder++) {
+        if (l->state[holder] == ST_I) continue;
+        if (l->state[holder] == ST_U && cand[i]->mask != ~0ull)
+          ERR_LINE(holder, l->line, "partial I/O write reached memory while cluster %d still owns the line", holder);
+        l->inv_due |= (uint8_t)(1u << holder);
+        l->inv_due_cycle = now;
+      }
+      if (cand[i]->mask == ~0ull && l->owner >= 0 && (l->inv_due >> l->owner) & 1) l->owner = -1;
       if (!value_known(l))
         ERR_LINE(-1, l->line, "I/O write reached memory while the latest data is still at an owner");
       trace("I/O write port %d id %d matched by htid %d", cand[i]->port, cand[i]->id, aw->htid);
+      if (t->open && t->kind == TK_UNKNOWN) t->kind = TK_IO_WRITE;
       l->val = expected;
       io_remove(cand[i]);
     }
@@ -1471,6 +1642,7 @@ static void memory_write_drain(void) {
     if (w->last || beat >= aw->len) {
       memory_write_done(aw);
       trk[aw->htid].w_beats = BEATS;
+      trk_retire_if_done(aw->htid);
       mem_aw_head++;
       mem_w_beat = 0;
     } else {
@@ -1666,6 +1838,39 @@ int eh_ref_io_b(int port, int id, int resp) {
 }
 
 /* I/O READS */
+
+/*
+ * R beats carry no htid. Lines are served one transaction at a time, so the newest open transaction of the
+ * line that no cluster request owns is the one reading it; it closes once the burst's beats of the line are out.
+ */
+static void io_read_served(int port, const axi_burst_t *b, uint32_t line) {
+  int h, best = -1;
+  trk_t *t;
+  for (h = 0; h < NUM_TRK; h++) {
+    t = &trk[h];
+    if (!t->open || !t->line_known || t->line != line) continue;
+    if (t->kind != TK_UNKNOWN && t->kind != TK_IO_READ) continue;
+    if (t->kind == TK_IO_READ && t->io_r_beats >= t->io_r_expected) continue;
+    if (best >= 0 && trk[best].kind == TK_IO_READ) continue;
+    if (best < 0 || t->kind == TK_IO_READ || t->first_cycle >= trk[best].first_cycle) best = h;
+  }
+  if (best < 0) {
+    ERR_LINE(-1, line, "I/O port %d read data for a line that no transaction read or snooped", port);
+    return;
+  }
+  t = &trk[best];
+  if (t->kind == TK_UNKNOWN) {
+    int k;
+    t->kind = TK_IO_READ;
+    t->io_r_beats = 0;
+    t->io_r_expected = 0;
+    for (k = b->beat; k <= b->len; k++)
+      if ((axi_beat_addr(b, k) >> 6) == line) t->io_r_expected++;
+  }
+  t->io_r_beats++;
+  trk_retire_if_done(best);
+}
+
 int eh_ref_io_ar(int port, int id, uint32_t addr, int len, int size, int burst) {
   io_port_t *p;
   axi_burst_t *b;
@@ -1720,6 +1925,7 @@ int eh_ref_io_r(int port, int id, const uint32_t *data, int resp, int last) {
   beat = (int)((addr >> 4) & 3);
   if (last != (b->beat == b->len))
     ERR_LINE(-1, l->line, "I/O port %d RLAST %d on beat %d of a %d-beat burst", port, last, b->beat, b->len + 1);
+  inv_due_check(l, "I/O read data");
   if (!value_known(l)) {
     ERR_LINE(l->owner, l->line, "I/O port %d read data while the latest data is still at an owner", port);
   } else {
@@ -1731,6 +1937,7 @@ int eh_ref_io_r(int port, int id, const uint32_t *data, int resp, int last) {
     if (resp != (poisoned ? 2 : 0))
       ERR_LINE(-1, l->line, "I/O port %d read response %d for a beat whose poison is %d", port, resp, poisoned);
   }
+  io_read_served(port, b, l->line);
   b->beat++;
   while (p->ar_head != p->ar_tail && p->ar[p->ar_head % AXI_QUEUE].beat > p->ar[p->ar_head % AXI_QUEUE].len)
     p->ar_head++;
@@ -1750,6 +1957,8 @@ int eh_ref_end(void) {
     else
       trk_close(h, "left open at the end of the test");
   }
+  for (x = 0; x < (int)line_capacity; x++)
+    if (line_table[x].used) inv_due_check(&line_table[x], "end of test");
   for (c = 0; c < num_clusters; c++) {
     for (x = 0; x < NUM_TXN; x++) {
       request_t *r = &requests[c][x];

@@ -24,6 +24,8 @@ void eh_ref_set_verbose(int level);
  * eh_ref_cycle and returns the number of errors it found. Within a cycle the
  * messages into the home must be reported before the messages out of it,
  * because an input can cause an output in the same cycle but never the reverse.
+ * A cluster's RSP up and DAT up go before its REQ, because a cluster may reuse
+ * a txn_id in the cycle it sends the CompAck that ends the old request.
  * Data beats are 128 bits, word 0 holding bits 31:0.
  */
 

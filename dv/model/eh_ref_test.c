@@ -126,6 +126,51 @@ static void write_back(int cluster, int txn, int htid, uint32_t addr, unsigned s
   mem_write(htid, addr, seed, -1);
 }
 
+/* I/O bursts of one line */
+static void io_write_data(int port, int id, uint32_t addr, unsigned seed) {
+  uint32_t w[4];
+  int b;
+  eh_ref_io_aw(port, id, addr, 3, 4, 1);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(seed, b, w);
+    eh_ref_io_w(port, w, 0xffff, b == 3);
+    tick();
+  }
+}
+
+static void io_read_data(int port, int id, uint32_t addr, unsigned seed) {
+  uint32_t w[4];
+  int b;
+  for (b = 0; b < 4; b++) {
+    pattern(seed, b, w);
+    eh_ref_io_r(port, id, w, 0, b == 3);
+    tick();
+  }
+  (void)addr;
+}
+
+/* ReadUnique of a line nobody holds, leaving the requester owner */
+static void read_unique_miss(int cluster, int txn, int htid, uint32_t addr, unsigned seed) {
+  eh_ref_req(cluster, RU, txn, addr, 1, 0, 0);
+  tick();
+  mem_read(htid, addr, seed, -1);
+  comp_data(cluster, txn, htid, UC, 0, seed, -1);
+  eh_ref_rsp_up(cluster, U_COMP_ACK, htid, 0, 0, 0, 0);
+  tick();
+}
+
+/* I/O read of a line owned dirty by owner, which keeps a clean copy */
+static void io_read_owned(int port, int id, int htid, uint32_t addr, int owner, unsigned dirty_seed) {
+  eh_ref_io_ar(port, id, addr, 3, 4, 1);
+  tick();
+  eh_ref_snp(owner, S_SHARED, htid, addr >> 6, 8 + port, id);
+  tick();
+  data_up(owner, UD_SNP_DATA, htid, 0, 1, 1, 0, dirty_seed);
+  mem_write(htid, addr, dirty_seed, -1);
+  io_read_data(port, id, addr, dirty_seed);
+}
+
 /* RESULTS */
 static void expect(const char *name, int want_errors) {
   int errors = eh_ref_end();
@@ -327,7 +372,401 @@ static void legal_io(void) {
   expect("legal I/O full-line write and read back", 0);
 }
 
+static void legal_clean_unique_comp_first(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x4400, 42);
+  read_shared_miss(1, 1, 4, 0x4400, 42);
+  read_shared_miss(2, 1, 5, 0x4400, 42);
+  eh_ref_req(1, CU, 2, 0x4400, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_COMP, 2, 6, 2, UC);
+  tick();
+  eh_ref_snp(0, S_INV, 6, 0x4400 >> 6, 1, 2);
+  tick();
+  eh_ref_snp(2, S_INV, 6, 0x4400 >> 6, 1, 2);
+  tick();
+  eh_ref_rsp_up(2, U_INV_ACK, 6, 1, 0, 0, 0);
+  eh_ref_rsp_up(0, U_INV_ACK, 6, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_INV_ACK, 2, 6, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_INV_ACK, 2, 6, 0, 0);
+  tick();
+  eh_ref_rsp_up(1, U_COMP_ACK, 6, 0, 0, 0, 0);
+  tick();
+  expect("legal CleanUnique Comp sent before its SnpInvs", 0);
+}
+
+static void legal_clean_unique_answers_before_comp(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x4800, 43);
+  read_shared_miss(1, 0, 4, 0x4800, 43);
+  eh_ref_req(1, CU, 0, 0x4800, 1, 0, 0);
+  tick();
+  eh_ref_snp(0, S_INV, 6, 0x4800 >> 6, 1, 0);
+  tick();
+  eh_ref_rsp_up(0, U_INV_ACK, 6, 1, 0, 0, 0);
+  eh_ref_rsp_dn(1, D_COMP, 0, 6, 1, UC);
+  tick();
+  eh_ref_rsp_dn(1, D_INV_ACK, 0, 6, 0, 0);
+  tick();
+  eh_ref_rsp_up(1, U_COMP_ACK, 6, 0, 0, 0, 0);
+  tick();
+  expect("legal CleanUnique whose InvAck arrives in the cycle of the Comp", 0);
+}
+
+static void legal_io_read_owned_then_read_unique(void) {
+  start(8, 2);
+  read_unique_miss(1, 0, 0, 0x9000, 90);
+  io_read_owned(1, 11, 0, 0x9000, 1, 91);
+  /* the old owner keeps SC, so the next ReadUnique invalidates it on the same htid */
+  eh_ref_req(2, RU, 0, 0x9000, 1, 0, 0);
+  tick();
+  eh_ref_mem_ar(0, 0x9000, 3, 4, 1);
+  tick();
+  eh_ref_snp(1, S_INV, 0, 0x9000 >> 6, 2, 0);
+  tick();
+  eh_ref_rsp_up(1, U_INV_ACK, 0, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(2, D_INV_ACK, 0, 0, 0, 0);
+  tick();
+  {
+    uint32_t w[4];
+    int b;
+    for (b = 0; b < 4; b++) {
+      pattern(91, b, w);
+      eh_ref_mem_r(0, w, 0, b == 3, 0);
+      tick();
+    }
+  }
+  comp_data(2, 0, 0, UC, 1, 91, -1);
+  eh_ref_rsp_up(2, U_COMP_ACK, 0, 0, 0, 0, 0);
+  tick();
+  expect("legal I/O read of an owned line, then ReadUnique invalidates the old owner", 0);
+}
+
+static void legal_io_write_owned(void) {
+  start(8, 2);
+  read_unique_miss(3, 0, 2, 0xa000, 100);
+  io_write_data(0, 5, 0xa000, 101);
+  eh_ref_snp(3, S_INV, 16, 0xa000 >> 6, 8, 5);
+  tick();
+  eh_ref_rsp_up(3, U_INV_ACK, 16, 1, 0, 0, 0);
+  tick();
+  mem_write(16, 0xa000, 101, -1);
+  eh_ref_io_b(0, 5, 0);
+  tick();
+  read_shared_miss(4, 0, 16, 0xa000, 101);
+  expect("legal full-line I/O write invalidates the owner with SnpInv", 0);
+}
+
+static void legal_io_write_before_snoop(void) {
+  start(8, 2);
+  read_shared_miss(0, 0, 2, 0xa400, 102);
+  read_shared_miss(2, 0, 3, 0xa400, 102);
+  io_write_data(1, 7, 0xa400, 103);
+  eh_ref_snp(2, S_INV, 10, 0xa400 >> 6, 9, 7);
+  tick();
+  /* cluster 0 waits for a snoop credit while the write goes to memory */
+  mem_write(10, 0xa400, 103, -1);
+  eh_ref_snp(0, S_INV, 10, 0xa400 >> 6, 9, 7);
+  tick();
+  eh_ref_rsp_up(2, U_INV_ACK, 10, 1, 0, 0, 0);
+  eh_ref_rsp_up(0, U_INV_ACK, 10, 1, 0, 0, 0);
+  tick();
+  eh_ref_io_b(1, 7, 0);
+  tick();
+  read_shared_miss(1, 0, 11, 0xa400, 103);
+  expect("legal I/O write reaches memory before a credit-stalled SnpInv", 0);
+}
+
+static void legal_victim_names_cluster_zero(void) {
+  start(8, 2);
+  read_shared_miss(4, 0, 1, 0xb000, 110);
+  read_shared_miss(7, 0, 2, 0xb000, 110);
+  /* cluster 0 txn 0 waits for the line while a victim of it carries req 0/0 */
+  eh_ref_req(0, RS, 0, 0xb000, 1, 0, 0);
+  tick();
+  eh_ref_snp(4, S_INV, 29, 0xb000 >> 6, 0, 0);
+  eh_ref_snp(7, S_INV, 29, 0xb000 >> 6, 0, 0);
+  tick();
+  eh_ref_rsp_up(4, U_INV_ACK, 29, 1, 0, 0, 0);
+  eh_ref_rsp_up(7, U_INV_ACK, 29, 1, 0, 0, 0);
+  tick();
+  mem_read(5, 0xb000, 110, -1);
+  comp_data(0, 0, 5, SC, 0, 110, -1);
+  eh_ref_rsp_up(0, U_COMP_ACK, 5, 0, 0, 0, 0);
+  tick();
+  expect("legal victim SnpInv naming 0/0 while cluster 0 txn 0 waits for the line", 0);
+}
+
+static void legal_victim_then_retry(void) {
+  start(8, 2);
+  read_shared_miss(4, 0, 1, 0xb400, 111);
+  /* a ReadUnique of the victim's line is retried after the victim's SnpInv named it */
+  eh_ref_req(0, RU, 0, 0xb400, 1, 0, 0);
+  tick();
+  eh_ref_snp(4, S_INV, 30, 0xb400 >> 6, 0, 0);
+  tick();
+  eh_ref_rsp_dn(0, D_RETRY, 0, 0, 0, 0);
+  tick();
+  eh_ref_rsp_up(4, U_INV_ACK, 30, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(0, D_PCRD, 0, 0, 0, 0);
+  tick();
+  eh_ref_req(0, RU, 0, 0xb400, 0, 0, 0);
+  tick();
+  mem_read(30, 0xb400, 111, -1);
+  comp_data(0, 0, 30, UC, 0, 111, -1);
+  eh_ref_rsp_up(0, U_COMP_ACK, 30, 0, 0, 0, 0);
+  tick();
+  expect("legal retry of a request that a victim's SnpInv seemed to name", 0);
+}
+
+static void legal_victim_answered_then_retry(void) {
+  start(8, 2);
+  read_shared_miss(4, 0, 1, 0xb800, 112);
+  eh_ref_req(0, RU, 0, 0xb800, 1, 0, 0);
+  tick();
+  eh_ref_snp(4, S_INV, 30, 0xb800 >> 6, 0, 0);
+  tick();
+  eh_ref_rsp_up(4, U_INV_ACK, 30, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(0, D_RETRY, 0, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(0, D_PCRD, 0, 0, 0, 0);
+  tick();
+  /* the re-sent request gets the victim's htid and finds the line I */
+  eh_ref_req(0, RU, 0, 0xb800, 0, 0, 0);
+  tick();
+  mem_read(30, 0xb800, 112, -1);
+  comp_data(0, 0, 30, UC, 0, 112, -1);
+  eh_ref_rsp_up(0, U_COMP_ACK, 30, 0, 0, 0, 0);
+  tick();
+  expect("legal victim answered before the named request is retried, then its htid reused", 0);
+}
+
+static void legal_io_read_then_cluster_on_htid(void) {
+  start(8, 2);
+  eh_ref_io_ar(1, 3, 0xc000, 3, 4, 1);
+  tick();
+  mem_read(25, 0xc000, 120, -1);
+  io_read_data(1, 3, 0xc000, 120);
+  /* htid 25 now serves an Evict of another line */
+  read_shared_miss(1, 8, 13, 0xc400, 121);
+  eh_ref_req(1, EV, 8, 0xc400, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_COMP, 8, 25, 0, I);
+  tick();
+  expect("legal htid of an I/O read reused by an Evict", 0);
+}
+
+static void legal_txn_reused_with_compack(void) {
+  start(8, 2);
+  eh_ref_req(3, RU, 0, 0xd000, 1, 0, 0);
+  tick();
+  mem_read(5, 0xd000, 130, -1);
+  comp_data(3, 0, 5, UC, 0, 130, -1);
+  /* CompAck and the next request on the same txn_id in one cycle, answers reported first */
+  eh_ref_rsp_up(3, U_COMP_ACK, 5, 0, 0, 0, 0);
+  eh_ref_req(3, RU, 0, 0xd400, 1, 0, 0);
+  tick();
+  mem_read(5, 0xd400, 131, -1);
+  comp_data(3, 0, 5, UC, 0, 131, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 5, 0, 0, 0, 0);
+  tick();
+  expect("legal txn_id reused in the cycle of its CompAck", 0);
+}
+
+static void legal_forward_relayed_before_snp_resp(void) {
+  start(8, 2);
+  read_unique_miss(2, 0, 9, 0xe000, 140);
+  eh_ref_req(3, RS, 6, 0xe000, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_FWD_SHARED, 12, 0xe000 >> 6, 3, 6);
+  tick();
+  data_up(2, UD_FWD, 12, SC, 0, 0, 0, 141);
+  /* the line is relayed and acknowledged while the owner's SnpResp is still on its way */
+  comp_data(3, 6, 12, SC, 0, 141, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 12, 0, 0, 0, 0);
+  tick();
+  eh_ref_rsp_up(2, U_SNP_RESP, 12, 1, 1, 1, 1);
+  tick();
+  mem_write(12, 0xe000, 141, -1);
+  read_shared_miss(4, 1, 13, 0xe000, 141);
+  expect("legal forward relayed before the owner's SnpResp", 0);
+}
+
+static void legal_forward_unique_relayed_first(void) {
+  start(8, 2);
+  read_unique_miss(2, 0, 9, 0xe400, 142);
+  eh_ref_req(5, RU, 3, 0xe400, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_FWD_UNIQUE, 20, 0xe400 >> 6, 5, 3);
+  tick();
+  data_up(2, UD_FWD, 20, UDIRTY, 0, 0, 0, 143);
+  comp_data(5, 3, 20, UDIRTY, 0, 143, -1);
+  eh_ref_rsp_up(5, U_COMP_ACK, 20, 0, 0, 0, 0);
+  tick();
+  eh_ref_rsp_up(2, U_SNP_RESP, 20, 1, 1, 1, 0);
+  tick();
+  write_back(5, 4, 21, 0xe400, 144);
+  expect("legal SnpFwdUnique relayed before the owner's SnpResp", 0);
+}
+
 /* SEQUENCES THE MODEL MUST FLAG */
+static void bad_forward_relayed_early(void) {
+  uint32_t w[4];
+  int b;
+  start(8, 2);
+  read_unique_miss(2, 0, 9, 0xe800, 145);
+  eh_ref_req(5, RU, 3, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_FWD_UNIQUE, 20, 0xe800 >> 6, 5, 3);
+  tick();
+  for (b = 0; b < 2; b++) {
+    pattern(146, b, w);
+    eh_ref_dat_up(2, UD_FWD, 20, b, UDIRTY, 0, 0, 0, 0, w);
+    tick();
+  }
+  /* relayed with two of the four beats in */
+  comp_data(5, 3, 20, UDIRTY, 0, 146, -1);
+  for (b = 2; b < 4; b++) {
+    pattern(146, b, w);
+    eh_ref_dat_up(2, UD_FWD, 20, b, UDIRTY, 0, 0, 0, 0, w);
+    tick();
+  }
+  eh_ref_rsp_up(2, U_SNP_RESP, 20, 1, 1, 1, 0);
+  eh_ref_rsp_up(5, U_COMP_ACK, 20, 0, 0, 0, 0);
+  tick();
+  expect("error: forwarded line relayed before all its beats were in", 1);
+}
+
+static void bad_forward_dirty_not_written(void) {
+  start(8, 2);
+  read_unique_miss(2, 0, 9, 0xec00, 147);
+  eh_ref_req(3, RS, 6, 0xec00, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_FWD_SHARED, 12, 0xec00 >> 6, 3, 6);
+  tick();
+  data_up(2, UD_FWD, 12, SC, 0, 0, 0, 148);
+  comp_data(3, 6, 12, SC, 0, 148, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 12, 0, 0, 0, 0);
+  tick();
+  eh_ref_rsp_up(2, U_SNP_RESP, 12, 1, 1, 1, 1);
+  tick();
+  expect("error: SnpResp says dirty after the relay and memory is never written", 1);
+}
+static void bad_clean_unique_sharer_missed(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x4400, 42);
+  read_shared_miss(1, 1, 4, 0x4400, 42);
+  read_shared_miss(2, 1, 5, 0x4400, 42);
+  eh_ref_req(1, CU, 2, 0x4400, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_COMP, 2, 6, 1, UC);
+  tick();
+  eh_ref_snp(0, S_INV, 6, 0x4400 >> 6, 1, 2);
+  tick();
+  eh_ref_rsp_up(0, U_INV_ACK, 6, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_INV_ACK, 2, 6, 0, 0);
+  tick();
+  eh_ref_rsp_up(1, U_COMP_ACK, 6, 0, 0, 0, 0);
+  tick();
+  expect("error: CleanUnique Comp first, one of two sharers never snooped", 1);
+}
+
+static void bad_io_read_owner_missed(void) {
+  start(8, 2);
+  read_unique_miss(1, 0, 0, 0x9000, 90);
+  io_read_owned(1, 11, 0, 0x9000, 1, 91);
+  /* the old owner kept a copy, yet the ReadUnique snoops nobody */
+  eh_ref_req(2, RU, 0, 0x9000, 1, 0, 0);
+  tick();
+  mem_read(0, 0x9000, 91, -1);
+  comp_data(2, 0, 0, UC, 0, 91, -1);
+  eh_ref_rsp_up(2, U_COMP_ACK, 0, 0, 0, 0, 0);
+  tick();
+  expect("error: ReadUnique after an I/O read leaves the old owner's copy", 1);
+}
+
+static void bad_victim_snp_inv_owner(void) {
+  start(8, 2);
+  read_unique_miss(3, 0, 2, 0xa800, 104);
+  /* a victim must take the owner's data with SnpUnique */
+  eh_ref_snp(3, S_INV, 29, 0xa800 >> 6, 0, 0);
+  tick();
+  eh_ref_rsp_up(3, U_INV_ACK, 29, 1, 0, 0, 0);
+  tick();
+  expect("error: victim SnpInv drops the owner's dirty line", 1);
+}
+
+static void bad_io_write_snoop_never_sent(void) {
+  start(8, 2);
+  read_shared_miss(0, 0, 2, 0xa400, 102);
+  read_shared_miss(2, 0, 3, 0xa400, 102);
+  io_write_data(1, 7, 0xa400, 103);
+  eh_ref_snp(2, S_INV, 10, 0xa400 >> 6, 9, 7);
+  tick();
+  mem_write(10, 0xa400, 103, -1);
+  eh_ref_rsp_up(2, U_INV_ACK, 10, 1, 0, 0, 0);
+  tick();
+  eh_ref_io_b(1, 7, 0);
+  tick();
+  read_shared_miss(1, 0, 11, 0xa400, 103);
+  expect("error: I/O write done and the line read while a sharer was never invalidated", 1);
+}
+
+static void bad_completion_on_other_htid(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0x4c00, 44);
+  read_shared_miss(1, 0, 4, 0x4c00, 44);
+  eh_ref_req(1, CU, 0, 0x4c00, 1, 0, 0);
+  tick();
+  eh_ref_snp(0, S_INV, 6, 0x4c00 >> 6, 1, 0);
+  tick();
+  eh_ref_rsp_up(0, U_INV_ACK, 6, 1, 0, 0, 0);
+  tick();
+  /* the Comp and relay come from a tracker that sent no snoop */
+  eh_ref_rsp_dn(1, D_COMP, 0, 9, 1, UC);
+  tick();
+  eh_ref_rsp_dn(1, D_INV_ACK, 0, 9, 0, 0);
+  tick();
+  eh_ref_rsp_up(1, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  expect("error: CleanUnique completed by a tracker other than the one that snooped", 1);
+}
+
+static void bad_io_read_cut_short(void) {
+  uint32_t w[4];
+  start(8, 2);
+  eh_ref_io_ar(1, 3, 0xc000, 3, 4, 1);
+  tick();
+  mem_read(25, 0xc000, 120, -1);
+  pattern(120, 0, w);
+  eh_ref_io_r(1, 3, w, 0, 0);
+  tick();
+  read_shared_miss(1, 8, 13, 0xc400, 121);
+  eh_ref_req(1, EV, 8, 0xc400, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_COMP, 8, 25, 0, I);
+  tick();
+  expect("error: htid of an I/O read reused before the line was sent", 1);
+}
+
+static void bad_txn_reused_early(void) {
+  start(8, 2);
+  eh_ref_req(3, RU, 0, 0xd000, 1, 0, 0);
+  tick();
+  mem_read(5, 0xd000, 130, -1);
+  comp_data(3, 0, 5, UC, 0, 130, -1);
+  eh_ref_req(3, RU, 0, 0xd400, 1, 0, 0);
+  tick();
+  eh_ref_rsp_up(3, U_COMP_ACK, 5, 0, 0, 0, 0);
+  tick();
+  expect("error: txn_id reused before the CompAck", 1);
+}
 static void bad_ack_count(void) {
   start(8, 2);
   read_shared_miss(0, 1, 3, 0x2000, 21);
@@ -554,6 +993,18 @@ int main(void) {
   legal_poison();
   legal_atomic();
   legal_io();
+  legal_clean_unique_comp_first();
+  legal_clean_unique_answers_before_comp();
+  legal_io_read_owned_then_read_unique();
+  legal_io_write_owned();
+  legal_io_write_before_snoop();
+  legal_victim_names_cluster_zero();
+  legal_victim_then_retry();
+  legal_victim_answered_then_retry();
+  legal_io_read_then_cluster_on_htid();
+  legal_txn_reused_with_compack();
+  legal_forward_relayed_before_snp_resp();
+  legal_forward_unique_relayed_first();
 
   bad_ack_count();
   bad_missed_sharer();
@@ -572,6 +1023,15 @@ int main(void) {
   bad_atomic_value();
   bad_io_read();
   bad_io_write_lost();
+  bad_clean_unique_sharer_missed();
+  bad_io_read_owner_missed();
+  bad_victim_snp_inv_owner();
+  bad_io_write_snoop_never_sent();
+  bad_completion_on_other_htid();
+  bad_io_read_cut_short();
+  bad_txn_reused_early();
+  bad_forward_relayed_early();
+  bad_forward_dirty_not_written();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
