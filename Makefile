@@ -16,7 +16,7 @@ DEFS_datahandling := +define+EH_BUILD_DH
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test elab unit top-test model ci synth mutants
+.PHONY: lint test elab unit top-test model ci synth mutants ref-selftest
 
 # LINT
 lint:
@@ -44,6 +44,12 @@ $(BUILD)/top-%/files.f: rtl/eh_%.f dv/sva/top.f dv/tb/files_%.f
 	cat $^ > $@
 
 top-test: $(BUILD)/top-$(CFG)/files.f
+
+# REFERENCE MODEL SELF-TEST
+ref-selftest:
+	@mkdir -p $(BUILD)/ref
+	cc -O2 -Wall -std=c99 -o $(BUILD)/ref/eh_ref_test dv/model/eh_ref_test.c dv/model/eh_ref.c
+	$(BUILD)/ref/eh_ref_test
 
 # ELABORATION
 elab:
