@@ -63,6 +63,7 @@ package eh_tb_cluster_pkg;
     bit           fwd;
     bit           shared;
     line_t        line;
+    int           txn = -1;  // CompAck: the request it ends
     int unsigned  due;  // not sent before this cycle
     eh_tb_up_data then_data;  // queued once this response is out
   endclass
@@ -196,6 +197,13 @@ package eh_tb_cluster_pkg;
       return 0;
     endfunction
 
+    // A transaction stays outstanding until its CompAck has left, so its txn_id is not reused before.
+    function bit acking(int txn);
+      foreach (rsp_queue[i])
+      if (rsp_queue[i].op == RSPU_COMP_ACK && rsp_queue[i].txn == txn) return 1;
+      return 0;
+    endfunction
+
     function int outstanding();
       return by_txn.num();
     endfunction
@@ -271,7 +279,7 @@ package eh_tb_cluster_pkg;
       request.line = line;
       request.start_cycle = cycle;
       for (int txn = 0; txn < 32; txn++)
-      if (!by_txn.exists(txn)) begin
+      if (!by_txn.exists(txn) && !acking(txn)) begin
         request.txn = txn;
         break;
       end
@@ -487,6 +495,7 @@ package eh_tb_cluster_pkg;
       ack.op = RSPU_COMP_ACK;
       ack.htid = request.htid;
       ack.line = request.line;
+      ack.txn = request.txn;
       ack.due = cycle + ack_delay;
       rsp_queue.push_back(ack);
       finish(request);
