@@ -11,3 +11,6 @@ ELAB_CHECK = gatesyn lint --top $(2) --rules chip --no-latches -f $(1)
 
 # tools-check: the commands above exist
 TOOLS_USED = poppy gatesyn
+
+# SIM_RANDOM_START: registers and arrays start from random values drawn from the seed
+SIM_RANDOM_START = --two-state=random:$(1) --two-state-module eh_home_node
