@@ -5,6 +5,7 @@ SEED     ?= 1
 CFG      ?= payload
 TEST     ?= smoke
 PLUSARGS ?=
+START    ?= reset
 include tools/tools.mk
 include tools/synth.mk
 
@@ -13,6 +14,8 @@ TOP_payload      := eh_hn_payload
 TOP_datahandling := eh_hn_datahandling
 DEFS_payload      :=
 DEFS_datahandling := +define+EH_BUILD_DH
+START_reset       :=
+START_random      = $(call SIM_RANDOM_START,$(SEED))
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
@@ -37,7 +40,7 @@ unit:
 
 top-test:
 	@mkdir -p $(BUILD)/top-$(CFG)
-	$(call SIM_RUN,$(BUILD)/top-$(CFG)/files.f,tb_eh,$(SEED),$(SIM_CACHE) $(DEFS_$(CFG)) +test=$(TEST) $(PLUSARGS))
+	$(call SIM_RUN,$(BUILD)/top-$(CFG)/files.f,tb_eh,$(SEED),$(SIM_CACHE) $(DEFS_$(CFG)) $(START_$(START)) +test=$(TEST) $(PLUSARGS))
 
 $(BUILD)/top-%/files.f: rtl/eh_%.f dv/sva/top.f dv/tb/files_%.f
 	@mkdir -p $(dir $@)

@@ -29,10 +29,12 @@ def suite():
         tests.append((name, ["make", "--no-print-directory", "unit", f"U={unit}", f"SEED={seed}",
                              f"BUILD={BUILD}"]))
     for fields in rows("dv/tests/top_tests.txt"):
-        test, cfg, seed, plusargs = fields[0], fields[1], fields[2], " ".join(fields[3:])
-        name = f"top:{cfg}:{test}:{seed}"
+        test, cfg, seed = fields[0], fields[1], fields[2]
+        start = [field for field in fields[3:] if field.startswith("START=")]
+        plusargs = " ".join(field for field in fields[3:] if not field.startswith("START="))
+        name = f"top:{cfg}:{test}:{seed}" + "".join(":" + field.lower() for field in start)
         tests.append((name, ["make", "--no-print-directory", "top-test", f"TEST={test}", f"CFG={cfg}",
-                             f"SEED={seed}", f"PLUSARGS={plusargs}", f"BUILD={BUILD}"]))
+                             f"SEED={seed}", f"PLUSARGS={plusargs}", f"BUILD={BUILD}"] + start))
     for fields in rows("dv/tests/checks.txt"):
         tests.append((f"check:{fields[0]}", fields[1:]))
     return tests
