@@ -7,8 +7,44 @@ listed here still runs in ``make test``; its failure is reported but does not fa
 Tests
 -----
 
+No test of ``make test`` fails.
+
 Targets
 -------
 
+- Clock. 64 MHz is missed at the slow corner before layout: the worst setup slack of the synthesized
+  netlist is -2.065 ns on the payload build and -2.765 ns on the data-handling build (``make synth``).
+  The failing paths are the protocol engine's 32-way issue arbiters feeding the memory queues, the
+  router's downstream room path, the ingress reservation count into the tracker table, and paths of the
+  I/O bridge and the snoop unit. No layout has been run.
+- Scrub coverage and slot use (40,000 cycles, 3 %). Not measured, the scrubber is not built.
+- Fenced cluster's work completed within 2,000 cycles. Not measured, fencing is not built.
+
 Features not built yet
 ----------------------
+
+- Far atomics. An Atomic is answered DBIDResp, its operand is taken, and AtomicData returns err 1 with
+  nothing changed.
+- ERR-way broadcast recovery. An uncorrectable filter error marks the way ERR, but a later miss in that set
+  is served as an ordinary miss without the broadcast, so a line that was lost with the way can be read
+  from stale memory. This is a data-corruption risk after an uncorrectable filter error.
+- Agent timeouts, fencing, the sweep and re-admission. A hung cluster holds every tracker that waits on it,
+  and the ingress and router have no fence input. The FENCE interrupt is never set.
+- Scrubber.
+- I/O bridge shapes other than whole-line INCR bursts of 16-byte beats. Narrow, unaligned, WRAP, FIXED and
+  part-line bursts are answered SLVERR. A write beat with WSTRB not all ones in a served burst is written
+  poisoned and answered SLVERR, because the slot byte mask and masked memory writes are not built.
+- Event counters, error injection and the register that clears ERR ways.
+- Correctable line buffer errors are corrected but not counted or recorded.
+- Line and branch coverage (``make coverage``) and the formal proofs (``make formal``) are not set up yet.
+
+Weaknesses found by reading the design
+--------------------------------------
+
+- The router reads every CompData through one line buffer read port, which serves at most one beat a
+  cycle. The 85 % memory read target is met with clean evictions (``make top-test TEST=mem_occupancy``),
+  but traffic with many dirty evictions, whose memory writes compete for the same banks, was not
+  measured and may fall short.
+- The top-level testbench prints its PASS line before the simulator counts a failed bound assertion. The
+  run still fails, through the simulator's exit code, so ``make test`` is not misled, but a log must be
+  read for its ``ERROR`` lines as well as the PASS line.
