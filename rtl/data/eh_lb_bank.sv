@@ -43,15 +43,15 @@ module eh_lb_bank
   // ---------------------------------------------------------------------------
   // WRITE ARBITRATION
   // ---------------------------------------------------------------------------
-  logic [        RR_W-1:0] wr_rr_grant;
-  logic [$clog2(RR_W)-1:0] wr_rr_idx;
-  logic                    wr_rr_valid;
-  logic                    wr_en;
-  logic [  SLOT_ROW_W-1:0] wr_addr;
-  logic [      DATA_W-1:0] wr_sel_data;
-  logic                    wr_sel_poison;
-  logic [      WORD_W-1:0] wr_word;
+  logic [      RR_W-1:0] wr_rr_grant;
+  logic                  wr_rr_valid;
+  logic                  wr_en;
+  logic [SLOT_ROW_W-1:0] wr_addr;
+  logic [    DATA_W-1:0] wr_sel_data;
+  logic                  wr_sel_poison;
+  logic [    WORD_W-1:0] wr_word;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   eh_rr_arb #(
       .N(RR_W)
   ) u_wr_arb (
@@ -60,22 +60,24 @@ module eh_lb_bank
       .req   (wr_req[WRITERS-1:1]),
       .accept(!wr_req[0]),
       .grant (wr_rr_grant),
-      .index (wr_rr_idx),
+      .index (),
       .any   (wr_rr_valid)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign wr_grant = wr_req[0] ? WRITERS'(1) : {wr_rr_grant, 1'b0};
   assign wr_en    = wr_req[0] || wr_rr_valid;
 
+  // Fields are picked with the one-hot grant rather than the encoded index, so no select can fall
+  // past the last writer.
   always_comb begin
-    if (wr_req[0]) begin
-      wr_addr       = {wr_slot[0], wr_beat[0]};
-      wr_sel_data   = wr_data[0];
-      wr_sel_poison = wr_poison[0];
-    end else begin
-      wr_addr       = {wr_slot[wr_rr_idx+1], wr_beat[wr_rr_idx+1]};
-      wr_sel_data   = wr_data[wr_rr_idx+1];
-      wr_sel_poison = wr_poison[wr_rr_idx+1];
+    wr_addr       = '0;
+    wr_sel_data   = '0;
+    wr_sel_poison = 1'b0;
+    for (int w = 0; w < WRITERS; w++) begin
+      wr_addr       = wr_addr | (wr_grant[w] ? {wr_slot[w], wr_beat[w]} : '0);
+      wr_sel_data   = wr_sel_data | (wr_grant[w] ? wr_data[w] : '0);
+      wr_sel_poison = wr_sel_poison | (wr_grant[w] && wr_poison[w]);
     end
   end
 
@@ -114,7 +116,12 @@ module eh_lb_bank
       .any   (rd_en)
   );
 
-  assign rd_addr = {rd_slot[rd_idx], rd_beat[rd_idx]};
+  always_comb begin
+    rd_addr = '0;
+    for (int r = 0; r < READERS; r++) begin
+      rd_addr = rd_addr | (rd_grant[r] ? {rd_slot[r], rd_beat[r]} : '0);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // STORAGE

@@ -109,7 +109,10 @@ module eh_rsp_router
   // ---------------------------------------------------------------------------
   // RSP UP DRAIN, one message a cycle
   // ---------------------------------------------------------------------------
-  logic [IDX_W-1:0] rsp_idx;
+  // The drained message is registered before it fans out to every tracker and the snoop unit.
+  logic         [IDX_W-1:0] rsp_idx;
+  logic                     rsp_any;
+  rsp_up_flit_t             rsp_sel;
 
   eh_rr_arb #(
       .N      (NUM_CLUSTERS),
@@ -121,11 +124,27 @@ module eh_rsp_router
       .accept(1'b1),
       .grant (rsp_pop),
       .index (rsp_idx),
-      .any   (up.rsp_valid)
+      .any   (rsp_any)
   );
 
-  assign up.rsp_cluster = CLUSTER_W'(rsp_idx);
-  assign up.rsp         = rsp_head[rsp_idx];
+  always_comb begin
+    rsp_sel = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      rsp_sel = rsp_sel | (rsp_pop[c] ? rsp_head[c] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up.rsp_valid   <= 1'b0;
+      up.rsp_cluster <= '0;
+      up.rsp         <= '0;
+    end else begin
+      up.rsp_valid   <= rsp_any;
+      up.rsp_cluster <= CLUSTER_W'(rsp_idx);
+      up.rsp         <= rsp_sel;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // DAT UP DRAIN, lane 0 even trackers and lane 1 odd
@@ -159,8 +178,14 @@ module eh_rsp_router
         .any   (lane_valid[l])
     );
 
-    assign lane_pop[l]               = lane_ready[l] ? lane_grant : '0;
-    assign lane_flit[l]              = dat_head[lane_idx[l]];
+    assign lane_pop[l] = lane_ready[l] ? lane_grant : '0;
+
+    always_comb begin
+      lane_flit[l] = '0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        lane_flit[l] = lane_flit[l] | (lane_grant[c] ? dat_head[c] : '0);
+      end
+    end
 
     assign up.dat_valid[l]           = lane_valid[l] && lane_ready[l];
     assign up.dat_cluster[l]         = CLUSTER_W'(lane_idx[l]);
@@ -188,9 +213,10 @@ module eh_rsp_router
   // ---------------------------------------------------------------------------
   // COMPDATA READS, one port shared by every cluster
   // ---------------------------------------------------------------------------
-  logic [NUM_CLUSTERS-1:0] rd_pick;
-  logic [       IDX_W-1:0] rd_idx;
-  logic                    rd_any;
+  logic         [NUM_CLUSTERS-1:0] rd_pick;
+  logic         [       IDX_W-1:0] rd_idx;
+  logic                            rd_any;
+  dat_dn_flit_t                    rd_sel;
 
   eh_rr_arb #(
       .N      (NUM_CLUSTERS),
@@ -205,9 +231,16 @@ module eh_rsp_router
       .any   (rd_any)
   );
 
+  always_comb begin
+    rd_sel = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      rd_sel = rd_sel | (rd_pick[c] ? rd_flit[c] : '0);
+    end
+  end
+
   assign lbr.valid = rd_any;
-  assign lbr.trk   = rd_flit[rd_idx].htid;
-  assign lbr.beat  = rd_flit[rd_idx].beat;
+  assign lbr.trk   = rd_sel.htid;
+  assign lbr.beat  = rd_sel.beat;
   assign rd_grant  = lbr.ready ? rd_pick : '0;
 
   // Headers wait beside the line buffer read for LB_RD_LAT cycles. The descriptor's poison bit
@@ -217,7 +250,7 @@ module eh_rsp_router
 
   always_ff @(posedge clk) begin
     pipe_idx_q  <= {pipe_idx_q[LB_RD_LAT-2:0], rd_idx};
-    pipe_flit_q <= {pipe_flit_q[LB_RD_LAT-2:0], rd_flit[rd_idx]};
+    pipe_flit_q <= {pipe_flit_q[LB_RD_LAT-2:0], rd_sel};
   end
 
   always_comb begin

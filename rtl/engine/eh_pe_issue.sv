@@ -1,6 +1,7 @@
 // Posting of snoops, downstream messages and memory requests, one of each a cycle.
 module eh_pe_issue
   import eh_pkg::*;
+  import eh_pe_pkg::*;
 (
     input logic                   clk,
     input logic                   rst_n,
@@ -14,10 +15,12 @@ module eh_pe_issue
 
     // DOWNSTREAM MESSAGES
     input  logic         [NUM_TRK-1:0]                dn_req,
+    input  logic         [NUM_TRK-1:0]                dn_main,
     input  dn_kind_e     [NUM_TRK-1:0]                dn_kind,
     input  cache_state_e [NUM_TRK-1:0]                dn_state,
     input  logic         [NUM_TRK-1:0][ACK_CNT_W-1:0] dn_ack,
     output logic         [NUM_TRK-1:0]                dn_grant,
+    output logic         [NUM_TRK-1:0]                dn_grant_main,
 
     // MEMORY
     input  logic                   f2_rd_valid,
@@ -38,139 +41,237 @@ module eh_pe_issue
   // SNOOPS
   // ---------------------------------------------------------------------------
   // A multicast is offered only when all its queues have room, so an offer is always taken.
-  logic [NUM_TRK-1:0] snp_ready;
-  logic               snp_any;
-  logic [NUM_TRK-1:0] snp_pick;
-  logic [  TRK_W-1:0] snp_index;
+  logic     [     NUM_TRK-1:0] snp_ready;
+  logic     [     NUM_TRK-1:0] snp_after_q;
+  logic     [     NUM_TRK-1:0] snp_pick;
+  logic                        snp_any;
+  snp_op_e                     snp_op_sel;
+  logic     [MAX_CLUSTERS-1:0] snp_targets_sel;
+  trk_req_t                    snp_entry;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_snp_ready
     assign snp_ready[t] = snp_req[t] && ((snp_targets[t] & ~snp.room) == '0);
   end
 
-  eh_rr_arb #(
-      .N(NUM_TRK)
-  ) u_snp_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (snp_ready),
-      .accept(snp_any),
-      .any   (snp_any),
-      .grant (snp_pick),
-      .index (snp_index)
-  );
+  assign snp_any  = snp_ready != '0;
+  assign snp_pick = rr_pick(snp_ready, snp_after_q);
+
+  always_comb begin
+    snp_op_sel      = snp_op_e'('0);
+    snp_targets_sel = '0;
+    snp_entry       = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      snp_op_sel      = snp_op_e'(snp_op_sel | (snp_pick[t] ? snp_op[t] : snp_op_e'('0)));
+      snp_targets_sel = snp_targets_sel | (snp_pick[t] ? snp_targets[t] : '0);
+      snp_entry       = snp_entry | (snp_pick[t] ? entry[t] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_after_q <= '0;
+    end else if (snp_any) begin
+      snp_after_q <= spread_up(snp_pick << 1);
+    end
+  end
 
   assign snp.valid     = snp_any;
-  assign snp.trk       = snp_index;
-  assign snp.opcode    = snp_op[snp_index];
-  assign snp.targets   = snp_targets[snp_index];
-  assign snp.line      = line_of(entry[snp_index].addr);
-  assign snp.req_agent = entry[snp_index].agent;
-  assign snp.req_txn   = entry[snp_index].txn_id;
-  assign snp_grant     = snp_any ? snp_pick : '0;
+  assign snp.trk       = index_of(snp_pick);
+  assign snp.opcode    = snp_op_sel;
+  assign snp.targets   = snp_targets_sel;
+  assign snp.line      = line_of(snp_entry.addr);
+  assign snp.req_agent = snp_entry.agent;
+  assign snp.req_txn   = snp_entry.txn_id;
+  assign snp_grant     = snp_pick;
 
   // ---------------------------------------------------------------------------
   // DOWNSTREAM MESSAGES
   // ---------------------------------------------------------------------------
-  logic [NUM_TRK-1:0] dn_ready;
-  logic               dn_any;
-  logic [NUM_TRK-1:0] dn_pick;
-  logic [  TRK_W-1:0] dn_index;
+  // A message is chosen into an offer register and goes out in the next cycle if its cluster still
+  // has room. An offer that finds no room is dropped and the choice is made again, so a full queue
+  // never holds up the other clusters. Only a posted tracker is kept out of the next choice, because
+  // its request still shows the message just sent.
+  logic         [  NUM_TRK-1:0] dn_ready;
+  logic         [  NUM_TRK-1:0] dn_open;
+  logic         [  NUM_TRK-1:0] dn_after_q;
+  logic         [  NUM_TRK-1:0] dn_pick;
+  logic                         dn_any;
+  logic                         dn_main_sel;
+  dn_kind_e                     dn_kind_sel;
+  cache_state_e                 dn_state_sel;
+  logic         [ACK_CNT_W-1:0] dn_ack_sel;
+  trk_req_t                     dn_entry;
+  logic                         dn_offer_q;
+  logic         [  NUM_TRK-1:0] dn_offer_pick_q;
+  logic                         dn_offer_main_q;
+  logic         [          2:0] dn_offer_cluster_q;
+  dn_msg_t                      dn_offer_msg_q;
+  logic                         dn_post;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_dn_ready
     assign dn_ready[t] = dn_req[t] && dn.room[entry[t].agent[2:0]];
   end
 
-  eh_rr_arb #(
-      .N(NUM_TRK)
-  ) u_dn_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (dn_ready),
-      .accept(dn_any),
-      .any   (dn_any),
-      .grant (dn_pick),
-      .index (dn_index)
-  );
+  assign dn_post = dn_offer_q && dn.room[dn_offer_cluster_q];
+  assign dn_open = dn_ready & ~(dn_post ? dn_offer_pick_q : '0);
+  assign dn_any  = dn_open != '0;
+  assign dn_pick = rr_pick(dn_open, dn_after_q);
 
   always_comb begin
-    dn.msg           = '0;
-    dn.msg.kind      = dn_kind[dn_index];
-    dn.msg.txn_id    = entry[dn_index].txn_id;
-    dn.msg.trk       = dn_index;
-    dn.msg.ack_count = dn_ack[dn_index];
-    dn.msg.state     = dn_state[dn_index];
-    dn.msg.err       = dn_kind[dn_index] == DN_ATOMIC_DATA;
+    dn_main_sel  = 1'b0;
+    dn_kind_sel  = dn_kind_e'('0);
+    dn_state_sel = cache_state_e'('0);
+    dn_ack_sel   = '0;
+    dn_entry     = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      dn_main_sel = dn_main_sel | (dn_pick[t] && dn_main[t]);
+      dn_kind_sel = dn_kind_e'(dn_kind_sel | (dn_pick[t] ? dn_kind[t] : dn_kind_e'('0)));
+      dn_state_sel = cache_state_e'(dn_state_sel | (dn_pick[t] ? dn_state[t] : cache_state_e'('0)));
+      dn_ack_sel = dn_ack_sel | (dn_pick[t] ? dn_ack[t] : '0);
+      dn_entry = dn_entry | (dn_pick[t] ? entry[t] : '0);
+    end
   end
 
-  assign dn.valid   = dn_any;
-  assign dn.cluster = entry[dn_index].agent[2:0];
-  assign dn_grant   = dn_any ? dn_pick : '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dn_offer_q         <= 1'b0;
+      dn_offer_pick_q    <= '0;
+      dn_offer_main_q    <= 1'b0;
+      dn_offer_cluster_q <= '0;
+      dn_offer_msg_q     <= '0;
+      dn_after_q         <= '0;
+    end else begin
+      dn_offer_q               <= dn_any;
+      dn_offer_pick_q          <= dn_pick;
+      dn_offer_main_q          <= dn_main_sel;
+      dn_offer_cluster_q       <= dn_entry.agent[2:0];
+      dn_offer_msg_q           <= '0;
+      dn_offer_msg_q.kind      <= dn_kind_sel;
+      dn_offer_msg_q.txn_id    <= dn_entry.txn_id;
+      dn_offer_msg_q.trk       <= index_of(dn_pick);
+      dn_offer_msg_q.ack_count <= dn_ack_sel;
+      dn_offer_msg_q.state     <= dn_state_sel;
+      dn_offer_msg_q.err       <= dn_kind_sel == DN_ATOMIC_DATA;
+      if (dn_any) begin
+        dn_after_q <= spread_up(dn_pick << 1);
+      end
+    end
+  end
+
+  assign dn.valid      = dn_post;
+  assign dn.cluster    = dn_offer_cluster_q;
+  assign dn.msg        = dn_offer_msg_q;
+  assign dn_grant      = dn_post ? dn_offer_pick_q : '0;
+  assign dn_grant_main = (dn_post && dn_offer_main_q) ? dn_offer_pick_q : '0;
 
   // ---------------------------------------------------------------------------
   // MEMORY READS
   // ---------------------------------------------------------------------------
-  // The F2 read has the port whenever it issues, later reads take the cycles it leaves.
-  logic               rd_any;
-  logic [NUM_TRK-1:0] rd_pick;
-  logic [  TRK_W-1:0] rd_index;
+  // Tracker reads are chosen a cycle ahead into an offer register. The F2 read has the port whenever
+  // it issues and the offer waits, and a tracker on offer is kept out of the next choice.
+  logic                   rd_offer_q;
+  logic [    NUM_TRK-1:0] rd_offer_pick_q;
+  logic [      TRK_W-1:0] rd_offer_trk_q;
+  logic [LINE_ADDR_W-1:0] rd_offer_line_q;
+  logic [    NUM_TRK-1:0] rd_after_q;
+  logic                   rd_post;
+  logic                   rd_load;
+  logic [    NUM_TRK-1:0] rd_open;
+  logic [    NUM_TRK-1:0] rd_pick;
+  logic                   rd_any;
+  logic [LINE_ADDR_W-1:0] rd_line_sel;
 
-  eh_rr_arb #(
-      .N(NUM_TRK)
-  ) u_rd_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (rd_req),
-      .accept(!f2_rd_valid),
-      .any   (rd_any),
-      .grant (rd_pick),
-      .index (rd_index)
-  );
+  assign rd_post = rd_offer_q && !f2_rd_valid;
+  assign rd_load = !rd_offer_q || rd_post;
+  assign rd_open = rd_req & ~rd_offer_pick_q;
+  assign rd_any  = rd_open != '0;
+  assign rd_pick = rr_pick(rd_open, rd_after_q);
 
-  assign mem.rd_valid = f2_rd_valid || rd_any;
-  assign mem.rd_trk   = f2_rd_valid ? f2_rd_trk : rd_index;
-  assign mem.rd_line  = f2_rd_valid ? f2_rd_line : line_of(entry[rd_index].addr);
-  assign rd_grant     = (rd_any && !f2_rd_valid) ? rd_pick : '0;
+  always_comb begin
+    rd_line_sel = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      rd_line_sel = rd_line_sel | (rd_pick[t] ? line_of(entry[t].addr) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_offer_q      <= 1'b0;
+      rd_offer_pick_q <= '0;
+      rd_offer_trk_q  <= '0;
+      rd_offer_line_q <= '0;
+      rd_after_q      <= '0;
+    end else if (rd_load) begin
+      rd_offer_q      <= rd_any;
+      rd_offer_pick_q <= rd_pick;
+      rd_offer_trk_q  <= index_of(rd_pick);
+      rd_offer_line_q <= rd_line_sel;
+      if (rd_any) begin
+        rd_after_q <= spread_up(rd_pick << 1);
+      end
+    end
+  end
+
+  assign mem.rd_valid = f2_rd_valid || rd_offer_q;
+  assign mem.rd_trk   = f2_rd_valid ? f2_rd_trk : rd_offer_trk_q;
+  assign mem.rd_line  = f2_rd_valid ? f2_rd_line : rd_offer_line_q;
+  assign rd_grant     = rd_post ? rd_offer_pick_q : '0;
 
   // ---------------------------------------------------------------------------
   // MEMORY WRITES
   // ---------------------------------------------------------------------------
-  // An offer that was not taken stays on the port unchanged until it is.
-  logic               wr_hold;
-  logic [NUM_TRK-1:0] wr_hold_pick;
-  logic [NUM_TRK-1:0] wr_offer;
-  logic               wr_any;
-  logic [NUM_TRK-1:0] wr_pick;
-  logic [  TRK_W-1:0] wr_index;
+  // The port is driven from an offer register, which holds until the write is taken.
+  logic                   wr_offer_q;
+  logic [    NUM_TRK-1:0] wr_offer_pick_q;
+  logic [      TRK_W-1:0] wr_offer_trk_q;
+  logic [LINE_ADDR_W-1:0] wr_offer_line_q;
+  logic                   wr_offer_masked_q;
+  logic [    NUM_TRK-1:0] wr_after_q;
+  logic                   wr_post;
+  logic                   wr_load;
+  logic [    NUM_TRK-1:0] wr_open;
+  logic [    NUM_TRK-1:0] wr_pick;
+  logic                   wr_any;
+  logic [LINE_ADDR_W-1:0] wr_line_sel;
 
-  assign wr_offer = wr_hold ? wr_hold_pick : wr_req;
+  assign wr_post = wr_offer_q && mem.wr_ready;
+  assign wr_load = !wr_offer_q || mem.wr_ready;
+  assign wr_open = wr_req & ~wr_offer_pick_q;
+  assign wr_any  = wr_open != '0;
+  assign wr_pick = rr_pick(wr_open, wr_after_q);
 
-  eh_rr_arb #(
-      .N(NUM_TRK)
-  ) u_wr_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (wr_offer),
-      .accept(mem.wr_ready),
-      .any   (wr_any),
-      .grant (wr_pick),
-      .index (wr_index)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_hold      <= 1'b0;
-      wr_hold_pick <= '0;
-    end else begin
-      wr_hold      <= wr_any && !mem.wr_ready;
-      wr_hold_pick <= wr_pick;
+  always_comb begin
+    wr_line_sel = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      wr_line_sel = wr_line_sel | (wr_pick[t] ? line_of(entry[t].addr) : '0);
     end
   end
 
-  assign mem.wr_valid  = wr_any;
-  assign mem.wr_trk    = wr_index;
-  assign mem.wr_line   = line_of(entry[wr_index].addr);
-  assign mem.wr_masked = wr_masked[wr_index];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_offer_q        <= 1'b0;
+      wr_offer_pick_q   <= '0;
+      wr_offer_trk_q    <= '0;
+      wr_offer_line_q   <= '0;
+      wr_offer_masked_q <= 1'b0;
+      wr_after_q        <= '0;
+    end else if (wr_load) begin
+      wr_offer_q        <= wr_any;
+      wr_offer_pick_q   <= wr_pick;
+      wr_offer_trk_q    <= index_of(wr_pick);
+      wr_offer_line_q   <= wr_line_sel;
+      wr_offer_masked_q <= (wr_pick & wr_masked) != '0;
+      if (wr_any) begin
+        wr_after_q <= spread_up(wr_pick << 1);
+      end
+    end
+  end
+
+  assign mem.wr_valid  = wr_offer_q;
+  assign mem.wr_trk    = wr_offer_trk_q;
+  assign mem.wr_line   = wr_offer_line_q;
+  assign mem.wr_masked = wr_offer_masked_q;
   assign mem.wr_poison = 1'b0;
-  assign wr_grant      = (wr_any && mem.wr_ready) ? wr_pick : '0;
+  assign wr_grant      = wr_post ? wr_offer_pick_q : '0;
 
 endmodule

@@ -25,4 +25,39 @@ package eh_pe_pkg;
     logic                    io_partial;
   } pe_launch_t;
 
+  // ---------------------------------------------------------------------------
+  // ROUND-ROBIN PICK
+  // ---------------------------------------------------------------------------
+  // The prefix ORs are written as doubling shifts, so the pick is five OR levels deep rather than
+  // the ripple of a subtract across all trackers.
+  function automatic logic [NUM_TRK-1:0] spread_up(input logic [NUM_TRK-1:0] bits);
+    logic [NUM_TRK-1:0] spread;
+    spread = bits;
+    for (int span = 1; span < NUM_TRK; span = span * 2) begin
+      spread = spread | (spread << span);
+    end
+    return spread;
+  endfunction
+
+  function automatic logic [NUM_TRK-1:0] lowest_one(input logic [NUM_TRK-1:0] bits);
+    return bits & ~spread_up(bits << 1);
+  endfunction
+
+  // lowest requester above the last one served, else the lowest of all
+  function automatic logic [NUM_TRK-1:0] rr_pick(input logic [NUM_TRK-1:0] req,
+                                                 input logic [NUM_TRK-1:0] after_last);
+    logic [NUM_TRK-1:0] upper;
+    upper = req & after_last;
+    return (upper != '0) ? lowest_one(upper) : lowest_one(req);
+  endfunction
+
+  function automatic logic [TRK_W-1:0] index_of(input logic [NUM_TRK-1:0] one_hot);
+    logic [TRK_W-1:0] index;
+    index = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      index = index | (one_hot[t] ? TRK_W'(t) : '0);
+    end
+    return index;
+  endfunction
+
 endpackage

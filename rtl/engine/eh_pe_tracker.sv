@@ -34,6 +34,7 @@ module eh_pe_tracker
     // GRANTS
     input logic snp_grant,
     input logic dn_grant,
+    input logic dn_grant_main,  // the posted message was the main one, not an InvAck
     input logic rd_grant,
     input logic wr_grant,
 
@@ -42,6 +43,7 @@ module eh_pe_tracker
     output snp_op_e                         snp_op,
     output logic         [MAX_CLUSTERS-1:0] snp_targets,
     output logic                            dn_req,
+    output logic                            dn_main,
     output dn_kind_e                        dn_kind,
     output cache_state_e                    dn_state,
     output logic         [   ACK_CNT_W-1:0] dn_ack,
@@ -125,8 +127,9 @@ module eh_pe_tracker
   // outstanding bits are set in the cycle a snoop is taken, so there is no gap after the grant
   assign snoops_done = !snp_todo && !snp_pending;
 
-  assign main_post = dn_grant && dn_todo;
-  assign inv_post = dn_grant && !dn_todo;
+  // The issue stage decides the kind when it offers, a cycle before the grant, and tells it back.
+  assign main_post = dn_grant && dn_grant_main;
+  assign inv_post = dn_grant && !dn_grant_main;
 
   // ---------------------------------------------------------------------------
   // SNOOP AND FORWARD
@@ -412,6 +415,7 @@ module eh_pe_tracker
   assign dn_req = active && (dn_todo || (inv_count != '0));
 
   // the main message goes ahead of relayed InvAcks
+  assign dn_main = dn_todo;
   assign dn_kind = dn_todo ? dn_kind_q : DN_INV_ACK;
   assign dn_state = dn_todo ? dn_state_q : CST_I;
   assign dn_ack = dn_todo ? dn_ack_q : '0;

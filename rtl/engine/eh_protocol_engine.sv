@@ -95,10 +95,12 @@ module eh_protocol_engine
   logic         [NUM_TRK-1:0][MAX_CLUSTERS-1:0] snp_targets;
   logic         [NUM_TRK-1:0]                   snp_grant;
   logic         [NUM_TRK-1:0]                   dn_req;
+  logic         [NUM_TRK-1:0]                   dn_main;
   dn_kind_e     [NUM_TRK-1:0]                   dn_kind;
   cache_state_e [NUM_TRK-1:0]                   dn_state;
   logic         [NUM_TRK-1:0][   ACK_CNT_W-1:0] dn_ack;
   logic         [NUM_TRK-1:0]                   dn_grant;
+  logic         [NUM_TRK-1:0]                   dn_grant_main;
   logic         [NUM_TRK-1:0]                   rd_req;
   logic         [NUM_TRK-1:0]                   rd_grant;
   logic         [NUM_TRK-1:0]                   wr_req;
@@ -128,12 +130,14 @@ module eh_protocol_engine
       .snp_pending  (snp.pending),
       .snp_grant    (snp_grant),
       .dn_grant     (dn_grant),
+      .dn_grant_main(dn_grant_main),
       .rd_grant     (rd_grant),
       .wr_grant     (wr_grant),
       .snp_req      (snp_req),
       .snp_op       (snp_op),
       .snp_targets  (snp_targets),
       .dn_req       (dn_req),
+      .dn_main      (dn_main),
       .dn_kind      (dn_kind),
       .dn_state     (dn_state),
       .dn_ack       (dn_ack),
@@ -151,29 +155,31 @@ module eh_protocol_engine
   // POSTS
   // ---------------------------------------------------------------------------
   eh_pe_issue u_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .entry      (trk.entry),
-      .snp_req    (snp_req),
-      .snp_op     (snp_op),
-      .snp_targets(snp_targets),
-      .snp_grant  (snp_grant),
-      .dn_req     (dn_req),
-      .dn_kind    (dn_kind),
-      .dn_state   (dn_state),
-      .dn_ack     (dn_ack),
-      .dn_grant   (dn_grant),
-      .f2_rd_valid(mem_rd_valid),
-      .f2_rd_trk  (f2.lk.trk),
-      .f2_rd_line (line_of(f2.lk.req.addr)),
-      .rd_req     (rd_req),
-      .rd_grant   (rd_grant),
-      .wr_req     (wr_req),
-      .wr_masked  (wr_masked),
-      .wr_grant   (wr_grant),
-      .snp        (snp),
-      .dn         (dn),
-      .mem        (mem)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .entry        (trk.entry),
+      .snp_req      (snp_req),
+      .snp_op       (snp_op),
+      .snp_targets  (snp_targets),
+      .snp_grant    (snp_grant),
+      .dn_req       (dn_req),
+      .dn_main      (dn_main),
+      .dn_kind      (dn_kind),
+      .dn_state     (dn_state),
+      .dn_ack       (dn_ack),
+      .dn_grant     (dn_grant),
+      .dn_grant_main(dn_grant_main),
+      .f2_rd_valid  (mem_rd_valid),
+      .f2_rd_trk    (f2.lk.trk),
+      .f2_rd_line   (line_of(f2.lk.req.addr)),
+      .rd_req       (rd_req),
+      .rd_grant     (rd_grant),
+      .wr_req       (wr_req),
+      .wr_masked    (wr_masked),
+      .wr_grant     (wr_grant),
+      .snp          (snp),
+      .dn           (dn),
+      .mem          (mem)
   );
 
 endmodule

@@ -152,7 +152,8 @@ module eh_req_ingress
   logic [NUM_IO_PORTS-1:0][PORT_CNT_W-1:0] port_held_q;
   logic [NUM_IO_PORTS-1:0]                 head_owed_q;  // the port head is in the owed order
 
-  logic                                    owed_none;
+  logic                                    owed_none_q;  // no agent is owed a credit
+  logic                                    slots_spare;
   logic                                    unreserved_ok;
   logic [   NUM_AGENT-1:0]                 use_reserved;
   logic [   NUM_AGENT-1:0]                 offer_ok;
@@ -160,17 +161,9 @@ module eh_req_ingress
   logic [   NUM_AGENT-1:0]                 owe_join;
   logic [   NUM_AGENT-1:0]                 grant_ok;
 
-  always_comb begin
-    owed_none = 1'b1;
-    for (int a = 0; a < NUM_AGENT; a++) begin
-      if (owed_q[a] != '0) begin
-        owed_none = 1'b0;
-      end
-    end
-  end
-
   // a tracker beyond the reservations, and nobody waiting for one
-  assign unreserved_ok = owed_none && (alloc.agent_slots > reserved_total_q);
+  assign slots_spare   = alloc.agent_slots > reserved_total_q;
+  assign unreserved_ok = owed_none_q && slots_spare;
 
   // A head with allow_retry set never takes a cluster reservation, which belongs to a retried request.
   always_comb begin
@@ -195,7 +188,7 @@ module eh_req_ingress
 
   always_comb begin
     for (int a = 0; a < NUM_AGENT; a++) begin
-      grant_ok[a] = alloc.init_done && (owed_q[a] != '0) && (alloc.agent_slots > reserved_total_q) &&
+      grant_ok[a] = alloc.init_done && (owed_q[a] != '0) && slots_spare &&
                     ((a >= NUM_CLUSTERS) || retry.room[a]);
     end
   end
@@ -241,13 +234,13 @@ module eh_req_ingress
   assign pop           = taken | retry_sel;
 
   // OFFER
+  // The age order is total, so some head is picked whenever one is eligible. Valid is taken from the
+  // eligible heads to keep the pick off the allocation path.
   always_comb begin
-    alloc.valid = |offer_sel;
+    alloc.valid = |offer_ok;
     alloc.req   = '0;
     for (int a = 0; a < NUM_AGENT; a++) begin
-      if (offer_sel[a]) begin
-        alloc.req = head[a];
-      end
+      alloc.req = alloc.req | (offer_sel[a] ? head[a] : '0);
     end
   end
 
@@ -280,29 +273,46 @@ module eh_req_ingress
   // ---------------------------------------------------------------------------
   // OWED ORDER AND RESERVATIONS
   // ---------------------------------------------------------------------------
-  logic [NUM_AGENT-1:0] joined;
-  logic [NUM_AGENT-1:0] reserved_used;
+  logic [NUM_AGENT-1:0]             joined;
+  logic [NUM_AGENT-1:0]             reserved_used;
+  logic [   SLOT_W-1:0]             reserved_granted;
+  logic [NUM_AGENT-1:0][OWED_W-1:0] owed_next;
 
-  assign joined        = owe_join | retry_sel;
-  assign reserved_used = taken & use_reserved;
+  assign joined           = owe_join | retry_sel;
+  assign reserved_used    = taken & use_reserved;
+
+  // alloc.fire comes late through F0, so it only picks between two finished counts
+  assign reserved_granted = reserved_total_q + SLOT_W'(|grant);
 
   // an agent still owed after its grant goes to the back, behind the others
   for (genvar a = 0; a < NUM_AGENT; a++) begin : g_owed_enter
     assign owed_enter[a] = (joined[a] && (owed_q[a] == '0)) || (grant[a] && (owed_q[a] > OWED_W'(1)));
   end
 
+  always_comb begin
+    for (int a = 0; a < NUM_AGENT; a++) begin
+      owed_next[a] = owed_q[a] + OWED_W'(joined[a]) - OWED_W'(grant[a]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed_q           <= '0;
+      owed_none_q      <= 1'b1;
       reserved_q       <= '0;
       reserved_total_q <= '0;
       head_owed_q      <= '0;
     end else begin
+      owed_q      <= owed_next;
+      owed_none_q <= owed_next == '0;
       for (int a = 0; a < NUM_AGENT; a++) begin
-        owed_q[a]     <= owed_q[a] + OWED_W'(joined[a]) - OWED_W'(grant[a]);
         reserved_q[a] <= reserved_q[a] + OWED_W'(grant[a]) - OWED_W'(reserved_used[a]);
       end
-      reserved_total_q <= reserved_total_q + SLOT_W'(|grant) - SLOT_W'(|reserved_used);
+      if (alloc.fire && ((offer_sel & use_reserved) != '0)) begin
+        reserved_total_q <= reserved_granted - 1'b1;
+      end else begin
+        reserved_total_q <= reserved_granted;
+      end
       for (int p = 0; p < NUM_IO_PORTS; p++) begin
         head_owed_q[p] <= !pop[NUM_CLUSTERS+p] && (head_owed_q[p] || owe_join[NUM_CLUSTERS+p]);
       end

@@ -124,9 +124,14 @@ module eh_io_rd
   assign arready = accept && (cmd_put_q - cmd_read_q) != CMD_PTR_W'(CMD_DEPTH);
   assign ar_fire = arvalid && arready;
 
+  // The command's line field steps on to the next line as each one is taken, so the line request
+  // leaves a register without an adder in front of the port.
   always_ff @(posedge clk) begin
     if (ar_fire) begin
       cmd_q[cmd_put_q[CMD_IDX_W-1:0]] <= ar_cmd;
+    end
+    if (line_take) begin
+      cmd_q[issue_idx].line <= cmd_q[issue_idx].line + 1'b1;
     end
   end
 
@@ -138,7 +143,7 @@ module eh_io_rd
   assign line_room = (line_put_q - line_retire_q) != LINE_PTR_W'(LINE_DEPTH);
   assign line_valid = issue_pending && cmd_q[issue_idx].legal && line_room;
   assign line_id = cmd_q[issue_idx].id;
-  assign line_addr = cmd_q[issue_idx].line + LINE_ADDR_W'(issue_count_q);
+  assign line_addr = cmd_q[issue_idx].line;
 
   // BEAT ISSUE
   // A beat is started only while the R buffer has room for it and every beat still in flight, so the

@@ -125,9 +125,14 @@ module eh_io_wr
   assign awready = accept && (cmd_put_q - cmd_resp_q) != CMD_PTR_W'(CMD_DEPTH);
   assign aw_fire = awvalid && awready;
 
+  // The command's line field steps on to the next line as each one is taken, so the line request
+  // leaves a register without an adder in front of the port.
   always_ff @(posedge clk) begin
     if (aw_fire) begin
       cmd_q[cmd_put_q[CMD_IDX_W-1:0]] <= aw_cmd;
+    end
+    if (line_take) begin
+      cmd_q[issue_idx].line <= cmd_q[issue_idx].line + 1'b1;
     end
   end
 
@@ -149,7 +154,7 @@ module eh_io_wr
   assign line_valid = issue_pending && cmd_q[issue_idx].legal && !id_busy
                       && (line_put_q - line_retire_q) != LINE_PTR_W'(LINE_DEPTH);
   assign line_id = cmd_q[issue_idx].id;
-  assign line_addr = cmd_q[issue_idx].line + LINE_ADDR_W'(issue_count_q);
+  assign line_addr = cmd_q[issue_idx].line;
 
   // W ACCEPTANCE
   // WREADY stays low until the line the next beat belongs to has its tracker. Beats of an SLVERR command

@@ -394,9 +394,34 @@ module eh_tracker_table
   // ---------------------------------------------------------------------------
   // Both searches run with and without the entry a victim takes this cycle, and only the final choice
   // waits for ctl.victim_valid. A victim in two cycles in a row therefore gets two distinct entries.
-  logic [NUM_TRK-1:0] open_next;
-  logic [NUM_TRK-1:0] free_next;
-  logic [NUM_TRK-1:0] free_after_victim;
+  // They also run with and without the offered entry, because alloc.fire arrives late through F0.
+  function automatic logic [TRK_W-1:0] lowest_of(input logic [NUM_TRK-1:0] free);
+    logic [TRK_W-1:0] index;
+    index = '0;
+    for (int i = NUM_TRK - 1; i >= 0; i--) begin
+      if (free[i]) begin
+        index = TRK_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [TRK_W-1:0] highest_of(input logic [NUM_TRK-1:0] free);
+    logic [TRK_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (free[i]) begin
+        index = TRK_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  logic [NUM_TRK-1:0] free_kept;
+  logic [NUM_TRK-1:0] free_fired;
+  logic [NUM_TRK-1:0] kept_after_victim;
+  logic [NUM_TRK-1:0] fired_after_victim;
+  logic [NUM_TRK-1:0] alloc_sel;
   logic [NUM_TRK-1:0] int_free_sel;
   logic [  TRK_W-1:0] lowest_free;
   logic [  TRK_W-1:0] highest_free;
@@ -404,34 +429,28 @@ module eh_tracker_table
   logic [  TRK_W-1:0] highest_after_victim;
 
   always_comb begin
+    alloc_sel                      = '0;
+    alloc_sel[alloc.trk]           = 1'b1;
     int_free_sel                   = '0;
     int_free_sel[ctl.int_free_trk] = 1'b1;
   end
 
-  assign open_next         = live | alloc_open | victim_open;
-  assign free_next         = ~open_next;
-  assign free_after_victim = free_next & ~int_free_sel;
+  assign free_kept = ~(live | victim_open);
+  assign free_fired = free_kept & ~alloc_sel;
+  assign kept_after_victim = free_kept & ~int_free_sel;
+  assign fired_after_victim = free_fired & ~int_free_sel;
 
   always_comb begin
-    lowest_free          = '0;
-    highest_free         = '0;
-    lowest_after_victim  = '0;
-    highest_after_victim = '0;
-    for (int i = NUM_TRK - 1; i >= 0; i--) begin
-      if (free_next[i]) begin
-        lowest_free = TRK_W'(i);
-      end
-      if (free_after_victim[i]) begin
-        lowest_after_victim = TRK_W'(i);
-      end
-    end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (free_next[i]) begin
-        highest_free = TRK_W'(i);
-      end
-      if (free_after_victim[i]) begin
-        highest_after_victim = TRK_W'(i);
-      end
+    if (alloc.fire) begin
+      lowest_free          = lowest_of(free_fired);
+      highest_free         = highest_of(free_fired);
+      lowest_after_victim  = lowest_of(fired_after_victim);
+      highest_after_victim = highest_of(fired_after_victim);
+    end else begin
+      lowest_free          = lowest_of(free_kept);
+      highest_free         = highest_of(free_kept);
+      lowest_after_victim  = lowest_of(kept_after_victim);
+      highest_after_victim = highest_of(kept_after_victim);
     end
   end
 
@@ -443,6 +462,7 @@ module eh_tracker_table
   logic [SLOT_W-1:0] agent_closes;
   logic [SLOT_W-1:0] internal_closes;
   logic [SLOT_W-1:0] agent_slots_q;
+  logic [SLOT_W-1:0] agent_slots_closed;
   logic [SLOT_W-1:0] internal_count_q;
   logic [SLOT_W-1:0] internal_left;
 
@@ -457,6 +477,9 @@ module eh_tracker_table
 
   assign internal_left = internal_count_q - internal_closes;
 
+  // The allocation arrives late, so it selects between two finished sums.
+  assign agent_slots_closed = agent_slots_q + agent_closes;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       agent_slots_q      <= SLOT_W'(AGENT_TRK);
@@ -465,7 +488,7 @@ module eh_tracker_table
       ctl.int_free_trk   <= TRK_W'(NUM_TRK - 1);
       ctl.int_free_valid <= 1'b1;
     end else begin
-      agent_slots_q    <= agent_slots_q + agent_closes - SLOT_W'(alloc.fire);
+      agent_slots_q    <= alloc.fire ? agent_slots_closed - 1'b1 : agent_slots_closed;
       internal_count_q <= internal_left + SLOT_W'(ctl.victim_valid);
       if (ctl.victim_valid) begin
         alloc.trk          <= lowest_after_victim;
