@@ -209,8 +209,13 @@ waits for can arrive that early, except I/O write data, which each tracker recor
 memory write, the I/O order pulse) and what is still awaited (snoop answers, forwarded beats, CompAck,
 WriteData, operand, read data, write response, the I/O read leaving on R). The tracker closes in the cycle
 both sets are empty. ``eh_pe_issue`` picks one snoop, one downstream message, one memory read and one
-memory write a cycle, round-robin over the trackers. The F2 read has the read port whenever it issues, and
-a memory write offer that was not taken stays unchanged until it is.
+memory write a cycle, round-robin over the trackers. Snoops are posted in the cycle they are chosen. A
+downstream message, a memory read and a memory write are chosen a cycle ahead into an offer register, so
+they leave from flops. The F2 read has the read port whenever it issues, and a read offer then waits
+for the next free cycle. A memory write offer that was not taken stays unchanged until it is. A downstream offer
+whose cluster has lost its room in the meantime is dropped and chosen again, so that a full queue does not
+hold up the other clusters. The offer records whether it is the tracker's main message or a relayed
+InvAck, and the grant tells the tracker which one was posted.
 
 Snoop unit
 ----------
@@ -228,7 +233,8 @@ Router
 ~~~~~~
 
 Each cluster has a 4-entry RSP up FIFO and an 8-beat DAT up FIFO. Their credits are returned as entries
-leave. RSP up drains one message a cycle across all clusters. DAT up drains in two lanes, one per line
+leave. RSP up drains one message a cycle across all clusters, and the drained message reaches the
+trackers and the snoop unit from a register in the next cycle. DAT up drains in two lanes, one per line
 buffer bank chosen by ``htid[0]``, so the beats of one tracker always use one lane.
 
 Downstream, each cluster has an engine queue of 4 RSP messages, a retry queue of 4 and a queue of 4 DAT
