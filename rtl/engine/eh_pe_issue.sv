@@ -40,21 +40,36 @@ module eh_pe_issue
   // ---------------------------------------------------------------------------
   // SNOOPS
   // ---------------------------------------------------------------------------
-  // A multicast is offered only when all its queues have room, so an offer is always taken.
+  // A snoop is chosen into an offer register and goes out in the next cycle if every target queue still
+  // has room. An offer that finds a queue full is dropped and the choice is made again. Only a posted
+  // tracker is kept out of the next choice, because its request still shows the snoop just sent. The
+  // round-robin pointer moves on the post, so the queue count never reaches the pointer in one cycle.
   logic     [     NUM_TRK-1:0] snp_ready;
+  logic     [     NUM_TRK-1:0] snp_open;
   logic     [     NUM_TRK-1:0] snp_after_q;
   logic     [     NUM_TRK-1:0] snp_pick;
   logic                        snp_any;
   snp_op_e                     snp_op_sel;
   logic     [MAX_CLUSTERS-1:0] snp_targets_sel;
   trk_req_t                    snp_entry;
+  logic                        snp_offer_q;
+  logic     [     NUM_TRK-1:0] snp_offer_pick_q;
+  logic     [       TRK_W-1:0] snp_offer_trk_q;
+  snp_op_e                     snp_offer_op_q;
+  logic     [MAX_CLUSTERS-1:0] snp_offer_targets_q;
+  logic     [ LINE_ADDR_W-1:0] snp_offer_line_q;
+  logic     [     AGENT_W-1:0] snp_offer_agent_q;
+  logic     [       TXN_W-1:0] snp_offer_txn_q;
+  logic                        snp_post;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_snp_ready
     assign snp_ready[t] = snp_req[t] && ((snp_targets[t] & ~snp.room) == '0);
   end
 
-  assign snp_any  = snp_ready != '0;
-  assign snp_pick = rr_pick(snp_ready, snp_after_q);
+  assign snp_post = snp_offer_q && ((snp_offer_targets_q & ~snp.room) == '0);
+  assign snp_open = snp_ready & ~(snp_post ? snp_offer_pick_q : '0);
+  assign snp_any  = snp_open != '0;
+  assign snp_pick = rr_pick(snp_open, snp_after_q);
 
   always_comb begin
     snp_op_sel      = snp_op_e'('0);
@@ -69,20 +84,38 @@ module eh_pe_issue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      snp_after_q <= '0;
-    end else if (snp_any) begin
-      snp_after_q <= spread_up(snp_pick << 1);
+      snp_offer_q         <= 1'b0;
+      snp_offer_pick_q    <= '0;
+      snp_offer_trk_q     <= '0;
+      snp_offer_op_q      <= snp_op_e'('0);
+      snp_offer_targets_q <= '0;
+      snp_offer_line_q    <= '0;
+      snp_offer_agent_q   <= '0;
+      snp_offer_txn_q     <= '0;
+      snp_after_q         <= '0;
+    end else begin
+      snp_offer_q         <= snp_any;
+      snp_offer_pick_q    <= snp_pick;
+      snp_offer_trk_q     <= index_of(snp_pick);
+      snp_offer_op_q      <= snp_op_sel;
+      snp_offer_targets_q <= snp_targets_sel;
+      snp_offer_line_q    <= line_of(snp_entry.addr);
+      snp_offer_agent_q   <= snp_entry.agent;
+      snp_offer_txn_q     <= snp_entry.txn_id;
+      if (snp_post) begin
+        snp_after_q <= spread_up(snp_offer_pick_q << 1);
+      end
     end
   end
 
-  assign snp.valid     = snp_any;
-  assign snp.trk       = index_of(snp_pick);
-  assign snp.opcode    = snp_op_sel;
-  assign snp.targets   = snp_targets_sel;
-  assign snp.line      = line_of(snp_entry.addr);
-  assign snp.req_agent = snp_entry.agent;
-  assign snp.req_txn   = snp_entry.txn_id;
-  assign snp_grant     = snp_pick;
+  assign snp.valid     = snp_post;
+  assign snp.trk       = snp_offer_trk_q;
+  assign snp.opcode    = snp_offer_op_q;
+  assign snp.targets   = snp_offer_targets_q;
+  assign snp.line      = snp_offer_line_q;
+  assign snp.req_agent = snp_offer_agent_q;
+  assign snp.req_txn   = snp_offer_txn_q;
+  assign snp_grant     = snp_post ? snp_offer_pick_q : '0;
 
   // ---------------------------------------------------------------------------
   // DOWNSTREAM MESSAGES

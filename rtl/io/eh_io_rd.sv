@@ -74,19 +74,22 @@ module eh_io_rd
   localparam int unsigned RBUF_CNT_W = $clog2(RBUF_DEPTH + 1);
 
   io_cmd_t                     ar_cmd;
-  io_cmd_t                     cmd_q            [ CMD_DEPTH];
+  io_cmd_t                     cmd_q                                              [ CMD_DEPTH];
   logic    [    CMD_PTR_W-1:0] cmd_put_q;
   logic    [    CMD_PTR_W-1:0] cmd_issue_q;
   logic    [    CMD_PTR_W-1:0] cmd_read_q;
-  rline_t                      line_q           [LINE_DEPTH];
+  rline_t                      line_q                                             [LINE_DEPTH];
   logic    [   LINE_PTR_W-1:0] line_put_q;
   logic    [   LINE_PTR_W-1:0] line_alloc_q;
   logic    [   LINE_PTR_W-1:0] line_read_q;
   logic    [   LINE_PTR_W-1:0] line_retire_q;
   logic    [BURST_LINES_W-1:0] issue_count_q;
   logic    [    AXI_LEN_W-1:0] read_beat_q;
-  rtag_t                       tag_q            [ LB_RD_LAT];
+  rtag_t                       tag_q                                              [ LB_RD_LAT];
   logic    [      NUM_TRK-1:0] taken_q;
+  logic    [   LINE_DEPTH-1:0] ready_q;  // the slot's tracker has the line's data
+  logic                        alloc_q;
+  logic    [        TRK_W-1:0] alloc_trk_q;
 
   logic    [    CMD_IDX_W-1:0] issue_idx;
   logic    [    CMD_IDX_W-1:0] read_idx;
@@ -161,7 +164,7 @@ module eh_io_rd
   assign read_slot = line_read_q[LINE_IDX_W-1:0];
 
   assign lb_trk = line_q[read_slot].trk;
-  assign line_ready = line_read_q != line_put_q && line_q[read_slot].trk_valid && rdata_ready[lb_trk];
+  assign line_ready = line_read_q != line_put_q && line_q[read_slot].trk_valid && ready_q[read_slot];
   assign lb_valid = read_pending && cmd_q[read_idx].legal && credit && line_ready;
   assign lb_beat = read_beat_q[BEAT_W-1:0];
   assign err_beat = read_pending && !cmd_q[read_idx].legal && credit;
@@ -269,7 +272,7 @@ module eh_io_rd
         end
       end
 
-      if (alloc_valid) begin
+      if (alloc_q) begin
         line_alloc_q <= line_alloc_q + 1'b1;
       end
 
@@ -292,15 +295,39 @@ module eh_io_rd
   end
 
   // LINE TABLE
+  // The allocation is registered before it reaches the table, and each slot registers its tracker's
+  // data-ready flag, so neither the tracker table nor the engine's flags reach the line buffer request in
+  // the same cycle. A flag is one cycle late and only counts while the slot holds a tracker, which it did
+  // in the cycle before as well.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_q <= 1'b0;
+    end else begin
+      alloc_q <= alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_trk_q <= alloc_trk;
+  end
+
   for (genvar e = 0; e < LINE_DEPTH; e++) begin : g_line
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         line_q[e] <= '0;
       end else if (line_take && line_put_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
         line_q[e] <= '0;
-      end else if (alloc_valid && line_alloc_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
+      end else if (alloc_q && line_alloc_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
         line_q[e].trk_valid <= 1'b1;
-        line_q[e].trk       <= alloc_trk;
+        line_q[e].trk       <= alloc_trk_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ready_q[e] <= 1'b0;
+      end else begin
+        ready_q[e] <= line_q[e].trk_valid && rdata_ready[line_q[e].trk];
       end
     end
   end

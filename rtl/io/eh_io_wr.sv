@@ -76,6 +76,8 @@ module eh_io_wr
   wline_t line_q[LINE_DEPTH];
   logic [LINE_PTR_W-1:0] line_put_q;
   logic [LINE_PTR_W-1:0] line_alloc_q;
+  logic alloc_q;
+  logic [TRK_W-1:0] alloc_trk_q;
   logic [LINE_PTR_W-1:0] line_data_q;
   logic [LINE_PTR_W-1:0] line_retire_q;
   logic [BURST_LINES_W-1:0] issue_count_q;
@@ -255,7 +257,7 @@ module eh_io_wr
         end
       end
 
-      if (alloc_valid) begin
+      if (alloc_q) begin
         line_alloc_q <= line_alloc_q + 1'b1;
       end
 
@@ -286,6 +288,20 @@ module eh_io_wr
   end
 
   // LINE TABLE
+  // The allocation is registered before it reaches the table, to keep the tracker table's F0 choice off
+  // the table's flops. A tracker cannot report its order or write response that early.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_q <= 1'b0;
+    end else begin
+      alloc_q <= alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_trk_q <= alloc_trk;
+  end
+
   // Done and the error are taken only once, because a tracker that has answered may already serve another
   // agent while the line waits for its turn to retire.
   for (genvar e = 0; e < LINE_DEPTH; e++) begin : g_line
@@ -300,9 +316,9 @@ module eh_io_wr
         end else if (retire && line_retire_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
           line_q[e].valid <= 1'b0;
         end else begin
-          if (alloc_valid && line_alloc_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
+          if (alloc_q && line_alloc_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
             line_q[e].trk_valid <= 1'b1;
-            line_q[e].trk       <= alloc_trk;
+            line_q[e].trk       <= alloc_trk_q;
           end
           if (line_q[e].trk_valid && ordered[line_q[e].trk]) begin
             line_q[e].ordered <= 1'b1;

@@ -10,53 +10,63 @@ module eh_trk_reissue_arb
     output logic [  TRK_W-1:0] trk
 );
 
-  logic [TRK_W-1:0] last_q;
-  logic             hold_q;
-  logic [TRK_W-1:0] hold_trk_q;
-  logic [TRK_W-1:0] lowest;
-  logic [TRK_W-1:0] above;
-  logic             above_valid;
+  logic [NUM_TRK-1:0] after_q;  // entries above the last one taken
+  logic               offer_q;
+  logic [NUM_TRK-1:0] offer_pick_q;
+  logic [  TRK_W-1:0] offer_trk_q;
+  logic [NUM_TRK-1:0] open;
+  logic [NUM_TRK-1:0] upper;
+  logic [NUM_TRK-1:0] pick;
+  logic [  TRK_W-1:0] pick_trk;
+  logic               load;
+
+  function automatic logic [NUM_TRK-1:0] spread_up(input logic [NUM_TRK-1:0] bits);
+    logic [NUM_TRK-1:0] spread;
+    spread = bits;
+    for (int span = 1; span < NUM_TRK; span = span * 2) begin
+      spread = spread | (spread << span);
+    end
+    return spread;
+  endfunction
+
+  function automatic logic [NUM_TRK-1:0] lowest_one(input logic [NUM_TRK-1:0] bits);
+    return bits & ~spread_up(bits << 1);
+  endfunction
 
   // ROUND ROBIN
+  // The choice is made a cycle ahead into an offer register, so F0 sees the entry from flops. The entry
+  // on offer is left out of the next choice, because its ready bit is still set in the cycle it is taken.
+  assign open  = ready & ~offer_pick_q;
+  assign upper = open & after_q;
+  assign pick  = (upper != '0) ? lowest_one(upper) : lowest_one(open);
+
   always_comb begin
-    lowest      = '0;
-    above       = '0;
-    above_valid = 1'b0;
-    for (int i = NUM_TRK - 1; i >= 0; i--) begin
-      if (ready[i]) begin
-        lowest = TRK_W'(i);
-      end
-      if (ready[i] && (TRK_W'(i) > last_q)) begin
-        above       = TRK_W'(i);
-        above_valid = 1'b1;
-      end
+    pick_trk = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      pick_trk = pick_trk | (pick[i] ? TRK_W'(i) : '0);
     end
   end
 
-  assign valid = |ready;
+  // OFFER
+  assign valid = offer_q && ((offer_pick_q & ready) != '0);
+  assign trk   = offer_trk_q;
+  assign load  = !valid || take;
 
-  always_comb begin
-    if (hold_q && ready[hold_trk_q]) begin
-      trk = hold_trk_q;
-    end else if (above_valid) begin
-      trk = above;
-    end else begin
-      trk = lowest;
-    end
-  end
-
-  // STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_q     <= TRK_W'(NUM_TRK - 1);
-      hold_q     <= 1'b0;
-      hold_trk_q <= '0;
+      after_q      <= '0;
+      offer_q      <= 1'b0;
+      offer_pick_q <= '0;
+      offer_trk_q  <= '0;
     end else begin
       if (valid && take) begin
-        last_q <= trk;
+        after_q <= spread_up(offer_pick_q << 1);
       end
-      hold_q     <= valid && !take;
-      hold_trk_q <= trk;
+      if (load) begin
+        offer_q      <= open != '0;
+        offer_pick_q <= pick;
+        offer_trk_q  <= pick_trk;
+      end
     end
   end
 

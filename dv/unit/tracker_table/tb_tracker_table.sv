@@ -64,8 +64,8 @@ module tb_tracker_table;
   logic [NUM_WAYS-1:0] m_busy;
   longint m_next_rank;
   int m_rr_last;
-  bit m_hold;
-  int m_hold_trk;
+  bit m_offer;  // re-issue choice registered last cycle
+  int m_offer_trk;
 
   function automatic logic [LINE_ADDR_W-1:0] m_line(int i);
     return line_of(m_req[i].addr);
@@ -113,12 +113,17 @@ module tb_tracker_table;
     return m_internal_held() + int'(m_pend) < INTERNAL_TRK;
   endfunction
 
-  // held choice first, then the first ready entry after the last one taken
+  // the offer made last cycle, valid while its entry is still ready
   function automatic int m_reissue_trk();
-    if (m_hold && m_ready[m_hold_trk]) return m_hold_trk;
+    if (m_offer && m_ready[m_offer_trk]) return m_offer_trk;
+    return -1;
+  endfunction
+
+  // next offer: the first ready entry after the last one taken, other than the one on offer
+  function automatic int m_reissue_choice();
     for (int k = 1; k <= NUM_TRK; k++) begin
       int i = (m_rr_last + k) % NUM_TRK;
-      if (m_ready[i]) return i;
+      if (m_ready[i] && !(m_offer && i == m_offer_trk)) return i;
     end
     return -1;
   endfunction
@@ -147,8 +152,8 @@ module tb_tracker_table;
     m_busy        = '0;
     m_next_rank   = 1;
     m_rr_last     = NUM_TRK - 1;
-    m_hold        = 0;
-    m_hold_trk    = 0;
+    m_offer       = 0;
+    m_offer_trk   = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -181,6 +186,7 @@ module tb_tracker_table;
   int in_take_trk;
   bit in_reissue_valid;
   int in_reissue_trk;
+  int in_reissue_next;
   bit in_close[NUM_TRK];
   bit in_decided;
   int in_decided_trk;
@@ -339,6 +345,7 @@ module tb_tracker_table;
     in_int_free      = m_int_free_valid();
     in_reissue_trk   = m_reissue_trk();
     in_reissue_valid = in_reissue_trk >= 0;
+    in_reissue_next  = m_reissue_choice();
 
     // ENGINE CLOSES
     n_close          = 0;
@@ -653,10 +660,12 @@ module tb_tracker_table;
 
     // round robin
     if (in_take) m_rr_last = in_take_trk;
-    m_hold     = in_reissue_valid && !in_take;
-    m_hold_trk = in_reissue_valid ? in_reissue_trk : 0;
+    if (!in_reissue_valid || in_take) begin
+      m_offer     = in_reissue_next >= 0;
+      m_offer_trk = m_offer ? in_reissue_next : 0;
+    end
 
-    m_busy     = busy_next;
+    m_busy = busy_next;
     for (int i = 0; i < NUM_TRK; i++) m_holders[i] = holders_next[i];
 
     // filter pipeline stand-in
