@@ -176,7 +176,8 @@ pointer, the way it holds busy, and parking state.
 - A lookup that finds no internal entry free is parked for one. Each internal close wakes one such lookup,
   round robin. A woken lookup that takes no internal entry in F2 hands the wake on, so a freed entry is
   never left unused while lookups wait for it.
-- Re-issues are chosen round-robin. One that can enter F0 wins it over a new allocation.
+- Re-issues are chosen round-robin into an offer register, a cycle after the entry becomes ready. An
+  offer that can enter F0 wins it over a new allocation, and an offer that cannot is held until F0 takes it.
 
 Request ingress
 ---------------
@@ -209,13 +210,12 @@ waits for can arrive that early, except I/O write data, which each tracker recor
 memory write, the I/O order pulse) and what is still awaited (snoop answers, forwarded beats, CompAck,
 WriteData, operand, read data, write response, the I/O read leaving on R). The tracker closes in the cycle
 both sets are empty. ``eh_pe_issue`` picks one snoop, one downstream message, one memory read and one
-memory write a cycle, round-robin over the trackers. Snoops are posted in the cycle they are chosen. A
-downstream message, a memory read and a memory write are chosen a cycle ahead into an offer register, so
-they leave from flops. The F2 read has the read port whenever it issues, and a read offer then waits
-for the next free cycle. A memory write offer that was not taken stays unchanged until it is. A downstream offer
-whose cluster has lost its room in the meantime is dropped and chosen again, so that a full queue does not
-hold up the other clusters. The offer records whether it is the tracker's main message or a relayed
-InvAck, and the grant tells the tracker which one was posted.
+memory write a cycle, round-robin over the trackers. Each is chosen a cycle ahead into an offer register,
+so it leaves from flops. The F2 read has the read port whenever it issues, and a read offer then waits
+for the next free cycle. A memory write offer that was not taken stays unchanged until it is. A snoop or
+downstream offer whose queue has lost its room in the meantime is dropped and chosen again, so that a full
+queue does not hold up the other clusters. The downstream offer records whether it is the tracker's main
+message or a relayed InvAck, and the grant tells the tracker which one was posted.
 
 Snoop unit
 ----------
@@ -280,7 +280,9 @@ decoded into lines, and line requests enter one request register that takes read
 the port holds fewer than 8 lines. The ingress answers a port's requests in order, so a one-bit queue tells
 which side each tracker is for. A write line waits until every earlier write line of its ID has been
 ordered by the engine. R beats are read from the slot only while the R buffer has room for them, so the
-line buffer read never waits for RREADY.
+line buffer read never waits for RREADY. Both sides register the tracker allocation before it enters the
+line entry, and each read line entry registers its tracker's data-ready flag, so a read line starts a
+cycle after the engine reports its data.
 
 Errors and registers
 --------------------
