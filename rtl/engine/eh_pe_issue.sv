@@ -201,24 +201,35 @@ module eh_pe_issue
   // MEMORY READS
   // ---------------------------------------------------------------------------
   // Tracker reads are chosen a cycle ahead into an offer register. The F2 read has the port whenever
-  // it issues and the offer waits, and a tracker on offer is kept out of the next choice.
+  // it issues. An offer it displaces moves to a held register and posts from there ahead of the next
+  // offer, so neither register nor the pointer waits on the F2 decision. Trackers in either register
+  // are kept out of the next choice.
   logic                   rd_offer_q;
   logic [    NUM_TRK-1:0] rd_offer_pick_q;
   logic [      TRK_W-1:0] rd_offer_trk_q;
   logic [LINE_ADDR_W-1:0] rd_offer_line_q;
+  logic                   rd_held_q;
+  logic [    NUM_TRK-1:0] rd_held_pick_q;
+  logic [      TRK_W-1:0] rd_held_trk_q;
+  logic [LINE_ADDR_W-1:0] rd_held_line_q;
   logic [    NUM_TRK-1:0] rd_after_q;
+  logic                   rd_waiting;
   logic                   rd_post;
   logic                   rd_load;
+  logic [    NUM_TRK-1:0] rd_next_pick;
+  logic [      TRK_W-1:0] rd_next_trk;
+  logic [LINE_ADDR_W-1:0] rd_next_line;
   logic [    NUM_TRK-1:0] rd_open;
   logic [    NUM_TRK-1:0] rd_pick;
   logic                   rd_any;
   logic [LINE_ADDR_W-1:0] rd_line_sel;
 
-  assign rd_post = rd_offer_q && !f2_rd_valid;
-  assign rd_load = !rd_offer_q || rd_post;
-  assign rd_open = rd_req & ~rd_offer_pick_q;
-  assign rd_any  = rd_open != '0;
-  assign rd_pick = rr_pick(rd_open, rd_after_q);
+  assign rd_waiting = rd_held_q || rd_offer_q;
+  assign rd_post    = rd_waiting && !f2_rd_valid;
+  assign rd_load    = !rd_offer_q || !rd_held_q;
+  assign rd_open    = rd_req & ~rd_offer_pick_q & ~(rd_held_q ? rd_held_pick_q : '0);
+  assign rd_any     = rd_open != '0;
+  assign rd_pick    = rr_pick(rd_open, rd_after_q);
 
   always_comb begin
     rd_line_sel = '0;
@@ -245,10 +256,31 @@ module eh_pe_issue
     end
   end
 
-  assign mem.rd_valid = f2_rd_valid || rd_offer_q;
-  assign mem.rd_trk   = f2_rd_valid ? f2_rd_trk : rd_offer_trk_q;
-  assign mem.rd_line  = f2_rd_valid ? f2_rd_line : rd_offer_line_q;
-  assign rd_grant     = rd_post ? rd_offer_pick_q : '0;
+  // an empty held register copies the offer every cycle, and only its valid bit sees the F2 read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_held_q      <= 1'b0;
+      rd_held_pick_q <= '0;
+      rd_held_trk_q  <= '0;
+      rd_held_line_q <= '0;
+    end else begin
+      rd_held_q <= rd_waiting && f2_rd_valid;
+      if (!rd_held_q) begin
+        rd_held_pick_q <= rd_offer_pick_q;
+        rd_held_trk_q  <= rd_offer_trk_q;
+        rd_held_line_q <= rd_offer_line_q;
+      end
+    end
+  end
+
+  assign rd_next_pick = rd_held_q ? rd_held_pick_q : rd_offer_pick_q;
+  assign rd_next_trk  = rd_held_q ? rd_held_trk_q : rd_offer_trk_q;
+  assign rd_next_line = rd_held_q ? rd_held_line_q : rd_offer_line_q;
+
+  assign mem.rd_valid = f2_rd_valid || rd_waiting;
+  assign mem.rd_trk   = f2_rd_valid ? f2_rd_trk : rd_next_trk;
+  assign mem.rd_line  = f2_rd_valid ? f2_rd_line : rd_next_line;
+  assign rd_grant     = rd_post ? rd_next_pick : '0;
 
   // ---------------------------------------------------------------------------
   // MEMORY WRITES

@@ -47,6 +47,8 @@ module eh_mem_rd
   // ---------------------------------------------------------------------------
   logic                   queue_empty;
   logic [    ENTRY_W-1:0] queue_head;
+  logic                   stage_valid_q;
+  logic [    ENTRY_W-1:0] stage_entry_q;
   logic                   ar_valid_q;
   logic [      TRK_W-1:0] ar_trk_q;
   logic [LINE_ADDR_W-1:0] ar_line_q;
@@ -57,7 +59,21 @@ module eh_mem_rd
   // an empty queue hands the F2 read straight to the AR register, to meet the miss latency
   assign ar_free    = !ar_valid_q || mem_arready;
   assign from_queue = init_done && ar_free && !queue_empty;
-  assign bypass     = init_done && ar_free && queue_empty && rd_valid;
+  assign bypass     = init_done && ar_free && queue_empty && !stage_valid_q && rd_valid;
+
+  // A read that misses the bypass is registered and pushed in the next cycle, so the queue's write
+  // enable comes from a flop. The bypass stays closed while the stage is full, to keep reads in order.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= rd_valid && !bypass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_entry_q <= {rd_trk, rd_line};
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   eh_fifo #(
@@ -66,8 +82,8 @@ module eh_mem_rd
   ) u_queue (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (rd_valid && !bypass),
-      .wdata({rd_trk, rd_line}),
+      .push (stage_valid_q),
+      .wdata(stage_entry_q),
       .pop  (from_queue),
       .rdata(queue_head),
       .empty(queue_empty),
