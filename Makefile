@@ -69,7 +69,7 @@ mutants:
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
-ci: lint test elab
+ci: lint test elab mutants
 
 tools-check:
 	@for t in $(TOOLS_USED); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
