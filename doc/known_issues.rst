@@ -12,11 +12,11 @@ No test of ``make test`` fails.
 Targets
 -------
 
-- Clock. 64 MHz is missed at the slow corner before layout: the worst setup slack of the synthesized
-  netlist is -2.065 ns on the payload build and -2.765 ns on the data-handling build (``make synth``).
-  The failing paths are the protocol engine's 32-way issue arbiters feeding the memory queues, the
-  router's downstream room path, the ingress reservation count into the tracker table, and paths of the
-  I/O bridge and the snoop unit. No layout has been run.
+- Clock at sign-off. Setup of the synthesized netlists meets 64 MHz at the slow corner (``make synth``:
+  +0.082 ns payload, +0.689 ns data-handling), but with thin margins, and no layout, hold repair or
+  equivalence check has been run (``make pnr`` does not exist yet). Before placement the hold slack is
+  negative at the SRAM macro pins and at outputs driven straight from flip-flops (-0.174 ns at the fast
+  corner), which the clock tree and hold repair of the layout must fix.
 - Scrub coverage and slot use (40,000 cycles, 3 %). Not measured, the scrubber is not built.
 - Fenced cluster's work completed within 2,000 cycles. Not measured, fencing is not built.
 

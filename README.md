@@ -59,11 +59,12 @@ missing feature, failing test and missed target.
 | Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles | `make top-test TEST=mem_occupancy CFG=payload` |
 | Scrub pass and lookup slots | 40,000 cycles, 3 % | not built | |
 | Fenced cluster's work completed | 2,000 cycles | not built | |
-| Clock, 64 MHz at the IHP SG13G2 slow corner | met | not yet synthesized | |
+| Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.082 ns, data-handling +0.689 ns, before layout | `make synth` (outside CI) |
+| Mutants killed by their tests | every row, at most 2 waived | 29 of 29 live rows killed, 1 waived as proved equivalent | `make mutants` (part of `make ci`) |
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test` and `make elab`. `.ci/run` installs
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab` and `make mutants`. `.ci/run` installs
 what these need and calls it.
 
 | Target | What it does |
@@ -74,6 +75,8 @@ what these need and calls it.
 | `make top-test TEST=t CFG=payload SEED=n` | one top-level test |
 | `make unit U=name SEED=n` | one unit testbench (`dv/unit/name`) |
 | `make model` | the Murphi models of the protocol and the filter pipeline (outside CI) |
+| `make synth` | synthesis of both builds with the IHP SG13G2 SRAM macros and static timing of the netlists (outside CI) |
+| `make mutants` | every row of the mutant table applied to a copy and run against its test |
 
 The tool commands live in `tools/`, whose README gives the versions and the step each tool runs.
 
