@@ -6,23 +6,27 @@ module eh_req_ingress_sva
     parameter int unsigned NUM_IO_PORTS = 2,
     parameter int unsigned PORT_CNT_W   = 4
 ) (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic     [             NUM_CLUSTERS-1:0]                 cl_req_valid,
-    input logic     [             NUM_CLUSTERS-1:0]                 cl_req_credit,
-    input logic                                                     init_done,
-    input logic                                                     alloc_valid,
-    input logic                                                     alloc_fire,
-    input logic     [                      TRK_W:0]                 agent_slots,
-    input logic                                                     retry_valid,
-    input logic     [                          2:0]                 retry_cluster,
-    input dn_kind_e                                                 retry_kind,
-    input logic     [             MAX_CLUSTERS-1:0]                 retry_room,
-    input logic     [             NUM_IO_PORTS-1:0]                 io_req_ready,
-    input logic     [             NUM_IO_PORTS-1:0]                 io_alloc_valid,
-    input logic     [                      TRK_W:0]                 reserved_total,
-    input logic     [NUM_CLUSTERS+NUM_IO_PORTS-1:0]                 reserved_used,
-    input logic     [             NUM_IO_PORTS-1:0][PORT_CNT_W-1:0] port_held
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic      [             NUM_CLUSTERS-1:0]                 cl_req_valid,
+    input logic      [             NUM_CLUSTERS-1:0]                 cl_req_credit,
+    input logic                                                      init_done,
+    input logic                                                      alloc_valid,
+    input logic                                                      alloc_fire,
+    input logic      [                      TRK_W:0]                 agent_slots,
+    input logic                                                      retry_valid,
+    input logic      [                          2:0]                 retry_cluster,
+    input dn_kind_e                                                  retry_kind,
+    input logic      [             MAX_CLUSTERS-1:0]                 retry_room,
+    input logic      [             NUM_IO_PORTS-1:0]                 io_req_ready,
+    input logic      [             NUM_IO_PORTS-1:0]                 io_alloc_valid,
+    input logic      [                      TRK_W:0]                 reserved_total,
+    input logic      [NUM_CLUSTERS+NUM_IO_PORTS-1:0]                 reserved_used,
+    input logic      [             NUM_IO_PORTS-1:0][PORT_CNT_W-1:0] port_held,
+    input req_flit_t [             NUM_CLUSTERS-1:0]                 cl_req_flit,
+    input trk_req_t                                                  alloc_req,
+    input logic      [                    TXN_W-1:0]                 retry_txn,
+    input logic      [NUM_CLUSTERS+NUM_IO_PORTS-1:0][       TXN_W:0] reserved
 );
 
   localparam int unsigned LINK_W = $clog2(REQ_CREDITS + 2);
@@ -160,6 +164,99 @@ module eh_req_ingress_sva
     end
   end
 
+
+  // ---------------------------------------------------------------------------
+  // ANSWERS IN QUEUE ORDER
+  // ---------------------------------------------------------------------------
+  // A copy of each cluster queue holds allow_retry and txn_id of every request not yet answered. Each
+  // answer, an allocation or a RetryAck, must name the oldest one, so none is lost or answered twice.
+  localparam int unsigned QUEUE_W = $clog2(REQ_CREDITS + 1);
+
+  logic [NUM_CLUSTERS-1:0][REQ_CREDITS-1:0][TXN_W:0] queue_copy;
+  logic [NUM_CLUSTERS-1:0][QUEUE_W-1:0] queue_count;
+  logic [NUM_CLUSTERS-1:0][TXN_W:0] reserved_copy;  // grants less re-sends allocated
+  logic [NUM_CLUSTERS-1:0] allocated;
+  logic [NUM_CLUSTERS-1:0] retried;
+  logic [NUM_CLUSTERS-1:0] granted;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      allocated[c] = alloc_fire && alloc_req.agent == AGENT_W'(c);
+      retried[c]   = retry_valid && retry_cluster == 3'(c) && retry_kind == DN_RETRY_ACK;
+      granted[c]   = retry_valid && retry_cluster == 3'(c) && retry_kind == DN_PCRD_GRANT;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_count   <= '0;
+      reserved_copy <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        queue_count[c] <= queue_count[c] + QUEUE_W'(cl_req_valid[c]) -
+                          QUEUE_W'(allocated[c] || retried[c]);
+        reserved_copy[c] <= reserved_copy[c] + (TXN_W + 1)'(granted[c]) -
+                            (TXN_W + 1)'(allocated[c] && !alloc_req.allow_retry);
+        if (allocated[c] || retried[c]) begin
+          for (int k = 0; k < REQ_CREDITS - 1; k++) begin
+            queue_copy[c][k] <= queue_copy[c][k+1];
+          end
+        end
+        if (cl_req_valid[c]) begin
+          queue_copy[c][queue_count[c]-QUEUE_W'(allocated[c]||retried[c])] <= {
+            cl_req_flit[c].allow_retry, cl_req_flit[c].txn_id
+          };
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_answer
+    credit_for_freed :
+    assert property (cl_req_credit[c] |->
+                     int'(link_credits[c]) + int'(queue_count[c]) < REQ_CREDITS)
+    else begin
+      failures++;
+      $error("credit_for_freed");
+    end
+
+    one_answer :
+    assert property (!(allocated[c] && retried[c]))
+    else begin
+      failures++;
+      $error("one_answer");
+    end
+
+    alloc_is_head :
+    assert property (allocated[c] |->
+                     queue_count[c] != '0 && queue_copy[c][0] == {alloc_req.allow_retry, alloc_req.txn_id})
+    else begin
+      failures++;
+      $error("alloc_is_head");
+    end
+
+    retry_is_head :
+    assert property (retried[c] |-> queue_count[c] != '0 && queue_copy[c][0] == {1'b1, retry_txn})
+    else begin
+      failures++;
+      $error("retry_is_head");
+    end
+
+    reservation_count :
+    assert property (reserved[c] == reserved_copy[c])
+    else begin
+      failures++;
+      $error("reservation_count");
+    end
+
+    reservation_user :
+    assert property (reserved_used[c] |-> !alloc_req.allow_retry)
+    else begin
+      failures++;
+      $error("reservation_user");
+    end
+  end
+
 endmodule
 
 bind eh_req_ingress eh_req_ingress_sva #(
@@ -183,5 +280,9 @@ bind eh_req_ingress eh_req_ingress_sva #(
     .io_alloc_valid(io.alloc_valid),
     .reserved_total(reserved_total_q),
     .reserved_used (reserved_used),
-    .port_held     (port_held_q)
+    .port_held     (port_held_q),
+    .cl_req_flit   (cl_req_flit),
+    .alloc_req     (alloc.req),
+    .retry_txn     (retry.msg.txn_id),
+    .reserved      (reserved_q)
 );

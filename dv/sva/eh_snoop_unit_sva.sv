@@ -207,3 +207,75 @@ bind eh_snoop_unit eh_snoop_unit_sva #(
     .credit       (credit),
     .send         (send)
 );
+
+// Bound checker of the answer collection: each outstanding bit follows its own post and answer.
+module eh_snp_collect_sva
+  import eh_pkg::*;
+#(
+    parameter int unsigned NUM_CLUSTERS = 8
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                take,
+    input logic           [       TRK_W-1:0]                   take_trk,
+    input logic           [MAX_CLUSTERS-1:0]                   take_targets,
+          eh_upev_if.sink                                      up,
+    input logic           [     NUM_TRK-1:0][NUM_CLUSTERS-1:0] outstanding,
+    input logic           [     NUM_TRK-1:0]                   pending
+);
+
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
+
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] posted;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] answered;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        posted[t][c] = take && take_trk == TRK_W'(t) && take_targets[c];
+        answered[t][c] = up.rsp_valid && (up.rsp.opcode == RSPU_SNP_RESP || up.rsp.opcode == RSPU_INV_ACK) &&
+                         up.rsp.htid == TRK_W'(t) && up.rsp_cluster == 3'(c);
+        for (int l = 0; l < up.LANES; l++) begin
+          if (up.dat_valid[l] && up.dat_hdr[l].opcode == DATU_SNP_RESP_DATA &&
+              up.dat_hdr[l].beat == LAST_BEAT && up.dat_hdr[l].htid == TRK_W'(t) &&
+              up.dat_cluster[l] == 3'(c)) begin
+            answered[t][c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_trk
+    a_pending_any :
+    assert property (@(posedge clk) disable iff (!rst_n) pending[t] == (outstanding[t] != '0));
+
+    for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+      a_set_by_post :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !outstanding[t][c] ##1 outstanding[t][c] |-> $past(
+          posted[t][c]
+      ));
+
+      a_cleared_by_answer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        outstanding[t][c] ##1 !outstanding[t][c] |-> $past(
+          answered[t][c]
+      ));
+    end
+  end
+
+endmodule
+
+bind eh_snp_collect eh_snp_collect_sva #(
+    .NUM_CLUSTERS(NUM_CLUSTERS)
+) u_snp_collect_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .take        (take),
+    .take_trk    (take_trk),
+    .take_targets(take_targets),
+    .up          (up),
+    .outstanding (outstanding),
+    .pending     (pending)
+);

@@ -27,7 +27,9 @@ module eh_tracker_table_sva
     input logic [    NUM_TRK-1:0]                  park_int,
     input logic [    NUM_TRK-1:0]                  succ_valid,
     input logic [    NUM_TRK-1:0][      TRK_W-1:0] succ,
-    input logic [    NUM_TRK-1:0][LINE_ADDR_W-1:0] line
+    input logic [    NUM_TRK-1:0][LINE_ADDR_W-1:0] line,
+    input logic                                    f2_valid,
+    input logic [      TRK_W-1:0]                  f2_trk
 );
 
   default clocking cb @(posedge clk);
@@ -263,6 +265,110 @@ module eh_tracker_table_sva
     $error("park_entry");
   end
 
+  // ---------------------------------------------------------------------------
+  // SAME-LINE ORDER
+  // ---------------------------------------------------------------------------
+  // Each entry gets a rank when it opens. Allocations take increasing ranks, and a victim takes one below
+  // the lowest open entry of its line, because it goes ahead of the chain.
+  localparam int unsigned REISSUE_BOUND = 512;  // released to re-issued, with the filter's own stalls
+
+  longint rank[NUM_TRK];
+  longint next_rank;
+
+  function automatic longint lowest_rank(
+      logic [NUM_TRK-1:0] opened, logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] lines,
+      logic [LINE_ADDR_W-1:0] target, longint ranks[NUM_TRK], longint fallback);
+    longint lowest = fallback;
+    for (int j = 0; j < NUM_TRK; j++) begin
+      if (opened[j] && lines[j] == target && ranks[j] <= lowest) begin
+        lowest = ranks[j];
+      end
+    end
+    return (lowest == fallback) ? fallback : lowest - 1;
+  endfunction
+
+  // an entry with an open entry of its line ranked below it
+  function automatic logic behind(int unsigned i, logic [NUM_TRK-1:0] opened,
+                                  logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] lines,
+                                  longint ranks[NUM_TRK]);
+    for (int j = 0; j < NUM_TRK; j++) begin
+      if (j != i && opened[j] && lines[j] == lines[i] && ranks[j] < ranks[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic                   victim_entry_q;
+  logic [      TRK_W-1:0] victim_entry_trk_q;
+  logic [LINE_ADDR_W-1:0] victim_entry_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      victim_entry_q <= 1'b0;
+      next_rank      <= 0;
+    end else begin
+      victim_entry_q      <= victim_valid;
+      victim_entry_trk_q  <= int_free_trk;
+      victim_entry_line_q <= victim_line;
+      if (alloc_fire) begin
+        rank[alloc_trk] <= next_rank;
+        next_rank       <= next_rank + 1;
+      end
+      if (victim_entry_q) begin
+        rank[victim_entry_trk_q] <= lowest_rank(
+            open & ~close, line, victim_entry_line_q, rank, next_rank
+        );
+        if (!alloc_fire) begin
+          next_rank <= next_rank + 1;
+        end
+      end
+    end
+  end
+
+  victim_entry_free :
+  assert property (victim_entry_q |-> !open[victim_entry_trk_q])
+  else begin
+    failures++;
+    $error("victim_entry_free");
+  end
+
+  for (genvar i = 0; i < NUM_TRK; i++) begin : g_order
+    logic reissue_taken;
+    logic released_idle;
+    logic was_waiting_q;
+
+    always_ff @(posedge clk) begin
+      was_waiting_q <= rst_n && waiting[i];
+    end
+
+    assign reissue_taken = reissue_valid && reissue_ready && reissue_trk == TRK_W'(i);
+
+    // waiting fell outside F2, so the entry needs a re-issue
+    assign released_idle = was_waiting_q && !waiting[i] && open[i] && !(f2_valid && f2_trk == TRK_W'(i));
+
+    waits_in_rank :
+    assert property (open[i] && behind(i, open, line, rank) |-> waiting[i])
+    else begin
+      failures++;
+      $error("waits_in_rank");
+    end
+
+    reissue_in_rank :
+    assert property (reissue_valid && reissue_trk == TRK_W'(i) |-> !behind(i, open, line, rank))
+    else begin
+      failures++;
+      $error("reissue_in_rank");
+    end
+
+    reissue_progress :
+    assert property (released_idle |-> ##[0:REISSUE_BOUND] (reissue_taken || !open[i] || waiting[i]))
+    else begin
+      failures++;
+      $error("reissue_progress");
+    end
+  end
+
 endmodule
 
 bind eh_tracker_table eh_tracker_table_sva u_tracker_table_sva (
@@ -291,5 +397,7 @@ bind eh_tracker_table eh_tracker_table_sva u_tracker_table_sva (
     .park_int      (park_int_q),
     .succ_valid    (succ_valid_q),
     .succ          (succ_q),
-    .line          (entry_line)
+    .line          (entry_line),
+    .f2_valid      (f2_valid_q),
+    .f2_trk        (f2_trk_q)
 );

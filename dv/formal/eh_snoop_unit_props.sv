@@ -1,0 +1,202 @@
+// Formal harness of the snoop unit with two clusters and clusters that answer only what they owe.
+module eh_snoop_unit_props
+  import eh_pkg::*;
+#(
+    parameter int unsigned NUM_CLUSTERS = 2,
+    parameter bit          INVARIANTS   = 1'b1  // invariants that make the induction close
+) (
+    input logic                                 clk,
+    input logic                                 post,
+    input logic         [       TRK_W-1:0]      post_trk,
+    input logic         [MAX_CLUSTERS-1:0]      post_targets,
+    input snp_op_e                              post_opcode,
+    input logic                                 rsp_valid,
+    input logic         [             2:0]      rsp_cluster,
+    input rsp_up_flit_t                         rsp,
+    input logic         [             1:0]      dat_valid,
+    input logic         [             1:0][2:0] dat_cluster,
+    input dat_up_hdr_t  [             1:0]      dat_hdr,
+    input logic         [NUM_CLUSTERS-1:0]      snp_credit
+);
+
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
+  localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
+
+  // ---------------------------------------------------------------------------
+  // RESET
+  // ---------------------------------------------------------------------------
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  // ---------------------------------------------------------------------------
+  // DEVICE
+  // ---------------------------------------------------------------------------
+  eh_snp_if snp ();
+  eh_upev_if up ();
+
+  logic      [NUM_CLUSTERS-1:0] cl_snp_valid;
+  snp_flit_t [NUM_CLUSTERS-1:0] cl_snp_flit;
+  logic      [NUM_CLUSTERS-1:0] cl_snp_credit;
+
+  eh_snoop_unit #(
+      .NUM_CLUSTERS(NUM_CLUSTERS)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snp          (snp.snoop),
+      .up           (up.sink),
+      .cl_snp_valid (cl_snp_valid),
+      .cl_snp_flit  (cl_snp_flit),
+      .cl_snp_credit(cl_snp_credit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // EXPECTED ANSWERS
+  // ---------------------------------------------------------------------------
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] expected_q;  // posted, answer not yet seen
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] posted;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] answer;
+  logic [NUM_TRK-1:0]                   expected_any;
+  logic                                 taken;
+  logic                                 rsp_answer;
+  logic [        1:0]                   dat_answer;
+
+  assign taken = snp.valid && (snp.targets & ~snp.room) == '0;
+  assign rsp_answer = up.rsp_valid && (up.rsp.opcode == RSPU_SNP_RESP || up.rsp.opcode == RSPU_INV_ACK);
+
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    assign dat_answer[l] = up.dat_valid[l] && up.dat_hdr[l].opcode == DATU_SNP_RESP_DATA &&
+                           up.dat_hdr[l].beat == LAST_BEAT;
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        posted[t][c] = taken && snp.trk == TRK_W'(t) && snp.targets[c];
+        answer[t][c] = 1'b0;
+        if (rsp_answer && up.rsp.htid == TRK_W'(t) && up.rsp_cluster == 3'(c)) begin
+          answer[t][c] = 1'b1;
+        end
+        for (int l = 0; l < 2; l++) begin
+          if (dat_answer[l] && up.dat_hdr[l].htid == TRK_W'(t) && up.dat_cluster[l] == 3'(c)) begin
+            answer[t][c] = 1'b1;
+          end
+        end
+      end
+      expected_any[t] = expected_q[t] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_q <= '0;
+    end else begin
+      expected_q <= (expected_q & ~answer) | posted;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENGINE AND CLUSTERS
+  // ---------------------------------------------------------------------------
+  // The engine posts to a cluster only once its earlier snoop of the tracker is answered. A cluster
+  // answers once, and only a snoop it was sent. Other upstream messages pass freely.
+  logic [     NUM_TRK-1:0][NUM_CLUSTERS-1:0] offered;
+  logic [     NUM_TRK-1:0][NUM_CLUSTERS-1:0] offered_twice;
+  logic                                      answers_legal;
+  logic [NUM_CLUSTERS-1:0][    CREDIT_W-1:0] link_credit_q;
+
+  always_comb begin
+    answers_legal = 1'b1;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        offered[t][c]       = 1'b0;
+        offered_twice[t][c] = 1'b0;
+        if (rsp_valid && (rsp.opcode == RSPU_SNP_RESP || rsp.opcode == RSPU_INV_ACK) &&
+            rsp.htid == TRK_W'(t) && rsp_cluster == 3'(c)) begin
+          offered[t][c] = 1'b1;
+        end
+        for (int l = 0; l < 2; l++) begin
+          if (dat_valid[l] && dat_hdr[l].opcode == DATU_SNP_RESP_DATA && dat_hdr[l].beat == LAST_BEAT &&
+              dat_hdr[l].htid == TRK_W'(t) && dat_cluster[l] == 3'(c)) begin
+            offered_twice[t][c] = offered[t][c];
+            offered[t][c]       = 1'b1;
+          end
+        end
+        if ((offered[t][c] && !expected_q[t][c]) || offered_twice[t][c]) begin
+          answers_legal = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    snp.valid     = post && post_targets != '0 && (post_targets & ~CLUSTER_MASK) == '0 &&
+                    (post_targets[NUM_CLUSTERS-1:0] & expected_q[post_trk]) == '0;
+    snp.trk = post_trk;
+    snp.targets = post_targets;
+    snp.opcode = post_opcode;
+    snp.line = '0;
+    snp.req_agent = '0;
+    snp.req_txn = '0;
+
+    up.rsp_valid = rsp_valid && answers_legal && int'(rsp_cluster) < NUM_CLUSTERS;
+    up.rsp_cluster = rsp_cluster;
+    up.rsp = rsp;
+    for (int l = 0; l < 2; l++) begin
+      up.dat_valid[l]   = dat_valid[l] && answers_legal && int'(dat_cluster[l]) < NUM_CLUSTERS;
+      up.dat_cluster[l] = dat_cluster[l];
+      up.dat_hdr[l]     = dat_hdr[l];
+    end
+  end
+
+  // a cluster returns no more snoop credits than its buffers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_credit_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        link_credit_q[c] <= link_credit_q[c] + CREDIT_W'(cl_snp_credit[c]) - CREDIT_W'(cl_snp_valid[c]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_credit
+    assign cl_snp_credit[c] = snp_credit[c] && link_credit_q[c] != '1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROPERTIES
+  // ---------------------------------------------------------------------------
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] outstanding;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] outstanding_q;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] posted_q;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] answer_q;
+  logic                                 past_valid_q = 1'b0;
+
+  assign outstanding = u_dut.u_collect.outstanding;
+
+  always_ff @(posedge clk) begin
+    outstanding_q <= outstanding;
+    posted_q      <= posted;
+    answer_q      <= answer;
+    past_valid_q  <= rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && past_valid_q) begin
+      set_by_post : assert ((outstanding & ~outstanding_q & ~posted_q) == '0);
+      cleared_by_answer : assert ((outstanding_q & ~outstanding & ~answer_q) == '0);
+    end
+    if (rst_n) begin
+      if (INVARIANTS) begin
+        outstanding_exact : assert (outstanding == expected_q);
+      end
+      pending_while_owed : assert ((expected_any & ~snp.pending) == '0);
+      pending_only_owed : assert ((snp.pending & ~expected_any) == '0);
+    end
+  end
+
+endmodule

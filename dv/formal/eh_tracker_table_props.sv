@@ -1,0 +1,261 @@
+// Formal harness of the tracker table inside a model of F0 to F3 and of the engine.
+module eh_tracker_table_props
+  import eh_pkg::*;
+#(
+    parameter bit F0_ACCEPTS = 1'b0,  // F0 takes every re-issue the set interlock allows
+    parameter int unsigned REISSUE_BOUND = 6
+) (
+    input logic               clk,
+    input logic               offer,         // ingress offers a head
+    input logic               f0_free,       // filter could take an allocation
+    input logic               reissue_free,  // filter could take a re-issue
+    input logic [        1:0] alloc_pick,    // line of the offered head
+    input logic               park,
+    input logic               decide,
+    input logic [  WAY_W-1:0] way,
+    input logic               victim,
+    input logic               victim_tag,
+    input logic [NUM_TRK-1:0] close_pick
+);
+
+  // Lines are drawn from two sets with two tags each. The table only compares lines and sets, so four
+  // lines in two sets reach every chain, victim and interlock case.
+  function automatic logic [LINE_ADDR_W-1:0] line_from(input logic tag, input logic set);
+    logic [LINE_ADDR_W-1:0] line;
+    line        = '0;
+    line[SET_W] = tag;
+    line[0]     = set;
+    return line;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RESET AND WATCHED ENTRIES
+  // ---------------------------------------------------------------------------
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  // Registers without reset that keep their value act as free constants.
+  logic [TRK_W-1:0] first_trk;
+  logic [TRK_W-1:0] second_trk;
+
+  always_ff @(posedge clk) begin
+    first_trk  <= first_trk;
+    second_trk <= second_trk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DEVICE
+  // ---------------------------------------------------------------------------
+  eh_alloc_if alloc ();
+  eh_reissue_if reissue ();
+  eh_busy_if busy ();
+  eh_trk_ctl_if ctl ();
+
+  eh_tracker_table u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .alloc  (alloc.tracker),
+      .reissue(reissue.tracker),
+      .busy   (busy.tracker),
+      .ctl    (ctl.tracker)
+  );
+
+  logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] line;
+
+  for (genvar i = 0; i < NUM_TRK; i++) begin : g_line
+    assign line[i] = line_of(ctl.entry[i].addr);
+  end
+
+  // ---------------------------------------------------------------------------
+  // FILTER PIPELINE
+  // ---------------------------------------------------------------------------
+  logic [3:1]                  stage_valid_q;
+  logic [3:1][      TRK_W-1:0] stage_trk_q;
+  logic [3:1][LINE_ADDR_W-1:0] stage_line_q;
+
+  function automatic logic interlocked(input logic [LINE_ADDR_W-1:0] candidate,
+                                       input logic [3:1] valid,
+                                       input logic [3:1][LINE_ADDR_W-1:0] lines);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 1; s <= 3; s++) begin
+      if (valid[s] && set_of(lines[s]) == set_of(candidate)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  logic [LINE_ADDR_W-1:0] offer_line;
+  logic [LINE_ADDR_W-1:0] reissue_line;
+  logic                   reissue_take;
+  logic                   f0_valid;
+  logic [      TRK_W-1:0] f0_trk;
+  logic [LINE_ADDR_W-1:0] f0_line;
+
+  assign offer_line   = line_from(alloc_pick[1], alloc_pick[0]);
+  assign reissue_line = line_of(reissue.req.addr);
+
+  always_comb begin
+    alloc.valid = offer && alloc.agent_slots != '0;
+    alloc.req = '0;
+    alloc.req.addr = {offer_line, OFFSET_W'(0)};
+    reissue.ready = (F0_ACCEPTS || reissue_free) &&
+        !interlocked(reissue_line, stage_valid_q, stage_line_q);
+    alloc.f0_ready = f0_free && !interlocked(offer_line, stage_valid_q, stage_line_q) &&
+        !(reissue.valid && reissue.ready);
+  end
+
+  assign reissue_take = reissue.valid && reissue.ready;
+  assign f0_valid     = alloc.fire || reissue_take;
+  assign f0_trk       = reissue_take ? reissue.trk : alloc.trk;
+  assign f0_line      = reissue_take ? reissue_line : offer_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[2:1], f0_valid};
+    end
+    stage_trk_q  <= {stage_trk_q[2:1], f0_trk};
+    stage_line_q <= {stage_line_q[2:1], f0_line};
+  end
+
+  assign busy.f1_valid = stage_valid_q[1];
+  assign busy.f1_set   = set_of(stage_line_q[1]);
+
+  // ---------------------------------------------------------------------------
+  // ENGINE
+  // ---------------------------------------------------------------------------
+  // A lookup that finds its entry waiting in F2 is cancelled. Otherwise it parks or proceeds, and a
+  // proceeding read may take a victim of another line of its set. An entry closes only after it has
+  // proceeded, and a victim after it is opened.
+  logic [    NUM_TRK-1:0] flow_q;  // proceeded or opened as a victim, may close
+  logic                   f2_live;
+  logic                   proceed;
+  logic [LINE_ADDR_W-1:0] victim_line;
+  logic                   victim_clash;
+  logic                   victim_q;
+  logic [      TRK_W-1:0] victim_trk_q;
+
+  assign f2_live     = stage_valid_q[2] && !ctl.waiting[stage_trk_q[2]];
+  assign proceed     = f2_live && !park;
+  assign victim_line = line_from(victim_tag, stage_line_q[2][0]);
+
+  // a line with a proceeding or victim entry has its way busy or gone, so it is never chosen
+  always_comb begin
+    victim_clash = victim_line == stage_line_q[2];
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (ctl.open[i] && flow_q[i] && line[i] == victim_line) begin
+        victim_clash = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ctl.park_valid    = f2_live && park;
+    ctl.park_trk      = stage_trk_q[2];
+    ctl.decided_valid = proceed && decide;
+    ctl.decided_trk   = stage_trk_q[2];
+    ctl.decided_way   = way;
+    ctl.victim_valid  = proceed && victim && ctl.int_free_valid && !victim_clash;
+    ctl.victim_line   = victim_line;
+    ctl.victim_way    = way;
+    ctl.close         = close_pick & ctl.open & flow_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flow_q   <= '0;
+      victim_q <= 1'b0;
+    end else begin
+      victim_q <= ctl.victim_valid;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (ctl.close[i]) begin
+          flow_q[i] <= 1'b0;
+        end else if ((proceed && stage_trk_q[2] == TRK_W'(i)) ||
+                     (victim_q && victim_trk_q == TRK_W'(i))) begin
+          flow_q[i] <= 1'b1;
+        end
+      end
+    end
+    victim_trk_q <= ctl.int_free_trk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ORDER OF THE WATCHED PAIR
+  // ---------------------------------------------------------------------------
+  // first_trk is ahead of second_trk when it was opened before second_trk was allocated, or when it is a
+  // victim entered while second_trk was open and had not proceeded.
+  logic ahead_q;
+  logic first_live;
+  logic ahead;
+
+  assign first_live = ctl.open[first_trk] && !ctl.close[first_trk];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_q <= 1'b0;
+    end else if (alloc.fire && alloc.trk == second_trk) begin
+      ahead_q <= first_live;
+    end else if (victim_q && victim_trk_q == first_trk) begin
+      ahead_q <= ctl.open[second_trk] && !ctl.close[second_trk] && !flow_q[second_trk];
+    end else if (!first_live) begin
+      ahead_q <= 1'b0;
+    end
+  end
+
+  assign ahead = first_trk != second_trk && ahead_q && ctl.open[first_trk] && ctl.open[second_trk] &&
+                 line[first_trk] == line[second_trk];
+
+  // ---------------------------------------------------------------------------
+  // RE-ISSUE DELAY OF THE WATCHED ENTRY
+  // ---------------------------------------------------------------------------
+  // Counted from the cycle its waiting flag falls until it enters F0 again. An entry released while its
+  // own lookup is in F1 goes on in F2 and needs no re-issue.
+  logic [7:0] delay_q;
+  logic       waiting_q;
+  logic       release_seen;
+  logic       lookup_seen;
+
+  assign release_seen = waiting_q && !ctl.waiting[second_trk] &&
+                        ctl.open[second_trk] && !(stage_valid_q[2] && stage_trk_q[2] == second_trk);
+  assign lookup_seen  = (reissue_take && reissue.trk == second_trk) || !ctl.open[second_trk] ||
+                        ctl.waiting[second_trk];
+
+  always_ff @(posedge clk) begin
+    waiting_q <= ctl.waiting[second_trk];
+    if (!rst_n) begin
+      delay_q <= '0;
+    end else if (lookup_seen) begin
+      delay_q <= '0;
+    end else if (release_seen || delay_q != '0) begin
+      delay_q <= delay_q + 8'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROPERTIES
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      // no index given out twice while open
+      alloc_unique : assert (!alloc.fire || !ctl.open[alloc.trk]);
+      victim_unique : assert (!victim_q || !ctl.open[victim_trk_q]);
+      victim_apart : assert (!(victim_q && alloc.fire) || alloc.trk != victim_trk_q);
+
+      // same-line order
+      alloc_order : assert (!ahead || ctl.waiting[second_trk]);
+      reissue_order : assert (!(ahead && reissue.valid && reissue.trk == second_trk));
+
+      // progress
+      if (F0_ACCEPTS) begin
+        reissue_progress : assert (delay_q < 8'(REISSUE_BOUND));
+      end
+    end
+  end
+
+endmodule
