@@ -19,7 +19,7 @@ START_random      = $(call SIM_RANDOM_START,$(SEED))
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test elab unit top-test model ci synth mutants ref-selftest
+.PHONY: lint test elab unit top-test model ci synth mutants ref-selftest formal formal-faults
 
 # LINT
 lint:
@@ -65,11 +65,19 @@ elab:
 mutants:
 	BUILD=$(BUILD) python3 dv/mutants/run.py $(MUTANT_ARGS)
 
+# FORMAL PROOFS
+formal:
+	python3 dv/formal/run.py --build $(BUILD)/formal
+
+# every proof against faulty copies of the RTL, outside CI
+formal-faults:
+	python3 dv/formal/run.py --build $(BUILD)/formal --faults
+
 # MODEL CHECK, outside CI
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 tools-check:
 	@for t in $(TOOLS_USED); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
