@@ -20,7 +20,9 @@ Command                                               Runs
 ``make top-test TEST=<name> CFG=<build> SEED=<n>``    One top-level test, ``CFG`` is ``payload`` or
                                                       ``datahandling``
 ``make unit U=<name> SEED=<n>``                       One unit testbench
-``make model``                                        The model check
+``make mutants``                                      Every row of the mutant table against its test
+``make formal``                                       The formal proofs of ``dv/formal``
+``make model``                                        The model check, outside CI
 ====================================================  ==================================================
 
 A test passes when it ends without an error, a failed assertion or a watchdog expiry. Tests that fail for a
@@ -73,7 +75,26 @@ Test                  Purpose
 ``random``            Random cluster and memory settings on random and set-conflict lines
 ``lat_miss``          Filter-miss latency, see `Measurements`_
 ``mem_occupancy``     Memory R channel occupancy, see `Measurements`_
+``lat_pair``          Two or three misses in one cycle, to one bank or to different banks, each within
+                      6 cycles
+``io_order``          Writes of one AXI ID seen in order by a cluster that caches the first line, and B
+                      only after every snoop of the write is answered
+``poison_fwd``        A poisoned beat kept through a shared and a unique forward, an I/O read and a
+                      WriteBack, on DAT down, WUSER and RRESP
+``reserve_starve``    Trackers full, a retried request of one cluster served within 5,000 cycles while
+                      its new requests are retried
+``victim_busy``       A ReadUnique waiting for memory while 24 other lines cycle its set, its way never
+                      chosen as victim
+``fwd_wait``          FwdData 400 cycles ahead of the owner's SnpResp, the next request of the line
+                      after the SnpResp
+``io_uclean``         I/O read and full-line write of a line held U clean
+``relay_stall``       A requester that returns no RSP down credit while three sharers answer SnpInv
+``wb_stale``          A WriteBack crossing a forward in both orders, still_valid and the memory writes
 ====================  ==============================================================================
+
+Three runs start every register and array of the home node from random values (``START=random`` in
+``dv/tests/top_tests.txt``), in two-state simulation, so control state must reach its defined value
+through reset alone.
 
 Unit testbenches
 ----------------
@@ -325,22 +346,70 @@ limit to the data-handling build with its four clusters.
 Mutants
 -------
 
-We draw 30 one-line faults once, with ``shuf``, from the RTL of all units. Fifteen are drawn from control
-lines (valid, ready, enable, state, pointer, counter and select logic) and fifteen from datapath lines. A
-script draws the lines and picks each fault from a fixed list of operators:
+``dv/mutants/draw.py`` draws one-line faults once, with ``shuf`` and a fixed random source, from the logic
+lines of every unit, fifteen in control lines (conditions, state, valid and ready, counters, flags) and
+fifteen in datapath lines. Each fault is picked from a fixed list of operators:
 
-- invert a condition
-- swap ``&&`` and ``||``, or ``&`` and ``|``
-- swap ``==`` and ``!=``, or ``<`` and ``<=``
-- change a constant by one
-- replace a signal by a constant 0 or 1
-- drop one term of a sum or an OR
+- ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped
+- ``<`` and ``<=``, ``>`` and ``>=`` swapped, ``+`` and ``-`` swapped
+- a ``!`` dropped, or added to an ``if`` condition
+- ``1'b1`` and ``1'b0`` swapped, a constant index moved by one
+- the two arms of a ``?:`` swapped
 
-The table of faults is kept in ``dv/mutants`` as old text, new text and the test that catches each, and it
-is committed before any run. A row leaves it only if it does not build or its line is gone, and later
-draws only add rows. Each fault is applied to a copy of the RTL and run against its test. A survivor gets a
-new test or is proved equivalent, with at most two waived, each with its reason. A unit's share joins CI in
-the landing where its own tests first pass. No fault has been drawn yet.
+``dv/mutants/mutants.tsv`` keeps each row as old text, new text and the test that catches it, and it was
+committed before any run. A row leaves the table only if it does not build or its line is gone, with a
+comment that keeps its id and line from being drawn again, and later draws only add rows. Five rows have
+left because timing changes rewrote their lines, and five more were drawn.
+
+``make mutants`` applies every row to a copy of the tree and runs its test, after that test has passed once
+on the unchanged copy. A failure reported by the testbench, an assertion or the cycle watchdog kills the
+fault; a build error or a wall-clock time-out does not. Its last run killed all 29 live rows. One row is
+waived as equivalent: it widens a test of ``held && fwd`` to ``held || fwd`` on the answer to a forward, where
+the link rule makes the two bits equal, and eqy proved the tracker equal before and after under that rule.
+
+Formal
+------
+
+We prove with SymbiYosys the properties that random simulation reaches least often. Each unit has a
+harness in ``dv/formal`` that drives it from free inputs, limited only by the rules its neighbours keep,
+and holds each property as an assertion of one expression. The same properties are written as
+concurrent assertions in the unit's bound checker, so every simulation runs them as well. ``make formal``
+fails unless every proof ends in PASS.
+
+===============  ==================================================  ===============================
+Unit             Size                                                Method
+===============  ==================================================  ===============================
+Request ingress  2 clusters, 1 I/O port, 4 REQ credits, 28 slots     k-induction, unbounded
+Snoop unit       2 clusters, 32 trackers                             k-induction, unbounded
+Tracker table    32 entries, four lines in two sets                  bounded, 16 cycles after reset
+===============  ==================================================  ===============================
+
+The tracker table's sizes are fixed by the package, so it is checked at full size to a bounded depth.
+
+Properties:
+
+- Tracker table: an allocation or a victim never gets an open entry, and the two never share one. Of
+  two open entries of one line, the later one waits, a victim counting as ahead of undecided entries.
+  No entry is offered for re-issue while an entry ahead of it on its line is open. A released entry
+  re-enters F0 within 6 cycles when F0 takes every re-issue that the set interlock allows.
+- Request ingress: a REQ credit is returned only for a freed buffer, so a cluster never holds more than
+  4. Every request is answered once, by an allocation or a RetryAck, in queue order. A PCrdGrant goes
+  only to a cluster with an unanswered RetryAck. A reservation is used only by allow_retry = 0, and the
+  reservation count equals grants less the re-sends allocated.
+- Snoop unit: an outstanding bit is set only by a post and cleared only by that cluster's answer.
+  Pending is high exactly while an answer is owed.
+
+The harnesses assume the neighbours' rules. A cluster sends only with a credit, a RetryAck'd request
+comes back only with a protocol credit, and a cluster answers only a snoop it was sent. The engine
+cancels a waiting lookup in F2 and takes victims only from proceeding lookups, and the filter keeps
+the set interlock. Reset is applied once at the start. Reset in mid-traffic is left to simulation.
+
+The 6-cycle progress bound holds only within the 16 checked cycles, where few entries wait for
+re-issue at once. In simulation the same assertion allows 512 cycles, because the filter also holds
+offers for bank conflicts.
+
+``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of the RTL in the build
+folder and requires every property to fail on at least one copy. All 17 copies fail.
 
 Model check
 -----------
@@ -377,12 +446,7 @@ Not covered yet
 - Atomics. The atomics unit is not built and the cluster models send none.
 - ERR-way recovery, agent timers, fencing, the sweep, re-admission, the scrubber and error injection.
 - I/O bursts other than whole-line INCR, partial strobes, and masked memory writes.
-- A test of the per-ID I/O write order, and of B waiting for the snoop answers, which the RTL does not do
-  yet.
 - Covergroups and the line and branch coverage run (target 90 %), with reasons for exclusions.
-- Formal proofs of ordering, exclusive ownership, nothing lost or duplicated and bounded progress, each also
-  written as concurrent SVA.
-- The mutant draw and runs.
-- One top-level test on the synthesized netlist, and a start from X that leaves reset with every control
-  output known.
+- One top-level test on the synthesized netlist, and a start from X of the netlist that leaves reset with
+  every control output known.
 - A cluster reset without the home, which depends on fencing.
