@@ -19,7 +19,7 @@ START_random      = $(call SIM_RANDOM_START,$(SEED))
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test elab unit top-test model ci synth mutants ref-selftest formal formal-faults
+.PHONY: lint test elab unit top-test model ci synth mutants ref-selftest formal formal-faults coverage
 
 # LINT
 lint:
@@ -65,6 +65,10 @@ elab:
 mutants:
 	BUILD=$(BUILD) python3 dv/mutants/run.py $(MUTANT_ARGS)
 
+# COVERAGE: line and branch coverage of the unit and top-level tests, target 90 %
+coverage:
+	BUILD=$(BUILD) python3 dv/coverage/run.py
+
 # FORMAL PROOFS
 formal:
 	python3 dv/formal/run.py --build $(BUILD)/formal
@@ -77,7 +81,7 @@ formal-faults:
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage
 
 tools-check:
 	@for t in $(TOOLS_USED); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
