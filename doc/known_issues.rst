@@ -36,7 +36,8 @@ Features not built yet
   poisoned and answered SLVERR, because the slot byte mask and masked memory writes are not built.
 - Event counters, error injection and the register that clears ERR ways.
 - Correctable line buffer errors are corrected but not counted or recorded.
-- Line and branch coverage (``make coverage``) and the formal proofs (``make formal``) are not set up yet.
+- No covergroups. The cover points of the verification plan are reached through the tests named beside
+  them, and line and branch coverage counts only procedural code.
 
 Weaknesses found by reading the design
 --------------------------------------

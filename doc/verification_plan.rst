@@ -22,6 +22,7 @@ Command                                               Runs
 ``make unit U=<name> SEED=<n>``                       One unit testbench
 ``make mutants``                                      Every row of the mutant table against its test
 ``make formal``                                       The formal proofs of ``dv/formal``
+``make coverage``                                     Line and branch coverage under Verilator
 ``make model``                                        The model check, outside CI
 ====================================================  ==================================================
 
@@ -311,6 +312,55 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
      - every ``eh_fifo``
      - No push into a full FIFO without a pop, no pop from an empty one, count, empty and full consistent
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of both builds and every unit testbench with Verilator,
+runs every row of ``dv/tests/top_tests.txt`` and ``dv/tests/unit_tests.txt``, and merges the results with
+``verilator_coverage``. ``JOBS`` sets the parallel jobs. On 8 cores the run takes about 7 minutes. The
+figures count the RTL under ``rtl/`` only, because the testbench and the checkers are built with their
+line points turned off.
+
+We count what Verilator instruments, which is procedural code. Continuous assignments, instances and
+packages carry no points, so the figures speak for 1,628 of the roughly 8,700 lines of RTL.
+
+- A line is a source line named by a statement point. It is covered when every point on it was hit.
+- A branch is one arm of an ``if`` (an implicit ``else`` included), an ``else if`` chain, a ``case``
+  item (``default`` included) or a procedural ``?:``.
+- Points are summed over instances, builds and runs.
+
+The run fails when either figure is under 90 %, when any build or run fails, or when a line of the
+coverage data or of ``dv/coverage/exclusions.txt`` cannot be read. An exclusion names the file, a line
+range or a pattern, and the reason. It is only for code that no input can reach.
+
+==========  ===============  ======  ===============  ======
+Unit        Lines            %       Branches         %
+==========  ===============  ======  ===============  ======
+common      56/56            100.0   31/31            100.0
+data        183/186          98.4    64/65            98.5
+engine      442/442          100.0   163/163          100.0
+err         44/44            100.0   14/14            100.0
+filter      111/111          100.0   59/59            100.0
+ingress     118/124          95.2    33/39            84.6
+io          275/275          100.0   137/137          100.0
+mem         74/74            100.0   32/32            100.0
+regs        46/46            100.0   34/34            100.0
+snoop       30/30            100.0   11/11            100.0
+tracker     240/240          100.0   71/71            100.0
+total       1,619/1,628      99.4    649/656          98.9
+==========  ===============  ======  ===============  ======
+
+No code is excluded. The missed points are these:
+
+- The arms of ``op_of`` in ``eh_req_ingress.sv``. Verilator counts no ``case`` arm that ends in
+  ``return`` inside a function, so these six points read 0 even though the flows run through them.
+- The ``atomic_load`` arm in ``eh_router_dn.sv``. Only an Atomic request reaches it, and the cluster
+  models send none.
+
+Every cover property in the checkers is hit. ``c_b_slverr`` and ``c_error_response`` are hit only in the
+``io_bridge`` and ``regs`` unit testbenches. Under Verilator a ``START=random`` run randomizes the
+testbench as well as the home node, and the first ``$error`` stops the run.
+
 Measurements
 ------------
 
@@ -446,7 +496,8 @@ Not covered yet
 - Atomics. The atomics unit is not built and the cluster models send none.
 - ERR-way recovery, agent timers, fencing, the sweep, re-admission, the scrubber and error injection.
 - I/O bursts other than whole-line INCR, partial strobes, and masked memory writes.
-- Covergroups and the line and branch coverage run (target 90 %), with reasons for exclusions.
+- Covergroups for the cover points of the flows, corner cases and review findings. Each point is
+  reached only through the test named beside it.
 - One top-level test on the synthesized netlist, and a start from X of the netlist that leaves reset with
   every control output known.
 - A cluster reset without the home, which depends on fencing.

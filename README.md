@@ -61,10 +61,12 @@ missing feature, failing test and missed target.
 | Fenced cluster's work completed | 2,000 cycles | not built | |
 | Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.082 ns, data-handling +0.689 ns, before layout | `make synth` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 29 of 29 live rows killed, 1 waived as proved equivalent | `make mutants` (part of `make ci`) |
+| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.4 %, branches 98.9 %, no exclusions | `make coverage` (part of `make ci`) |
+| Formal proofs of ingress, snoop collection and tracker table | every proof passes | 4 of 4 (two unbounded, two bounded at 16 cycles) | `make formal` (part of `make ci`) |
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab` and `make mutants`. `.ci/run` installs
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage`. `.ci/run` installs
 what these need and calls it.
 
 | Target | What it does |
@@ -77,6 +79,8 @@ what these need and calls it.
 | `make model` | the Murphi models of the protocol and the filter pipeline (outside CI) |
 | `make synth` | synthesis of both builds with the IHP SG13G2 SRAM macros and static timing of the netlists (outside CI) |
 | `make mutants` | every row of the mutant table applied to a copy and run against its test |
+| `make formal` | the SymbiYosys proofs of `dv/formal` |
+| `make coverage` | Verilator line and branch coverage of every unit and top-level test |
 
 The tool commands live in `tools/`, whose README gives the versions and the step each tool runs.
 
