@@ -1,0 +1,399 @@
+Model check
+===========
+
+We check the coherence protocol and the filter pipeline with two Murphi models, verified by rumur. The
+message model (``model/eh_protocol.m``) holds two clusters, one I/O port and one filter set, and checks
+ownership, data and progress over every order in which messages can arrive. The pipeline model
+(``model/eh_pipeline.m``) runs the filter stages F0 to F3 and the tracker table cycle by cycle and checks
+that no lookup works on stale filter contents, that same-line requests stay in order and that no lookup is
+left parked or waiting for good.
+
+``make model`` runs both, outside CI. Each configuration is translated to C, compiled with
+``-O2 -mcx16``, run under a limit of 300 s and reported as one line. The target fails if a configuration
+finds an error or runs out of time. Build products go to ``build/model``.
+
+==========================  ===================================================================
+Command                     Runs
+==========================  ===================================================================
+``make model``              Every configuration below, with the rules of the specification
+``make -C model plan``      Each replaced rule of the plan, put back one at a time, and each
+                            pipeline mechanism taken out; passes only if every one of them fails
+``make -C model <config>``  One configuration
+==========================  ===================================================================
+
+Message model
+-------------
+
+Every message of the link protocol is modeled with the fields that decide a flow: the request opcode,
+line and allow_retry bit, the snoop opcode and tracker, the held, dirty and fwd bits of SnpResp, the
+still-valid bit of WriteBack data, the granted state and AckCount of Comp and CompData, and poison on
+every data message. A line travels as one data message, so beats and their order are not modeled.
+
+Each cluster link has its six channels as separate FIFOs, one per direction and channel, so RSP down and
+DAT down are independent and a FwdData can pass its SnpResp. Every channel holds one message, except
+REQ (two in protocol-core, protocol-atomic and protocol-fence) and RSP down (two in protocol-core, so
+that a RetryAck and a PCrdGrant can be in flight together). The home sinks RSP up and DAT up in every
+state.
+
+The clusters follow the cluster obligations of the specification. They issue ReadShared, ReadUnique,
+CleanUnique, WriteBack, Evict and Atomic, store into lines they hold unique, drop shared lines silently,
+keep a WriteBack or Evict line in an eviction buffer until the home answers, send CompAck after the data
+or Comp and AckCount InvAcks, and re-send a retried request with allow_retry 0 once they hold a credit.
+The I/O port issues reads and full-line writes, with all writes on one AXI ID.
+
+The home runs the flows of the specification: read shared, read unique, clean unique, writeback, evict,
+forwards relayed through the home, I/O read and full-line write, and far atomics executed at the home
+(modeled as an add). Trackers, same-line chains, victims with back-invalidation, parked lookups,
+retries, protocol credits and reservations are all present. Uncorrectable filter errors hit any way at
+any time. A cluster may stop answering at any point. Its timers then expire, it is fenced, and the home
+completes its snoops, its own requests and the sweep of its lines.
+
+A message that the receiving state does not expect stops the run with an error.
+
+Data values run over 0 to 2 (0 to 1 in protocol-io, protocol-err and protocol-fence). Each store writes
+the next value and the model keeps the last written value of every line beside the design state. Reads,
+forwards, I/O reads and atomics compare against it. A timer may only expire on a cluster that has
+stopped, because a healthy cluster answers in bounded time. This is the abstraction under which the timer
+rules are checked.
+
+Checks
+~~~~~~
+
+- Only a stopped cluster is fenced.
+- One writer or many readers per line.
+- Every presence vector covers the clusters that hold the line. A line is also covered by an ERR way in
+  its set, by a snoop on its way to the holder, or by the holder's own WriteBack or Evict in flight.
+- Cached data and data returned to a cluster, on AXI R or by an atomic equal the last written value,
+  unless poisoned.
+- The AckCount of a grant equals the SnpInvs that were sent or answered on the cluster's behalf, and the
+  InvAcks relayed to the requester.
+- Every request completes exactly once. A second completion is an unexpected message. A state in which
+  no rule can fire and some request is still open is a hang. A request budget makes every path finite, so
+  this is the same as every request completing.
+- Writes of one AXI ID become visible in issue order.
+
+Corner cases are cover statements, and a configuration fails if one of them is never reached:
+
+==========================================================  ============================
+Cover                                                       Configurations
+==========================================================  ============================
+Owner's writeback crosses a forwarded snoop                 all
+Back-invalidation of a dirty line while a read of the       protocol-core, protocol-atomic,
+set waits                                                   protocol-err
+RetryAck and PCrdGrant in flight together                   protocol-core
+Atomic on a line dirty in another cluster                   protocol-atomic
+Uncorrectable error on a dirty line                         protocol-err, protocol-fence
+CleanUnique from a cluster that lost its copy, in a set     protocol-err
+with an ERR way
+Forward to a cluster that is then fenced                    protocol-fence
+Second I/O write looked up while the first waits            protocol-io
+Fenced cluster with an ERR way in the set                   protocol-fence
+==========================================================  ============================
+
+A cover whose feature is switched off in a configuration (or that needs victims or a second RSP down
+entry that the configuration does not have) is written as true there.
+
+Configurations
+~~~~~~~~~~~~~~
+
+Every configuration has two clusters and two lines in one set. With one way every second line is a
+victim. Each run has a budget of requests (four in protocol-core and protocol-atomic, three elsewhere).
+WriteBack and Evict count against it, and past it they are allowed only to flush a set for software to
+clear its ERR ways. The configurations with filter errors also have the tracker kept for WriteBack and
+Evict (see below), which only matters when a set can have all its ways ERR. "One read per cluster"
+means one ReadShared, ReadUnique, CleanUnique or Atomic outstanding per cluster, with WriteBack and Evict
+allowed beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - Configuration
+     - Features
+     - Trackers and requests
+   * - protocol-core
+     - Cluster flows, victims, retry
+     - 1 agent, 1 internal. One request per line.
+   * - protocol-atomic
+     - As core, with atomics
+     - 1 agent, 1 internal. One read per cluster.
+   * - protocol-io
+     - As core, with the I/O port
+     - 2 agent, 1 internal. One read per cluster. Two ways, so no victims. Values 0 to 1.
+   * - protocol-err
+     - As core, with one filter error
+     - 2 agent, 1 internal, 1 eviction. One read per cluster. Values 0 to 1. Shared lines are dropped
+       only to flush a set with an ERR way.
+   * - protocol-fence
+     - As err, with one stopped cluster
+     - 1 agent, 1 internal, 1 eviction. One read per cluster. Two ways, so no victims. Values 0 to 1.
+
+Decisions taken to write the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model needed these rules, which the interface specification must state:
+
+- A miss in a set with an ERR way takes two passes. The first lookup only starts the SnpUnique broadcast
+  and writes nothing. When every answer is in, the tracker is looked up again. If an answer said held,
+  one ERR way becomes the line's entry (or returns to I for a request that does not allocate). Otherwise
+  the line allocates as a normal miss.
+- The broadcast goes to every unfenced cluster other than the requester, except for CleanUnique and
+  Atomic, which include the requester because their final state removes its copy.
+- An ERR way is released only by a snoop answer that says held. A CleanUnique and a WriteBack with
+  still-valid data release nothing. The WriteBack still writes its data.
+- A miss whose only non-busy ways are ERR and whose broadcast found no holder parks and raises the ERR
+  interrupt. It goes on when a tracker of the set closes or software clears the ERR ways. Serving it
+  without an entry is unsafe, because a later broadcast would find the line held and release an ERR way
+  that stands for another lost line.
+- After a fence, a miss in a set with an ERR way that no live cluster holds returns poison, writes poison
+  to memory and is logged, until software clears the ERR ways.
+- A clean line in a cluster's eviction buffer (an Evict waiting for its Comp) answers every snoop as not
+  held and is dropped. The home closes an Evict when it sends Comp, so a held answer from that buffer
+  would come after the line has left the filter and would release an ERR way wrongly.
+- A WriteBack whose data never comes because its cluster was fenced writes poison only if the filter
+  showed the cluster as the U owner at lookup. Otherwise a forward has already written the data and
+  memory is current.
+- A forward to a fenced owner completes on its behalf whenever its line is not all in the slot, even if
+  the owner's SnpResp has already arrived.
+- A snoop to a fenced cluster that was already sent is answered on its behalf without being counted
+  again for the AckCount. One InvAck is relayed to the requester.
+- A timer runs for each cluster a tracker waits on, from the moment the snoop or message is queued for
+  that cluster, including while a downstream message waits for that cluster's credit. The requester's
+  CompAck timer starts only once the home has sent the data or Comp and the last relayed InvAck.
+- Only a request with allow_retry 0 uses a reservation, and a re-sent request always finds one.
+- An unused reservation, and a PCrdGrant waiting to be sent, run the agent timer of their cluster. A
+  cluster that stops after it was granted a credit is fenced and its reservation released. Without this,
+  nothing waits on that cluster and the reservation is held for good.
+- A cluster keeps its shared copy while its CleanUnique is outstanding, unless a snoop takes it. A silent
+  drop would make the home send Comp without data to a cluster that no longer holds the line.
+- A WriteBack or Evict that finds no agent tracker may take a tracker kept for evictions instead of being
+  retried. Otherwise lookups parked on a set whose ways are all ERR can hold every agent tracker while
+  the flush that software needs before clearing the ERR ways waits behind them. An internal tracker
+  cannot serve instead, because a lookup of the same line then parks for lack of a victim tracker while
+  the eviction waits behind it in the line's chain.
+- The I/O bridge sends the next write of an AXI ID only after the previous one is looked up and every
+  snoop answer is in (``ordered`` on the bridge interface).
+
+Open issue
+~~~~~~~~~~
+
+Lookups parked on a set whose ways are all ERR still hold their agent trackers. A cluster whose
+CleanUnique waits for a tracker cannot finish its part of the flush, so with every agent tracker parked
+this way nothing moves until software clears the ERR ways, and software waits for the flush. With one
+agent tracker the model reaches this state, so protocol-err runs with two agent trackers and one read per
+cluster, where it cannot happen. At full size it needs all 28 agent trackers parked on such sets. The
+specification must either let software clear ERR ways while requests are outstanding or have a parked
+lookup of this kind give its tracker back until the clear.
+
+What the message model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Beats, their order and per-beat poison. A line is one message with one poison bit.
+- More than one set, PLRU choice and bank timing. The filter is read and written in one step, which is
+  what the set interlock provides (checked in the pipeline model).
+- I/O partial writes and AXI read ordering per ID.
+- Memory latency. Memory reads and writes take effect in one step, which holds because a tracker keeps
+  its line until the write response.
+- Reclaim trackers. The sweep clears a fenced cluster's presence bits and poisons its U lines in one step
+  when no tracker holds the line. The limit of two reclaim trackers is not modeled.
+- Re-admission of a fenced cluster and link credits as counters. A full channel simply holds its sender.
+- Software clearing ERR ways is modeled only after every live cluster has flushed the set. If a cluster
+  was fenced, the model stops comparing data on lines of that set that no live cluster holds, because
+  software has been told that data may be lost.
+- Each configuration limits the requests in a run (three or four) and the outstanding requests per
+  cluster. At most one filter error and one stopped cluster occur in a run.
+
+Pipeline model
+--------------
+
+The pipeline model runs one clock rule per cycle with F0, F1, F2 and F3 as registers and the tracker table
+beside them. Each cycle may bring a new request for one of three lines, the close of one decided tracker
+and a scrub or sweep read. The set has two ways, so a miss finds a free way, a victim or nothing.
+
+- F0 takes a re-issue first, then a new allocation, then a scrub or sweep read. It takes nothing while a
+  read of the set is in F1 to F3 (the set interlock), and the allocation's CAM compare sets the
+  tracker's waiting bit.
+- F1 reads the set. Its data and the busy ways are registered at the end of F1.
+- F2 decides on the registered copy: CANCEL when the tracker is waiting, PROCEED on a hit, a free way or
+  a victim, and PARK when every valid way is busy or the internal tracker is taken. A victim opens on the
+  internal tracker and is in the CAM from the next cycle. Undecided entries of the victim's line are put
+  behind it.
+- F3 writes only the way that changed. There is no forwarding.
+- A close releases the oldest waiter of its line and re-issues every parked lookup of the set. Another
+  set's victim or reclaim may hold the internal tracker and free it at any time.
+
+Checks:
+
+- An F3 write finds its way as F1 read it, so no read-modify-write is lost.
+- A line sits in at most one way.
+- A decided tracker keeps its way until it closes, and a victim is never a way held by an open tracker.
+- At most one decided tracker per line, and requests of a line proceed in allocation order.
+- A tracker is never re-issued while it is decided or its lookup is in flight.
+- Every line granted to a cluster is in the filter, in an ERR way's set or under an open victim.
+- A waiting tracker has an entry of its line ahead of it, and a parked lookup has a close that will wake
+  it.
+- From every state, a state with every tracker closed and the pipeline empty can be reached.
+
+Covers: a lookup parked behind a victim of its line, parked on busy ways, parked for lack of an internal
+tracker, a scrub read in F2 while a re-issue waits, a request chained behind an open one, and a close in
+the set while a lookup is in flight.
+
+Decisions taken for the pipeline:
+
+- A lookup whose tracker sees a close in its set between F1 and its F2 decision is re-issued at once if
+  it parks, because the close it waits for has already happened.
+- A park for lack of an internal tracker is woken by the close of any internal tracker, of any set.
+- A waiter released while its own lookup is in F0 to F2 is not queued for re-issue. Its F2 reads the
+  cleared waiting bit and proceeds. If its F2 cancels in the cycle of the release, it is re-issued.
+- The allocation CAM compare leaves out a tracker that closes in the same cycle.
+
+What the pipeline model leaves out:
+
+- Protocol contents. An entry is a tag and a state (I, valid or ERR), and the ERR broadcast pass is not
+  modeled.
+- Other sets and banks. Bank conflicts, the free-bank rule of scrub reads and PLRU are not modeled, and
+  the first valid way that is not busy is the victim.
+- Upsets while a read of the set is in flight. The masked F3 write overwrites such an upset, so it changes
+  nothing that the checks look at.
+- At most one close a cycle, two scrub reads and one filter error in a run.
+
+Results
+-------
+
+Last run of ``make model``. Each verifier used eight threads on a machine shared with other jobs, so times
+vary from run to run. The whole target took 9.5 minutes, most of it compiling the six verifiers one
+after another (less with ``make -C model -j8``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 14 42
+
+   * - Configuration
+     - States
+     - Time (s)
+     - Verdict
+   * - protocol-core
+     - 2,195,424
+     - 17
+     - No error, every cover reached
+   * - protocol-atomic
+     - 3,129,964
+     - 25
+     - No error, every cover reached
+   * - protocol-io
+     - 377,994
+     - 4
+     - No error, every cover reached
+   * - protocol-err
+     - 986,123
+     - 8
+     - No error, every cover reached
+   * - protocol-fence
+     - 2,490,637
+     - 19
+     - No error, every cover reached
+   * - pipeline
+     - 353,250
+     - 13
+     - No error, every cover reached, drain reachable from every state
+
+Counterexamples
+---------------
+
+Each row is a rule of the plan (or of the first version of the model) that fails. ``make -C model plan``
+puts each back with its switch and passes only if every one of them fails. With the rule of the
+decisions above, every configuration passes. The last two rows take a mechanism out of the pipeline, to
+show that those checks can fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 22 44
+
+   * - Switch, configuration
+     - States to failure
+     - Check that fails
+     - Case and rule that removes it
+   * - ``PLAN_CU_ERR``, protocol-err
+     - 609,115
+     - Presence covers every cached copy
+     - C0 holds L1 shared and sends CleanUnique. A victim takes L1's way and C0 loses L1. The way then
+       holds C1's dirty L0 and becomes ERR. Counting the CleanUnique as held releases that ERR way and
+       C1's L0 is no longer covered. Rule: the broadcast includes the requester, and only a snoop answer
+       releases an ERR way.
+   * - ``PLAN_RESERVATION``, protocol-core
+     - 19,890
+     - Re-sent request found no reservation
+     - A new request with allow_retry 1 takes the reservation made for a retried one, and the re-sent
+       request with allow_retry 0 finds none. Rule: only allow_retry 0 uses a reservation.
+   * - ``PLAN_IO_ORDER``, protocol-io
+     - 21,178
+     - Write of one AXI ID visible before an earlier one
+     - W2 is sent once W1 is allocated, and W2 is looked up and performed while W1 still waits for its
+       lookup (behind an open tracker of its line, in the plan's case). Rule: W2 waits for ``ordered``
+       of W1.
+   * - ``PLAN_TIMER``, protocol-fence
+     - 47,232
+     - Only a stopped cluster is fenced
+     - A sharer stops before its InvAck. The healthy requester's CompAck timer runs from its CompData and
+       expires, and the requester is fenced. Rule: time each cluster's snoop answer on its own and start
+       the CompAck timer after the data or Comp and the last InvAck have been sent.
+   * - ``PLAN_FENCE_ERR``, protocol-fence
+     - 166,627
+     - Stale data returned to a cluster
+     - C1 holds L0 dirty, L0's way becomes ERR, C1 stops and is fenced. C0's ReadShared of L0 misses, the
+       broadcast finds no holder and memory returns the old value unpoisoned. Rule: after a fence, such a
+       miss returns poison and writes poison.
+   * - ``PLAN_RESV_TIMER``, protocol-fence
+     - 11,343
+     - Hang (stuck state)
+     - C0's request is retried, the home reserves a tracker and sends PCrdGrant, and C0 stops. Nothing
+       waits on C0, so it is never fenced and the reservation is never released. Rule: an unused
+       reservation runs the agent timer.
+   * - ``PLAN_EVICT_HELD``, protocol-err with a budget of four
+     - 3,984,965
+     - Presence covers every cached copy
+     - C1's Evict of L0 is completed and L0 leaves the filter, but C1 still holds it in its eviction
+       buffer. L1's way becomes ERR. C0's miss on L0 broadcasts, C1 answers held from the buffer, and the
+       ERR way that stood for C0's L1 is released. Rule: an Evict's buffered line answers not held.
+   * - ``PLAN_WAKE``, pipeline
+     - 390
+     - A parked lookup has a close to wake it
+     - The only open tracker of the set closes while B's lookup is in F1 or F2. B parks on the busy mask
+       read before the close and nothing is left to wake it. Rule: a lookup that saw a close of its set
+       in flight is re-issued at once if it parks.
+   * - ``PLAN_RELEASE``, pipeline
+     - 597
+     - Re-issue of a tracker already decided or in flight
+     - A waiter is released while its first lookup is in F1. Its F2 proceeds and the release also queues
+       it for re-issue. Rule: a release re-issues only a tracker that is not in flight, or one cancelled
+       in the cycle of the release.
+   * - ``PLAN_INT_WAKE``, pipeline
+     - 1,586
+     - A parked lookup has a close to wake it
+     - A lookup parks because another set's victim or reclaim holds the internal tracker. That tracker
+       closes without a close in this set. Rule: any internal tracker's close wakes lookups parked for
+       lack of one.
+   * - ``PLAN_CAM_CLOSE``, pipeline
+     - 467
+     - A waiting tracker has something ahead of it
+     - A request is allocated in the cycle in which the only open tracker of its line closes. The CAM
+       still matches it, so the new tracker waits behind an entry that is gone. Rule: the allocation CAM
+       compare masks trackers closing in that cycle.
+   * - ``CUT_INTERLOCK``, pipeline
+     - 97
+     - F3 write over an entry changed since its read
+     - Without the set interlock, a second read of the set writes back an entry read before the first
+       one's write.
+   * - ``CUT_BUSY``, pipeline
+     - 1,051
+     - Victim chosen on a way held by an open tracker
+     - Without the busy mask, a victim is chosen on a way that an open tracker looked up.
+
+Two faults of the first version of the model were found by its own checks and are now part of the
+decisions above. A snoop to a fenced cluster that had been sent was counted twice for the AckCount.
+A forward whose owner was fenced after its SnpResp but before its data never completed, so the tracker
+hung.
+
+Taking out the parking of undecided entries behind a new victim (``CUT_VICTIM_CAM``) does not fail. With
+the set interlock and the busy mask registered in F1, no undecided entry of the victim's line can exist
+when the victim is chosen. The rule is kept because it costs little.

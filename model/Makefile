@@ -1,0 +1,82 @@
+BUILD   ?= $(abspath ../build/model)
+RUMUR   ?= rumur
+CC      ?= cc
+CFLAGS  ?= -O2 -mcx16
+THREADS ?= 0
+LIMIT   ?= 300
+RFLAGS  ?= --threads $(THREADS)
+
+# CONFIGURATIONS
+# name: source model and constant overrides
+CONFIGS := protocol-core protocol-atomic protocol-io protocol-err protocol-fence pipeline
+
+protocol-core.src     := eh_protocol.m
+protocol-core.set     := USE_IO=false USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=false EVICT_TRK=0 MAX_REQ=4
+protocol-atomic.src   := eh_protocol.m
+protocol-atomic.set   := USE_IO=false USE_ATOM=true USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=true RSPD_CAP=1 EVICT_TRK=0 MAX_REQ=4
+protocol-io.src       := eh_protocol.m
+protocol-io.set       := USE_IO=true USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=2 ONE_REQ=true NV=2 RSPD_CAP=1 EVICT_TRK=0 REQ_CAP=1 NW=2
+protocol-err.src      := eh_protocol.m
+protocol-err.set      := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=false AGENT_TRK=2 ONE_REQ=true RSPD_CAP=1 NV=2 REQ_CAP=1 USE_DROP=false
+protocol-fence.src    := eh_protocol.m
+protocol-fence.set    := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true AGENT_TRK=1 ONE_REQ=true NW=2 RSPD_CAP=1 NV=2
+protocol.rflags       := --deadlock-detection stuck
+pipeline.src          := eh_pipeline.m
+pipeline.rflags       := --deadlock-detection off
+pipeline.set          :=
+
+# replaced rules: configuration, the switch that puts the rule back, and an optional larger budget
+PLANS := protocol-err:PLAN_CU_ERR protocol-core:PLAN_RESERVATION protocol-io:PLAN_IO_ORDER \
+         protocol-fence:PLAN_TIMER protocol-fence:PLAN_FENCE_ERR protocol-fence:PLAN_RESV_TIMER \
+         protocol-err:PLAN_EVICT_HELD:MAX_REQ=4 \
+         pipeline:PLAN_WAKE pipeline:PLAN_RELEASE pipeline:PLAN_INT_WAKE pipeline:PLAN_CAM_CLOSE \
+         pipeline:CUT_INTERLOCK pipeline:CUT_BUSY
+
+.PHONY: all run plan clean $(CONFIGS)
+
+all: run
+
+# verifiers build in parallel under -j, and run one after another so each has every thread
+run: $(foreach c,$(CONFIGS),$(BUILD)/$(c))
+	@fail=0; for c in $(CONFIGS); do ./check.sh $(BUILD)/$$c $(LIMIT) || fail=1; done; exit $$fail
+
+# model text with the overrides applied, then the verifier
+define config_rules
+$(BUILD)/$(1).m: $$($(1).src) Makefile | $(BUILD)
+	sed -e '' $$(foreach kv,$$($(1).set),-e 's/^  $$(firstword $$(subst =, ,$$(kv))) *: [^;]*;/  $$(firstword $$(subst =, ,$$(kv))) : $$(lastword $$(subst =, ,$$(kv)));/') $$< > $$@
+
+$(BUILD)/$(1): $(BUILD)/$(1).m
+	$(RUMUR) $(RFLAGS) $$(if $$(filter protocol%,$(1)),$$(protocol.rflags),$$(pipeline.rflags)) --output $$@.c $$<
+	$(CC) $(CFLAGS) -o $$@ $$@.c -lpthread
+
+$(1): $(BUILD)/$(1)
+	@./check.sh $(BUILD)/$(1) $(LIMIT)
+endef
+$(foreach c,$(CONFIGS),$(eval $(call config_rules,$(c))))
+
+# each replaced rule: model with the switch set, verifier, and a result that must be a failure
+plan_name = $(word 1,$(subst :, ,$(1))).$(word 2,$(subst :, ,$(1)))
+PLAN_RESULTS := $(foreach p,$(PLANS),$(BUILD)/$(call plan_name,$(p)).result)
+
+plan: $(PLAN_RESULTS)
+	@cat $(PLAN_RESULTS)
+	@! grep -L '^FAIL' $(PLAN_RESULTS) | grep -q .
+
+define plan_rules
+$(BUILD)/$(1).$(2).result: $(BUILD)/$(1).m
+	sed -e 's/^  $(2) *: *false;/  $(2) : true;/' \
+	  $(if $(3),-e 's/^  $(word 1,$(subst =, ,$(3))) *: [^;]*;/  $(word 1,$(subst =, ,$(3))) : $(word 2,$(subst =, ,$(3)));/') \
+	  $$< > $(BUILD)/$(1).$(2).m
+	grep -q '^  $(2) : true;' $(BUILD)/$(1).$(2).m
+	$(RUMUR) $(RFLAGS) $$(if $$(filter protocol%,$(1)),$$(protocol.rflags),$$(pipeline.rflags)) \
+	  --output $(BUILD)/$(1).$(2).c $(BUILD)/$(1).$(2).m
+	$(CC) $(CFLAGS) -o $(BUILD)/$(1).$(2) $(BUILD)/$(1).$(2).c -lpthread
+	./check.sh $(BUILD)/$(1).$(2) $(LIMIT) > $$@ || true
+endef
+$(foreach p,$(PLANS),$(eval $(call plan_rules,$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p))),$(word 3,$(subst :, ,$(p))))))
+
+$(BUILD):
+	mkdir -p $@
+
+clean:
+	rm -rf $(BUILD)
