@@ -116,7 +116,7 @@ so.
      - Wrong cluster fenced
      - Each cluster's snoop answer is timed from its own snoop. R's CompAck timer starts only after the
        home has sent the data or Comp and the last relayed InvAck.
-     - Not yet covered. Not built. Model switch ``PLAN_TIMER``, run pending
+     - Not yet covered. Not built. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_TIMER``
    * - DR-14
      - I/O write W1 (line A) waits behind C1's open ReadShared of A. W2 of the same ID (line B) is looked
        up, invalidates and closes. C0 reads the new B while it still holds the old A, because W1's SnpInv
@@ -124,7 +124,7 @@ so.
      - Ordering violation, stale data
      - The next write of an ID is sent only after the previous one has been looked up and all its snoop
        answers have arrived.
-     - Top ``io_order``. Model switch ``PLAN_IO_ORDER``, run pending
+     - Top ``io_order``. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_IO_ORDER``
    * - DR-15
      - C0 holds L1 SC and sends CleanUnique. C1's ReadShared of L0 takes L1's way as victim, and C0 loses
        L1. The way now holds L0 U {C1} and takes an uncorrectable error. C0's CleanUnique misses, and
@@ -133,7 +133,7 @@ so.
      - Data corruption
      - CleanUnique includes the requester in the broadcast and returns data as ReadUnique. An ERR way is
        released only when a snoop answer says the line was held.
-     - Not yet covered. Not built. Model switch ``PLAN_CU_ERR``, run pending
+     - Not yet covered. Not built. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_CU_ERR``
    * - DR-16
      - A poisoned line is forwarded from one cluster to another, or written back. Without poison on DAT
        up, the poison is dropped and the bad data is used as good.
@@ -147,7 +147,7 @@ so.
        finds no reservation and no free tracker, and cannot be retried.
      - Deadlock
      - Only a request with allow_retry 0 may use a cluster's reservation.
-     - Top ``reserve_starve``, unit ``req_ingress``. Model switch ``PLAN_RESERVATION``, run pending
+     - Top ``reserve_starve``, unit ``req_ingress``. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_RESERVATION``
    * - DR-18
      - F holds L0 dirty, the way of L0 takes an uncorrectable error, and F hangs and is fenced. R's
        ReadShared of L0 misses, the broadcast finds no holder, and memory returns the old value without
@@ -156,4 +156,4 @@ so.
      - When a cluster is fenced, every ERR way counts as possibly its dirty line. Until software clears the
        ERR ways, a miss in such a set that no live cluster holds returns poison, writes poison and is
        logged.
-     - Not yet covered. Not built. Model switch ``PLAN_FENCE_ERR``, run pending
+     - Not yet covered. Not built. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_FENCE_ERR``

@@ -406,6 +406,12 @@ exactly this.
 - A Shared line may be dropped silently, or leave by Evict. A Unique line leaves only by WriteBack (dirty)
   or Evict (clean). The line stays in the cluster's eviction buffer, and answers snoops from there, until
   the home completes that request.
+- A clean line waiting in the eviction buffer for its Evict's Comp answers every snoop as not held, with
+  no data, and is dropped. The home may already have closed the Evict and cleared the cluster's bit, so a
+  held answer could release an ERR way that stands for another line (found by the model check). Memory
+  holds the line, so every flow built now serves the request from memory after such an answer. Not built
+  yet in the testbench: its cluster model still answers from an Evict's buffer as held, which the home
+  built now accepts as well.
 - The still_valid bit of WriteData is 1 only if the copy was still dirty unique when the data was sent,
   that is, no snoop has invalidated or downgraded it since the WriteBack was sent.
 - Every ReadShared, ReadUnique and CleanUnique ends with one CompAck, sent after the CompData or Comp and

@@ -42,6 +42,12 @@ Features not built yet
 Weaknesses found by reading the design
 --------------------------------------
 
+- The model check settled two questions that the specification leaves to software and the ERR-way
+  recovery, neither built yet. Lookups parked on a set whose ways are all ERR keep their agent trackers,
+  so a cluster's CleanUnique needed for the flush that precedes the software clear can wait for a tracker
+  (doc/model_check.rst). The testbench's cluster model still answers snoops from an Evict's eviction
+  buffer as held, where the specification now asks for not held.
+
 - The router reads every CompData through one line buffer read port, which serves at most one beat a
   cycle. The 85 % memory read target is met with clean evictions (``make top-test TEST=mem_occupancy``),
   but traffic with many dirty evictions, whose memory writes compete for the same banks, was not
