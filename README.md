@@ -57,6 +57,7 @@ missing feature, failing test and missed target.
 | Filter-miss read, REQ handshake to ARVALID, read alone | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
 | Same, under load (payload) | reported | min 4, mean 10.5, max 34 cycles over 960 reads | `make top-test TEST=lat_miss CFG=payload` |
 | Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles | `make top-test TEST=mem_occupancy CFG=payload` |
+| Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached | 6 configurations pass, 0.38 to 3.13 million states each | `make model` (outside CI) |
 | Scrub pass and lookup slots | 40,000 cycles, 3 % | not built | |
 | Fenced cluster's work completed | 2,000 cycles | not built | |
 | Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.082 ns, data-handling +0.689 ns, before layout | `make synth` (outside CI) |
