@@ -9,6 +9,9 @@ rtl/common/eh_busy_if.sv
 rtl/common/eh_csr_if.sv
 rtl/common/eh_dnmsg_if.sv
 rtl/common/eh_err_if.sv
+rtl/common/eh_fence_if.sv
+rtl/common/eh_walk_if.sv
+rtl/common/eh_inject_if.sv
 rtl/common/eh_f2_if.sv
 rtl/common/eh_io_if.sv
 rtl/common/eh_lb_rd_if.sv

@@ -49,6 +49,11 @@ package eh_pkg;
   localparam int unsigned FILTER_WORD_W = 32;  // entry, check bits, two spare
   localparam int unsigned LB_ECC_W = 8;  // per 64-bit half beat
 
+  localparam int unsigned TIMEOUT_W = 16;  // agent timer limit
+  localparam int unsigned SCRUB_PERIOD_W = 10;
+  localparam int unsigned FILTER_BIT_W = 5;  // bit of a stored filter word
+  localparam int unsigned LB_BIT_W = 8;  // bit of a stored line buffer beat, data then check bits
+
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 

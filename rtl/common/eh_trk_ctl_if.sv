@@ -12,6 +12,7 @@ interface eh_trk_ctl_if;
   logic [LINE_ADDR_W-1:0] victim_line;
   logic [WAY_W-1:0] victim_way;
   logic [NUM_TRK-1:0] close;  // trackers closing this cycle
+  logic [NUM_TRK-1:0] relook;  // pulse: look the tracker up again, after its broadcast
 
   // table side
   logic int_free_valid;  // an internal tracker is free for a victim, registered
@@ -19,6 +20,9 @@ interface eh_trk_ctl_if;
   logic [NUM_TRK-1:0] open;  // entry allocated and not closed
   logic [NUM_TRK-1:0] waiting;  // entry waits in a line chain: its lookup must be cancelled
   trk_req_t [NUM_TRK-1:0] entry;
+  logic reclaim_valid;  // a reclaim opens on reclaim_trk this cycle, entered in the CAM
+  logic [TRK_W-1:0] reclaim_trk;
+  logic [LINE_ADDR_W-1:0] reclaim_line;
 
   modport engine(
       output decided_valid,
@@ -30,11 +34,15 @@ interface eh_trk_ctl_if;
       output victim_line,
       output victim_way,
       output close,
+      output relook,
       input int_free_valid,
       input int_free_trk,
       input open,
       input waiting,
-      input entry
+      input entry,
+      input reclaim_valid,
+      input reclaim_trk,
+      input reclaim_line
   );
   modport tracker(
       input decided_valid,
@@ -46,11 +54,15 @@ interface eh_trk_ctl_if;
       input victim_line,
       input victim_way,
       input close,
+      input relook,
       output int_free_valid,
       output int_free_trk,
       output open,
       output waiting,
-      output entry
+      output entry,
+      output reclaim_valid,
+      output reclaim_trk,
+      output reclaim_line
   );
   modport monitor(
       input decided_valid,
@@ -62,10 +74,14 @@ interface eh_trk_ctl_if;
       input victim_line,
       input victim_way,
       input close,
+      input relook,
       input int_free_valid,
       input int_free_trk,
       input open,
       input waiting,
-      input entry
+      input entry,
+      input reclaim_valid,
+      input reclaim_trk,
+      input reclaim_line
   );
 endinterface

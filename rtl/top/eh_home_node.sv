@@ -247,6 +247,9 @@ module eh_home_node
   eh_lb_rd_if lbr_io_if ();
   eh_err_if err_if ();
   eh_csr_if csr_if ();
+  eh_fence_if fence_if ();
+  eh_walk_if walk_if ();
+  eh_inject_if inject_if ();
 
   logic init_done;
   assign init_done = alloc_if.init_done;
@@ -450,6 +453,91 @@ module eh_home_node
       .io_rvalid (io_rvalid),
       .io_rready (io_rready)
   );
+
+  // ---------------------------------------------------------------------------
+  // FEATURES NOT CONNECTED YET
+  // ---------------------------------------------------------------------------
+  // Tied off until their units drive them, so every interface signal has exactly one driver.
+  assign trk_if.relook              = '0;
+  assign trk_if.reclaim_valid       = 1'b0;
+  assign trk_if.reclaim_trk         = '0;
+  assign trk_if.reclaim_line        = '0;
+
+  assign err_if.scrub_ce            = 1'b0;
+  assign err_if.scrub_ce_set        = '0;
+  assign err_if.scrub_ce_way        = '0;
+  assign err_if.scrub_ue            = 1'b0;
+  assign err_if.scrub_ue_set        = '0;
+  assign err_if.scrub_ue_way        = '0;
+  assign err_if.scrub_plru_err      = 1'b0;
+  assign err_if.scrub_plru_err_set  = '0;
+  assign err_if.lb_ce               = 1'b0;
+  assign err_if.lb_ce_trk           = '0;
+  assign err_if.lost                = 1'b0;
+  assign err_if.lost_line           = '0;
+  assign err_if.broadcast           = 1'b0;
+  assign err_if.fence               = 1'b0;
+  assign err_if.fence_cluster       = '0;
+  assign err_if.fence_cause         = '0;
+  assign err_if.fence_line          = '0;
+
+  assign fence_if.limit             = TIMEOUT_W'(1024);
+  assign fence_if.force_fence       = '0;
+  assign fence_if.readmit_req       = '0;
+  assign fence_if.snp_timeout       = '0;
+  assign fence_if.snp_timeout_trk   = '0;
+  assign fence_if.trk_timeout       = '0;
+  assign fence_if.trk_timeout_trk   = '0;
+  assign fence_if.link_timeout      = '0;
+  assign fence_if.link_timeout_trk  = '0;
+  assign fence_if.fenced            = '0;
+  assign fence_if.fence_now         = '0;
+  assign fence_if.readmit           = '0;
+
+  assign walk_if.scrub_en           = 1'b0;
+  assign walk_if.scrub_period       = SCRUB_PERIOD_W'(36);
+  assign walk_if.scrub_row          = 1'b0;
+  assign walk_if.scrub_pass         = 1'b0;
+  assign walk_if.clear_start        = 1'b0;
+  assign walk_if.clear_busy         = 1'b0;
+  assign walk_if.err_parked         = 1'b0;
+  assign walk_if.sweep_req          = '0;
+  assign walk_if.sweep_busy         = 1'b0;
+  assign walk_if.sweep_done         = '0;
+
+  assign inject_if.filt_arm         = 1'b0;
+  assign inject_if.filt_any_set     = 1'b0;
+  assign inject_if.filt_set         = '0;
+  assign inject_if.filt_way         = '0;
+  assign inject_if.filt_bit0        = '0;
+  assign inject_if.filt_bit1        = '0;
+  assign inject_if.filt_two         = 1'b0;
+  assign inject_if.filt_done        = 1'b0;
+  assign inject_if.lb_arm           = 1'b0;
+  assign inject_if.lb_trk           = '0;
+  assign inject_if.lb_beat          = '0;
+  assign inject_if.lb_bit0          = '0;
+  assign inject_if.lb_bit1          = '0;
+  assign inject_if.lb_two           = 1'b0;
+  assign inject_if.lb_done          = 1'b0;
+
+  logic unused_features;
+  assign unused_features = ^{
+    trk_if.relook, trk_if.reclaim_valid, trk_if.reclaim_trk, trk_if.reclaim_line,
+    err_if.scrub_ce, err_if.scrub_ce_set, err_if.scrub_ce_way, err_if.scrub_ue, err_if.scrub_ue_set,
+    err_if.scrub_ue_way, err_if.scrub_plru_err, err_if.scrub_plru_err_set, err_if.lb_ce, err_if.lb_ce_trk,
+    err_if.lost, err_if.lost_line, err_if.broadcast, err_if.fence, err_if.fence_cluster,
+    err_if.fence_cause, err_if.fence_line,
+    fence_if.limit, fence_if.force_fence, fence_if.readmit_req, fence_if.snp_timeout,
+    fence_if.snp_timeout_trk, fence_if.trk_timeout, fence_if.trk_timeout_trk, fence_if.link_timeout,
+    fence_if.link_timeout_trk, fence_if.fenced, fence_if.fence_now, fence_if.readmit,
+    walk_if.scrub_en, walk_if.scrub_period, walk_if.scrub_row, walk_if.scrub_pass, walk_if.clear_start,
+    walk_if.clear_busy, walk_if.err_parked, walk_if.sweep_req, walk_if.sweep_busy, walk_if.sweep_done,
+    inject_if.filt_arm, inject_if.filt_any_set, inject_if.filt_set, inject_if.filt_way,
+    inject_if.filt_bit0, inject_if.filt_bit1, inject_if.filt_two, inject_if.filt_done, inject_if.lb_arm,
+    inject_if.lb_trk, inject_if.lb_beat, inject_if.lb_bit0, inject_if.lb_bit1, inject_if.lb_two,
+    inject_if.lb_done
+  };
 
   // ---------------------------------------------------------------------------
   // ERRORS AND REGISTERS

@@ -1,0 +1,63 @@
+// Agent timeouts, fencing of clusters and their re-admission.
+interface eh_fence_if;
+  import eh_pkg::*;
+
+  // registers
+  logic [TIMEOUT_W-1:0]    limit;         // agent timer limit in cycles
+  logic [MAX_CLUSTERS-1:0] force_fence;   // pulse: fence these clusters now
+  logic [MAX_CLUSTERS-1:0] readmit_req;   // pulse: re-admit these clusters, ignored before their sweep is done
+
+  // timeout detectors, pulses
+  logic [MAX_CLUSTERS-1:0] snp_timeout;   // a snoop answer is overdue
+  logic [TRK_W-1:0]        snp_timeout_trk;
+  logic [MAX_CLUSTERS-1:0] trk_timeout;   // CompAck, WriteData or an atomic operand is overdue
+  logic [TRK_W-1:0]        trk_timeout_trk;
+  logic [MAX_CLUSTERS-1:0] link_timeout;  // a downstream message waited too long for a credit
+  logic [TRK_W-1:0]        link_timeout_trk;
+
+  // fence state
+  logic [MAX_CLUSTERS-1:0] fenced;        // level, from the cycle after the timeout until re-admission
+  logic [MAX_CLUSTERS-1:0] fence_now;     // pulse in the first cycle of fenced
+  logic [MAX_CLUSTERS-1:0] readmit;       // pulse: fenced falls, full link credits are returned again
+
+  modport ctl(
+      input limit,
+      input force_fence,
+      input readmit_req,
+      input snp_timeout,
+      input snp_timeout_trk,
+      input trk_timeout,
+      input trk_timeout_trk,
+      input link_timeout,
+      input link_timeout_trk,
+      output fenced,
+      output fence_now,
+      output readmit
+  );
+  modport regs(output limit, output force_fence, output readmit_req, input fenced);
+  modport snoop(input limit, output snp_timeout, output snp_timeout_trk, input fenced, input fence_now);
+  modport engine(input limit, output trk_timeout, output trk_timeout_trk, input fenced, input fence_now);
+  modport router(
+      input limit,
+      output link_timeout,
+      output link_timeout_trk,
+      input fenced,
+      input fence_now,
+      input readmit
+  );
+  modport unit(input fenced, input fence_now, input readmit);
+  modport monitor(
+      input limit,
+      input force_fence,
+      input readmit_req,
+      input snp_timeout,
+      input snp_timeout_trk,
+      input trk_timeout,
+      input trk_timeout_trk,
+      input link_timeout,
+      input link_timeout_trk,
+      input fenced,
+      input fence_now,
+      input readmit
+  );
+endinterface
