@@ -210,6 +210,7 @@ package eh_pkg;
     cache_state_e         state;
     logic                 err;
     logic                 poison;     // DN_ATOMIC_DATA
+    logic [BEATS-1:0]     poison_beats;  // DN_COMP_DATA: beats sent poisoned whatever the slot holds
     logic [63:0]          value;      // DN_ATOMIC_DATA
   } dn_msg_t;
 

@@ -13,6 +13,7 @@ interface eh_snp_if;
   logic [TXN_W-1:0] req_txn;
 
   logic [NUM_TRK-1:0] pending;  // a snoop of this tracker is queued, in flight or unanswered
+  logic [NUM_TRK-1:0] proxy;  // pulse: its snoop to a fenced cluster was answered on its behalf, held 0
 
   modport engine(
       output valid,
@@ -23,7 +24,8 @@ interface eh_snp_if;
       output line,
       output req_agent,
       output req_txn,
-      input pending
+      input pending,
+      input proxy
   );
   modport snoop(
       input valid,
@@ -34,7 +36,8 @@ interface eh_snp_if;
       input line,
       input req_agent,
       input req_txn,
-      output pending
+      output pending,
+      output proxy
   );
   modport monitor(
       input valid,
@@ -45,6 +48,7 @@ interface eh_snp_if;
       input line,
       input req_agent,
       input req_txn,
-      input pending
+      input pending,
+      input proxy
   );
 endinterface

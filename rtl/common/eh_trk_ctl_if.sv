@@ -8,6 +8,7 @@ interface eh_trk_ctl_if;
   logic [WAY_W-1:0] decided_way;
   logic park_valid;
   logic [TRK_W-1:0] park_trk;
+  logic park_err;  // with park_valid: every way not busy is ERR and the broadcast found no holder
   logic victim_valid;  // open victim_line on int_free_trk in the next cycle, entered in the CAM
   logic [LINE_ADDR_W-1:0] victim_line;
   logic [WAY_W-1:0] victim_way;
@@ -30,6 +31,7 @@ interface eh_trk_ctl_if;
       output decided_way,
       output park_valid,
       output park_trk,
+      output park_err,
       output victim_valid,
       output victim_line,
       output victim_way,
@@ -50,6 +52,7 @@ interface eh_trk_ctl_if;
       input decided_way,
       input park_valid,
       input park_trk,
+      input park_err,
       input victim_valid,
       input victim_line,
       input victim_way,
@@ -70,6 +73,7 @@ interface eh_trk_ctl_if;
       input decided_way,
       input park_valid,
       input park_trk,
+      input park_err,
       input victim_valid,
       input victim_line,
       input victim_way,

@@ -165,7 +165,7 @@ module eh_router_dn
     rd_flit.state     = dat_head.state;
     rd_flit.ack_count = dat_head.ack_count;
     rd_flit.err       = dat_head.err;
-    rd_flit.poison    = dat_head.poison;
+    rd_flit.poison    = dat_head.poison || dat_head.poison_beats[issue_beat_q];
   end
 
   always_ff @(posedge clk) begin

@@ -459,6 +459,8 @@ module eh_home_node
   // ---------------------------------------------------------------------------
   // Tied off until their units drive them, so every interface signal has exactly one driver.
   assign trk_if.relook              = '0;
+  assign trk_if.park_err            = 1'b0;
+  assign snp_if.proxy               = '0;
   assign trk_if.reclaim_valid       = 1'b0;
   assign trk_if.reclaim_trk         = '0;
   assign trk_if.reclaim_line        = '0;
@@ -523,7 +525,7 @@ module eh_home_node
 
   logic unused_features;
   assign unused_features = ^{
-    trk_if.relook, trk_if.reclaim_valid, trk_if.reclaim_trk, trk_if.reclaim_line,
+    trk_if.relook, trk_if.park_err, snp_if.proxy, trk_if.reclaim_valid, trk_if.reclaim_trk, trk_if.reclaim_line,
     err_if.scrub_ce, err_if.scrub_ce_set, err_if.scrub_ce_way, err_if.scrub_ue, err_if.scrub_ue_set,
     err_if.scrub_ue_way, err_if.scrub_plru_err, err_if.scrub_plru_err_set, err_if.lb_ce, err_if.lb_ce_trk,
     err_if.lost, err_if.lost_line, err_if.broadcast, err_if.fence, err_if.fence_cluster,
