@@ -3,6 +3,20 @@ package eh_tb_cluster_pkg;
   import eh_pkg::*;
   import eh_tb_pkg::*;
 
+  import "DPI-C" function void eh_ref_hang(input int cluster);
+  import "DPI-C" function void eh_ref_readmit(input int cluster);
+
+  // HANG POINTS
+  typedef enum int {
+    HANG_NONE,
+    HANG_NOW,         // at once: nothing more is sent and no credit is returned
+    HANG_SNOOP,       // at the next snoop answer due
+    HANG_COMP_ACK,    // instead of a CompAck
+    HANG_WRITE_DATA,  // at the DBIDResp of a WriteBack
+    HANG_OPERAND,     // at the DBIDResp of an Atomic
+    HANG_FORWARD      // after hang_beats beats of a FwdData
+  } hang_point_e;
+
   // OWN REQUEST
   class eh_tb_cl_req;
     req_op_e            op;
@@ -53,6 +67,7 @@ package eh_tb_cluster_pkg;
     int                 next_beat;
     eh_tb_up_rsp        then_rsp;  // sent once the last beat is out
     eh_tb_cl_req        finishes;  // WriteBack that completes with the last beat
+    bit                 from_owner;  // answer of a unique copy
   endclass
 
   class eh_tb_up_rsp;
@@ -66,6 +81,7 @@ package eh_tb_cluster_pkg;
     int           txn = -1;  // CompAck: the request it ends
     int unsigned  due;  // not sent before this cycle
     eh_tb_up_data then_data;  // queued once this response is out
+    bit           from_owner;  // answer of a unique copy
   endclass
 
   class eh_tb_cluster;
@@ -89,6 +105,19 @@ package eh_tb_cluster_pkg;
     int unsigned resend_hold = 0;  // cycles a granted credit waits before the re-send
     bit hold_rspd_credits = 0;  // RSP down credits are not returned
     bit log_snoops = 0;
+
+    // HANG
+    hang_point_e hang_at = HANG_NONE;
+    bit hang_any_line = 1;
+    line_t hang_line;
+    int unsigned hang_beats = 0;  // HANG_FORWARD: beats sent before the stop
+    bit hung;
+    int unsigned hang_cycle;
+    int unsigned last_down_cycle;  // last flit the home sent on this link
+    int unsigned down_after_hang;  // flits the home sent after the hang
+    bit lost_lines[line_t];  // unique copies lost with the hang, all beats
+    bit maybe_lost[line_t];  // may or may not have become lost, depending on the home's order
+    logic [3:0] lost_beats[line_t];  // copies cut in mid-message: beats never sent
 
     // LINE STORAGE
     cache_state_e state[line_t];
@@ -371,6 +400,7 @@ package eh_tb_cluster_pkg;
         RSPD_DBID_RESP: begin
           request = own(txn, "DBIDResp");
           if (request == null) return;
+          if (hang_on_dbid(request)) return;
           if (request.op != REQ_WRITE_BACK) begin
             fail($sformatf("%s: DBIDResp for %s txn %0d", name(), request.op.name(), txn));
             return;
@@ -491,6 +521,11 @@ package eh_tb_cluster_pkg;
       end else if (data.exists(request.line)) begin
         state[request.line] = CST_UC;
       end
+      if (hang_matches(HANG_COMP_ACK, request.line)) begin
+        finish(request);
+        hang_now();
+        return;
+      end
       ack = new();
       ack.op = RSPU_COMP_ACK;
       ack.htid = request.htid;
@@ -511,16 +546,22 @@ package eh_tb_cluster_pkg;
       int unsigned  order;
 
       snoop_count[snoop.op]++;
+      if (log_snoops) snoop_log.push_back(snoop);
+      if (evict_buffered(snoop.line)) begin
+        answer_not_held(snoop);
+        return;
+      end
       response.op   = RSPU_SNP_RESP;
       response.htid = snoop.htid;
       response.line = snoop.line;
-      if (log_snoops) snoop_log.push_back(snoop);
+      response.from_owner = current inside {CST_UC, CST_UD};
       if (held && data.exists(snoop.line)) begin
-        message        = new();
-        message.htid   = snoop.htid;
-        message.line   = snoop.line;
-        message.data   = data[snoop.line];
-        message.poison = poison[snoop.line];
+        message            = new();
+        message.htid       = snoop.htid;
+        message.line       = snoop.line;
+        message.data       = data[snoop.line];
+        message.poison     = poison[snoop.line];
+        message.from_owner = response.from_owner;
       end
 
       case (snoop.op)
@@ -605,6 +646,13 @@ package eh_tb_cluster_pkg;
       int            pick;
       bit snp_pulse, rspd_pulse, datd_pulse;
 
+      if (hang_at == HANG_NOW) hang_now();
+      if (hung) begin
+        hung_tick();
+        return;
+      end
+      if (vif.snp_valid || vif.rspd_valid || vif.datd_valid) last_down_cycle = cycle;
+
       // credits from the home
       if (vif.req_credit) req_credits++;
       if (vif.rspu_credit) rspu_credits++;
@@ -647,6 +695,13 @@ package eh_tb_cluster_pkg;
       end
 
       // one snoop answered a cycle
+      if (snoops.size() > 0 && cycle >= snoop_ready_cycle &&
+          cycle >= snoops[0].arrival + snoop_wait && hang_matches(HANG_SNOOP, snoops[0].line))
+        hang_now();
+      if (hung) begin
+        hung_tick();
+        return;
+      end
       if (snoops.size() > 0 && cycle >= snoop_ready_cycle &&
           cycle >= snoops[0].arrival + snoop_wait) begin
         snoop = snoops.pop_front();
@@ -716,6 +771,12 @@ package eh_tb_cluster_pkg;
       if (datu_credits > 0 && data_queue.size() > 0) begin
         pick = interleave ? urand_range(0, data_queue.size() - 1) : 0;
         message = data_queue[pick];
+        if (message.op == DATU_FWD_DATA && message.next_beat == hang_beats &&
+            hang_matches(HANG_FORWARD, message.line)) begin
+          hang_now();
+          hung_tick();
+          return;
+        end
         datu_credits--;
         vif.datu_valid       <= 1'b1;
         vif.datu_opcode      <= message.op;
@@ -749,6 +810,127 @@ package eh_tb_cluster_pkg;
       vif.snp_credit  <= snp_pulse;
       vif.rspd_credit <= rspd_pulse;
       vif.datd_credit <= datd_pulse;
+    endfunction
+
+    // EVICTION BUFFER
+    function bit evict_buffered(line_t line);
+      return leaving.exists(line) && by_line.exists(line) && by_line[line].op == REQ_EVICT;
+    endfunction
+
+    // A clean line waiting for its Evict's Comp answers every snoop as not held and is dropped.
+    function void answer_not_held(eh_tb_cl_snoop snoop);
+      eh_tb_up_rsp response = new();
+      response.op   = snoop.op == SNP_INV ? RSPU_INV_ACK : RSPU_SNP_RESP;
+      response.htid = snoop.htid;
+      response.line = snoop.line;
+      rsp_queue.push_back(response);
+      state.delete(snoop.line);
+      data.delete(snoop.line);
+      poison.delete(snoop.line);
+    endfunction
+
+    // HANG
+    function bit hang_matches(hang_point_e point, line_t line);
+      return !hung && hang_at == point && (hang_any_line || line == hang_line);
+    endfunction
+
+    function bit hang_on_dbid(eh_tb_cl_req request);
+      if (request.op == REQ_WRITE_BACK && hang_matches(HANG_WRITE_DATA, request.line) ||
+          request.op == REQ_ATOMIC && hang_matches(HANG_OPERAND, request.line)) begin
+        hang_now();
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // The cluster stops. Every unique copy it holds, and every owner's answer it has not sent, is
+    // lost once the home fences it, so the golden memory marks those lines poisoned now.
+    function void hang_now();
+      if (hung) return;
+      hung       = 1;
+      hang_cycle = cycle;
+      collect_lost();
+      foreach (lost_lines[line]) golden.set_line(line, golden.get(line), 4'hF);
+      foreach (lost_beats[line])
+        golden.set_line(line, golden.get(line), golden.get_poison(line) | lost_beats[line]);
+      eh_ref_hang(id);
+      $display("[cycle %0d] %s hangs (%s): %0d lines lost, %0d cut, %0d uncertain", cycle, name(),
+               hang_at.name(), lost_lines.num(), lost_beats.num(), maybe_lost.num());
+    endfunction
+
+    function void collect_lost();
+      bit data_pending[line_t];
+
+      // unique copies, and requests that may have made the cluster the owner
+      foreach (state[line])
+        if (state[line] inside {CST_UC, CST_UD}) begin
+          if (evict_buffered(line)) maybe_lost[line] = 1;
+          else lost_lines[line] = 1;
+        end
+      foreach (by_txn[txn]) begin
+        eh_tb_cl_req request = by_txn[txn];
+        if (!(request.op inside {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE}) || lost_lines.exists(request.line))
+          continue;
+        if (request.have_data || request.have_comp) lost_lines[request.line] = 1;
+        else maybe_lost[request.line] = 1;
+      end
+
+      // owner's data cut short
+      foreach (data_queue[i]) begin
+        eh_tb_up_data message = data_queue[i];
+        if (message.op == DATU_WRITE_DATA) begin
+          if (!message.still_valid) continue;
+          if (message.next_beat == 0) lost_lines[message.line] = 1;
+          else maybe_lost[message.line] = 1;
+        end else if (message.from_owner) begin
+          data_pending[message.line] = 1;
+          if (message.next_beat == 0) lost_lines[message.line] = 1;
+          else lost_beats[message.line] = 4'hF << message.next_beat;
+        end
+      end
+
+      // owner's answers not sent
+      foreach (rsp_queue[i]) begin
+        eh_tb_up_rsp response = rsp_queue[i];
+        if (!response.from_owner || response.op == RSPU_COMP_ACK || data_pending.exists(response.line))
+          continue;
+        if (response.then_data != null || !response.fwd) lost_lines[response.line] = 1;
+        else maybe_lost[response.line] = 1;
+      end
+      foreach (lost_lines[line]) begin
+        maybe_lost.delete(line);
+        lost_beats.delete(line);
+      end
+    endfunction
+
+    // A hung cluster takes nothing in and sends nothing out.
+    function void hung_tick();
+      if (vif.snp_valid || vif.rspd_valid || vif.datd_valid) begin
+        last_down_cycle = cycle;
+        down_after_hang++;
+      end
+      vif.req_valid   <= 1'b0;
+      vif.rspu_valid  <= 1'b0;
+      vif.datu_valid  <= 1'b0;
+      vif.snp_credit  <= 1'b0;
+      vif.rspd_credit <= 1'b0;
+      vif.datd_credit <= 1'b0;
+    endfunction
+
+    // RE-ADMISSION
+    // The cluster comes back with an empty cache. Its downstream credits go out from a few cycles
+    // later, so none is lost while the home is still fenced.
+    function void readmit(int unsigned credit_wait = 16);
+      hung    = 0;
+      hang_at = HANG_NONE;
+      lost_lines.delete();
+      lost_beats.delete();
+      maybe_lost.delete();
+      reset();
+      foreach (snp_due[i]) snp_due[i] = cycle + credit_wait;
+      foreach (rspd_due[i]) rspd_due[i] = cycle + credit_wait;
+      foreach (datd_due[i]) datd_due[i] = cycle + credit_wait;
+      eh_ref_readmit(id);
     endfunction
 
     // Credits the home holds for this cluster's buffers and credits this cluster holds for the home's.
