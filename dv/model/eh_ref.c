@@ -14,6 +14,7 @@
 #define LINE_BYTES 64
 #define BEATS 4
 #define BEAT_BYTES 16
+#define NUM_SETS 4096
 
 enum { REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_WRITE_BACK, REQ_EVICT, REQ_ATOMIC };
 enum { ATOM_ADD, ATOM_SWAP, ATOM_CAS, ATOM_SMIN, ATOM_SMAX, ATOM_UMIN, ATOM_UMAX };
@@ -50,6 +51,8 @@ typedef struct {
   int owner_pending;          /* data of an ex-owner still in flight */
   uint8_t inv_due;            /* holders an I/O write that reached memory has yet to invalidate */
   int inv_due_cycle;
+  uint8_t lost;               /* beats lost with a fenced owner, poisoned until written again */
+  uint8_t poison_any;         /* beats that may or may not have been lost; the next sight decides */
 } line_t;
 
 static line_t *line_table;
@@ -98,6 +101,10 @@ typedef struct {
   line_value_t owner_before;          /* the line's value before the owner's answer */
   line_value_t snp_data[MAX_CLUSTERS];
   int fwd_state;
+  uint8_t snp_proxy[MAX_CLUSTERS];    /* answered on behalf of a fenced cluster */
+  int snp_any_held;                   /* an answer said held, or brought data */
+  int broadcast;                      /* SnpUnique to every live cluster, for a set with an ERR way */
+  int served_lost;                    /* data of a lost line went out poisoned without a memory read */
   int named_cluster;                  /* requester a SnpInv named, before the tracker is bound */
   int named_txn;
   int inv_sent;                       /* SnpInv to clusters other than the requester */
@@ -217,6 +224,15 @@ static uint32_t mem_ar_line[NUM_TRK];
 static io_port_t io_ports[MAX_IO_PORTS];
 static io_write_t *io_pending;
 
+/* FENCING AND ERR WAYS */
+static uint8_t hung_mask;       /* clusters that stopped; the home fences each one in time */
+static int hang_due[MAX_CLUSTERS];
+static uint8_t hang_pending;
+static uint8_t err_set[NUM_SETS]; /* an uncorrectable error may have left an ERR way in the set */
+static int err_fenced;          /* a cluster was fenced since software last cleared the ERR ways */
+
+static int is_hung(int cluster) { return cluster >= 0 && cluster < MAX_CLUSTERS && ((hung_mask >> cluster) & 1); }
+
 /* ERROR QUEUE */
 #define ERROR_QUEUE 256
 #define ERROR_TEXT 320
@@ -312,6 +328,40 @@ static line_t *line_get(uint32_t line) { return line_lookup(line & 0x3ffffffu, 1
 
 static int value_known(const line_t *l) { return l->owner < 0 && !l->owner_pending; }
 
+static uint64_t beat_bytes(uint8_t beats) {
+  uint64_t mask = 0;
+  int b;
+  for (b = 0; b < BEATS; b++)
+    if ((beats >> b) & 1) mask |= 0xffffull << (b * BEAT_BYTES);
+  return mask;
+}
+
+/* the data of these beats is gone; every later copy must carry poison */
+static void line_lose(line_t *l, uint8_t beats) {
+  l->val.known &= ~beat_bytes(beats);
+  l->val.poison |= beats;
+  l->lost |= beats;
+  l->poison_any &= (uint8_t)~beats;
+}
+
+/* whether these beats were lost depends on an order the ports do not show */
+static void line_maybe_lost(line_t *l, uint8_t beats) {
+  beats &= (uint8_t)~l->lost;
+  l->val.known &= ~beat_bytes(beats);
+  l->poison_any |= beats;
+}
+
+/* a beat seen with its poison settles an uncertain one */
+static int poison_expected(line_t *l, int beat, int expected, int seen) {
+  if ((l->poison_any >> beat) & 1) {
+    l->poison_any &= (uint8_t)~(1u << beat);
+    if (seen) l->lost |= (uint8_t)(1u << beat);
+    l->val.poison = (uint8_t)((l->val.poison & ~(1u << beat)) | ((seen ? 1u : 0u) << beat));
+    return seen;
+  }
+  return expected;
+}
+
 static void value_from_words(line_value_t *v, int beat, const uint32_t *data, int poison) {
   int i;
   for (i = 0; i < BEAT_BYTES; i++) {
@@ -403,6 +453,7 @@ static int memory_done(const trk_t *t) {
 }
 
 static int completion_done(const trk_t *t) {
+  if (is_hung(t->req_cluster)) return 1;
   switch (t->req_op) {
     case REQ_READ_SHARED:
     case REQ_READ_UNIQUE:
@@ -433,6 +484,8 @@ static int trk_done(const trk_t *t) {
 
 static int atomic_waits_for_line(uint32_t line);
 static int others_hold(const line_t *l, int requester, int unique_only);
+static void proxy_answer(int htid, trk_t *t, int cluster);
+static void broadcast_settle(trk_t *t);
 
 /*
  * A transaction of unknown kind that only invalidated (SnpInv, SnpUnique) and read no memory is a victim or an
@@ -441,7 +494,7 @@ static int others_hold(const line_t *l, int requester, int unique_only);
  */
 static int trk_victim_done(const trk_t *t) {
   int c, snooped = 0;
-  if (t->kind != TK_UNKNOWN || !t->line_known || t->ar) return 0;
+  if (t->kind != TK_UNKNOWN || !t->line_known || t->ar || t->broadcast) return 0;
   for (c = 0; c < num_clusters; c++) {
     if (t->snp_op[c] < 0) continue;
     if (t->snp_op[c] != SNP_INV && t->snp_op[c] != SNP_UNIQUE) return 0;
@@ -487,6 +540,23 @@ static const char *trk_missing(const trk_t *t, char *buf, size_t size) {
   return buf;
 }
 
+/* a broadcast snoops every live cluster other than the requester with SnpUnique, the requester too for
+   CleanUnique and Atomic */
+static void check_broadcast(int htid, const trk_t *t) {
+  int c;
+  int with_requester = t->req_op == REQ_CLEAN_UNIQUE || t->req_op == REQ_ATOMIC;
+  for (c = 0; c < num_clusters; c++) {
+    int want = c != t->req_cluster || with_requester;
+    if (is_hung(c)) continue;
+    if (want && t->snp_op[c] != SNP_UNIQUE)
+      ERR_LINE(c, t->line, "htid %d broadcast for %s from cluster %d: cluster %d got %s, expected SnpUnique", htid,
+               req_name[t->req_op], t->req_cluster, c, t->snp_op[c] < 0 ? "no snoop" : snp_name[t->snp_op[c]]);
+    if (!want && t->snp_op[c] >= 0)
+      ERR_LINE(c, t->line, "htid %d broadcast for %s snooped its requester with %s", htid, req_name[t->req_op],
+               snp_name[t->snp_op[c]]);
+  }
+}
+
 /* snoop kinds the flow needs, from the holders when the transaction started */
 static void check_flow(int htid, trk_t *t) {
   int c, requester = t->req_cluster;
@@ -494,8 +564,13 @@ static void check_flow(int htid, trk_t *t) {
                    (t->req_op == REQ_CLEAN_UNIQUE && t->comp_kind == 8 + DATD_COMP_DATA);
   int forwarded = 0;
 
-  for (c = 0; c < num_clusters; c++) {
+  if (t->broadcast) check_broadcast(htid, t);
+  for (c = 0; c < num_clusters && !t->broadcast; c++) {
     int want = -1;
+    if (is_hung(c)) {
+      if (t->snp_op[c] >= SNP_FWD_SHARED) forwarded = 1;
+      continue;
+    }
     if (c == requester && t->req_op != REQ_ATOMIC) {
       if (t->snp_op[c] >= 0)
         ERR_LINE(c, t->line, "htid %d snooped its own requester with %s", htid, snp_name[t->snp_op[c]]);
@@ -525,8 +600,10 @@ static void check_flow(int htid, trk_t *t) {
     if (t->snp_op[c] >= SNP_FWD_SHARED && (t->snp_fwd[c] || t->snp_beats[c] == BEATS)) forwarded = 1;
   }
 
+  for (c = 0; c < num_clusters; c++)
+    if (t->snp_beats[c] == BEATS || t->snp_proxy[c]) forwarded = 1;
   if (t->req_op == REQ_READ_SHARED || plain_read) {
-    if (!forwarded && !t->ar)
+    if (!forwarded && !t->ar && !t->served_lost)
       ERR_LINE(requester, t->line, "htid %d %s answered with data but memory was never read", htid,
                req_name[t->req_op]);
   }
@@ -598,7 +675,7 @@ static trk_t *trk_for_output(int htid, int has_line, uint32_t line, int cluster,
     if (has_line && t->line_known && t->line != line) conflict = 1;
     if (cluster >= 0 && t->kind == TK_CLUSTER && (t->req_cluster != cluster || t->req_txn != txn)) conflict = 1;
     if (cluster >= 0 && (t->kind == TK_IO_READ || t->kind == TK_IO_WRITE)) conflict = 1;
-    if (cluster >= 0 && t->kind == TK_UNKNOWN && t->line_known && trk_done(t) && !t->ar &&
+    if (cluster >= 0 && t->kind == TK_UNKNOWN && t->line_known && trk_done(t) && !t->ar && !t->broadcast &&
         (t->named_cluster != cluster || t->named_txn != txn))
       conflict = 1;
     if (conflict) trk_close(htid, "reused");
@@ -711,6 +788,10 @@ void eh_ref_reset(void) {
   mem_aw_head = mem_aw_tail = 0;
   mem_w_head = mem_w_tail = 0;
   mem_w_beat = 0;
+  hung_mask = 0;
+  hang_pending = 0;
+  memset(err_set, 0, sizeof err_set);
+  err_fenced = 0;
   memset(mem_ar_open, 0, sizeof mem_ar_open);
   io_clear();
 
@@ -730,7 +811,96 @@ void eh_ref_init(int clusters, int io_ports_count) {
   eh_ref_reset();
 }
 
-void eh_ref_cycle(int cycle) { now = cycle; }
+static void hang_apply(int cluster);
+
+void eh_ref_cycle(int cycle) {
+  int c;
+  now = cycle;
+  for (c = 0; c < MAX_CLUSTERS; c++)
+    if (((hang_pending >> c) & 1) && now >= hang_due[c]) hang_apply(c);
+}
+
+/*
+ * The testbench reports a cluster that stops. Its last flits may still be on the link in this cycle or the next,
+ * so the stop takes effect two cycles later. From then the home may fence the cluster at any time, and the model
+ * accepts the fence's outcome at once: its snoops are answered on its behalf, its own trackers need nothing more
+ * from it, and its unique lines are lost.
+ */
+void eh_ref_hang(int cluster) {
+  if (cluster < 0 || cluster >= num_clusters) return;
+  hang_pending |= (uint8_t)(1u << cluster);
+  hang_due[cluster] = now + 2;
+}
+
+static void hang_apply(int cluster) {
+  uint32_t x;
+  int h, n;
+  hang_pending &= (uint8_t)~(1u << cluster);
+  hung_mask |= (uint8_t)(1u << cluster);
+  err_fenced = 1;
+  credits_owed[cluster] = 0;
+  credits_held[cluster] = 0;
+  trace("cluster %d stopped, fence outcome applied", cluster);
+
+  for (x = 0; x < line_capacity; x++) {
+    line_t *l = &line_table[x];
+    if (!l->used) continue;
+    if (l->owner == cluster || l->state[cluster] == ST_U) {
+      if (l->owner == cluster) l->owner = -1;
+      line_lose(l, 0xf);
+    }
+    l->state[cluster] = ST_I;
+  }
+
+  for (h = 0; h < NUM_TRK; h++) {
+    trk_t *t = &trk[h];
+    line_t *l;
+    if (!t->open || !t->line_known) continue;
+    l = line_get(t->line);
+    if (t->snp_op[cluster] >= 0 && !t->snp_done[cluster]) proxy_answer(h, t, cluster);
+    if (t->kind != TK_CLUSTER || t->req_cluster != cluster) continue;
+    if (t->req_op == REQ_WRITE_BACK && t->dbid && t->wd_beats < BEATS) {
+      if (t->wb_was_owner) {
+        if (l->owner_pending > 0) l->owner_pending--;
+        line_lose(l, 0xf);
+        t->need_write = 1;
+      } else if (err_set[t->line % NUM_SETS]) {
+        line_maybe_lost(l, 0xf);
+      }
+    }
+    if ((t->req_op == REQ_READ_UNIQUE || t->req_op == REQ_CLEAN_UNIQUE) && !t->granted) line_maybe_lost(l, 0xf);
+  }
+
+  for (n = 0; n < NUM_TXN; n++) {
+    request_t *r = &requests[cluster][n];
+    if (r->valid && r->htid < 0 && (r->opcode == REQ_READ_UNIQUE || r->opcode == REQ_CLEAN_UNIQUE))
+      line_maybe_lost(line_get(r->addr >> 6), 0xf);
+  }
+  if (dn_msg_htid[cluster] >= 0) dn_msg_htid[cluster] = -1;
+}
+
+/* re-admitted with an empty cache and nothing outstanding */
+void eh_ref_readmit(int cluster) {
+  uint32_t x;
+  if (cluster < 0 || cluster >= num_clusters) return;
+  hung_mask &= (uint8_t)~(1u << cluster);
+  hang_pending &= (uint8_t)~(1u << cluster);
+  memset(requests[cluster], 0, sizeof requests[cluster]);
+  credits_owed[cluster] = 0;
+  credits_held[cluster] = 0;
+  dn_msg_htid[cluster] = -1;
+  dn_msg_beats[cluster] = 0;
+  for (x = 0; x < line_capacity; x++)
+    if (line_table[x].used) line_table[x].state[cluster] = ST_I;
+  trace("cluster %d re-admitted", cluster);
+}
+
+void eh_ref_err_set(int set) { err_set[set & (NUM_SETS - 1)] = 1; }
+
+void eh_ref_err_clear(void) {
+  memset(err_set, 0, sizeof err_set);
+  err_fenced = 0;
+}
 
 static int begin_call(void) {
   call_errors = 0;
@@ -831,12 +1001,22 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
       ERR_LINE(cluster, line, "htid %d %s names requester %d/%d, which has no request to this line", htid,
                snp_name[opcode], req_agent, req_txn);
   }
-  if (t->kind == TK_CLUSTER && cluster == t->req_cluster && t->req_op != REQ_ATOMIC)
+  if (t->kind == TK_CLUSTER && cluster == t->req_cluster && t->req_op != REQ_ATOMIC &&
+      !(opcode == SNP_UNIQUE && t->req_op == REQ_CLEAN_UNIQUE))
     ERR_LINE(cluster, line, "htid %d %s sent to its own requester", htid, snp_name[opcode]);
 
   l = line_get(line);
   t->snp_op[cluster] = (int8_t)opcode;
   t->snp_was[cluster] = l->state[cluster];
+
+  /* SnpUnique reaches a cluster that is not the owner only in a broadcast */
+  if (opcode == SNP_UNIQUE && !is_hung(cluster) && !t->broadcast &&
+      (l->state[cluster] != ST_U || (t->kind == TK_CLUSTER && cluster == t->req_cluster))) {
+    t->broadcast = 1;
+    if (!err_set[line % NUM_SETS])
+      ERR_LINE(cluster, line, "htid %d SnpUnique broadcast in set 0x%03x, which holds no ERR way", htid,
+               line % NUM_SETS);
+  }
   t->snp_beats[cluster] = 0;
   if (opcode == SNP_INV && cluster != t->req_cluster) t->inv_sent++;
 
@@ -874,6 +1054,7 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
       t->snp_pending[cluster] = 1;
     }
   }
+  if (is_hung(cluster)) proxy_answer(htid, t, cluster);
   return call_errors;
 }
 
@@ -886,7 +1067,51 @@ static void owner_answered(trk_t *t, int cluster, const line_value_t *data) {
   if (t->snp_pending[cluster] && l->owner_pending > 0) l->owner_pending--;
   t->snp_pending[cluster] = 0;
   t->owner_before = l->val;
-  if (data) l->val = *data;
+  if (data) {
+    l->val = *data;
+    l->lost = 0;
+    l->poison_any = 0;
+  }
+}
+
+/* a fenced cluster's pending snoop is answered on its behalf, and beats its owner never sent are lost */
+static void proxy_answer(int htid, trk_t *t, int cluster) {
+  line_t *l = line_get(t->line);
+  int op = t->snp_op[cluster], got = t->snp_beats[cluster], b, i;
+  if (t->snp_done[cluster]) return;
+  if (op == SNP_INV && !t->snp_resp[cluster] && cluster != t->req_cluster) t->invack_received++;
+  t->snp_resp[cluster] = 1;
+  t->snp_done[cluster] = 1;
+  t->snp_proxy[cluster] = 1;
+  trace("htid %d snoop of fenced cluster %d answered on its behalf", htid, cluster);
+  if (t->snp_was[cluster] != ST_U || op == SNP_INV) {
+    broadcast_settle(t);
+    return;
+  }
+  if (t->snp_pending[cluster] && l->owner_pending > 0) l->owner_pending--;
+  t->snp_pending[cluster] = 0;
+  t->snp_owner_in[cluster] = 1;
+  for (b = 0; b < got && b < BEATS; b++) {
+    for (i = 0; i < BEAT_BYTES; i++) l->val.byte[b * BEAT_BYTES + i] = t->snp_data[cluster].byte[b * BEAT_BYTES + i];
+    l->val.known |= 0xffffull << (b * BEAT_BYTES);
+    l->val.poison = (uint8_t)((l->val.poison & ~(1u << b)) | (t->snp_data[cluster].poison & (1u << b)));
+  }
+  if (got < BEATS)
+    line_lose(l, (uint8_t)((0xfu << got) & 0xfu));
+  else
+    line_maybe_lost(l, 0xf);
+  t->need_write = 1;
+  broadcast_settle(t);
+}
+
+/*
+ * Once a cluster has been fenced, every ERR way may stand for one of its dirty lines, so a broadcast that finds
+ * no live holder serves poison and writes poison until software clears the ERR ways.
+ */
+static void broadcast_settle(trk_t *t) {
+  if (!t->broadcast || !snoops_done(t) || t->snp_any_held || !err_fenced) return;
+  line_lose(line_get(t->line), 0xf);
+  t->need_write = 1;
 }
 
 static void snoop_finish(int htid, trk_t *t, int cluster) {
@@ -904,7 +1129,9 @@ static void snoop_finish(int htid, trk_t *t, int cluster) {
   }
   t->snp_done[cluster] = 1;
   l = line_get(t->line);
+  if (has_data) t->snp_any_held = 1;
   owner_answered(t, cluster, has_data ? &t->snp_data[cluster] : NULL);
+  broadcast_settle(t);
   if (has_data && op >= SNP_FWD_SHARED && t->snp_was[cluster] == ST_U && !t->snp_dirty[cluster] &&
       value_differs(&t->owner_before, &t->snp_data[cluster]))
     ERR_LINE(cluster, t->line, "htid %d FwdData from a clean owner differs from the line's last value", htid);
@@ -949,6 +1176,7 @@ int eh_ref_rsp_up(int cluster, int opcode, int htid, int held, int dirty, int fw
       }
       t->snp_resp[cluster] = 1;
       t->snp_held[cluster] = (uint8_t)held;
+      if (held) t->snp_any_held = 1;
       if (cluster != t->req_cluster) t->invack_received++;
       snoop_finish(htid, t, cluster);
       break;
@@ -962,6 +1190,7 @@ int eh_ref_rsp_up(int cluster, int opcode, int htid, int held, int dirty, int fw
         ERR_LINE(cluster, t->line, "SnpResp without data claims dirty %d fwd %d", dirty, fwd);
       t->snp_resp[cluster] = 1;
       t->snp_held[cluster] = (uint8_t)(held && shared);
+      if (held) t->snp_any_held = 1;
       t->snp_fwd[cluster] = (uint8_t)fwd;
       if (t->snp_op[cluster] >= SNP_FWD_SHARED) t->snp_dirty[cluster] = (uint8_t)dirty;
       snoop_finish(htid, t, cluster);
@@ -1049,6 +1278,8 @@ int eh_ref_dat_up(int cluster, int opcode, int htid, int beat, int state, int di
         if (t->wb_was_owner && l->owner_pending > 0) l->owner_pending--;
         if (t->still_valid) {
           l->val = t->wd;
+          l->lost = 0;
+          l->poison_any = 0;
           t->need_write = 1;
         }
         request_done(cluster, t->req_txn, htid);
@@ -1115,6 +1346,7 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
   txn_id &= NUM_TXN - 1;
   trace("RSPD c%d op %d txn %d htid %d ack %d state %d", cluster, opcode, txn_id, htid, ack_count, state);
   r = &requests[cluster][txn_id];
+  if (is_hung(cluster)) return call_errors;
 
   switch (opcode) {
     case RSPD_RETRY_ACK:
@@ -1294,6 +1526,7 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
   beat &= BEATS - 1;
   trace("DATD c%d op %d txn %d htid %d beat %d state %d ack %d err %d poison %d data %08x", cluster, opcode, txn_id,
         htid, beat, state, ack_count, err, poison, data[0]);
+  if (is_hung(cluster)) return call_errors;
 
   if (dn_msg_htid[cluster] >= 0 && dn_msg_htid[cluster] != htid)
     ERR(cluster, "DAT down beat of htid %d inside the CompData of htid %d", htid, dn_msg_htid[cluster]);
@@ -1370,8 +1603,12 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
         ERR_LINE(cluster, t->line, "CompData for a CleanUnique from a cluster that still holds the line");
       for (c = 0; c < num_clusters; c++)
         if (t->snp_op[c] == SNP_FWD_UNIQUE && t->snp_beats[c] == BEATS) forwarded = c;
-      if (forwarded >= 0 && state != t->fwd_state)
+      if (forwarded >= 0 && !t->snp_proxy[forwarded] && state != t->fwd_state)
         ERR_LINE(cluster, t->line, "CompData state %d differs from the forwarded state %d", state, t->fwd_state);
+      for (c = 0; c < num_clusters; c++)
+        if (t->snp_proxy[c] && t->snp_op[c] == SNP_FWD_UNIQUE) forwarded = c;
+      if (forwarded >= 0 && t->snp_proxy[forwarded] && state != CST_UC && state != CST_UD)
+        ERR_LINE(cluster, t->line, "CompData after a fenced owner grants state %d, not UC or UD", state);
       if (forwarded < 0 && state != CST_UC)
         ERR_LINE(cluster, t->line, "CompData for %s from memory grants state %d, not UC", req_name[t->req_op],
                  state);
@@ -1391,6 +1628,13 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
   t->compdata_beats |= 1 << beat;
   if (!value_known(l)) {
     ERR_LINE(cluster, t->line, "CompData beat %d while the latest data is still at an owner", beat);
+  } else if (((l->lost | l->poison_any) >> beat) & 1) {
+    int expected_poison = poison_expected(l, beat, (l->lost >> beat) & 1, poison);
+    if (poison != expected_poison)
+      ERR_LINE(cluster, t->line, "CompData beat %d poison %d, expected %d for a line lost with a fenced cluster",
+               beat, poison, expected_poison);
+    if (!t->slot_source[beat]) t->served_lost = 1;
+    l->val.poison = (uint8_t)((l->val.poison & ~(1u << beat)) | ((unsigned)expected_poison << beat));
   } else {
     int expected_poison, differs = beat_differs(&l->val, beat, data, 0xffff);
     if (differs >= 0)
@@ -1573,11 +1817,15 @@ static void memory_write_done(const mem_aw_t *aw) {
       trace("I/O write port %d id %d matched by htid %d", cand[i]->port, cand[i]->id, aw->htid);
       if (t->open && t->kind == TK_UNKNOWN) t->kind = TK_IO_WRITE;
       l->val = expected;
+      l->lost &= (uint8_t)~((cand[i]->mask == ~0ull) ? 0xfu : 0u);
+      l->poison_any &= (uint8_t)~((cand[i]->mask == ~0ull) ? 0xfu : 0u);
       io_remove(cand[i]);
     }
   }
 
-  if (!matched && t->aw_alone)
+  /* a reclaim of a fenced cluster's line is the one write that opens its own transaction */
+  if (!matched && t->aw_alone &&
+      !((l->lost | l->poison_any) && write_poison == 0xf && write_beats_seen == 0xf))
     ERR_LINE(-1, l->line, "memory write by htid %d, whose transaction had closed or never needed one", aw->htid);
   if (!matched) {
     if (!value_known(l)) {
@@ -1596,8 +1844,13 @@ static void memory_write_done(const mem_aw_t *aw) {
 
   /* poison travels per beat */
   for (i = 0; i < BEATS; i++) {
-    int expected_poison = (l->val.poison >> i) & 1;
+    int expected_poison;
     if (!((write_beats_seen >> i) & 1)) continue;
+    if ((l->lost >> i) & 1) {
+      l->val.poison |= (uint8_t)(1u << i);
+      l->lost &= (uint8_t)~(1u << i);
+    }
+    expected_poison = poison_expected(l, i, (l->val.poison >> i) & 1, (write_poison >> i) & 1);
     if (((write_poison >> i) & 1) != expected_poison)
       ERR_LINE(-1, l->line, "memory write by htid %d beat %d WUSER %d, expected %d", aw->htid, i,
                (write_poison >> i) & 1, expected_poison);
@@ -1928,6 +2181,11 @@ int eh_ref_io_r(int port, int id, const uint32_t *data, int resp, int last) {
   inv_due_check(l, "I/O read data");
   if (!value_known(l)) {
     ERR_LINE(l->owner, l->line, "I/O port %d read data while the latest data is still at an owner", port);
+  } else if (((l->lost | l->poison_any) >> beat) & 1) {
+    poisoned = poison_expected(l, beat, (l->lost >> beat) & 1, resp == 2);
+    if (resp != (poisoned ? 2 : 0))
+      ERR_LINE(-1, l->line, "I/O port %d read response %d for a beat of a line lost with a fenced cluster", port,
+               resp);
   } else {
     differs = beat_differs(&l->val, beat, data, lanes);
     if (differs >= 0)
@@ -1960,6 +2218,7 @@ int eh_ref_end(void) {
   for (x = 0; x < (int)line_capacity; x++)
     if (line_table[x].used) inv_due_check(&line_table[x], "end of test");
   for (c = 0; c < num_clusters; c++) {
+    if (is_hung(c)) continue;
     for (x = 0; x < NUM_TXN; x++) {
       request_t *r = &requests[c][x];
       if (r->valid)

@@ -40,6 +40,16 @@ int eh_ref_dat_up(int cluster, int opcode, int htid, int beat, int state, int di
 int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int state, int ack_count,
                   int err, int poison, const uint32_t *data);
 
+/*
+ * FENCING AND ERR WAYS, reported by the testbench: a cluster stopped (the home fences it in time), a fenced
+ * cluster was re-admitted, an uncorrectable error may have made a way of a set ERR, software cleared the ERR
+ * ways.
+ */
+void eh_ref_hang(int cluster);
+void eh_ref_readmit(int cluster);
+void eh_ref_err_set(int set);
+void eh_ref_err_clear(void);
+
 /* MEMORY PORT */
 int eh_ref_mem_ar(int id, uint32_t addr, int len, int size, int burst);
 int eh_ref_mem_r(int id, const uint32_t *data, int resp, int last, int user);

@@ -171,6 +171,60 @@ static void io_read_owned(int port, int id, int htid, uint32_t addr, int owner, 
   io_read_data(port, id, addr, dirty_seed);
 }
 
+/* data sequences with a poison mask, for lines lost with a fenced cluster */
+static void comp_data_mask(int cluster, int txn, int htid, int state, int ack, unsigned seed, unsigned poison) {
+  uint32_t w[4];
+  int b;
+  for (b = 0; b < 4; b++) {
+    pattern(seed, b, w);
+    eh_ref_dat_dn(cluster, DD_COMP_DATA, txn, htid, b, state, ack, 0, (poison >> b) & 1, w);
+    tick();
+  }
+}
+
+static void mem_write_mask(int htid, uint32_t addr, unsigned seed, unsigned poison) {
+  uint32_t w[4];
+  int b;
+  eh_ref_mem_aw(htid, addr, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    pattern(seed, b, w);
+    eh_ref_mem_w(w, 0xffff, b == 3, (poison >> b) & 1);
+    tick();
+  }
+  eh_ref_mem_b(htid, 0);
+  tick();
+}
+
+static void mem_read_mask(int htid, uint32_t addr, unsigned seed, unsigned poison) {
+  uint32_t w[4];
+  int b;
+  eh_ref_mem_ar(htid, addr, 3, 4, 1);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(seed, b, w);
+    eh_ref_mem_r(htid, w, 0, b == 3, (poison >> b) & 1);
+    tick();
+  }
+}
+
+/* SnpUnique to every cluster in mask, each answering without data and held as given */
+static void broadcast(int htid, uint32_t addr, unsigned mask, unsigned held) {
+  int c;
+  for (c = 0; c < 8; c++)
+    if ((mask >> c) & 1) eh_ref_snp(c, S_UNIQUE, htid, addr >> 6, 0, 0);
+  tick();
+  for (c = 0; c < 8; c++)
+    if ((mask >> c) & 1) eh_ref_rsp_up(c, U_SNP_RESP, htid, (held >> c) & 1, 0, 0, 0);
+  tick();
+}
+
+static void hang(int cluster) {
+  eh_ref_hang(cluster);
+  tick();
+  tick();
+  tick();
+}
+
 /* RESULTS */
 static void expect(const char *name, int want_errors) {
   int errors = eh_ref_end();
@@ -982,6 +1036,191 @@ static void bad_io_write_lost(void) {
   expect("error: I/O write leaves a sharer holding the old line", 1);
 }
 
+/* ERR WAYS AND FENCING */
+static void legal_broadcast_dirty_recovered(void) {
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xa000, 101);
+  eh_ref_err_set(0xa000 >> 6);
+  eh_ref_req(3, RS, 2, 0xa000, 1, 0, 0);
+  tick();
+  broadcast(9, 0xa000, 0xf7 & ~0x04u, 0);
+  eh_ref_snp(2, S_UNIQUE, 9, 0xa000 >> 6, 0, 0);
+  tick();
+  data_up(2, UD_SNP_DATA, 9, 0, 1, 0, 0, 102);
+  mem_write(9, 0xa000, 102, -1);
+  comp_data(3, 2, 9, SC, 0, 102, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  read_shared_miss(4, 1, 10, 0xa000, 102);
+  expect("legal broadcast brings a dirty line back", 0);
+}
+
+static void legal_broadcast_clean_unique(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0xa400, 103);
+  read_shared_miss(1, 1, 4, 0xa400, 103);
+  eh_ref_err_set(0xa400 >> 6);
+  eh_ref_req(1, CU, 2, 0xa400, 1, 0, 0);
+  tick();
+  broadcast(6, 0xa400, 0xff, 0x03);
+  mem_read(6, 0xa400, 103, -1);
+  comp_data(1, 2, 6, UC, 0, 103, -1);
+  eh_ref_rsp_up(1, U_COMP_ACK, 6, 0, 0, 0, 0);
+  tick();
+  expect("legal CleanUnique in an ERR set answered with CompData", 0);
+}
+
+static void legal_fence_sharer(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0xb000, 111);
+  read_shared_miss(1, 1, 4, 0xb000, 111);
+  eh_ref_req(2, RU, 5, 0xb000, 1, 0, 0);
+  tick();
+  eh_ref_snp(0, S_INV, 9, 0xb000 >> 6, 2, 5);
+  eh_ref_snp(1, S_INV, 9, 0xb000 >> 6, 2, 5);
+  tick();
+  mem_read(9, 0xb000, 111, -1);
+  eh_ref_rsp_up(1, U_INV_ACK, 9, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(2, D_INV_ACK, 5, 9, 0, 0);
+  hang(0);
+  eh_ref_rsp_dn(2, D_INV_ACK, 5, 9, 0, 0);
+  tick();
+  comp_data(2, 5, 9, UC, 2, 111, -1);
+  eh_ref_rsp_up(2, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  expect("legal hung sharer answered on its behalf", 0);
+}
+
+static void legal_fence_forward_cut(void) {
+  uint32_t w[4];
+  int b;
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xb400, 112);
+  eh_ref_req(3, RS, 6, 0xb400, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_FWD_SHARED, 12, 0xb400 >> 6, 3, 6);
+  tick();
+  for (b = 0; b < 2; b++) {
+    pattern(113, b, w);
+    eh_ref_dat_up(2, UD_FWD, 12, b, SC, 0, 0, 0, 0, w);
+    tick();
+  }
+  hang(2);
+  comp_data_mask(3, 6, 12, SC, 0, 113, 0xc);
+  mem_write_mask(12, 0xb400, 113, 0xc);
+  eh_ref_rsp_up(3, U_COMP_ACK, 12, 0, 0, 0, 0);
+  tick();
+  expect("legal forward cut after two beats, the rest poisoned", 0);
+}
+
+static void legal_fence_lost_lines(void) {
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xb800, 114);
+  read_unique_miss(2, 2, 5, 0xbc00, 115);
+  hang(2);
+  eh_ref_req(3, RS, 1, 0xb800, 1, 0, 0);
+  tick();
+  comp_data_mask(3, 1, 7, SC, 0, 116, 0xf);
+  mem_write_mask(7, 0xb800, 116, 0xf);
+  eh_ref_rsp_up(3, U_COMP_ACK, 7, 0, 0, 0, 0);
+  tick();
+  mem_write_mask(30, 0xbc00, 117, 0xf);
+  eh_ref_req(4, RS, 1, 0xbc00, 1, 0, 0);
+  tick();
+  mem_read_mask(8, 0xbc00, 117, 0xf);
+  comp_data_mask(4, 1, 8, SC, 0, 117, 0xf);
+  eh_ref_rsp_up(4, U_COMP_ACK, 8, 0, 0, 0, 0);
+  tick();
+  eh_ref_readmit(2);
+  read_shared_miss(2, 1, 9, 0xc000, 118);
+  expect("legal lines of a fenced owner poisoned on access and by reclaim, then re-admission", 0);
+}
+
+static void legal_fence_err_broadcast(void) {
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xc400, 119);
+  eh_ref_err_set(0xc400 >> 6);
+  hang(2);
+  eh_ref_req(3, RS, 2, 0xc400, 1, 0, 0);
+  tick();
+  broadcast(9, 0xc400, 0xf3, 0);
+  mem_read(9, 0xc400, 119, -1);
+  comp_data_mask(3, 2, 9, SC, 0, 119, 0xf);
+  mem_write_mask(9, 0xc400, 119, 0xf);
+  eh_ref_rsp_up(3, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  expect("legal broadcast after a fence finds no holder and serves poison", 0);
+}
+
+static void bad_broadcast_without_err(void) {
+  start(8, 2);
+  eh_ref_req(3, RS, 2, 0xd000, 1, 0, 0);
+  tick();
+  broadcast(9, 0xd000, 0xf7, 0);
+  mem_read(9, 0xd000, 121, -1);
+  comp_data(3, 2, 9, SC, 0, 121, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  expect("error: broadcast in a set without an ERR way", 1);
+}
+
+static void bad_broadcast_missed_cluster(void) {
+  start(8, 2);
+  eh_ref_err_set(0xd400 >> 6);
+  eh_ref_req(3, RS, 2, 0xd400, 1, 0, 0);
+  tick();
+  broadcast(9, 0xd400, 0xd7, 0);
+  mem_read(9, 0xd400, 122, -1);
+  comp_data(3, 2, 9, SC, 0, 122, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  expect("error: broadcast leaves out a live cluster", 1);
+}
+
+static void bad_clean_unique_err_comp(void) {
+  start(8, 2);
+  read_shared_miss(0, 1, 3, 0xd800, 123);
+  read_shared_miss(1, 1, 4, 0xd800, 123);
+  eh_ref_err_set(0xd800 >> 6);
+  eh_ref_req(1, CU, 2, 0xd800, 1, 0, 0);
+  tick();
+  broadcast(6, 0xd800, 0xff, 0x03);
+  eh_ref_rsp_dn(1, D_COMP, 2, 6, 0, UC);
+  tick();
+  eh_ref_rsp_up(1, U_COMP_ACK, 6, 0, 0, 0, 0);
+  tick();
+  expect("error: CleanUnique in an ERR set answered with Comp", 1);
+}
+
+static void bad_lost_line_clean(void) {
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xdc00, 124);
+  hang(2);
+  eh_ref_req(3, RS, 1, 0xdc00, 1, 0, 0);
+  tick();
+  mem_read(7, 0xdc00, 124, -1);
+  comp_data(3, 1, 7, SC, 0, 124, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 7, 0, 0, 0, 0);
+  tick();
+  expect("error: line of a fenced owner served without poison", 1);
+}
+
+static void bad_fence_err_clean(void) {
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xe000, 125);
+  eh_ref_err_set(0xe000 >> 6);
+  hang(2);
+  eh_ref_req(3, RS, 2, 0xe000, 1, 0, 0);
+  tick();
+  broadcast(9, 0xe000, 0xf3, 0);
+  mem_read(9, 0xe000, 125, -1);
+  comp_data(3, 2, 9, SC, 0, 125, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  expect("error: broadcast after a fence serves stale memory", 1);
+}
+
 int main(void) {
   legal_read_shared();
   legal_read_unique_sharers();
@@ -1005,6 +1244,12 @@ int main(void) {
   legal_txn_reused_with_compack();
   legal_forward_relayed_before_snp_resp();
   legal_forward_unique_relayed_first();
+  legal_broadcast_dirty_recovered();
+  legal_broadcast_clean_unique();
+  legal_fence_sharer();
+  legal_fence_forward_cut();
+  legal_fence_lost_lines();
+  legal_fence_err_broadcast();
 
   bad_ack_count();
   bad_missed_sharer();
@@ -1032,6 +1277,11 @@ int main(void) {
   bad_txn_reused_early();
   bad_forward_relayed_early();
   bad_forward_dirty_not_written();
+  bad_broadcast_without_err();
+  bad_broadcast_missed_cluster();
+  bad_clean_unique_err_comp();
+  bad_lost_line_clean();
+  bad_fence_err_clean();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
