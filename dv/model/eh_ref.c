@@ -1096,11 +1096,13 @@ static void proxy_answer(int htid, trk_t *t, int cluster) {
     l->val.known |= 0xffffull << (b * BEAT_BYTES);
     l->val.poison = (uint8_t)((l->val.poison & ~(1u << b)) | (t->snp_data[cluster].poison & (1u << b)));
   }
-  if (got < BEATS)
+  /* a line that is all at the home completes the forward; a shared forward writes it as dirty */
+  if (got < BEATS) {
     line_lose(l, (uint8_t)((0xfu << got) & 0xfu));
-  else
-    line_maybe_lost(l, 0xf);
-  t->need_write = 1;
+    t->need_write = 1;
+  } else if (op == SNP_FWD_SHARED) {
+    t->need_write = 1;
+  }
   broadcast_settle(t);
 }
 
@@ -1136,8 +1138,7 @@ static void snoop_finish(int htid, trk_t *t, int cluster) {
       value_differs(&t->owner_before, &t->snp_data[cluster]))
     ERR_LINE(cluster, t->line, "htid %d FwdData from a clean owner differs from the line's last value", htid);
   if (has_data && op != SNP_FWD_UNIQUE && t->snp_was[cluster] == ST_U) t->need_write |= t->snp_dirty[cluster];
-  if ((op == SNP_SHARED || op == SNP_FWD_SHARED) && !t->snp_held[cluster] && l->state[cluster] == ST_S)
-    l->state[cluster] = ST_I;
+  /* an owner that answers a shared snoop without a copy keeps its presence, as the flows leave it */
   trace("htid %d snoop of cluster %d answered", htid, cluster);
 }
 
