@@ -5,6 +5,8 @@ package eh_tb_cluster_pkg;
 
   import "DPI-C" function void eh_ref_hang(input int cluster);
   import "DPI-C" function void eh_ref_readmit(input int cluster);
+  import "DPI-C" function void eh_ref_err_set(input int set);
+  import "DPI-C" function void eh_ref_err_clear();
 
   // HANG POINTS
   typedef enum int {
@@ -889,13 +891,12 @@ package eh_tb_cluster_pkg;
         end
       end
 
-      // owner's answers not sent
+      // Owner's answers not sent. A forward whose line is all at the home completes with it.
       foreach (rsp_queue[i]) begin
         eh_tb_up_rsp response = rsp_queue[i];
         if (!response.from_owner || response.op == RSPU_COMP_ACK || data_pending.exists(response.line))
           continue;
         if (response.then_data != null || !response.fwd) lost_lines[response.line] = 1;
-        else maybe_lost[response.line] = 1;
       end
       foreach (lost_lines[line]) begin
         maybe_lost.delete(line);
