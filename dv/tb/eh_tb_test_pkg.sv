@@ -37,6 +37,18 @@ package eh_tb_test_pkg;
         "relay_stall":    test_relay_stall();
         "wb_stale":       test_wb_stale();
         "lat_pair":       test_lat_pair();
+        "err_ce":         test_err_ce();
+        "err_ue":         test_err_ue();
+        "err_corner":     test_err_corner();
+        "err_allway":     test_err_allway();
+        "err_random":     test_err_random();
+        "victim_dirty":   test_victim_dirty();
+        "fence_hang":     test_fence_hang();
+        "fence_dirty":    test_fence_dirty();
+        "fence_random":   test_fence_random();
+        "fence_err":      test_fence_err();
+        "fence_bound":    test_fence_bound();
+        "scrub_pass":     test_scrub_pass();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1134,6 +1146,8 @@ package eh_tb_test_pkg;
       $display("MEASURE miss_latency together: max %0d cycles (requirement 6)", worst);
       final_check();
     endtask
+
+`include "eh_tb_tests_err.sv"
   endclass
 
   eh_tb_tests tests = new();

@@ -1,0 +1,1037 @@
+    // REGISTERS
+    localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
+    localparam logic [11:0] REG_IRQ_ENABLE = 12'h024;
+    localparam logic [11:0] REG_TIMEOUT = 12'h040;
+    localparam logic [11:0] REG_SCRUB_CTRL = 12'h044;
+    localparam logic [11:0] REG_SCRUB_PERIOD = 12'h048;
+    localparam logic [11:0] REG_SCRUB_STATUS = 12'h04C;
+    localparam logic [11:0] REG_ERR_WAY_CLEAR = 12'h060;
+    localparam logic [11:0] REG_ERR_WAY_STATUS = 12'h064;
+    localparam logic [11:0] REG_FENCE_STATUS = 12'h080;
+    localparam logic [11:0] REG_FENCE_FORCE = 12'h084;
+    localparam logic [11:0] REG_READMIT = 12'h088;
+    localparam logic [11:0] REG_ERR_CLEAR = 12'h100;
+    localparam logic [11:0] REG_FILT_CE_COUNT = 12'h110;
+    localparam logic [11:0] REG_FILT_CE_FIRST = 12'h114;
+    localparam logic [11:0] REG_FILT_UE_COUNT = 12'h118;
+    localparam logic [11:0] REG_FILT_UE_FIRST = 12'h11C;
+    localparam logic [11:0] REG_POISON_COUNT = 12'h130;
+    localparam logic [11:0] REG_FENCE_COUNT = 12'h148;
+    localparam logic [11:0] REG_FENCE_FIRST = 12'h14C;
+    localparam logic [11:0] REG_FENCE_LINE = 12'h150;
+    localparam logic [11:0] REG_LOST_COUNT = 12'h154;
+    localparam logic [11:0] REG_INJ_FILT_TARGET = 12'h180;
+    localparam logic [11:0] REG_INJ_FILT_BITS = 12'h184;
+    localparam logic [11:0] REG_INJ_CTRL = 12'h190;
+
+    localparam int unsigned IRQ_BIT_CE = 0;
+    localparam int unsigned IRQ_BIT_UE = 1;
+    localparam int unsigned IRQ_BIT_FENCE = 2;
+
+    // APB ACCESSES
+    task automatic csr_transfer(logic [11:0] address, bit write, logic [31:0] value,
+                                output logic [31:0] read_value, output bit error);
+      int unsigned waited = 0;
+      @(negedge ctl.clk);
+      ctl.psel    <= 1'b1;
+      ctl.penable <= 1'b0;
+      ctl.pwrite  <= write;
+      ctl.paddr   <= address;
+      ctl.pwdata  <= value;
+      ctl.pstrb   <= write ? 4'hF : 4'h0;
+      ctl.pprot   <= '0;
+      @(negedge ctl.clk);
+      ctl.penable <= 1'b1;
+      forever begin
+        @(posedge ctl.clk);
+        if (ctl.pready === 1'b1 || waited == 16) break;
+        waited++;
+      end
+      read_value = ctl.prdata;
+      error = ctl.pslverr === 1'b1 || waited == 16;
+      @(negedge ctl.clk);
+      ctl.psel    <= 1'b0;
+      ctl.penable <= 1'b0;
+      ctl.pwrite  <= 1'b0;
+    endtask
+
+    task automatic csr_write(logic [11:0] address, logic [31:0] value);
+      logic [31:0] ignored;
+      bit error;
+      csr_transfer(address, 1, value, ignored, error);
+      if (error) fail($sformatf("APB write of 0x%08h to 0x%03h failed", value, address));
+    endtask
+
+    task automatic csr_read(logic [11:0] address, output logic [31:0] value);
+      bit error;
+      csr_transfer(address, 0, '0, value, error);
+      if (error) fail($sformatf("APB read of 0x%03h failed", address));
+    endtask
+
+    task automatic expect_csr(string what, logic [11:0] address, logic [31:0] mask,
+                              logic [31:0] expected);
+      logic [31:0] value;
+      csr_read(address, value);
+      if ((value & mask) !== (expected & mask))
+        fail($sformatf("%s: register 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what,
+                       address, value, expected, mask));
+    endtask
+
+    task automatic wait_csr(string what, logic [11:0] address, logic [31:0] mask,
+                            logic [31:0] expected, int unsigned limit);
+      logic [31:0] value;
+      int unsigned start = cycle;
+      do begin
+        csr_read(address, value);
+        if ((value & mask) === (expected & mask)) return;
+      end while (cycle - start < limit);
+      fail($sformatf("%s: register 0x%03h reads 0x%08h, not 0x%08h under mask 0x%08h after %0d cycles",
+                     what, address, value, expected, mask, limit));
+    endtask
+
+    task automatic clear_records();
+      csr_write(REG_ERR_CLEAR, 32'hFFFF_FFFF);
+      csr_write(REG_IRQ_STATUS, 32'h7);
+    endtask
+
+    // FILTER INJECTION
+    // The flip is applied at the next write of the set, so a lookup that writes the set must follow.
+    task automatic arm_filter(int unsigned set, int unsigned way, bit two);
+      csr_write(REG_INJ_FILT_TARGET, 32'(set) | 32'(way) << 12);
+      csr_write(REG_INJ_FILT_BITS, two ? (32'd3 | 32'd17 << 8 | 32'd1 << 16) : 32'd5);
+      csr_write(REG_INJ_CTRL, 32'd1);
+    endtask
+
+    task automatic arm_applied(output bit applied);
+      logic [31:0] value;
+      csr_read(REG_INJ_CTRL, value);
+      applied = !value[0];
+    endtask
+
+    // One write of the set that keeps a copy of the kick line cached at all times. A kick that
+    // misses in a set with an ERR way is recovered by the other holder's answer, so it never needs
+    // a free way and never chooses a victim.
+    task automatic kick(line_t line, int first, int second);
+      eh_tb_cl_req request;
+      bit first_holds = clusters[first].state_of(line) != CST_I;
+      bit second_holds = clusters[second].state_of(line) != CST_I;
+      if (first_holds && second_holds) op(second, REQ_EVICT, line, request);
+      else if (first_holds) op(second, REQ_READ_SHARED, line, request);
+      else op(first, REQ_READ_SHARED, line, request);
+    endtask
+
+    // Flips two bits of every way of the set in turn. Every line of the set that the kicks do not
+    // touch is lost with its way, and at least seven ways end ERR.
+    task automatic flip_every_way(int unsigned set, line_t kick_line, int first, int second);
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        bit applied;
+        arm_filter(set, way, 1);
+        for (int attempt = 0; attempt < 4 && !applied; attempt++) begin
+          kick(kick_line, first, second);
+          arm_applied(applied);
+        end
+        if (!applied) fail($sformatf("injection into set 0x%03h way %0d was never applied", set, way));
+      end
+      kick(kick_line, first, second);
+      eh_ref_err_set(set);
+    endtask
+
+    // SOFTWARE ERR CLEAR
+    // Every cluster writes back or evicts what it holds, then one clear pass turns the ERR ways into I.
+    task automatic flush_caches();
+      eh_tb_cl_req requests[$];
+      for (int c = 0; c < num_clusters; c++) begin
+        line_t lines[$];
+        if (clusters[c].hung) continue;
+        foreach (clusters[c].state[line]) lines.push_back(line);
+        foreach (lines[i]) begin
+          eh_tb_cl_req request;
+          while (clusters[c].outstanding() >= 8) @(negedge ctl.clk);
+          if (clusters[c].busy(lines[i]) || !clusters[c].state.exists(lines[i])) continue;
+          request = clusters[c].start(
+              clusters[c].state[lines[i]] == CST_UD ? REQ_WRITE_BACK : REQ_EVICT, lines[i]);
+          requests.push_back(request);
+        end
+      end
+      foreach (requests[i]) wait_done(requests[i], "flush before the ERR clear");
+    endtask
+
+    task automatic clear_err_ways();
+      flush_caches();
+      csr_write(REG_ERR_WAY_CLEAR, 32'd1);
+      eh_ref_err_clear();
+      wait_csr("ERR-way clear pass", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 20000);
+    endtask
+
+    // TRACKING BROADCASTS
+    function int unsigned unique_snoops();
+      return total_snoops(SNP_UNIQUE);
+    endfunction
+
+    // CORRECTABLE FILTER ERRORS
+    // A single-bit flip found by a lookup, then one found by the scrubber alone. Each is counted
+    // once, names its set and way, and sets IRQ_STATUS.CE.
+    task automatic test_err_ce();
+      eh_tb_cl_req request;
+      line_t lines[$];
+      int unsigned set = 12'h2d4;
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+      csr_write(REG_SCRUB_CTRL, 32'd0);
+      for (int tag = 1; tag <= 3; tag++) lines.push_back(line_in_set(set, tag));
+      foreach (lines[i]) op(i % num_clusters, REQ_READ_SHARED, lines[i], request);
+
+      // found by a lookup
+      clear_records();
+      arm_filter(set, 2, 0);
+      op((num_clusters - 1), REQ_READ_SHARED, lines[0], request);
+      wait_csr("injection applied", REG_INJ_CTRL, 32'h1, 32'h0, 200);
+      op((num_clusters - 1), REQ_READ_SHARED, lines[1], request);
+      op((num_clusters - 1), REQ_READ_SHARED, lines[2], request);
+      expect_csr("FILT_CE count after a lookup", REG_FILT_CE_COUNT, 32'hFFFF, 32'd1);
+      expect_csr("FILT_CE first after a lookup", REG_FILT_CE_FIRST, 32'h8000_7FFF,
+                 32'h8000_0000 | 32'(set) | 32'd2 << 12);
+      expect_csr("IRQ_STATUS.CE after a lookup", REG_IRQ_STATUS, 32'h3, 32'h1);
+      for (int c = 0; c < num_clusters - 1; c++)
+        foreach (lines[i]) if (clusters[c].state_of(lines[i]) != CST_I) void'(clusters[c].load(lines[i]));
+
+      // fixed in place: further lookups find nothing
+      op(0, REQ_EVICT, lines[0], request);
+      op(0, REQ_READ_SHARED, lines[0], request);
+      expect_csr("FILT_CE count after further lookups", REG_FILT_CE_COUNT, 32'hFFFF, 32'd1);
+
+      // found by the scrubber
+      clear_records();
+      csr_write(REG_SCRUB_PERIOD, 32'd8);
+      arm_filter(set, 5, 0);
+      op(1, REQ_EVICT, lines[1], request);
+      wait_csr("injection applied", REG_INJ_CTRL, 32'h1, 32'h0, 200);
+      csr_write(REG_SCRUB_CTRL, 32'd1);
+      wait_csr("scrubber found the flip", REG_FILT_CE_COUNT, 32'hFFFF, 32'd1, 3 * 8 * ROWS);
+      expect_csr("FILT_CE first from the scrubber", REG_FILT_CE_FIRST, 32'h8000_7FFF,
+                 32'h8000_0000 | 32'(set) | 32'd5 << 12);
+      expect_csr("IRQ_STATUS.CE from the scrubber", REG_IRQ_STATUS, 32'h3, 32'h1);
+      wait_cycles(2 * 8 * ROWS);
+      expect_csr("FILT_CE count a pass later", REG_FILT_CE_COUNT, 32'hFFFF, 32'd1);
+      expect_csr("no uncorrectable error", REG_FILT_UE_COUNT, 32'hFFFF, 32'd0);
+      op(2, REQ_READ_UNIQUE, lines[1], request);
+      clusters[2].store(lines[1], 1);
+      expect_csr("FILT_CE count after a lookup of the scrubbed set", REG_FILT_CE_COUNT, 32'hFFFF,
+                 32'd1);
+      final_check();
+    endtask
+
+    // UNCORRECTABLE FILTER ERRORS
+    // Each round holds two dirty and two shared lines in one set, loses every way of the set to
+    // double-bit flips, and reads the lines back from other agents. Every read must come back by
+    // the broadcast with the golden value.
+    task automatic test_err_ue();
+      eh_tb_cl_req request;
+      int unsigned dirty_recovered, clean_recovered;
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+      for (int round = 0; round < 2; round++) begin
+        automatic int unsigned set = 12'h31a + round * 12'h101;
+        automatic line_t kick_line = line_in_set(set, 1);
+        automatic int owner = 0;
+        automatic int sharer = 1;
+        automatic int first = 2;
+        automatic int second = 3;
+        line_t dirty[$], clean[$];
+        for (int i = 0; i < 2; i++) begin
+          dirty.push_back(line_in_set(set, 2 + i));
+          clean.push_back(line_in_set(set, 4 + i));
+        end
+        foreach (dirty[i]) begin
+          op(owner, REQ_READ_UNIQUE, dirty[i], request);
+          clusters[owner].store(dirty[i], i);
+        end
+        foreach (clean[i]) begin
+          op(sharer, REQ_READ_SHARED, clean[i], request);
+          op(owner, REQ_READ_SHARED, clean[i], request);
+        end
+        op(first, REQ_READ_SHARED, kick_line, request);
+        clear_records();
+        flip_every_way(set, kick_line, first, second);
+        expect_csr("FILT_UE record", REG_FILT_UE_FIRST, 32'h8000_0FFF, 32'h8000_0000 | 32'(set));
+        expect_csr("IRQ_STATUS.UE", REG_IRQ_STATUS, 32'h2, 32'h2);
+
+        // the dirty copies come back from the owner, the clean ones from memory
+        foreach (dirty[i]) begin
+          int unsigned previous = unique_snoops();
+          if (i == 0) op(second, REQ_READ_SHARED, dirty[i], request);
+          else io_read(0, dirty[i]);
+          if (unique_snoops() == previous)
+            fail($sformatf("round %0d: dirty line 0x%07h was read without a broadcast", round,
+                           dirty[i]));
+          else dirty_recovered++;
+        end
+        foreach (clean[i]) begin
+          int unsigned previous = unique_snoops();
+          if (i == 0) op(second, REQ_READ_UNIQUE, clean[i], request);
+          else io_read(num_io - 1, clean[i]);
+          if (unique_snoops() == previous)
+            fail($sformatf("round %0d: shared line 0x%07h was read without a broadcast", round,
+                           clean[i]));
+          else clean_recovered++;
+        end
+
+        // every later read matches the golden memory
+        foreach (dirty[i]) op((first + i) % num_clusters, REQ_READ_SHARED, dirty[i], request);
+        foreach (clean[i]) op(owner, REQ_READ_SHARED, clean[i], request);
+        for (int c = 0; c < num_clusters; c++)
+          foreach (clusters[c].state[line]) void'(clusters[c].load(line));
+        clear_err_ways();
+      end
+      $display("err_ue: %0d dirty and %0d shared lines recovered by broadcasts", dirty_recovered,
+               clean_recovered);
+      final_check();
+    endtask
+
+    // CORNER CASES OF THE BROADCAST
+    task automatic test_err_corner();
+      eh_tb_cl_req request;
+      int unsigned set = 12'h0c7;
+      line_t kick_line = line_in_set(set, 1);
+      line_t shared_line = line_in_set(set, 2);
+      line_t written = line_in_set(set, 3);
+      line_t evicted = line_in_set(set, 4);
+      line_t later = line_in_set(set, 5);
+      line_t spare = line_in_set(set + 1, 6);
+      int unsigned previous, snooped;
+      int requester = 1;
+      int sharer = 0;
+      int owner = num_clusters - 1;
+      int leaver = 3 % num_clusters;
+      clusters[leaver].rspd_buffers = 1;
+      start_up();
+      op(sharer, REQ_READ_SHARED, shared_line, request);
+      op(requester, REQ_READ_SHARED, shared_line, request);
+      op(owner, REQ_READ_UNIQUE, written, request);
+      clusters[owner].store(written, 3);
+      op(2, REQ_READ_SHARED, kick_line, request);
+      flip_every_way(set, kick_line, 2, 3 % num_clusters);
+
+      // CleanUnique of a line lost with its way is answered with CompData
+      previous = unique_snoops();
+      snooped = snoops_of(requester, SNP_UNIQUE);
+      op(requester, REQ_CLEAN_UNIQUE, shared_line, request);
+      expect_grant("CleanUnique in an ERR set", request, CST_UC, 0, 1);
+      if (snoops_of(requester, SNP_UNIQUE) == snooped)
+        fail("the CleanUnique's broadcast did not include its requester");
+      if (unique_snoops() - previous < num_clusters)
+        fail($sformatf("CleanUnique broadcast reached %0d clusters", unique_snoops() - previous));
+      clusters[requester].store(shared_line, 0);
+
+      // WriteBack that misses in the set writes its data and releases no ERR way
+      previous = memory.writes_of.exists(written) ? memory.writes_of[written] : 0;
+      op(owner, REQ_WRITE_BACK, written, request);
+      wait_quiet();
+      if ((memory.writes_of.exists(written) ? memory.writes_of[written] : 0) != previous + 1)
+        fail("the WriteBack into the ERR set did not write memory");
+      previous = unique_snoops();
+      op(2, REQ_READ_SHARED, written, request);
+      if (unique_snoops() == previous) fail("a miss after the WriteBack found no ERR way");
+      void'(clusters[2].load(written));
+
+      // Evict still in the eviction buffer answers not held and releases nothing. The leaver's
+      // one RSP down buffer is used up first, so the Evict's Comp waits for its credit.
+      op(leaver, REQ_READ_UNIQUE, evicted, request);
+      op(leaver, REQ_READ_SHARED, spare, request);
+      begin
+        eh_tb_cl_req evict, reading;
+        clusters[leaver].hold_rspd_credits = 1;
+        op(leaver, REQ_EVICT, spare, request);
+        evict = clusters[leaver].start(REQ_EVICT, evicted);
+        wait_cycles(40);
+        snooped = snoops_of(leaver, SNP_UNIQUE);
+        reading = clusters[requester].start(REQ_READ_SHARED, evicted);
+        wait_cycles(300);
+        if (snoops_of(leaver, SNP_UNIQUE) > snooped && clusters[leaver].busy(evicted))
+          $display("err_corner: the broadcast met the Evict in the eviction buffer");
+        else $display("err_corner: the broadcast did not meet the Evict in the eviction buffer");
+        clusters[leaver].hold_rspd_credits = 0;
+        wait_done(evict, "Evict held in its buffer");
+        wait_done(reading, "read of a line in an Evict buffer");
+        void'(clusters[requester].load(evicted));
+      end
+      previous = unique_snoops();
+      op(2, REQ_READ_SHARED, later, request);
+      if (unique_snoops() == previous) fail("an answer from an Evict buffer released an ERR way");
+      clear_err_ways();
+      final_check();
+    endtask
+
+    // EVERY WAY OF A SET ERR
+    // One cluster bounces a line in and out of the set while every way is flipped in turn, so the
+    // last read of the line finds only ERR ways and parks. Two more misses park behind it.
+    task automatic test_err_allway();
+      eh_tb_cl_req request;
+      eh_tb_cl_req parked[$];
+      int unsigned set = 12'h5e3;
+      line_t bounce = line_in_set(set, 1);
+      logic [31:0] value;
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+      op(0, REQ_READ_SHARED, bounce, request);
+      clear_records();
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        bit applied;
+        arm_filter(set, way, 1);
+        op(0, REQ_EVICT, bounce, request);
+        arm_applied(applied);
+        if (!applied) fail($sformatf("injection into way %0d was not applied by the Evict", way));
+        eh_ref_err_set(set);
+        request = clusters[0].start(REQ_READ_SHARED, bounce);
+        wait_cycles(400);
+        if (!request.done) begin
+          parked.push_back(request);
+          if (way != NUM_WAYS - 1)
+            fail($sformatf("the read parked with only %0d ways flipped", way + 1));
+          break;
+        end
+      end
+      if (parked.size() == 0) fail("no lookup parked after every way was flipped");
+      for (int c = 1; c < 3; c++) parked.push_back(clusters[c].start(REQ_READ_UNIQUE, line_in_set(
+                                                   set, 1 + c)));
+      wait_cycles(400);
+      foreach (parked[i])
+        if (parked[i].done) fail("a miss into the all-ERR set completed before the clear");
+      expect_csr("ERR_WAY_STATUS.PARKED", REG_ERR_WAY_STATUS, 32'h2, 32'h2);
+      expect_csr("IRQ_STATUS.UE", REG_IRQ_STATUS, 32'h2, 32'h2);
+      expect_csr("FILT_UE record", REG_FILT_UE_FIRST, 32'h8000_0FFF, 32'h8000_0000 | 32'(set));
+
+      // the documented sequence: flush, clear, wait for the pass
+      clear_err_ways();
+      foreach (parked[i]) wait_done(parked[i], "lookup parked on an all-ERR set");
+      csr_read(REG_ERR_WAY_STATUS, value);
+      if (value[1]) fail("ERR_WAY_STATUS.PARKED still set after the clear");
+      void'(clusters[0].load(bounce));
+      for (int c = 1; c < 3; c++)
+        if (clusters[c].state_of(line_in_set(set, 1 + c)) == CST_UC)
+          clusters[c].store(line_in_set(set, 1 + c), c);
+      final_check();
+    endtask
+
+    // RANDOM TRAFFIC WITH FILTER ERRORS
+    // Correctable and uncorrectable flips go into the traffic's sets at a steady rate. A miss
+    // that parks on an all-ERR set is released by the software clear after each burst.
+    task automatic test_err_random();
+      line_t pool[$];
+      int unsigned sets[$];
+      int unsigned injected_ue, injected_ce, broadcasts;
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].max_outstanding = urand_range(2, 6);
+        clusters[c].capacity = urand_range(8, 24);
+      end
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+      csr_write(REG_SCRUB_PERIOD, 32'd8);
+      for (int i = 0; i < 8; i++) sets.push_back(urand_range(0, NUM_SETS - 1));
+      foreach (sets[i]) for (int tag = 1; tag <= 4; tag++) pool.push_back(line_in_set(sets[i], tag));
+      for (int burst = 0; burst < 4; burst++) begin
+        fork
+          all_traffic(120, 30, pool, 30, 3);
+          begin
+            while (!stop && injected_ue + injected_ce < 8 * (burst + 1)) begin
+              int unsigned set = sets[urand_range(0, sets.size() - 1)];
+              bit two = chance(40);
+              bit applied;
+              wait_cycles(urand_range(200, 600));
+              arm_filter(set, urand_range(0, NUM_WAYS - 1), two);
+              if (two) eh_ref_err_set(set);
+              for (int poll = 0; poll < 40 && !applied; poll++) begin
+                wait_cycles(50);
+                arm_applied(applied);
+              end
+              if (two) injected_ue++;
+              else injected_ce++;
+            end
+          end
+        join
+        wait_quiet();
+        clear_err_ways();
+        broadcasts = unique_snoops();
+      end
+      $display("err_random: %0d correctable and %0d uncorrectable flips armed, %0d SnpUnique sent",
+               injected_ce, injected_ue, broadcasts);
+      if (injected_ue == 0 || broadcasts == 0) fail("no broadcast recovery was exercised");
+      final_check();
+    endtask
+
+    // BACK-INVALIDATION OF A DIRTY LINE WHILE A READ WAITS
+    // Every way of the set holds a dirty line whose owner answers snoops 300 cycles late, so the
+    // victim of the next miss is dirty and slow. The miss must not wait for the victim's snoop, and
+    // a read of the victim's line must get the written-back data.
+    task automatic test_victim_dirty();
+      eh_tb_cl_req request, reading, victim_read;
+      int unsigned set = 12'h4b2;
+      line_t lines[$];
+      int owner_of[line_t];
+      int unsigned fast, rounds_seen;
+      start_up();
+      for (int round = 0; round < 4; round++) begin
+        automatic line_t fresh = line_in_set(set, 40 + round);
+        automatic int reader = round % num_clusters;
+        line_t victim;
+        bit found;
+        for (int i = lines.size() - 1; i >= 0; i--)
+          if (clusters[owner_of[lines[i]]].state_of(lines[i]) != CST_UD) lines.delete(i);
+        for (int way = lines.size(); way < NUM_WAYS; way++) begin
+          automatic line_t line = line_in_set(set, 1 + round * NUM_WAYS + way);
+          automatic int owner = 1 + way % (num_clusters - 1);
+          if (owner == reader) owner = (owner + 1) % num_clusters;
+          op(owner, REQ_READ_UNIQUE, line, request);
+          clusters[owner].store(line, way % BEATS);
+          lines.push_back(line);
+          owner_of[line] = owner;
+        end
+        for (int c = 0; c < num_clusters; c++) clusters[c].snoop_wait = 300;
+        reading = clusters[reader].start(REQ_READ_SHARED, fresh);
+        wait_done(reading, "read that needs a victim");
+        if (reading.done && reading.done_cycle - reading.sent_cycle < 200) fast++;
+        for (int c = 0; c < num_clusters; c++) clusters[c].snoop_wait = 0;
+        wait_quiet();
+        foreach (lines[i])
+          if (clusters[owner_of[lines[i]]].state_of(lines[i]) == CST_I && !found) begin
+            victim = lines[i];
+            found  = 1;
+            lines.delete(i);
+          end
+        if (!found) begin
+          fail($sformatf("round %0d: no line of the full set was back-invalidated", round));
+          continue;
+        end
+        rounds_seen++;
+        victim_read = clusters[(reader + 1) % num_clusters].start(REQ_READ_SHARED, victim);
+        wait_done(victim_read, "read of the victim's line");
+        void'(clusters[(reader + 1) % num_clusters].load(victim));
+        void'(clusters[reader].load(fresh));
+        op(reader, REQ_EVICT, fresh, request);
+        op((reader + 1) % num_clusters, REQ_EVICT, victim, request);
+        wait_quiet();
+      end
+      $display("victim_dirty: %0d of %0d misses done before the dirty victim's slow snoop answer",
+               fast, rounds_seen);
+      if (fast != rounds_seen) fail("a miss waited for its dirty victim's snoop answer");
+      final_check();
+    endtask
+
+    // FENCING
+    function bit [7:0] fenced_mask(logic [31:0] status);
+      return status[7:0];
+    endfunction
+
+    task automatic wait_fenced(int cluster, int unsigned limit, output int unsigned seen);
+      logic [31:0] status;
+      int unsigned start = cycle;
+      seen = 0;
+      do begin
+        csr_read(REG_FENCE_STATUS, status);
+        if (status[cluster]) begin
+          seen = cycle;
+          return;
+        end
+      end while (cycle - start < limit);
+      fail($sformatf("cluster %0d was not fenced within %0d cycles", cluster, limit));
+    endtask
+
+    task automatic expect_fence_record(string what, int cluster, int cause);
+      logic [31:0] status;
+      csr_read(REG_FENCE_STATUS, status);
+      if (fenced_mask(status) != 8'(1 << cluster))
+        fail($sformatf("%s: FENCE_STATUS.FENCED 0x%02h, expected only cluster %0d", what,
+                       fenced_mask(status), cluster));
+      expect_csr({what, ": ERR_FENCE count"}, REG_FENCE_COUNT, 32'hFFFF, 32'd1);
+      expect_csr({what, ": ERR_FENCE first"}, REG_FENCE_FIRST, 32'h8000_0037,
+                 32'h8000_0000 | 32'(cluster) | 32'(cause) << 4);
+      expect_csr({what, ": IRQ_STATUS.FENCE"}, REG_IRQ_STATUS, 32'h4, 32'h4);
+    endtask
+
+    // The sweep must be done previous the cluster comes back with an empty cache.
+    task automatic readmit_cluster(int cluster, output int unsigned swept);
+      logic [31:0] status;
+      wait_csr("sweep done", REG_FENCE_STATUS, 32'(1) << (16 + cluster), 32'(1) << (16 + cluster),
+               60000);
+      swept = cycle;
+      csr_write(REG_READMIT, 32'(1) << cluster);
+      clusters[cluster].readmit();
+      wait_cycles(64);
+      csr_read(REG_FENCE_STATUS, status);
+      if (status[cluster]) fail($sformatf("cluster %0d still fenced after READMIT", cluster));
+    endtask
+
+    task automatic readmitted_traffic(int cluster);
+      eh_tb_cl_req request;
+      for (int i = 0; i < 4; i++) begin
+        line_t line = fresh_line();
+        op(cluster, i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, line, request);
+        if (!request.done) fail($sformatf("re-admitted cluster %0d got no answer", cluster));
+        else void'(clusters[cluster].load(line));
+        if (i % 2) clusters[cluster].store(line, 0);
+      end
+    endtask
+
+    // The test knows that a request's lookup made the hung cluster the owner, so the line is lost.
+    function void settle_lost(int cluster, line_t line);
+      if (!clusters[cluster].maybe_lost.exists(line)) return;
+      clusters[cluster].maybe_lost.delete(line);
+      golden.set_line(line, golden.get(line), 4'hF);
+    endfunction
+
+    // HUNG CLUSTERS, ONE CASE AT A TIME
+    // Each case hangs one cluster at one point. Only that cluster may be fenced, with the expected
+    // cause, and every healthy request must complete. The cluster is re-admitted after each case.
+    task automatic test_fence_hang();
+      int only;
+      int unsigned seen, swept;
+      if (!$value$plusargs("fence_case=%d", only)) only = -1;
+      clusters[0].rspd_buffers = 1;
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+      csr_write(REG_TIMEOUT, 32'd512);
+      for (int index = 0; index < 5; index++) begin
+        eh_tb_cl_req request, first, second;
+        line_t line = fresh_line();
+        line_t other = fresh_line();
+        int hung = 1 + index % (num_clusters - 1);
+        int healthy = (hung + 1) % num_clusters;
+        int third = (hung + 2) % num_clusters;
+        int cause;
+        if (only >= 0 && index != only) continue;
+        clear_records();
+        case (index)
+          // sharer hangs while a CleanUnique and a ReadUnique wait for its InvAck
+          0: begin
+            cause = 0;
+            op(hung, REQ_READ_SHARED, line, request);
+            op(healthy, REQ_READ_SHARED, line, request);
+            op(third, REQ_READ_SHARED, line, request);
+            op(hung, REQ_READ_SHARED, other, request);
+            clusters[hung].hang_at = HANG_SNOOP;
+            first  = clusters[healthy].start(REQ_CLEAN_UNIQUE, line);
+            second = clusters[third].start(REQ_READ_UNIQUE, other);
+            wait_done(first, "CleanUnique waiting for a hung sharer");
+            wait_done(second, "ReadUnique waiting for a hung sharer");
+            clusters[healthy].store(line, 1);
+            clusters[third].store(other, 2);
+          end
+
+          // owner hangs after two beats of its FwdData
+          1: begin
+            cause = 0;
+            op(hung, REQ_READ_UNIQUE, line, request);
+            clusters[hung].store(line, 3);
+            clusters[hung].forward_order = 1;
+            clusters[hung].hang_beats = 2;
+            clusters[hung].hang_at = HANG_FORWARD;
+            op(healthy, REQ_READ_SHARED, line, first);
+            if (first.poison != 4'b1100)
+              fail($sformatf("forward cut after two beats delivered poison %b", first.poison));
+            clusters[hung].forward_order = 0;
+          end
+
+          // requester hangs previous its CompAck, and a reader of its line waits behind it
+          2: begin
+            cause = 1;
+            op(third, REQ_READ_SHARED, line, request);
+            clusters[hung].hang_at = HANG_COMP_ACK;
+            first = clusters[hung].start(REQ_READ_UNIQUE, line);
+            wait_cycles(200);
+            second = clusters[healthy].start(REQ_READ_SHARED, line);
+            wait_done(second, "read behind a requester that never sends CompAck");
+          end
+
+          // requester hangs with its one RSP down buffer full while three sharers answer
+          3: begin
+            cause = 2;
+            hung = 0;
+            for (int c = 1; c < 4; c++) op(c, REQ_READ_SHARED, line, request);
+            first = clusters[hung].start(REQ_READ_UNIQUE, line);
+            while (first.sent_cycle == 0) @(negedge ctl.clk);
+            clusters[hung].hang_at = HANG_NOW;
+            wait_cycles(100);
+            for (int c = 1; c < 4; c++)
+              if (!clusters[c].answer_sent.exists(line))
+                fail($sformatf("sharer %0d did not answer while the requester hung", c));
+            settle_lost(hung, line);
+            op(1, REQ_READ_SHARED, other, request);
+            wait_fenced(hung, 8000, seen);
+            second = clusters[2].start(REQ_READ_SHARED, line);
+            wait_done(second, "read of the hung requester's line");
+          end
+
+          // WriteBack whose data never comes
+          4: begin
+            cause = 1;
+            op(hung, REQ_READ_UNIQUE, line, request);
+            clusters[hung].store(line, 1);
+            clusters[hung].hang_at = HANG_WRITE_DATA;
+            first = clusters[hung].start(REQ_WRITE_BACK, line);
+            wait_cycles(100);
+            second = clusters[healthy].start(REQ_READ_SHARED, line);
+            wait_done(second, "read behind a WriteBack without data");
+          end
+        endcase
+        wait_fenced(hung, 8000, seen);
+        if (!clusters[hung].hung) fail($sformatf("case %0d: cluster %0d never hung", index, hung));
+        expect_fence_record($sformatf("case %0d", index), hung, cause);
+        $display("fence_hang case %0d: cluster %0d hung in cycle %0d, fenced by cycle %0d, %0d flits after the hang",
+                 index, hung, clusters[hung].hang_cycle, seen, clusters[hung].down_after_hang);
+        for (int c = 0; c < num_clusters; c++)
+          if (c != hung) foreach (clusters[c].state[held]) void'(clusters[c].load(held));
+        readmit_cluster(hung, swept);
+        readmitted_traffic(hung);
+        csr_write(REG_IRQ_STATUS, 32'h7);
+      end
+      final_check();
+    endtask
+
+    // A FENCED CLUSTER WITH DIRTY LINES
+    task automatic test_fence_dirty();
+      eh_tb_cl_req request;
+      line_t unique_lines[$], shared_lines[$], others[$];
+      int fenced = 2 % num_clusters;
+      int reader = 0;
+      int unsigned seen, swept;
+      logic [31:0] value;
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+      csr_write(REG_TIMEOUT, 32'd256);
+      for (int i = 0; i < 14; i++) begin
+        line_t line = fresh_line();
+        op(fenced, REQ_READ_UNIQUE, line, request);
+        if (i < 10) clusters[fenced].store(line, i % BEATS);
+        unique_lines.push_back(line);
+      end
+      for (int i = 0; i < 4; i++) begin
+        line_t line = fresh_line();
+        op(fenced, REQ_READ_SHARED, line, request);
+        op(1, REQ_READ_SHARED, line, request);
+        shared_lines.push_back(line);
+      end
+      for (int i = 0; i < 6; i++) begin
+        line_t line = fresh_line();
+        op(1 + i % (num_clusters - 1) == fenced ? 1 : 1 + i % (num_clusters - 1), REQ_READ_UNIQUE,
+           line, request);
+        others.push_back(line);
+      end
+      for (int c = 0; c < num_clusters; c++)
+        foreach (clusters[c].state[line])
+          if (clusters[c].state[line] inside {CST_UC, CST_UD} && c != fenced) clusters[c].store(line, 1);
+      clear_records();
+      clusters[fenced].hang_at = HANG_NOW;
+      wait_cycles(4);
+      if (clusters[fenced].lost_lines.num() != unique_lines.size())
+        fail($sformatf("%0d lines marked lost, expected %0d", clusters[fenced].lost_lines.num(),
+                       unique_lines.size()));
+
+      // the first read waits on the hung owner until the fence
+      op(reader, REQ_READ_SHARED, unique_lines[0], request);
+      wait_fenced(fenced, 4000, seen);
+      expect_fence_record("fence_dirty", fenced, 0);
+      if (request.poison != 4'hF) fail("read of a lost line was not poisoned");
+      for (int i = 1; i < 7; i++) op(reader, REQ_READ_SHARED, unique_lines[i], request);
+      readmit_cluster(fenced, swept);
+      for (int i = 7; i < unique_lines.size(); i++) io_read(0, unique_lines[i]);
+      foreach (shared_lines[i]) op(reader, REQ_READ_UNIQUE, shared_lines[i], request);
+      foreach (others[i]) op(reader, REQ_READ_SHARED, others[i], request);
+      for (int c = 0; c < num_clusters; c++) foreach (clusters[c].state[held]) void'(clusters[c].load(held));
+      expect_csr("ERR_LOST count", REG_LOST_COUNT, 32'hFFFF, unique_lines.size());
+      csr_read(REG_LOST_COUNT + 12'h4, value);
+      if (value[25:0] != unique_lines[0]) fail($sformatf("ERR_LOST first line 0x%07h, expected 0x%07h",
+                                                         value[25:0], unique_lines[0]));
+      $display("fence_dirty: %0d lines lost, sweep done %0d cycles after the fence", unique_lines.size(),
+               swept - seen);
+      readmitted_traffic(fenced);
+      foreach (unique_lines[i]) op(fenced, REQ_READ_SHARED, unique_lines[i], request);
+      final_check();
+    endtask
+
+    // RANDOM TRAFFIC WITH A CLUSTER HANGING
+    // Traffic skips lines whose fate the hang left open until the sweep has settled them.
+    bit blocked[line_t];
+
+    task automatic guarded_traffic(int c, int unsigned count, line_t pool[$], int unsigned gap);
+      eh_tb_cluster cluster = clusters[c];
+      for (int unsigned n = 0; n < count && !stop && !cluster.hung; n++) begin
+        line_t line;
+        cache_state_e current;
+        int unsigned roll;
+        wait_cycles(urand_range(1, gap + 1));
+        while (cluster.outstanding() >= cluster.max_outstanding && !stop && !cluster.hung)
+          @(negedge ctl.clk);
+        if (stop || cluster.hung) break;
+        if (cluster.held_lines() > cluster.capacity && make_room(c)) continue;
+        line = pool[urand_range(0, pool.size()-1)];
+        if (cluster.busy(line) || blocked.exists(line)) continue;
+        current = cluster.state_of(line);
+        roll = urand_range(0, 99);
+        case (current)
+          CST_I: void'(cluster.start(roll < 50 ? REQ_READ_SHARED : REQ_READ_UNIQUE, line));
+          CST_SC: begin
+            if (roll < 40) void'(cluster.load(line));
+            else if (roll < 65) void'(cluster.start(REQ_CLEAN_UNIQUE, line));
+            else if (roll < 75) void'(cluster.start(REQ_READ_UNIQUE, line));
+            else drop_shared(c, line);
+          end
+          CST_UC: begin
+            if (cluster.poison[line] != 0 || roll < 10) void'(cluster.load(line));
+            else if (roll < 70) cluster.store(line, urand_range(0, BEATS - 1));
+            else void'(cluster.start(REQ_EVICT, line));
+          end
+          default: begin
+            if (roll < 10) void'(cluster.load(line));
+            else if (roll < 50) cluster.store(line, urand_range(0, BEATS - 1));
+            else void'(cluster.start(REQ_WRITE_BACK, line));
+          end
+        endcase
+      end
+    endtask
+
+    task automatic guarded_io(int p, int unsigned count, line_t pool[$], int unsigned gap);
+      eh_tb_io_master master = masters[p];
+      for (int unsigned n = 0; n < count && !stop; n++) begin
+        line_t line;
+        wait_cycles(urand_range(1, gap + 1));
+        while (master.open_count >= master.max_outstanding && !stop) @(negedge ctl.clk);
+        if (stop) break;
+        line = pool[urand_range(0, pool.size()-1)];
+        if (blocked.exists(line)) continue;
+        if (chance(30) && master.can_write(line) && golden.get_poison(line) == 0)
+          void'(master.start_write(line, urand_range(0, 15)));
+        else void'(master.start_read(line, urand_range(0, 15)));
+      end
+    endtask
+
+    task automatic guarded_all(int unsigned cluster_ops, int unsigned io_ops, line_t pool[$]);
+      for (int c = 0; c < num_clusters; c++) begin
+        automatic int index = c;
+        fork
+          guarded_traffic(index, cluster_ops, pool, 3);
+        join_none
+      end
+      for (int p = 0; p < num_io; p++) begin
+        automatic int index = p;
+        fork
+          guarded_io(index, io_ops, pool, 6);
+        join_none
+      end
+      wait fork;
+    endtask
+
+    task automatic wait_healthy_quiet(int skip);
+      int unsigned start = cycle;
+      int calm = 0;
+      while (calm < 32 && cycle - start < quiet_limit) begin
+        bit idle = memory.idle();
+        @(negedge ctl.clk);
+        for (int c = 0; c < num_clusters; c++) if (c != skip && !clusters[c].idle()) idle = 0;
+        for (int p = 0; p < num_io; p++) if (!masters[p].idle()) idle = 0;
+        calm = idle ? calm + 1 : 0;
+      end
+      if (calm < 32) begin
+        fail($sformatf("healthy traffic did not drain in %0d cycles", quiet_limit));
+        report_open();
+      end
+    endtask
+
+    task automatic test_fence_random();
+      line_t pool[$];
+      int hung = urand_range(0, num_clusters - 1);
+      hang_point_e points[4] = '{HANG_NOW, HANG_SNOOP, HANG_COMP_ACK, HANG_FORWARD};
+      int unsigned seen, swept, start;
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].max_outstanding = urand_range(2, 6);
+        clusters[c].capacity = urand_range(6, 20);
+      end
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+      csr_write(REG_TIMEOUT, 32'd300);
+      for (int i = 0; i < 40; i++) pool.push_back(random_line());
+      for (int tag = 1; tag <= 10; tag++) pool.push_back(line_in_set(12'h6a9, tag));
+      fork
+        guarded_all(300, 60, pool);
+        begin
+          wait_cycles(urand_range(2000, 4000));
+          clusters[hung].hang_beats = urand_range(0, BEATS - 1);
+          clusters[hung].hang_at = points[urand_range(0, 3)];
+          $display("fence_random: cluster %0d armed to hang at %s", hung,
+                   clusters[hung].hang_at.name());
+          start = cycle;
+          while (!clusters[hung].hung && cycle - start < 5000) @(negedge ctl.clk);
+          if (!clusters[hung].hung) clusters[hung].hang_at = HANG_NOW;
+          @(negedge ctl.clk);
+          foreach (clusters[hung].maybe_lost[line]) blocked[line] = 1;
+        end
+      join
+      wait_healthy_quiet(hung);
+
+      // a hung cluster that nothing waits on is fenced by software
+      begin
+        logic [31:0] status;
+        csr_read(REG_FENCE_STATUS, status);
+        if (!status[hung]) begin
+          $display("fence_random: nothing waited on cluster %0d, fencing it by register", hung);
+          csr_write(REG_FENCE_FORCE, 32'(1) << hung);
+        end
+      end
+      wait_fenced(hung, 8000, seen);
+      readmit_cluster(hung, swept);
+
+      // lines left open by the hang are settled by what the sweep wrote
+      foreach (blocked[line])
+        if (memory.poison_of_image(line) == 4'hF) golden.set_line(line, golden.get(line), 4'hF);
+      blocked.delete();
+      guarded_all(200, 40, pool);
+      readmitted_traffic(hung);
+      final_check();
+    endtask
+
+    // AN ERR WAY AND A FENCED OWNER
+    // The owner's dirty line is lost with its way, then the owner hangs. Until the software clear,
+    // every miss in the set that no live cluster answers must be served poisoned.
+    task automatic test_fence_err();
+      eh_tb_cl_req request;
+      int unsigned set = 12'h7d1;
+      line_t kick_line = line_in_set(set, 1);
+      line_t dirty = line_in_set(set, 2);
+      line_t untouched = line_in_set(set, 3);
+      line_t after = line_in_set(set, 4);
+      int owner = 1;
+      int unsigned seen, swept;
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+      csr_write(REG_TIMEOUT, 32'd256);
+      op(owner, REQ_READ_UNIQUE, dirty, request);
+      clusters[owner].store(dirty, 2);
+      op(2, REQ_READ_SHARED, kick_line, request);
+      flip_every_way(set, kick_line, 2, 3 % num_clusters);
+      clusters[owner].hang_at = HANG_NOW;
+      wait_cycles(4);
+      if (!clusters[owner].lost_lines.exists(dirty)) fail("the owner's dirty line was not marked lost");
+
+      op(0, REQ_READ_SHARED, dirty, request);
+      wait_fenced(owner, 4000, seen);
+      if (request.poison != 4'hF) fail("read of the dirty line lost with its ERR way was not poisoned");
+      golden.set_line(untouched, golden.get(untouched), 4'hF);
+      op(0, REQ_READ_SHARED, untouched, request);
+      if (request.poison != 4'hF) fail("a miss in the ERR set after the fence was not poisoned");
+      readmit_cluster(owner, swept);
+      clear_err_ways();
+      op(0, REQ_READ_SHARED, after, request);
+      if (request.poison != 0) fail("a miss after the ERR clear was poisoned");
+      readmitted_traffic(owner);
+      final_check();
+    endtask
+
+    // FENCE BOUND
+    // Every agent tracker waits for a hung sharer's InvAck. From the fence, the hung cluster's
+    // snoops and every tracker that waited on it must be done within 2,000 cycles.
+    task automatic test_fence_bound();
+      eh_tb_cl_req waiting[$];
+      line_t lines[$];
+      eh_tb_cl_req request;
+      int hung = num_clusters - 1;
+      int per_cluster = 32 / (num_clusters - 1) + 1;
+      int unsigned fenced_at, swept, last_done, hang_at, quiet_at, polled;
+      logic [31:0] value;
+      for (int c = 0; c < num_clusters; c++) clusters[c].max_outstanding = 32;
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+      for (int i = 0; i < per_cluster * (num_clusters - 1) + 2 * num_io; i++) begin
+        line_t line = fresh_line();
+        op(hung, REQ_READ_SHARED, line, request);
+        lines.push_back(line);
+      end
+      clear_records();
+      clusters[hung].hang_at = HANG_SNOOP;
+      for (int c = 0; c < num_clusters - 1; c++)
+        for (int i = 0; i < per_cluster; i++)
+          waiting.push_back(clusters[c].start(REQ_READ_UNIQUE, lines[c * per_cluster + i]));
+      for (int p = 0; p < num_io; p++)
+        for (int i = 0; i < 2; i++)
+          void'(masters[p].start_write(lines[(num_clusters - 1) * per_cluster + p * 2 + i], i));
+      while (!clusters[hung].hung && !waiting[0].done) @(negedge ctl.clk);
+      if (!clusters[hung].hung) fail("the sharer was never snooped, so it never hung");
+      hang_at = clusters[hung].hang_cycle;
+
+      // the fence, as close as the register port shows it
+      do begin
+        csr_read(REG_IRQ_STATUS, value);
+        polled++;
+      end while (!value[IRQ_BIT_FENCE] && cycle - hang_at < 20000);
+      fenced_at = cycle;
+      if (!value[IRQ_BIT_FENCE]) fail("the hung sharer was never fenced");
+      expect_fence_record("fence_bound", hung, 0);
+
+      foreach (waiting[i]) wait_done(waiting[i], "request waiting on the hung sharer");
+      wait_quiet();
+      foreach (waiting[i])
+        if (waiting[i].resend_cycle == 0 && waiting[i].done_cycle > last_done)
+          last_done = waiting[i].done_cycle;
+      quiet_at = clusters[hung].last_down_cycle + 1;
+      readmit_cluster(hung, swept);
+      $display("MEASURE fence_bound: hang %0d, fence seen %0d, last flit to the cluster %0d, last waiting request done %0d",
+               hang_at, fenced_at, quiet_at - 1, last_done);
+      $display("MEASURE fence_bound: %0d cycles from the fence to the last waiting request (requirement 2000)",
+               last_done - (fenced_at - 4));
+      $display("MEASURE fence_sweep: %0d cycles from the fence to the end of the sweep", swept - fenced_at);
+      if (last_done - (fenced_at - 4) > 2000) fail("the fenced cluster's work took more than 2,000 cycles");
+      readmitted_traffic(hung);
+      final_check();
+    endtask
+
+    // SCRUB PASS UNDER LOAD
+    // The pass counter is sampled every 256 cycles, idle and then under the read load of the
+    // occupancy measurement. A pass must take at most 40,000 cycles in both.
+    task automatic scrub_pass_time(string label, output int unsigned length);
+      logic [31:0] value;
+      int unsigned first_pass, first_seen, start = cycle;
+      csr_read(REG_SCRUB_STATUS, value);
+      first_pass = value[15:0];
+      do begin
+        wait_cycles(256);
+        csr_read(REG_SCRUB_STATUS, value);
+      end while (value[15:0] == first_pass && cycle - start < 50000);
+      first_seen = cycle;
+      do begin
+        wait_cycles(256);
+        csr_read(REG_SCRUB_STATUS, value);
+      end while (value[15:0] == first_pass + 1 && cycle - first_seen < 50000);
+      length = cycle - first_seen;
+      if (value[15:0] != first_pass + 2) begin
+        fail($sformatf("scrub %s: SCRUB_STATUS.PASSES went from %0d to %0d", label, first_pass,
+                       value[15:0]));
+        length = 0;
+      end
+      $display("MEASURE scrub_pass %s: %0d cycles, within 256 (requirement 40000)", label, length);
+      if (length > 40000) fail($sformatf("a scrub pass %s took more than 40,000 cycles", label));
+    endtask
+
+    task automatic test_scrub_pass();
+      line_t pools[MAX_CLUSTERS][$];
+      int unsigned idle_length, load_length;
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].max_outstanding = 32 / num_clusters + 2;
+        clusters[c].capacity = 4;
+        for (int i = 0; i < 12000; i++) pools[c].push_back(random_line());
+      end
+      start_up();
+      scrub_pass_time("idle", idle_length);
+      for (int c = 0; c < num_clusters; c++) begin
+        automatic int index = c;
+        fork
+          fresh_reads(index, pools[index]);
+        join_none
+      end
+      memory.measuring = 1;
+      scrub_pass_time("under the read load", load_length);
+      memory.measuring = 0;
+      stop = 1;
+      wait fork;
+      stop = 0;
+      $display("scrub_pass: memory R channel busy %0.1f %% during the loaded pass",
+               100.0 * memory.r_busy_cycles / memory.measured_cycles);
+      final_check();
+    endtask
