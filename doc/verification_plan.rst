@@ -36,7 +36,13 @@ Top-level testbench
 
 - Cluster models follow the cluster obligations and snoop answers of the specification exactly. They write
   unique values, check every read against the golden memory, and can be slowed per channel (credit delay,
-  snoop delay, 1 to 4 downstream buffers).
+  snoop delay, 1 to 4 downstream buffers). A line waiting in an Evict's eviction buffer answers every snoop
+  as not held.
+- A cluster model can hang at a chosen point: at once, at its next snoop answer, instead of a CompAck, at
+  the DBIDResp of a WriteBack or Atomic, or after k beats of a FwdData. A hung cluster sends nothing and
+  returns no credit. At the hang the golden memory marks poisoned every line the cluster held unique and
+  every beat of an owner's answer it never sent. On re-admission the cluster starts with an empty cache
+  and returns its downstream credits 16 cycles after the READMIT write.
 - AXI masters issue one-line INCR bursts on the I/O ports and check read data against the golden memory.
 - The memory slave answers reads after 24 cycles by default and writes after 4, optionally out of order and
   with READY held low, and can poison chosen beats through RUSER.
@@ -91,6 +97,31 @@ Test                  Purpose
 ``io_uclean``         I/O read and full-line write of a line held U clean
 ``relay_stall``       A requester that returns no RSP down credit while three sharers answer SnpInv
 ``wb_stale``          A WriteBack crossing a forward in both orders, still_valid and the memory writes
+``err_ce``            A single-bit filter flip found by a lookup and one found by the scrubber alone. Each
+                      is corrected in place, counted once with its set and way, and sets IRQ_STATUS.CE
+``err_ue``            Two dirty and two shared lines of one set lost with every way to double-bit flips,
+                      then read by a cluster and by an I/O port. Fails if a lost line is read without a
+                      broadcast
+``err_corner``        CleanUnique of a lost line answered with CompData, a WriteBack into an ERR set
+                      written to memory, and a broadcast meeting an Evict held in its eviction buffer
+``err_allway``        Every way of a set ERR and three lookups parked, ERR_WAY_STATUS.PARKED and
+                      IRQ_STATUS.UE, then the software clear sequence releases them
+``err_random``        Random traffic of all clusters and I/O ports on eight sets, with single and double
+                      flips injected every 200 to 600 cycles and the ERR ways cleared after each burst
+``victim_dirty``      A miss whose victim is dirty at an owner that answers 300 cycles late must finish
+                      within 200 cycles, and a read of the victim's line gets the written-back data
+``fence_hang``        A hung sharer, an owner hung after two FwdData beats, a requester hung before
+                      CompAck, a requester hung with full RSP down buffers and a WriteBack without data.
+                      Only the hung cluster is fenced, with its cause, every healthy request completes,
+                      and the cluster is re-admitted. ``+fence_case=n`` runs one case
+``fence_dirty``       A fenced owner of 14 unique lines. Each of them reads poisoned afterwards, by access
+                      or after the sweep's reclaim, ERR_LOST counts 14, and every other line reads clean
+``fence_random``      Random traffic with one cluster hanging at a random point, then the fence, the
+                      sweep, re-admission and traffic that includes the re-admitted cluster
+``fence_err``         A dirty line lost with its way whose owner is then fenced, and a line never cached
+                      in that set, both served poisoned until software clears the ERR ways
+``fence_bound``       Fenced work and sweep time, see `Measurements`_
+``scrub_pass``        Scrub pass time, see `Measurements`_
 ====================  ==============================================================================
 
 Three runs start every register and array of the home node from random values (``START=random`` in
@@ -237,9 +268,23 @@ It checks these properties:
   responses.
 - At the end, no transaction is left open. Each open one is reported with what it is missing.
 
-It does not yet model fencing, the ERR-way recovery or injected filter errors, so a test of those will
-see model errors until they are added. It does not follow filter contents, PLRU choices, arbitration order
-or timing, and it does not check that an I/O write's B waits for its snoop answers.
+The testbench tells the model four things it cannot see at the ports: a set where it injected a double-bit
+filter error, a cluster it hung, a re-admission and the software clear of the ERR ways. The model then
+checks the following.
+
+- A SnpUnique to a cluster that is not the owner is a broadcast. It is legal only in a set with an injected
+  error, and it must reach every live cluster other than the requester, the requester too for CleanUnique
+  and Atomic. Data and poison of the recovered line are checked as for any other read.
+- From two cycles after a hang, the model takes the fence as done. Snoops pending at the hung cluster count
+  as answered with held 0, its own trackers need nothing more from it, and every line it held unique, or
+  the beats of an owner's answer it never sent, are lost. Each copy of a lost beat must be poisoned until
+  the beat is written again, and a reclaim may write it poisoned on a tracker of its own.
+- After a fence and until the ERR clear, a broadcast that no live cluster answers held must serve poison.
+- Where the hang leaves open whether a line was lost (a ReadUnique not answered yet, an Evict in flight),
+  the first copy seen decides.
+
+It does not follow filter contents, PLRU choices, arbitration order or timing, and it does not check that
+an I/O write's B waits for its snoop answers.
 
 Assertions
 ----------
@@ -381,15 +426,19 @@ R channel at least     Every cluster reads distinct random lines   ``make top-te
                        most 4 lines, evicting the rest. After
                        3,000 cycles of warm-up we count the
                        cycles with RVALID over 20,000 cycles
-Scrub pass within      Under the occupancy load, record the cycle  not written
-40,000 cycles, at      each set is scrubbed and the F0 slots
-most 3 % of slots      taken by scrub writes
-Fenced work done       Hang one cluster under load and time from   not written
-within 2,000 cycles    its timeout to the close of its last open
-                       tracker. The sweep is timed separately
+Scrub pass within      SCRUB_STATUS.PASSES is read every 256       ``make top-test TEST=scrub_pass CFG=payload`` and
+40,000 cycles          cycles and one whole pass is timed, idle    ``CFG=datahandling``
+                       and then under the occupancy read load
+Fenced work done       Every agent tracker waits for the InvAck    ``make top-test TEST=fence_bound CFG=payload`` and
+within 2,000 cycles    of a hung sharer. We time from the fence    ``CFG=datahandling``
+                       (IRQ_STATUS.FENCE polled, less 4 cycles)
+                       to the completion of the last request
+                       that waited on it. The sweep is timed from
+                       the fence to FENCE_STATUS.SWEPT
 =====================  ==========================================  ===================================================
 
-The under-load miss latency is reported as minimum, mean and maximum only. A histogram is not printed yet.
+The scrubber's share of lookup slots shows at no port, so the top-level tests do not measure it. The
+under-load miss latency is reported as minimum, mean and maximum only. A histogram is not printed yet.
 The occupancy requirement names eight clusters, so the payload run measures it. The test applies the same
 limit to the data-handling build with its four clusters.
 
