@@ -543,19 +543,20 @@
         fail($sformatf("%s: FENCE_STATUS.FENCED 0x%02h, expected only cluster %0d", what,
                        fenced_mask(status), cluster));
       expect_csr({what, ": ERR_FENCE count"}, REG_FENCE_COUNT, 32'hFFFF, 32'd1);
-      expect_csr({what, ": ERR_FENCE first"}, REG_FENCE_FIRST, 32'h8000_0037,
+      expect_csr({what, ": ERR_FENCE first"}, REG_FENCE_FIRST, cause < 0 ? 32'h8000_0007 : 32'h8000_0037,
                  32'h8000_0000 | 32'(cluster) | 32'(cause) << 4);
       expect_csr({what, ": IRQ_STATUS.FENCE"}, REG_IRQ_STATUS, 32'h4, 32'h4);
     endtask
 
-    // The sweep must be done previous the cluster comes back with an empty cache.
+    // The sweep must be done before the cluster comes back with an empty cache. The cluster model
+    // restarts before the write, so no credit the home returns on re-admission is missed.
     task automatic readmit_cluster(int cluster, output int unsigned swept);
       logic [31:0] status;
       wait_csr("sweep done", REG_FENCE_STATUS, 32'(1) << (16 + cluster), 32'(1) << (16 + cluster),
                60000);
       swept = cycle;
-      csr_write(REG_READMIT, 32'(1) << cluster);
       clusters[cluster].readmit();
+      csr_write(REG_READMIT, 32'(1) << cluster);
       wait_cycles(64);
       csr_read(REG_FENCE_STATUS, status);
       if (status[cluster]) fail($sformatf("cluster %0d still fenced after READMIT", cluster));
@@ -631,7 +632,7 @@
             clusters[hung].forward_order = 0;
           end
 
-          // requester hangs previous its CompAck, and a reader of its line waits behind it
+          // requester hangs before its CompAck, and a reader of its line waits behind it
           2: begin
             cause = 1;
             op(third, REQ_READ_SHARED, line, request);
@@ -963,7 +964,9 @@
       end while (!value[IRQ_BIT_FENCE] && cycle - hang_at < 20000);
       fenced_at = cycle;
       if (!value[IRQ_BIT_FENCE]) fail("the hung sharer was never fenced");
-      expect_fence_record("fence_bound", hung, 0);
+
+      // the snoop timer and the credit timer of the hung sharer race, so either cause is right
+      expect_fence_record("fence_bound", hung, -1);
 
       foreach (waiting[i]) wait_done(waiting[i], "request waiting on the hung sharer");
       wait_quiet();
