@@ -111,9 +111,10 @@ Test                  Purpose
 ``victim_dirty``      A miss whose victim is dirty at an owner that answers 300 cycles late must finish
                       within 200 cycles, and a read of the victim's line gets the written-back data
 ``fence_hang``        A hung sharer, an owner hung after two FwdData beats, a requester hung before
-                      CompAck, a requester hung with full RSP down buffers and a WriteBack without data.
-                      Only the hung cluster is fenced, with its cause, every healthy request completes,
-                      and the cluster is re-admitted. ``+fence_case=n`` runs one case
+                      CompAck, a requester hung with full RSP down buffers, a WriteBack without data and
+                      a retried requester hung on its unused credit. Only the hung cluster is fenced, with
+                      its cause, nothing reaches it once FENCE_STATUS shows it, every healthy request
+                      completes, and the cluster is re-admitted. ``+fence_case=n`` runs one case
 ``fence_dirty``       A fenced owner of 14 unique lines. Each of them reads poisoned afterwards, by access
                       or after the sweep's reclaim, ERR_LOST counts 14, and every other line reads clean
 ``fence_random``      Random traffic with one cluster hanging at a random point, then the fence, the

@@ -117,6 +117,7 @@ package eh_tb_cluster_pkg;
     int unsigned hang_cycle;
     int unsigned last_down_cycle;  // last flit the home sent on this link
     int unsigned down_after_hang;  // flits the home sent after the hang
+    int unsigned fence_seen;  // cycle the test saw the fence in FENCE_STATUS
     bit lost_lines[line_t];  // unique copies lost with the hang, all beats
     bit maybe_lost[line_t];  // may or may not have become lost, depending on the home's order
     logic [3:0] lost_beats[line_t];  // copies cut in mid-message: beats never sent
@@ -909,6 +910,9 @@ package eh_tb_cluster_pkg;
       if (vif.snp_valid || vif.rspd_valid || vif.datd_valid) begin
         last_down_cycle = cycle;
         down_after_hang++;
+        if (fence_seen != 0 && cycle > fence_seen + 2)
+          fail($sformatf("%s: a flit was sent to the cluster %0d cycles after its fence was seen",
+                         name(), cycle - fence_seen));
       end
       vif.req_valid   <= 1'b0;
       vif.rspu_valid  <= 1'b0;
@@ -922,8 +926,9 @@ package eh_tb_cluster_pkg;
     // The cluster comes back with an empty cache. Its downstream credits go out from a few cycles
     // later, so none is lost while the home is still fenced.
     function void readmit(int unsigned credit_wait = 16);
-      hung    = 0;
-      hang_at = HANG_NONE;
+      hung       = 0;
+      hang_at    = HANG_NONE;
+      fence_seen = 0;
       lost_lines.delete();
       lost_beats.delete();
       maybe_lost.delete();

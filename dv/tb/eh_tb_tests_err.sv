@@ -62,10 +62,14 @@
       if (error) fail($sformatf("APB write of 0x%08h to 0x%03h failed", value, address));
     endtask
 
+    int unsigned csr_errors;
+
+    // A register that is missing fails every poll of it, so only the first few are reported.
     task automatic csr_read(logic [11:0] address, output logic [31:0] value);
       bit error;
       csr_transfer(address, 0, '0, value, error);
-      if (error) fail($sformatf("APB read of 0x%03h failed", address));
+      if (error && csr_errors++ < 8) fail($sformatf("APB read of 0x%03h failed", address));
+      else if (error) errors++;
     endtask
 
     task automatic expect_csr(string what, logic [11:0] address, logic [31:0] mask,
@@ -530,6 +534,7 @@
         csr_read(REG_FENCE_STATUS, status);
         if (status[cluster]) begin
           seen = cycle;
+          if (clusters[cluster].hung) clusters[cluster].fence_seen = seen;
           return;
         end
       end while (cycle - start < limit);
@@ -591,7 +596,7 @@
       start_up();
       csr_write(REG_IRQ_ENABLE, 32'h7);
       csr_write(REG_TIMEOUT, 32'd512);
-      for (int index = 0; index < 5; index++) begin
+      for (int index = 0; index < 6; index++) begin
         eh_tb_cl_req request, first, second;
         line_t line = fresh_line();
         line_t other = fresh_line();
@@ -672,6 +677,29 @@
             wait_cycles(100);
             second = clusters[healthy].start(REQ_READ_SHARED, line);
             wait_done(second, "read behind a WriteBack without data");
+          end
+
+          // retried requester hangs after its PCrdGrant, so only its reservation waits on it
+          5: begin
+            eh_tb_cl_req reads[$];
+            int unsigned start = cycle;
+            cause = -1;
+            memory.read_latency = 600;
+            clusters[hung].resend_hold = 1000000;
+            for (int c = 0; c < num_clusters; c++)
+              if (c != hung)
+                for (int i = 0; i < 32 / (num_clusters - 1) + 2; i++)
+                  reads.push_back(clusters[c].start(REQ_READ_SHARED, fresh_line()));
+            wait_cycles(20);
+            for (int i = 0; i < 4; i++) void'(clusters[hung].start(REQ_READ_SHARED, fresh_line()));
+            while (clusters[hung].grant_cycles.size() == 0 && cycle - start < 20000)
+              @(negedge ctl.clk);
+            if (clusters[hung].grant_cycles.size() == 0)
+              fail("the retried requester was never granted a credit");
+            clusters[hung].hang_at = HANG_NOW;
+            foreach (reads[i]) wait_done(reads[i], "read while a reservation is held by a hung cluster");
+            memory.read_latency = 24;
+            clusters[hung].resend_hold = 0;
           end
         endcase
         wait_fenced(hung, 8000, seen);
