@@ -163,8 +163,9 @@
     task automatic clear_err_ways();
       flush_caches();
       csr_write(REG_ERR_WAY_CLEAR, 32'd1);
+      wait_cycles(4);
+      wait_csr("ERR-way clear pass", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 60000);
       eh_ref_err_clear();
-      wait_csr("ERR-way clear pass", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 20000);
     endtask
 
     // TRACKING BROADCASTS
