@@ -127,6 +127,7 @@
     // Flips two bits of every way of the set in turn. Every line of the set that the kicks do not
     // touch is lost with its way, and at least seven ways end ERR.
     task automatic flip_every_way(int unsigned set, line_t kick_line, int first, int second);
+      eh_ref_err_set(set);
       for (int way = 0; way < NUM_WAYS; way++) begin
         bit applied;
         arm_filter(set, way, 1);
@@ -137,7 +138,6 @@
         if (!applied) fail($sformatf("injection into set 0x%03h way %0d was never applied", set, way));
       end
       kick(kick_line, first, second);
-      eh_ref_err_set(set);
     endtask
 
     // SOFTWARE ERR CLEAR
