@@ -409,9 +409,7 @@ exactly this.
 - A clean line waiting in the eviction buffer for its Evict's Comp answers every snoop as not held, with
   no data, and is dropped. The home may already have closed the Evict and cleared the cluster's bit, so a
   held answer could release an ERR way that stands for another line (found by the model check). Memory
-  holds the line, so every flow built now serves the request from memory after such an answer. Not built
-  yet in the testbench: its cluster model still answers from an Evict's buffer as held, which the home
-  built now accepts as well.
+  holds the line, so every flow built now serves the request from memory after such an answer.
 - The still_valid bit of WriteData is 1 only if the copy was still dirty unique when the data was sent,
   that is, no snoop has invalidated or downgraded it since the WriteBack was sent.
 - Every ReadShared, ReadUnique and CleanUnique ends with one CompAck, sent after the CompData or Comp and
