@@ -44,6 +44,16 @@ package eh_tb_cluster_pkg;
     bit                 sent_with_credit;
   endclass
 
+  // RSP DOWN MESSAGE WAITING IN ITS BUFFER
+  class eh_tb_rspd_held;
+    rsp_dn_op_e   op;
+    int           txn;
+    int           htid;
+    int           ack_count;
+    cache_state_e state;
+    int unsigned  due;
+  endclass
+
   // RECEIVED SNOOP
   class eh_tb_cl_snoop;
     snp_op_e     op;
@@ -106,6 +116,7 @@ package eh_tb_cluster_pkg;
     int unsigned fwd_resp_delay = 0;  // SnpResp held back after the last FwdData beat
     int unsigned resend_hold = 0;  // cycles a granted credit waits before the re-send
     bit hold_rspd_credits = 0;  // RSP down credits are not returned
+    int unsigned rspd_delay = 0;  // cycles an RSP down message waits in its buffer before it is seen
     bit log_snoops = 0;
 
     // HANG
@@ -154,6 +165,7 @@ package eh_tb_cluster_pkg;
     int snp_home_credits;
     int rspd_home_credits;
     int datd_home_credits;
+    eh_tb_rspd_held rspd_held[$];
     int unsigned snp_due[$];
     int unsigned rspd_due[$];
     int unsigned datd_due[$];
@@ -185,6 +197,7 @@ package eh_tb_cluster_pkg;
       send_queue.delete();
       retry_queue.delete();
       snoops.delete();
+      rspd_held.delete();
       rsp_queue.delete();
       data_queue.delete();
       snp_due.delete();
@@ -671,11 +684,21 @@ package eh_tb_cluster_pkg;
 
       // downstream channels
       if (vif.rspd_valid) begin
+        eh_tb_rspd_held held = new();
         if (rspd_home_credits == 0) fail($sformatf("%s: RSP down flit without a credit", name()));
         rspd_home_credits--;
+        held.op = rsp_dn_op_e'(vif.rspd_opcode);
+        held.txn = vif.rspd_txn_id;
+        held.htid = vif.rspd_htid;
+        held.ack_count = vif.rspd_ack_count;
+        held.state = cache_state_e'(vif.rspd_state);
+        held.due = cycle + rspd_delay;
+        rspd_held.push_back(held);
+      end
+      while (rspd_held.size() > 0 && rspd_held[0].due <= cycle) begin
+        eh_tb_rspd_held held = rspd_held.pop_front();
         schedule(rspd_due);
-        on_rspd(rsp_dn_op_e'(vif.rspd_opcode), vif.rspd_txn_id, vif.rspd_htid, vif.rspd_ack_count,
-                cache_state_e'(vif.rspd_state));
+        on_rspd(held.op, held.txn, held.htid, held.ack_count, held.state);
       end
       if (vif.datd_valid) begin
         if (datd_home_credits == 0) fail($sformatf("%s: DAT down flit without a credit", name()));
