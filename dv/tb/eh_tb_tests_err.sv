@@ -302,13 +302,11 @@
       line_t written = line_in_set(set, 3);
       line_t evicted = line_in_set(set, 4);
       line_t later = line_in_set(set, 5);
-      line_t spare = line_in_set(set + 1, 6);
       int unsigned previous, snooped;
       int requester = 1;
       int sharer = 0;
       int owner = num_clusters - 1;
       int leaver = 3 % num_clusters;
-      clusters[leaver].rspd_buffers = 1;
       start_up();
       op(sharer, REQ_READ_SHARED, shared_line, request);
       op(requester, REQ_READ_SHARED, shared_line, request);
@@ -339,25 +337,21 @@
       if (unique_snoops() == previous) fail("a miss after the WriteBack found no ERR way");
       void'(clusters[2].load(written));
 
-      // Evict still in the eviction buffer answers not held and releases nothing. The leaver's
-      // one RSP down buffer is used up first, so the Evict's Comp waits for its credit.
+      // Evict still in the eviction buffer answers not held and releases nothing. The leaver sees
+      // its RSP down messages 400 cycles late, so the home has closed the Evict long before.
       op(leaver, REQ_READ_UNIQUE, evicted, request);
-      op(leaver, REQ_READ_SHARED, spare, request);
       begin
         eh_tb_cl_req evict, reading;
-        clusters[leaver].hold_rspd_credits = 1;
-        op(leaver, REQ_EVICT, spare, request);
+        clusters[leaver].rspd_delay = 400;
         evict = clusters[leaver].start(REQ_EVICT, evicted);
-        wait_cycles(40);
+        wait_cycles(60);
         snooped = snoops_of(leaver, SNP_UNIQUE);
         reading = clusters[requester].start(REQ_READ_SHARED, evicted);
-        wait_cycles(300);
-        if (snoops_of(leaver, SNP_UNIQUE) > snooped && clusters[leaver].busy(evicted))
-          $display("err_corner: the broadcast met the Evict in the eviction buffer");
-        else $display("err_corner: the broadcast did not meet the Evict in the eviction buffer");
-        clusters[leaver].hold_rspd_credits = 0;
-        wait_done(evict, "Evict held in its buffer");
         wait_done(reading, "read of a line in an Evict buffer");
+        if (snoops_of(leaver, SNP_UNIQUE) == snooped || evict.done)
+          fail("the broadcast did not meet the Evict in its eviction buffer");
+        clusters[leaver].rspd_delay = 0;
+        wait_done(evict, "Evict held in its buffer");
         void'(clusters[requester].load(evicted));
       end
       previous = unique_snoops();
