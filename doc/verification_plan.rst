@@ -36,8 +36,8 @@ Top-level testbench
 
 - Cluster models follow the cluster obligations and snoop answers of the specification exactly. They write
   unique values, check every read against the golden memory, and can be slowed per channel (credit delay,
-  snoop delay, 1 to 4 downstream buffers). A line waiting in an Evict's eviction buffer answers every snoop
-  as not held.
+  snoop delay, 1 to 4 downstream buffers, RSP down messages seen late). A line waiting in an Evict's
+  eviction buffer answers every snoop as not held.
 - A cluster model can hang at a chosen point: at once, at its next snoop answer, instead of a CompAck, at
   the DBIDResp of a WriteBack or Atomic, or after k beats of a FwdData. A hung cluster sends nothing and
   returns no credit. At the hang the golden memory marks poisoned every line the cluster held unique and
@@ -103,7 +103,8 @@ Test                  Purpose
                       then read by a cluster and by an I/O port. Fails if a lost line is read without a
                       broadcast
 ``err_corner``        CleanUnique of a lost line answered with CompData, a WriteBack into an ERR set
-                      written to memory, and a broadcast meeting an Evict held in its eviction buffer
+                      written to memory, and a broadcast meeting an Evict whose Comp the cluster sees
+                      400 cycles late. Fails if the broadcast misses the eviction buffer
 ``err_allway``        Every way of a set ERR and three lookups parked, ERR_WAY_STATUS.PARKED and
                       IRQ_STATUS.UE, then the software clear sequence releases them
 ``err_random``        Random traffic of all clusters and I/O ports on eight sets, with single and double
