@@ -105,6 +105,7 @@ typedef struct {
   int snp_any_held;                   /* an answer said held, or brought data */
   int broadcast;                      /* SnpUnique to every live cluster, for a set with an ERR way */
   int served_lost;                    /* data of a lost line went out poisoned without a memory read */
+  int requester_fenced;               /* the requester hung, so the home closes this without it */
   int named_cluster;                  /* requester a SnpInv named, before the tracker is bound */
   int named_txn;
   int inv_sent;                       /* SnpInv to clusters other than the requester */
@@ -453,7 +454,7 @@ static int memory_done(const trk_t *t) {
 }
 
 static int completion_done(const trk_t *t) {
-  if (is_hung(t->req_cluster)) return 1;
+  if (t->requester_fenced) return 1;
   switch (t->req_op) {
     case REQ_READ_SHARED:
     case REQ_READ_UNIQUE:
@@ -649,10 +650,10 @@ static void trk_close(int htid, const char *why) {
     ERR(t->req_cluster, "htid %d (line 0x%07x, opened cycle %d, %s) %s with%s outstanding", htid, t->line,
         t->first_cycle, trk_kind_name(t), why, trk_missing(t, missing, sizeof missing));
     if (t->kind == TK_CLUSTER && snoops_done(t) && t->comp_count) check_flow(htid, t);
-  } else if (t->kind == TK_CLUSTER) {
+  } else if (t->kind == TK_CLUSTER && !t->requester_fenced) {
     check_flow(htid, t);
   }
-  if (t->granted && snoops_done(t)) grant_check(htid, t);
+  if (t->granted && snoops_done(t) && !t->requester_fenced) grant_check(htid, t);
   if (t->ar && t->r_beats < BEATS) mem_ar_open[htid] = 0;
   trace("htid %d closed (%s)", htid, why);
   trk_reset(t);
@@ -711,6 +712,7 @@ static int bind_request(int htid, trk_t *t, int cluster, int txn) {
   t->atomic_op = r->atomic_op;
   t->atomic_size = r->atomic_size;
   r->htid = htid;
+  t->requester_fenced = is_hung(cluster);
   unname_request(cluster, txn, htid);
   return 1;
 }
@@ -859,6 +861,7 @@ static void hang_apply(int cluster) {
     l = line_get(t->line);
     if (t->snp_op[cluster] >= 0 && !t->snp_done[cluster]) proxy_answer(h, t, cluster);
     if (t->kind != TK_CLUSTER || t->req_cluster != cluster) continue;
+    t->requester_fenced = 1;
     if (t->req_op == REQ_WRITE_BACK && t->dbid && t->wd_beats < BEATS) {
       if (t->wb_was_owner) {
         if (l->owner_pending > 0) l->owner_pending--;
@@ -1117,7 +1120,6 @@ static void broadcast_settle(trk_t *t) {
 }
 
 static void snoop_finish(int htid, trk_t *t, int cluster) {
-  line_t *l;
   int op = t->snp_op[cluster];
   int has_data = t->snp_beats[cluster] == BEATS;
   if (t->snp_done[cluster]) return;
@@ -1130,7 +1132,6 @@ static void snoop_finish(int htid, trk_t *t, int cluster) {
     if (t->snp_fwd[cluster] && !has_data) return;
   }
   t->snp_done[cluster] = 1;
-  l = line_get(t->line);
   if (has_data) t->snp_any_held = 1;
   owner_answered(t, cluster, has_data ? &t->snp_data[cluster] : NULL);
   broadcast_settle(t);

@@ -1153,6 +1153,22 @@ static void legal_fence_err_broadcast(void) {
   expect("legal broadcast after a fence finds no holder and serves poison", 0);
 }
 
+static void legal_fence_requester_without_compack(void) {
+  start(8, 2);
+  eh_ref_req(2, RU, 1, 0xc800, 1, 0, 0);
+  tick();
+  mem_read(4, 0xc800, 131, -1);
+  comp_data(2, 1, 4, UC, 0, 131, -1);
+  hang(2);
+  eh_ref_req(3, RS, 2, 0xc800, 1, 0, 0);
+  tick();
+  comp_data_mask(3, 2, 5, SC, 0, 132, 0xf);
+  mem_write_mask(5, 0xc800, 132, 0xf);
+  eh_ref_rsp_up(3, U_COMP_ACK, 5, 0, 0, 0, 0);
+  tick();
+  expect("legal requester fenced before its CompAck, its line served poisoned", 0);
+}
+
 static void bad_broadcast_without_err(void) {
   start(8, 2);
   eh_ref_req(3, RS, 2, 0xd000, 1, 0, 0);
@@ -1250,6 +1266,7 @@ int main(void) {
   legal_fence_forward_cut();
   legal_fence_lost_lines();
   legal_fence_err_broadcast();
+  legal_fence_requester_without_compack();
 
   bad_ack_count();
   bad_missed_sharer();
