@@ -21,6 +21,7 @@ rtl/common/eh_reissue_if.sv
 rtl/common/eh_snp_if.sv
 rtl/common/eh_trk_ctl_if.sv
 rtl/common/eh_upev_if.sv
+rtl/filter/eh_walk_trk_if.sv
 rtl/common/eh_fifo.sv
 rtl/common/eh_secded_dec.sv
 rtl/common/eh_secded_enc.sv
@@ -38,6 +39,7 @@ rtl/filter/eh_filter_lookup.sv
 rtl/filter/eh_filter_pipe.sv
 rtl/filter/eh_filter_plru_update.sv
 rtl/filter/eh_filter_plru_victim.sv
+rtl/filter/eh_filter_walk.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_flow.sv
 rtl/engine/eh_pe_issue.sv

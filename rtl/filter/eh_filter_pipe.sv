@@ -1,4 +1,4 @@
-// Snoop filter pipeline: banked SECDED arrays, lookup, victim choice and write-back.
+// Snoop filter pipeline: banked SECDED arrays, lookup, victim choice, write-back and the walker.
 module eh_filter_pipe
   import eh_pkg::*;
   import eh_filter_pkg::*;
@@ -9,7 +9,10 @@ module eh_filter_pipe
           eh_reissue_if.filter reissue,
           eh_busy_if.filter    busy,
           eh_f2_if.filter      f2,
-          eh_err_if.filter     err
+          eh_err_if.filter     err,
+          eh_walk_if.filter    walk,
+          eh_walk_trk_if.walker walk_trk,
+          eh_inject_if.filter  inject
 );
 
   localparam int unsigned LOCK_SLOTS = 3;  // reads in F1, F2 and F3
@@ -62,6 +65,14 @@ module eh_filter_pipe
   logic     [     TRK_W-1:0]            f0_trk;
   trk_req_t                             f0_req;
 
+  logic     [LOCK_SLOTS-1:0]            walk_lock_valid;
+  logic     [LOCK_SLOTS-1:0][SET_W-1:0] walk_lock_set;
+  logic     [ NUM_BANKS-1:0]            walk_hold_banks;
+  logic                                 reissue_lookup_free;
+  logic                                 alloc_lookup_free;
+  logic                                 reissue_walk_free;
+  logic                                 alloc_walk_free;
+
   // Only registered state feeds the checks below, so F2 decisions never reach the SRAM enables in one
   // cycle. Reset gates the readies because a transfer taken in a reset cycle would be lost.
   assign lock_valid    = {f3_valid, f2_valid, f1_valid};
@@ -73,27 +84,51 @@ module eh_filter_pipe
   assign alloc_set     = set_of(line_of(alloc.req.addr));
 
   always_comb begin
-    reissue_free = lookup_open;
-    alloc_free   = lookup_open;
+    reissue_lookup_free = lookup_open;
+    alloc_lookup_free   = lookup_open;
 
     // set interlock
     for (int s = 0; s < LOCK_SLOTS; s++) begin
       if (lock_valid[s] && lock_set[s] == reissue_set) begin
-        reissue_free = 1'b0;
+        reissue_lookup_free = 1'b0;
       end
       if (lock_valid[s] && lock_set[s] == alloc_set) begin
-        alloc_free = 1'b0;
+        alloc_lookup_free = 1'b0;
       end
     end
 
     // F3 write owns its bank
     if (f3_bank_write && bank_of(f3_set) == bank_of(reissue_set)) begin
-      reissue_free = 1'b0;
+      reissue_lookup_free = 1'b0;
     end
     if (f3_bank_write && bank_of(f3_set) == bank_of(alloc_set)) begin
-      alloc_free = 1'b0;
+      alloc_lookup_free = 1'b0;
     end
   end
+
+  // Walk reads hold their sets from the read to the write. A walk write waiting for its bank, or a walk
+  // read that has waited too long, keeps lookups out of that bank so F3 drains from it.
+  always_comb begin
+    reissue_walk_free = 1'b1;
+    alloc_walk_free   = 1'b1;
+    for (int s = 0; s < LOCK_SLOTS; s++) begin
+      if (walk_lock_valid[s] && walk_lock_set[s] == reissue_set) begin
+        reissue_walk_free = 1'b0;
+      end
+      if (walk_lock_valid[s] && walk_lock_set[s] == alloc_set) begin
+        alloc_walk_free = 1'b0;
+      end
+    end
+    if (walk_hold_banks[bank_of(reissue_set)]) begin
+      reissue_walk_free = 1'b0;
+    end
+    if (walk_hold_banks[bank_of(alloc_set)]) begin
+      alloc_walk_free = 1'b0;
+    end
+  end
+
+  assign reissue_free = reissue_lookup_free && reissue_walk_free;
+  assign alloc_free   = alloc_lookup_free && alloc_walk_free;
 
   // A re-issue that can enter wins F0. One held by the interlock or a bank lets an allocation pass.
   assign reissue_enter  = reissue.valid && reissue_free;
@@ -115,35 +150,58 @@ module eh_filter_pipe
   logic         [NUM_BANKS-1:0][     ROW_BITS-1:0] bank_entry_rd;
   plru_word_t   [NUM_BANKS-1:0]                    bank_plru_rd;
 
-  logic         [    ROW_W-1:0]                    wr_row;
-  logic         [ ROW_BITS-1:0]                    wr_data;
-  logic         [ ROW_BITS-1:0]                    wr_mask;
-  plru_word_t                                      wr_plru;
+  logic         [NUM_BANKS-1:0][        ROW_W-1:0] wr_row;
+  logic         [NUM_BANKS-1:0][     ROW_BITS-1:0] wr_data;
+  logic         [NUM_BANKS-1:0][     ROW_BITS-1:0] wr_mask;
+  plru_word_t   [NUM_BANKS-1:0]                    wr_plru;
   filter_word_t [ NUM_WAYS-1:0]                    f3_row_data;
   logic         [ NUM_WAYS-1:0][FILTER_WORD_W-1:0] f3_row_mask;
   plru_word_t                                      f3_plru_word;
+  logic         [NUM_BANKS-1:0]                    f0_banks;
+
+  logic                                            walk_rd_valid;
+  logic         [   BANK_W-1:0]                    walk_rd_bank;
+  logic         [    ROW_W-1:0]                    walk_rd_row;
+  logic                                            walk_wr_entry_en;
+  logic                                            walk_wr_plru_en;
+  logic         [   BANK_W-1:0]                    walk_wr_bank;
+  logic         [    ROW_W-1:0]                    walk_wr_row;
+  logic         [ ROW_BITS-1:0]                    walk_wr_data;
+  logic         [ ROW_BITS-1:0]                    walk_wr_mask;
 
   // Zero is the codeword of an I entry and of a clear tree with its parity, because both codes are
-  // linear, so initialization writes zeros to every row of the four banks at once.
-  assign wr_row  = init_busy ? init_row : row_of(f3_set);
-  assign wr_data = init_busy ? '0 : f3_row_data;
-  assign wr_mask = init_busy ? '1 : f3_row_mask;
-  assign wr_plru = init_busy ? '0 : f3_plru_word;
-
+  // linear, so initialization writes zeros to every row of the four banks at once. A walk write and an
+  // F3 write never share a bank, so each bank takes its own write.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    assign bank_entry_wr_en[b] = init_busy || (f3_entry_write && bank_of(f3_set) == BANK_W'(b));
-    assign bank_plru_wr_en[b]  = init_busy || (f3_plru_write && bank_of(f3_set) == BANK_W'(b));
-    assign bank_rd_en[b]       = f0_fire && bank_of(f0_set) == BANK_W'(b);
-    assign bank_rd_row[b]      = row_of(f0_set);
+    logic f3_here;
+    logic walk_here;
+    logic f0_here;
+
+    assign f3_here   = bank_of(f3_set) == BANK_W'(b);
+    assign walk_here = (walk_wr_entry_en || walk_wr_plru_en) && walk_wr_bank == BANK_W'(b);
+    assign f0_here   = f0_fire && bank_of(f0_set) == BANK_W'(b);
+    assign f0_banks[b] = f0_here;
+
+    assign wr_row[b]  = init_busy ? init_row : (walk_here ? walk_wr_row : row_of(f3_set));
+    assign wr_data[b] = init_busy ? '0 : (walk_here ? walk_wr_data : f3_row_data);
+    assign wr_mask[b] = init_busy ? '1 : (walk_here ? walk_wr_mask : f3_row_mask);
+    assign wr_plru[b] = (init_busy || walk_here) ? '0 : f3_plru_word;
+
+    assign bank_entry_wr_en[b] = init_busy || (f3_entry_write && f3_here) ||
+                                 (walk_wr_entry_en && walk_wr_bank == BANK_W'(b));
+    assign bank_plru_wr_en[b]  = init_busy || (f3_plru_write && f3_here) ||
+                                 (walk_wr_plru_en && walk_wr_bank == BANK_W'(b));
+    assign bank_rd_en[b]       = f0_here || (walk_rd_valid && walk_rd_bank == BANK_W'(b));
+    assign bank_rd_row[b]      = f0_here ? row_of(f0_set) : walk_rd_row;
 
     eh_filter_bank u_bank (
         .clk          (clk),
         .entry_wr_en  (bank_entry_wr_en[b]),
         .plru_wr_en   (bank_plru_wr_en[b]),
-        .wr_row       (wr_row),
-        .entry_wr_data(wr_data),
-        .entry_wr_mask(wr_mask),
-        .plru_wr_data (wr_plru),
+        .wr_row       (wr_row[b]),
+        .entry_wr_data(wr_data[b]),
+        .entry_wr_mask(wr_mask[b]),
+        .plru_wr_data (wr_plru[b]),
         .rd_en        (bank_rd_en[b]),
         .rd_row       (bank_rd_row[b]),
         .entry_rd_data(bank_entry_rd[b]),
@@ -256,6 +314,32 @@ module eh_filter_pipe
   end
 
   // ---------------------------------------------------------------------------
+  // ERROR INJECTION
+  // ---------------------------------------------------------------------------
+  // The arm is taken by the first write of a matching set, a lookup's or a walk's, and held taken until
+  // the registers drop it. The chosen way is written with its current entry if the write left it alone.
+  logic                     inj_taken_q;
+  logic                     inj_open;
+  logic [FILTER_WORD_W-1:0] inj_flip;
+  logic                     f2_inject;
+  logic                     walk_inj_take;
+  logic                     walk_inj_written;
+  logic [     NUM_WAYS-1:0] f2_way_write;
+
+  assign inj_open  = inject.filt_arm && !inj_taken_q;
+  assign inj_flip  = (FILTER_WORD_W'(1) << inject.filt_bit0) |
+                     (inject.filt_two ? (FILTER_WORD_W'(1) << inject.filt_bit1) : '0);
+  assign f2_inject = inj_open && f2_valid && |way_write &&
+                     (inject.filt_any_set || inject.filt_set == f2_set);
+
+  always_comb begin
+    f2_way_write = way_write;
+    if (f2_inject) begin
+      f2_way_write[inject.filt_way] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // F3: WRITE-BACK
   // ---------------------------------------------------------------------------
   logic          [NUM_WAYS-1:0] f3_way_write;
@@ -264,6 +348,9 @@ module eh_filter_pipe
   logic                         f3_touch;
   logic          [   WAY_W-1:0] f3_touch_way;
   logic          [  PLRU_W-1:0] f3_tree_next;
+  logic                         f3_inject;
+  logic          [   WAY_W-1:0] f3_inj_way;
+  logic      [FILTER_WORD_W-1:0] f3_flip;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -280,11 +367,24 @@ module eh_filter_pipe
   always_ff @(posedge clk) begin
     if (f2_valid) begin
       f3_set       <= f2_set;
-      f3_way_write <= way_write;
+      f3_way_write <= f2_way_write;
       f3_way_entry <= way_entry;
       f3_tree      <= f2_tree;
       f3_touch     <= decision_touch;
       f3_touch_way <= f2.plru_way;
+      f3_inject    <= f2_inject;
+      f3_inj_way   <= inject.filt_way;
+      f3_flip      <= inj_flip;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inj_taken_q      <= 1'b0;
+      inject.filt_done <= 1'b0;
+    end else begin
+      inj_taken_q      <= inject.filt_arm && (inj_taken_q || f2_inject || walk_inj_take);
+      inject.filt_done <= (f3_entry_write && f3_inject) || walk_inj_written;
     end
   end
 
@@ -300,7 +400,8 @@ module eh_filter_pipe
         .ecc (ecc)
     );
 
-    assign f3_row_data[w] = '{spare: '0, ecc: ecc, entry: f3_way_entry[w]};
+    assign f3_row_data[w] = {SPARE_W'(0), ecc, f3_way_entry[w]} ^
+                            ((f3_inject && f3_inj_way == WAY_W'(w)) ? f3_flip : '0);
     assign f3_row_mask[w] = {FILTER_WORD_W{f3_way_write[w]}};
   end
 
@@ -313,6 +414,47 @@ module eh_filter_pipe
 
   assign f3_plru_word.tree   = f3_tree_next;
   assign f3_plru_word.parity = ^f3_tree_next;
+
+  // ---------------------------------------------------------------------------
+  // WALKER
+  // ---------------------------------------------------------------------------
+  eh_filter_walk #(
+      .LOOKUP_SLOTS(LOCK_SLOTS)
+  ) u_walk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .walk         (walk),
+      .trk          (walk_trk),
+      .err          (err),
+      .lookup_valid (lock_valid),
+      .lookup_set   (lock_set),
+      .f3_bank_write(f3_bank_write),
+      .f3_bank      (bank_of(f3_set)),
+      .f0_banks     (f0_banks),
+      .f2_valid     (f2_valid),
+      .inj_open     (inj_open),
+      .inj_any_set  (inject.filt_any_set),
+      .inj_set      (inject.filt_set),
+      .inj_way      (inject.filt_way),
+      .inj_flip     (inj_flip),
+      .inj_take     (walk_inj_take),
+      .inj_written  (walk_inj_written),
+      .rd_valid     (walk_rd_valid),
+      .rd_bank      (walk_rd_bank),
+      .rd_row       (walk_rd_row),
+      .bank_entry_rd(bank_entry_rd),
+      .bank_plru_rd (bank_plru_rd),
+      .wr_entry_en  (walk_wr_entry_en),
+      .wr_plru_en   (walk_wr_plru_en),
+      .wr_bank      (walk_wr_bank),
+      .wr_row       (walk_wr_row),
+      .wr_data      (walk_wr_data),
+      .wr_mask      (walk_wr_mask),
+      .lock_valid   (walk_lock_valid),
+      .lock_set     (walk_lock_set),
+      .hold_banks   (walk_hold_banks)
+  );
 
   // ---------------------------------------------------------------------------
   // ERROR EVENTS

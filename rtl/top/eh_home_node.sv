@@ -250,6 +250,7 @@ module eh_home_node
   eh_fence_if fence_if ();
   eh_walk_if walk_if ();
   eh_inject_if inject_if ();
+  eh_walk_trk_if walk_trk_if ();
 
   logic init_done;
   assign init_done = alloc_if.init_done;
@@ -278,7 +279,8 @@ module eh_home_node
       .alloc  (alloc_if.tracker),
       .reissue(reissue_if.tracker),
       .busy   (busy_if.tracker),
-      .ctl    (trk_if.tracker)
+      .ctl    (trk_if.tracker),
+      .walk   (walk_trk_if.tracker)
   );
 
   eh_filter_pipe u_filter_pipe (
@@ -287,8 +289,11 @@ module eh_home_node
       .alloc  (alloc_if.filter),
       .reissue(reissue_if.filter),
       .busy   (busy_if.filter),
-      .f2     (f2_if.filter),
-      .err    (err_if.filter)
+      .f2      (f2_if.filter),
+      .err     (err_if.filter),
+      .walk    (walk_if.filter),
+      .walk_trk(walk_trk_if.walker),
+      .inject  (inject_if.filter)
   );
 
   eh_protocol_engine #(
@@ -461,18 +466,7 @@ module eh_home_node
   assign trk_if.relook              = '0;
   assign trk_if.park_err            = 1'b0;
   assign snp_if.proxy               = '0;
-  assign trk_if.reclaim_valid       = 1'b0;
-  assign trk_if.reclaim_trk         = '0;
-  assign trk_if.reclaim_line        = '0;
 
-  assign err_if.scrub_ce            = 1'b0;
-  assign err_if.scrub_ce_set        = '0;
-  assign err_if.scrub_ce_way        = '0;
-  assign err_if.scrub_ue            = 1'b0;
-  assign err_if.scrub_ue_set        = '0;
-  assign err_if.scrub_ue_way        = '0;
-  assign err_if.scrub_plru_err      = 1'b0;
-  assign err_if.scrub_plru_err_set  = '0;
   assign err_if.lb_ce               = 1'b0;
   assign err_if.lb_ce_trk           = '0;
   assign err_if.lost                = 1'b0;
@@ -496,16 +490,10 @@ module eh_home_node
   assign fence_if.fence_now         = '0;
   assign fence_if.readmit           = '0;
 
-  assign walk_if.scrub_en           = 1'b0;
+  assign walk_if.scrub_en           = 1'b1;
   assign walk_if.scrub_period       = SCRUB_PERIOD_W'(36);
-  assign walk_if.scrub_row          = 1'b0;
-  assign walk_if.scrub_pass         = 1'b0;
   assign walk_if.clear_start        = 1'b0;
-  assign walk_if.clear_busy         = 1'b0;
-  assign walk_if.err_parked         = 1'b0;
   assign walk_if.sweep_req          = '0;
-  assign walk_if.sweep_busy         = 1'b0;
-  assign walk_if.sweep_done         = '0;
 
   assign inject_if.filt_arm         = 1'b0;
   assign inject_if.filt_any_set     = 1'b0;
@@ -514,7 +502,6 @@ module eh_home_node
   assign inject_if.filt_bit0        = '0;
   assign inject_if.filt_bit1        = '0;
   assign inject_if.filt_two         = 1'b0;
-  assign inject_if.filt_done        = 1'b0;
   assign inject_if.lb_arm           = 1'b0;
   assign inject_if.lb_trk           = '0;
   assign inject_if.lb_beat          = '0;
@@ -533,10 +520,8 @@ module eh_home_node
     fence_if.limit, fence_if.force_fence, fence_if.readmit_req, fence_if.snp_timeout,
     fence_if.snp_timeout_trk, fence_if.trk_timeout, fence_if.trk_timeout_trk, fence_if.link_timeout,
     fence_if.link_timeout_trk, fence_if.fenced, fence_if.fence_now, fence_if.readmit,
-    walk_if.scrub_en, walk_if.scrub_period, walk_if.scrub_row, walk_if.scrub_pass, walk_if.clear_start,
-    walk_if.clear_busy, walk_if.err_parked, walk_if.sweep_req, walk_if.sweep_busy, walk_if.sweep_done,
-    inject_if.filt_arm, inject_if.filt_any_set, inject_if.filt_set, inject_if.filt_way,
-    inject_if.filt_bit0, inject_if.filt_bit1, inject_if.filt_two, inject_if.filt_done, inject_if.lb_arm,
+    walk_if.scrub_row, walk_if.scrub_pass, walk_if.clear_busy, walk_if.err_parked, walk_if.sweep_busy,
+    walk_if.sweep_done, inject_if.filt_done, inject_if.lb_arm,
     inject_if.lb_trk, inject_if.lb_beat, inject_if.lb_bit0, inject_if.lb_bit1, inject_if.lb_two,
     inject_if.lb_done
   };

@@ -1,4 +1,4 @@
-// Tracker table with the line CAM, same-line chains, busy ways and parked lookups.
+// Tracker table with the line CAM, same-line chains, busy ways, parked lookups and reclaims.
 module eh_tracker_table
   import eh_pkg::*;
 (
@@ -7,10 +7,12 @@ module eh_tracker_table
           eh_alloc_if.tracker   alloc,
           eh_reissue_if.tracker reissue,
           eh_busy_if.tracker    busy,
-          eh_trk_ctl_if.tracker ctl
+          eh_trk_ctl_if.tracker ctl,
+          eh_walk_trk_if.tracker walk
 );
 
   localparam int unsigned SLOT_W = TRK_W + 1;
+  localparam int unsigned RECLAIM_TRK = 2;  // most internal entries reclaims may hold
 
   // ---------------------------------------------------------------------------
   // ENTRY STATE
@@ -26,6 +28,8 @@ module eh_tracker_table
   logic [NUM_TRK-1:0] succ_valid_q;
   logic [NUM_TRK-1:0][TRK_W-1:0] succ_q;
   logic [NUM_TRK-1:0] watch_q;  // a parked lookup waits for this entry to close
+  logic [NUM_TRK-1:0] reclaim_q;
+  logic [NUM_TRK-1:0] err_park_q;  // parked on a set whose free ways are all ERR
 
   logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] entry_line;
 
@@ -75,6 +79,53 @@ module eh_tracker_table
     end
   end
 
+  assign walk.victim_open = victim_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // RECLAIM RESERVATION
+  // ---------------------------------------------------------------------------
+  // While a sweep runs, one internal entry is kept reserved for its next reclaim. It is taken like a
+  // victim's entry, in a cycle without a victim, and counted as internal from then on. The walker opens
+  // it in the cycle it writes the reclaimed set, so the set interlock keeps allocations of the line out.
+  logic               rsv_valid_q;
+  logic [  TRK_W-1:0] rsv_trk_q;
+  logic               rsv_take;
+  logic               rsv_drop;
+  logic [SLOT_W-1:0]  reclaim_count_q;  // open reclaims and the reservation
+  logic [SLOT_W-1:0]  reclaim_closes;
+
+  assign rsv_take = walk.sweeping && !rsv_valid_q && !ctl.victim_valid && ctl.int_free_valid &&
+                    reclaim_count_q < SLOT_W'(RECLAIM_TRK);
+  assign rsv_drop = rsv_valid_q && !walk.sweeping && !walk.open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_valid_q <= 1'b0;
+      rsv_trk_q   <= '0;
+    end else if (rsv_take) begin
+      rsv_valid_q <= 1'b1;
+      rsv_trk_q   <= ctl.int_free_trk;
+    end else if (walk.open || rsv_drop) begin
+      rsv_valid_q <= 1'b0;
+    end
+  end
+
+  assign walk.free_valid = rsv_valid_q;
+
+  // INTERNAL OPEN
+  // A victim and a reclaim never open in one cycle, because the walker holds a reclaim back meanwhile.
+  logic                   int_valid;
+  logic [      TRK_W-1:0] int_trk;
+  logic [LINE_ADDR_W-1:0] int_line;
+
+  assign int_valid = victim_valid_q || walk.open;
+  assign int_trk   = victim_valid_q ? victim_trk_q : rsv_trk_q;
+  assign int_line  = victim_valid_q ? victim_line_q : walk.line;
+
+  assign ctl.reclaim_valid = walk.open;
+  assign ctl.reclaim_trk   = rsv_trk_q;
+  assign ctl.reclaim_line  = walk.line;
+
   // ---------------------------------------------------------------------------
   // LINE CAM
   // ---------------------------------------------------------------------------
@@ -87,7 +138,7 @@ module eh_tracker_table
 
   for (genvar i = 0; i < NUM_TRK; i++) begin : g_cam
     assign alloc_tail[i]  = live[i] && !succ_valid_q[i] && (entry_line[i] == alloc_line);
-    assign victim_head[i] = victim_valid_q && head_next[i] && (entry_line[i] == victim_line_q);
+    assign victim_head[i] = int_valid && head_next[i] && (entry_line[i] == int_line);
   end
 
   assign alloc_wait = |alloc_tail;
@@ -96,16 +147,16 @@ module eh_tracker_table
   // OPENS
   // ---------------------------------------------------------------------------
   logic     [NUM_TRK-1:0] alloc_open;
-  logic     [NUM_TRK-1:0] victim_open;
+  logic     [NUM_TRK-1:0] victim_open;  // victim or reclaim
   logic                   victim_succ_valid;
   logic     [  TRK_W-1:0] victim_succ;
   trk_req_t               victim_req;
 
   always_comb begin
-    alloc_open                = '0;
-    victim_open               = '0;
-    alloc_open[alloc.trk]     = alloc.fire;
-    victim_open[victim_trk_q] = victim_valid_q;
+    alloc_open            = '0;
+    victim_open           = '0;
+    alloc_open[alloc.trk] = alloc.fire;
+    victim_open[int_trk]  = int_valid;
   end
 
   // the victim goes ahead of an existing chain of its line
@@ -122,8 +173,8 @@ module eh_tracker_table
 
   always_comb begin
     victim_req      = '0;
-    victim_req.op   = TOP_VICTIM;
-    victim_req.addr = {victim_line_q, OFFSET_W'(0)};
+    victim_req.op   = victim_valid_q ? TOP_VICTIM : TOP_RECLAIM;
+    victim_req.addr = {int_line, OFFSET_W'(0)};
   end
 
   // ---------------------------------------------------------------------------
@@ -145,7 +196,9 @@ module eh_tracker_table
     decided_sel[ctl.decided_trk] = ctl.decided_valid;
   end
 
-  assign way_park       = ctl.park_valid && ctl.int_free_valid;
+  // A lookup parked on an all-ERR set waits for a busy way or the end of an ERR clear pass, never for an
+  // internal entry.
+  assign way_park       = ctl.park_valid && (ctl.int_free_valid || ctl.park_err);
 
   // Any close of a watched holder releases every lookup parked on busy ways. A lookup of another set
   // finds its ways still busy and parks again, which costs an F0 slot but saves a set compare per pair
@@ -168,7 +221,7 @@ module eh_tracker_table
   logic               wake_valid;
   logic [NUM_TRK-1:0] wake_sel;
 
-  assign int_used = ctl.victim_valid || (ctl.park_valid && !ctl.int_free_valid);
+  assign int_used = ctl.victim_valid || (ctl.park_valid && !ctl.park_err && !ctl.int_free_valid);
   assign wake_passed = (f2_valid_q && woken_q[f2_trk_q] && !int_used) ||
       |(victim_head & (woken_q | wake_sel));
 
@@ -176,7 +229,7 @@ module eh_tracker_table
     if (!rst_n) begin
       wake_event_q <= 1'b0;
     end else begin
-      wake_event_q <= |(ctl.close & open_q & internal_q) || wake_passed;
+      wake_event_q <= |(ctl.close & open_q & internal_q) || wake_passed || rsv_drop;
     end
   end
 
@@ -279,6 +332,8 @@ module eh_tracker_table
       ready_q      <= '0;
       succ_valid_q <= '0;
       watch_q      <= '0;
+      reclaim_q    <= '0;
+      err_park_q   <= '0;
     end else begin
       for (int i = 0; i < NUM_TRK; i++) begin
         if (alloc_open[i] || victim_open[i] || ctl.close[i]) begin
@@ -292,6 +347,8 @@ module eh_tracker_table
           ready_q[i]      <= 1'b0;
           succ_valid_q[i] <= victim_open[i] && victim_succ_valid;
           watch_q[i]      <= 1'b0;
+          reclaim_q[i]    <= victim_open[i] && !victim_valid_q;
+          err_park_q[i]   <= 1'b0;
         end else begin
           if (alloc.fire && alloc_tail[i]) begin
             succ_valid_q[i] <= 1'b1;
@@ -318,15 +375,21 @@ module eh_tracker_table
             park_int_q[i] <= 1'b0;
             woken_q[i]    <= 1'b0;
             ready_q[i]    <= 1'b0;
+            err_park_q[i] <= 1'b0;
           end else if (released[i]) begin
             waiting_q[i] <= 1'b0;
             ready_q[i]   <= !in_f1[i];
-          end else if ((parked_q[i] || (park_sel[i] && way_park)) && release_parked) begin
-            parked_q[i] <= 1'b0;
-            ready_q[i]  <= 1'b1;
+          end else if (ctl.relook[i]) begin
+            ready_q[i] <= 1'b1;
+          end else if ((parked_q[i] || (park_sel[i] && way_park)) &&
+                       (release_parked || (walk.clear_end && (err_park_q[i] || (park_sel[i] && ctl.park_err))))) begin
+            parked_q[i]   <= 1'b0;
+            ready_q[i]    <= 1'b1;
+            err_park_q[i] <= 1'b0;
           end else if (park_sel[i]) begin
             parked_q[i]   <= way_park;
             park_int_q[i] <= !way_park;
+            err_park_q[i] <= ctl.park_err;
           end else if (wake_sel[i]) begin
             park_int_q[i] <= 1'b0;
             woken_q[i]    <= 1'b1;
@@ -357,6 +420,7 @@ module eh_tracker_table
   end
 
   assign ctl.open    = open_q;
+  assign walk.err_parked = |err_park_q;
   assign ctl.waiting = waiting_q;
   assign ctl.entry   = entry_q;
 
@@ -386,6 +450,16 @@ module eh_tracker_table
     end else begin
       busy.f2_busy_ways <= busy_ways;
       holders_q         <= busy_match;
+    end
+  end
+
+  // walked set in W1, registered by the walker
+  always_comb begin
+    walk.busy_ways = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (walk.set_valid && live[i] && holds_q[i] && set_of(entry_line[i]) == walk.set) begin
+        walk.busy_ways[way_q[i]] = 1'b1;
+      end
     end
   end
 
@@ -435,7 +509,14 @@ module eh_tracker_table
     int_free_sel[ctl.int_free_trk] = 1'b1;
   end
 
-  assign free_kept = ~(live | victim_open);
+  logic [NUM_TRK-1:0] rsv_sel;
+
+  always_comb begin
+    rsv_sel            = '0;
+    rsv_sel[rsv_trk_q] = rsv_valid_q && !rsv_drop;
+  end
+
+  assign free_kept = ~(live | victim_open | rsv_sel);
   assign free_fired = free_kept & ~alloc_sel;
   assign kept_after_victim = free_kept & ~int_free_sel;
   assign fired_after_victim = free_fired & ~int_free_sel;
@@ -469,13 +550,16 @@ module eh_tracker_table
   always_comb begin
     agent_closes    = '0;
     internal_closes = '0;
+    reclaim_closes  = '0;
     for (int i = 0; i < NUM_TRK; i++) begin
       agent_closes    = agent_closes + SLOT_W'(ctl.close[i] && open_q[i] && !internal_q[i]);
       internal_closes = internal_closes + SLOT_W'(ctl.close[i] && open_q[i] && internal_q[i]);
+      reclaim_closes  = reclaim_closes + SLOT_W'(ctl.close[i] && open_q[i] && reclaim_q[i]);
     end
   end
 
-  assign internal_left = internal_count_q - internal_closes;
+  // The reservation counts as an internal entry until it is opened or dropped.
+  assign internal_left = internal_count_q - internal_closes - SLOT_W'(rsv_drop);
 
   // The allocation arrives late, so it selects between two finished sums.
   assign agent_slots_closed = agent_slots_q + agent_closes;
@@ -484,13 +568,15 @@ module eh_tracker_table
     if (!rst_n) begin
       agent_slots_q      <= SLOT_W'(AGENT_TRK);
       internal_count_q   <= '0;
+      reclaim_count_q    <= '0;
       alloc.trk          <= '0;
       ctl.int_free_trk   <= TRK_W'(NUM_TRK - 1);
       ctl.int_free_valid <= 1'b1;
     end else begin
       agent_slots_q    <= alloc.fire ? agent_slots_closed - 1'b1 : agent_slots_closed;
-      internal_count_q <= internal_left + SLOT_W'(ctl.victim_valid);
-      if (ctl.victim_valid) begin
+      internal_count_q <= internal_left + SLOT_W'(ctl.victim_valid) + SLOT_W'(rsv_take);
+      reclaim_count_q  <= reclaim_count_q - reclaim_closes - SLOT_W'(rsv_drop) + SLOT_W'(rsv_take);
+      if (ctl.victim_valid || rsv_take) begin
         alloc.trk          <= lowest_after_victim;
         ctl.int_free_trk   <= highest_after_victim;
         ctl.int_free_valid <= internal_left < SLOT_W'(INTERNAL_TRK - 1);

@@ -1,0 +1,594 @@
+// Filter walker beside the lookups: scrub grid, ERR way clear and sweep passes, with its own decoder.
+module eh_filter_walk
+  import eh_pkg::*;
+  import eh_filter_pkg::*;
+#(
+    parameter int unsigned LOOKUP_SLOTS = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+          eh_walk_if.filter     walk,
+          eh_walk_trk_if.walker trk,
+          eh_err_if.filter      err,
+
+    // LOOKUPS
+    input logic [LOOKUP_SLOTS-1:0]            lookup_valid,  // F1 to F3
+    input logic [LOOKUP_SLOTS-1:0][SET_W-1:0] lookup_set,
+    input logic                               f3_bank_write,
+    input logic [      BANK_W-1:0]            f3_bank,
+    input logic [   NUM_BANKS-1:0]            f0_banks,      // banks F0 reads this cycle, late
+    input logic                               f2_valid,
+
+    // INJECTION
+    input  logic                     inj_open,     // armed and not taken yet
+    input  logic                     inj_any_set,
+    input  logic [        SET_W-1:0] inj_set,
+    input  logic [        WAY_W-1:0] inj_way,
+    input  logic [FILTER_WORD_W-1:0] inj_flip,
+    output logic                     inj_take,
+    output logic                     inj_written,
+
+    // BANKS
+    output logic                                  rd_valid,
+    output logic [   BANK_W-1:0]                  rd_bank,
+    output logic [    ROW_W-1:0]                  rd_row,
+    input  logic [NUM_BANKS-1:0][ ROW_BITS-1:0]   bank_entry_rd,
+    input  logic [NUM_BANKS-1:0][PLRU_BITS-1:0]   bank_plru_rd,
+    output logic                                  wr_entry_en,
+    output logic                                  wr_plru_en,
+    output logic [   BANK_W-1:0]                  wr_bank,
+    output logic [    ROW_W-1:0]                  wr_row,
+    output logic [ ROW_BITS-1:0]                  wr_data,
+    output logic [ ROW_BITS-1:0]                  wr_mask,
+
+    // INTERLOCK
+    output logic [LOOKUP_SLOTS-1:0]            lock_valid,  // W1 to W3
+    output logic [LOOKUP_SLOTS-1:0][SET_W-1:0] lock_set,
+    output logic [   NUM_BANKS-1:0]            hold_banks   // kept from lookups, registered
+);
+
+  localparam int unsigned CANDIDATES = NUM_BANKS + 1;  // a scrub row per bank, then the pass
+  localparam int unsigned PASS_SLOT = NUM_BANKS;
+  localparam int unsigned COUNT_W = 3;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam logic [SCRUB_PERIOD_W-1:0] PERIOD_MIN = SCRUB_PERIOD_W'(8);
+  localparam int unsigned STARVE_W = 4;  // a read waits this many cycles, then claims its bank
+
+  // ---------------------------------------------------------------------------
+  // PIPELINE REGISTERS
+  // ---------------------------------------------------------------------------
+  logic                               w1_valid;
+  logic          [       SET_W-1:0]   w1_set;
+  logic                               w1_pass;
+  logic                               w2_valid;
+  logic          [       SET_W-1:0]   w2_set;
+  logic                               w2_pass;
+  logic          [    ROW_BITS-1:0]   w2_row;
+  plru_word_t                         w2_plru;
+  logic          [    NUM_WAYS-1:0]   w2_busy;
+  logic                               w3_valid;
+  logic          [       SET_W-1:0]   w3_set;
+  logic                               w3_entry_write;
+  logic                               w3_plru_write;
+  logic          [    NUM_WAYS-1:0]   w3_way_write;
+  filter_entry_t [    NUM_WAYS-1:0]   w3_way_entry;
+  logic                               w3_inject;
+  logic          [       WAY_W-1:0]   w3_inj_way;
+  logic          [FILTER_WORD_W-1:0]  w3_flip;
+  logic                               w3_reclaim;
+  logic          [ LINE_ADDR_W-1:0]   w3_line;
+
+  logic                               w3_fire;
+  logic                               w3_free;
+  logic                               w2_advance;
+  logic                               w2_write;
+  logic                               issue_room;
+
+  // A write waits while F3 writes its bank, and a reclaim also while a victim opens, because the table
+  // enters one internal entry in the CAM a cycle.
+  assign w3_fire    = w3_valid && !(f3_bank_write && f3_bank == bank_of(w3_set)) &&
+                      !(w3_reclaim && trk.victim_open);
+  assign w3_free    = !w3_valid || w3_fire;
+  assign w2_advance = w2_valid && w3_free;
+
+  // W1 cannot stall, so a read starts only if its row will find W2 free.
+  assign issue_room = (!w1_valid && (!w2_valid || w3_free)) || (w1_valid && !w2_valid && !w3_valid);
+
+  assign lock_valid = {w3_valid, w2_valid, w1_valid};
+  assign lock_set   = {w3_set, w2_set, w1_set};
+
+  // ---------------------------------------------------------------------------
+  // SCRUB GRID
+  // ---------------------------------------------------------------------------
+  logic [SCRUB_PERIOD_W-1:0]              period;
+  logic [SCRUB_PERIOD_W-1:0]              timer_q;
+  logic                                   tick;
+  logic [     NUM_BANKS-1:0][COUNT_W-1:0] pending_q;  // rows due and not read
+  logic [     NUM_BANKS-1:0][COUNT_W-1:0] lead_q;  // rows read ahead of the slowest bank
+  logic [     NUM_BANKS-1:0][  ROW_W-1:0] row_q;
+  logic [         ROW_W-1:0]              rows_done_q;
+  logic                                   scrub_on;
+
+  assign period   = (walk.scrub_period < PERIOD_MIN) ? PERIOD_MIN : walk.scrub_period;
+  assign scrub_on = walk.scrub_en && init_done;
+  assign tick     = scrub_on && timer_q == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !scrub_on) begin
+      timer_q <= period - 1'b1;
+    end else if (tick) begin
+      timer_q <= period - 1'b1;
+    end else begin
+      timer_q <= timer_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PASSES: ERR WAY CLEAR AND SWEEP
+  // ---------------------------------------------------------------------------
+  logic                    pass_active_q;
+  logic [       SET_W-1:0] pass_set_q;
+  logic                    pass_clear_q;
+  logic [MAX_CLUSTERS-1:0] pass_mask_q;
+  logic                    pass_inflight_q;
+  logic                    pass_wait_q;  // re-read only once a reclaim entry is reserved
+  logic                    clear_pend_q;
+  logic [MAX_CLUSTERS-1:0] swept_q;
+  logic [MAX_CLUSTERS-1:0] sweep_pend;
+  logic                    pass_start;
+  logic                    pass_row_done;
+  logic                    pass_row_again;
+  logic                    pass_end;
+
+  assign sweep_pend = walk.sweep_req & ~swept_q & ~(pass_active_q ? pass_mask_q : '0);
+  assign pass_start = !pass_active_q && init_done && (clear_pend_q || sweep_pend != '0);
+
+  // ---------------------------------------------------------------------------
+  // READ CHOICE
+  // ---------------------------------------------------------------------------
+  logic [CANDIDATES-1:0][SET_W-1:0] cand_set;
+  logic [CANDIDATES-1:0]            cand_want;
+  logic [CANDIDATES-1:0]            cand_ready;  // registered state only
+  logic [CANDIDATES-1:0]            cand_go;
+  logic [CANDIDATES-1:0]            pick;
+  logic [ NUM_BANKS-1:0]            scrub_read;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_scrub_cand
+    assign cand_set[b]  = {row_q[b], BANK_W'(b)};
+    assign cand_want[b] = scrub_on && pending_q[b] != '0 && lead_q[b] != COUNT_MAX;
+  end
+
+  assign cand_set[PASS_SLOT]  = pass_set_q;
+  assign cand_want[PASS_SLOT] = pass_active_q && !pass_inflight_q && !(pass_wait_q && !trk.free_valid);
+
+  always_comb begin
+    for (int c = 0; c < CANDIDATES; c++) begin
+      cand_ready[c] = cand_want[c] && issue_room;
+      for (int s = 0; s < LOOKUP_SLOTS; s++) begin
+        if (lookup_valid[s] && lookup_set[s] == cand_set[c]) begin
+          cand_ready[c] = 1'b0;
+        end
+        if (lock_valid[s] && lock_set[s] == cand_set[c]) begin
+          cand_ready[c] = 1'b0;
+        end
+      end
+      if (f3_bank_write && f3_bank == bank_of(cand_set[c])) begin
+        cand_ready[c] = 1'b0;
+      end
+      if (w3_valid && bank_of(w3_set) == bank_of(cand_set[c])) begin
+        cand_ready[c] = 1'b0;
+      end
+    end
+  end
+
+  // Lookups keep their banks, so the late F0 banks only mask the choice at the end.
+  always_comb begin
+    pick = '0;
+    for (int c = 0; c < CANDIDATES; c++) begin
+      cand_go[c] = cand_ready[c] && !f0_banks[bank_of(cand_set[c])];
+    end
+    for (int c = CANDIDATES - 1; c >= 0; c--) begin
+      if (cand_go[c]) begin
+        pick = '0;
+        pick[c] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rd_row  = '0;
+    rd_bank = '0;
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (pick[c]) begin
+        rd_row  = rd_row | row_of(cand_set[c]);
+        rd_bank = rd_bank | bank_of(cand_set[c]);
+      end
+    end
+  end
+
+  assign rd_valid   = |pick;
+  assign scrub_read = pick[NUM_BANKS-1:0];
+
+  // BANK CLAIM
+  // Lookups of one set every four cycles, or of one bank every cycle, would starve a walk read that
+  // yields to them. A read that has waited 2^STARVE_W - 1 cycles keeps lookups out of its bank until
+  // it goes, and so does a write waiting for its bank.
+  logic [STARVE_W-1:0] starve_q;
+  logic                claim_q;
+  logic [  BANK_W-1:0] claim_bank_q;
+  logic [  BANK_W-1:0] first_bank;
+
+  always_comb begin
+    first_bank = '0;
+    for (int c = CANDIDATES - 1; c >= 0; c--) begin
+      if (cand_want[c]) begin
+        first_bank = bank_of(cand_set[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rd_valid || cand_want == '0) begin
+      starve_q <= '0;
+      claim_q  <= 1'b0;
+    end else if (starve_q != '1) begin
+      starve_q <= starve_q + 1'b1;
+    end else if (!claim_q) begin
+      claim_q      <= 1'b1;
+      claim_bank_q <= first_bank;
+    end
+  end
+
+  always_comb begin
+    hold_banks = '0;
+    if (w3_valid) begin
+      hold_banks[bank_of(w3_set)] = 1'b1;
+    end
+    if (claim_q) begin
+      hold_banks[claim_bank_q] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SCRUB PROGRESS
+  // ---------------------------------------------------------------------------
+  logic [NUM_BANKS-1:0][COUNT_W-1:0] lead_next;
+  logic                              row_all;
+
+  always_comb begin
+    row_all = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      lead_next[b] = lead_q[b] + COUNT_W'(scrub_read[b]);
+      if (lead_next[b] == '0) begin
+        row_all = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q   <= '0;
+      lead_q      <= '0;
+      row_q       <= '0;
+      rows_done_q <= '0;
+      walk.scrub_row  <= 1'b0;
+      walk.scrub_pass <= 1'b0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!scrub_on) begin
+          pending_q[b] <= '0;
+        end else if (tick && !scrub_read[b] && pending_q[b] != COUNT_MAX) begin
+          pending_q[b] <= pending_q[b] + 1'b1;
+        end else if (!tick && scrub_read[b]) begin
+          pending_q[b] <= pending_q[b] - 1'b1;
+        end
+        if (scrub_read[b]) begin
+          row_q[b] <= row_q[b] + 1'b1;
+        end
+        lead_q[b] <= row_all ? lead_next[b] - 1'b1 : lead_next[b];
+      end
+      if (row_all) begin
+        rows_done_q <= rows_done_q + 1'b1;
+      end
+      walk.scrub_row  <= row_all;
+      walk.scrub_pass <= row_all && rows_done_q == ROW_W'(ROWS - 1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // W1: SRAM READ
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w1_valid <= 1'b0;
+    end else begin
+      w1_valid <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      w1_set  <= {rd_row, rd_bank};
+      w1_pass <= pick[PASS_SLOT];
+    end
+  end
+
+  assign trk.set_valid = w1_valid;
+  assign trk.set       = w1_set;
+
+  // ---------------------------------------------------------------------------
+  // W2: DECODE AND DECISION
+  // ---------------------------------------------------------------------------
+  // macro outputs registered before the decoder, as in F2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w2_valid <= 1'b0;
+    end else if (w1_valid) begin
+      w2_valid <= 1'b1;
+    end else if (w2_advance) begin
+      w2_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w1_valid) begin
+      w2_set  <= w1_set;
+      w2_pass <= w1_pass;
+      w2_row  <= bank_entry_rd[bank_of(w1_set)];
+      w2_plru <= bank_plru_rd[bank_of(w1_set)];
+      w2_busy <= trk.busy_ways;
+    end
+  end
+
+  filter_entry_t [    NUM_WAYS-1:0] w2_entry;
+  logic          [    NUM_WAYS-1:0] w2_ce;
+  logic          [    NUM_WAYS-1:0] w2_ue;
+  logic                             w2_plru_bad;
+  logic                             w2_clear;
+  logic          [MAX_CLUSTERS-1:0] w2_mask;
+  logic          [    NUM_WAYS-1:0] way_write;
+  filter_entry_t [    NUM_WAYS-1:0] way_entry;
+  logic          [    NUM_WAYS-1:0] held_u;  // U lines of swept clusters
+  logic          [       WAY_W-1:0] reclaim_way;
+  logic                             reclaim_go;
+  logic                             inj_hit;
+
+  eh_filter_decode u_decode (
+      .row  (w2_row),
+      .entry(w2_entry),
+      .ce   (w2_ce),
+      .ue   (w2_ue)
+  );
+
+  assign w2_plru_bad = ^w2_plru;
+  assign w2_clear    = w2_pass && pass_clear_q;
+  assign w2_mask     = w2_pass ? pass_mask_q : '0;
+
+  // WAY ACTIONS
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      filter_entry_t e;
+      logic          valid;
+      logic          swept;
+
+      e        = w2_entry[w];
+      valid    = !w2_ue[w] && (e.state == FST_S || e.state == FST_U);
+      swept    = valid && (e.presence & w2_mask) != '0;
+      held_u[w] = swept && e.state == FST_U;
+
+      way_write[w] = w2_ce[w] || w2_ue[w];
+      way_entry[w] = w2_ue[w] ? ERR_ENTRY : e;
+      if (w2_clear && (w2_ue[w] || e.state == FST_ERR)) begin
+        way_write[w] = 1'b1;
+        way_entry[w] = '0;
+      end else if (swept && e.state == FST_S) begin
+        way_write[w]          = 1'b1;
+        way_entry[w].presence = e.presence & ~w2_mask;
+        if ((e.presence & ~w2_mask) == '0) begin
+          way_entry[w] = '0;
+        end
+      end
+    end
+  end
+
+  // RECLAIM
+  // One reclaim per read. A set with more U lines of swept clusters, a busy one or no reserved entry is
+  // read again later. A reclaim still waiting in W3 holds the reservation.
+  always_comb begin
+    reclaim_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (held_u[w]) begin
+        reclaim_way = WAY_W'(w);
+      end
+    end
+  end
+
+  assign reclaim_go = held_u != '0 && !w2_busy[reclaim_way] && trk.free_valid &&
+                      !(w3_valid && w3_reclaim);
+  assign pass_row_again = held_u != '0 && !(reclaim_go && $onehot(held_u));
+
+  // INJECTION
+  // A lookup in F2 goes first for an injection into any set.
+  logic [NUM_WAYS-1:0] write_mask;
+
+  always_comb begin
+    write_mask = way_write;
+    if (reclaim_go) begin
+      write_mask[reclaim_way] = 1'b1;
+    end
+  end
+
+  assign inj_hit  = inj_open && write_mask != '0 &&
+                    (inj_any_set ? !f2_valid : inj_set == w2_set);
+  assign inj_take = w2_advance && inj_hit;
+  assign w2_write = write_mask != '0 || w2_plru_bad;
+
+  // ---------------------------------------------------------------------------
+  // W3: WRITE-BACK
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w3_valid <= 1'b0;
+    end else if (w2_advance) begin
+      w3_valid <= w2_write;
+    end else if (w3_fire) begin
+      w3_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w2_advance) begin
+      w3_set         <= w2_set;
+      w3_entry_write <= write_mask != '0;
+      w3_plru_write  <= w2_plru_bad;
+      w3_way_write   <= write_mask;
+      w3_inject      <= inj_hit;
+      w3_inj_way     <= inj_way;
+      w3_flip        <= inj_flip;
+      w3_reclaim     <= reclaim_go;
+      w3_line        <= {w2_entry[reclaim_way].tag, w2_set};
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        w3_way_entry[w] <= (reclaim_go && reclaim_way == WAY_W'(w)) ? '0 : way_entry[w];
+      end
+      if (inj_hit) begin
+        w3_way_write[inj_way] <= 1'b1;
+      end
+    end
+  end
+
+  // check bits in W3, as in F3
+  filter_word_t [NUM_WAYS-1:0] w3_word;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_encode
+    logic [FILTER_ECC_W-1:0] ecc;
+
+    eh_secded_enc #(
+        .DATA_W(FILTER_ENTRY_W),
+        .ECC_W (FILTER_ECC_W)
+    ) u_enc (
+        .data(w3_way_entry[w]),
+        .ecc (ecc)
+    );
+
+    assign w3_word[w] = {SPARE_W'(0), ecc, w3_way_entry[w]} ^
+                        ((w3_inject && w3_inj_way == WAY_W'(w)) ? w3_flip : '0);
+    assign wr_mask[w*FILTER_WORD_W+:FILTER_WORD_W] = {FILTER_WORD_W{w3_way_write[w]}};
+  end
+
+  assign wr_data     = w3_word;
+  assign wr_entry_en = w3_fire && w3_entry_write;
+  assign wr_plru_en  = w3_fire && w3_plru_write;
+  assign wr_bank     = bank_of(w3_set);
+  assign wr_row      = row_of(w3_set);
+  assign inj_written = w3_fire && w3_inject;
+
+  assign trk.open    = w3_fire && w3_reclaim;
+  assign trk.line    = w3_line;
+
+  // ---------------------------------------------------------------------------
+  // PASS PROGRESS
+  // ---------------------------------------------------------------------------
+  assign pass_row_done = w2_advance && w2_pass && !pass_row_again;
+  assign pass_end      = pass_row_done && pass_set_q == SET_W'(NUM_SETS - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_active_q   <= 1'b0;
+      pass_set_q      <= '0;
+      pass_clear_q    <= 1'b0;
+      pass_mask_q     <= '0;
+      pass_inflight_q <= 1'b0;
+      pass_wait_q     <= 1'b0;
+      clear_pend_q    <= 1'b0;
+      swept_q         <= '0;
+      walk.sweep_done <= '0;
+      trk.clear_end   <= 1'b0;
+    end else begin
+      if (walk.clear_start) begin
+        clear_pend_q <= 1'b1;
+      end else if (pass_start) begin
+        clear_pend_q <= 1'b0;
+      end
+
+      if (pass_start) begin
+        pass_active_q   <= 1'b1;
+        pass_set_q      <= '0;
+        pass_clear_q    <= clear_pend_q;
+        pass_mask_q     <= sweep_pend;
+        pass_inflight_q <= 1'b0;
+        pass_wait_q     <= 1'b0;
+      end else begin
+        if (pick[PASS_SLOT]) begin
+          pass_inflight_q <= 1'b1;
+        end else if (w2_advance && w2_pass) begin
+          pass_inflight_q <= 1'b0;
+        end
+
+        if (w2_advance && w2_pass) begin
+          pass_wait_q <= pass_row_again && (reclaim_go || !trk.free_valid || (w3_valid && w3_reclaim));
+        end
+
+        if (pass_end) begin
+          pass_active_q <= 1'b0;
+          pass_clear_q  <= 1'b0;
+          pass_mask_q   <= '0;
+        end else if (pass_row_done) begin
+          pass_set_q <= pass_set_q + 1'b1;
+        end
+      end
+
+      swept_q         <= (swept_q | (pass_end ? pass_mask_q : '0)) & walk.sweep_req;
+      walk.sweep_done <= pass_end ? pass_mask_q : '0;
+      trk.clear_end   <= pass_end && pass_clear_q;
+    end
+  end
+
+  assign trk.sweeping    = (pass_active_q && pass_mask_q != '0) || (w3_valid && w3_reclaim);
+  assign walk.sweep_busy = (pass_active_q && pass_mask_q != '0) || sweep_pend != '0;
+  assign walk.clear_busy = clear_pend_q || (pass_active_q && pass_clear_q);
+  assign walk.err_parked = trk.err_parked;
+
+  // ---------------------------------------------------------------------------
+  // ERROR EVENTS
+  // ---------------------------------------------------------------------------
+  logic [WAY_W-1:0] ce_way;
+  logic [WAY_W-1:0] ue_way;
+
+  always_comb begin
+    ce_way = '0;
+    ue_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (w2_ce[w]) begin
+        ce_way = WAY_W'(w);
+      end
+      if (w2_ue[w]) begin
+        ue_way = WAY_W'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.scrub_ce       <= 1'b0;
+      err.scrub_ue       <= 1'b0;
+      err.scrub_plru_err <= 1'b0;
+    end else begin
+      err.scrub_ce       <= w2_advance && |w2_ce;
+      err.scrub_ue       <= w2_advance && |w2_ue;
+      err.scrub_plru_err <= w2_advance && w2_plru_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w2_advance) begin
+      err.scrub_ce_set       <= w2_set;
+      err.scrub_ce_way       <= ce_way;
+      err.scrub_ue_set       <= w2_set;
+      err.scrub_ue_way       <= ue_way;
+      err.scrub_plru_err_set <= w2_set;
+    end
+  end
+
+endmodule
