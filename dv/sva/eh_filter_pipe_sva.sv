@@ -36,7 +36,29 @@ module eh_filter_pipe_sva
     input logic                                   plru_valid,
     input logic                                   filt_ce,
     input logic                                   filt_ue,
-    input logic                                   plru_err
+    input logic                                   plru_err,
+    input logic       [ NUM_BANKS-1:0]            f0_banks,
+    input logic                                   walk_rd_valid,
+    input logic       [    BANK_W-1:0]            walk_rd_bank,
+    input logic       [     ROW_W-1:0]            walk_rd_row,
+    input logic       [LOCK_SLOTS-1:0]            walk_lock_valid,
+    input logic       [LOCK_SLOTS-1:0][SET_W-1:0] walk_lock_set,
+    input logic       [ NUM_BANKS-1:0]            walk_hold_banks,
+    input logic                                   walk_w1_valid,
+    input logic                                   walk_w2_valid,
+    input logic                                   walk_w2_advance,
+    input logic                                   walk_wr_entry_en,
+    input logic                                   walk_wr_plru_en,
+    input logic       [    BANK_W-1:0]            walk_wr_bank,
+    input logic                                   f3_bank_write,
+    input logic       [    BANK_W-1:0]            f3_bank,
+    input logic                                   reclaim_open,
+    input logic                                   victim_open,
+    input logic                                   filt_arm,
+    input logic                                   filt_done,
+    input logic                                   scrub_ce,
+    input logic                                   scrub_ue,
+    input logic                                   scrub_plru_err
 );
 
   default clocking cb @(posedge clk);
@@ -59,9 +81,13 @@ module eh_filter_pipe_sva
 
   always_comb begin
     reissue_can_enter = reissue_valid && init_done && rst_n &&
-        !bank_entry_wr_en[bank_of(reissue_set)] && !bank_plru_wr_en[bank_of(reissue_set)];
+        !bank_entry_wr_en[bank_of(reissue_set)] && !bank_plru_wr_en[bank_of(reissue_set)] &&
+        !walk_hold_banks[bank_of(reissue_set)];
     for (int s = 0; s < LOCK_SLOTS; s++) begin
       if (lock_valid[s] && lock_set[s] == reissue_set) begin
+        reissue_can_enter = 1'b0;
+      end
+      if (walk_lock_valid[s] && walk_lock_set[s] == reissue_set) begin
         reissue_can_enter = 1'b0;
       end
     end
@@ -117,8 +143,59 @@ module eh_filter_pipe_sva
   end
 
   a_one_read :
-  assert property ($onehot0(bank_rd_en))
+  assert property ($onehot0(f0_banks))
   else $error("more than one bank read by lookups");
+
+  // WALKER
+  logic [SET_W-1:0] walk_rd_set;
+
+  assign walk_rd_set = {walk_rd_row, walk_rd_bank};
+
+  a_walk_own_bank :
+  assert property (disable iff (!rst_n) walk_rd_valid |-> !f0_banks[walk_rd_bank])
+  else $error("walk read took the bank of a lookup read");
+
+  a_walk_reads :
+  assert property (disable iff (!rst_n) (bank_rd_en & ~f0_banks) == (walk_rd_valid ? NUM_BANKS'(1) << walk_rd_bank : '0))
+  else $error("bank read by neither a lookup nor the walker");
+
+  for (genvar s = 0; s < LOCK_SLOTS; s++) begin : g_walk_lock
+    a_walk_after_lookup :
+    assert property (disable iff (!rst_n) walk_rd_valid && lock_valid[s] |-> walk_rd_set != lock_set[s])
+    else $error("walk read of set %h while a lookup of it was in F%0d", walk_rd_set, s + 1);
+
+    a_lookup_after_walk :
+    assert property (disable iff (!rst_n) f0_fire && walk_lock_valid[s] |-> f0_set != walk_lock_set[s])
+    else $error("lookup of set %h left F0 while a walk of it was in W%0d", f0_set, s + 1);
+
+    a_walk_after_walk :
+    assert property (disable iff (!rst_n) walk_rd_valid && walk_lock_valid[s] |-> walk_rd_set != walk_lock_set[s])
+    else $error("walk read of set %h while another walk of it was in W%0d", walk_rd_set, s + 1);
+  end
+
+  a_walk_w2_free :
+  assert property (disable iff (!rst_n) walk_w1_valid |-> !walk_w2_valid || walk_w2_advance)
+  else $error("walk row reached W2 while W2 was held");
+
+  a_walk_write_alone :
+  assert property (disable iff (!rst_n) (walk_wr_entry_en || walk_wr_plru_en) |-> !(f3_bank_write && f3_bank == walk_wr_bank))
+  else $error("walk write and F3 write in one bank");
+
+  a_walk_write_no_lookup :
+  assert property (disable iff (!rst_n) (walk_wr_entry_en || walk_wr_plru_en) |-> !f0_banks[walk_wr_bank])
+  else $error("walk write beside a lookup read of its bank");
+
+  a_reclaim_alone :
+  assert property (disable iff (!rst_n) !(reclaim_open && victim_open))
+  else $error("reclaim and victim opened in one cycle");
+
+  a_inject_armed :
+  assert property (disable iff (!rst_n) filt_done |-> $past(filt_arm, 2))
+  else $error("injection written without an arm");
+
+  a_scrub_events_known :
+  assert property (disable iff (!rst_n) !$isunknown({scrub_ce, scrub_ue, scrub_plru_err, filt_done}))
+  else $error("walk event has unknown bits");
 
   // INITIALIZATION
   a_init_length :
@@ -179,6 +256,12 @@ module eh_filter_pipe_sva
   cover property (filt_ue);
   c_plru_err :
   cover property (plru_err);
+  c_walk_beside_lookup :
+  cover property (walk_rd_valid && f0_fire);
+  c_walk_write_held :
+  cover property (walk_hold_banks[f3_bank] && f3_bank_write);
+  c_scrub_ce :
+  cover property (scrub_ce);
 
 endmodule
 
@@ -217,5 +300,27 @@ bind eh_filter_pipe eh_filter_pipe_sva #(
     .plru_valid      (f2.plru_valid),
     .filt_ce         (err.filt_ce),
     .filt_ue         (err.filt_ue),
-    .plru_err        (err.plru_err)
+    .plru_err        (err.plru_err),
+    .f0_banks        (f0_banks),
+    .walk_rd_valid   (walk_rd_valid),
+    .walk_rd_bank    (walk_rd_bank),
+    .walk_rd_row     (walk_rd_row),
+    .walk_lock_valid (walk_lock_valid),
+    .walk_lock_set   (walk_lock_set),
+    .walk_hold_banks (walk_hold_banks),
+    .walk_w1_valid   (u_walk.w1_valid),
+    .walk_w2_valid   (u_walk.w2_valid),
+    .walk_w2_advance (u_walk.w2_advance),
+    .walk_wr_entry_en(walk_wr_entry_en),
+    .walk_wr_plru_en (walk_wr_plru_en),
+    .walk_wr_bank    (walk_wr_bank),
+    .f3_bank_write   (f3_bank_write),
+    .f3_bank         (bank_of(f3_set)),
+    .reclaim_open    (walk_trk.open),
+    .victim_open     (walk_trk.victim_open),
+    .filt_arm        (inject.filt_arm),
+    .filt_done       (inject.filt_done),
+    .scrub_ce        (err.scrub_ce),
+    .scrub_ue        (err.scrub_ue),
+    .scrub_plru_err  (err.scrub_plru_err)
 );

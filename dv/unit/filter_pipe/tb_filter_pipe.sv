@@ -8,6 +8,8 @@ module tb_filter_pipe;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned HOT_SETS = 8;
   localparam int unsigned HOT_TAGS = 12;
+  localparam int unsigned GRID_SLACK = 4;
+  localparam filter_entry_t ERR_ENTRY_TB = '{tag: '0, state: FST_ERR, presence: '1};
 
   typedef enum int {
     POLICY_DIRECTED,
@@ -42,6 +44,16 @@ module tb_filter_pipe;
     logic [SET_W-1:0]  set;
   } f3_expect_t;
 
+  // what the walker must report after a row
+  typedef struct packed {
+    logic             ce;
+    logic [WAY_W-1:0] ce_way;
+    logic             ue;
+    logic [WAY_W-1:0] ue_way;
+    logic             plru_err;
+    logic [SET_W-1:0] set;
+  } walk_expect_t;
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -53,15 +65,21 @@ module tb_filter_pipe;
   eh_busy_if busy_if ();
   eh_f2_if f2_if ();
   eh_err_if err_if ();
+  eh_walk_if walk_if ();
+  eh_walk_trk_if walk_trk_if ();
+  eh_inject_if inject_if ();
 
   eh_filter_pipe u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .alloc  (alloc_if.filter),
-      .reissue(reissue_if.filter),
-      .busy   (busy_if.filter),
-      .f2     (f2_if.filter),
-      .err    (err_if.filter)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .alloc   (alloc_if.filter),
+      .reissue (reissue_if.filter),
+      .busy    (busy_if.filter),
+      .f2      (f2_if.filter),
+      .err     (err_if.filter),
+      .walk    (walk_if.filter),
+      .walk_trk(walk_trk_if.walker),
+      .inject  (inject_if.filter)
   );
 
   assign alloc_if.agent_slots  = '0;
@@ -114,6 +132,53 @@ module tb_filter_pipe;
   int unsigned             n_park;
   int unsigned             n_err_hit_avoided;
   int unsigned             n_audits;
+
+  // walker model
+  logic        [ ROW_W-1:0] m_scrub_row[NUM_BANKS];
+  logic                     m_pass_active;
+  logic        [ SET_W-1:0] m_pass_set;
+  logic                     m_pass_clear;
+  logic [MAX_CLUSTERS-1:0]  m_pass_mask;
+  logic                     m_clear_pend;
+  logic [MAX_CLUSTERS-1:0]  m_swept;
+  walk_expect_t             walk_now;
+  stage_t                   f3_prev;  // lookup in F3 one cycle earlier
+  logic [MAX_CLUSTERS-1:0]  done_now;
+  logic                     clear_end_now;
+  logic [LINE_ADDR_W-1:0]   reclaim_queue[$];
+  logic [NUM_WAYS-1:0]      busy_seen[int];  // busy ways driven at each set's W1
+  logic [MAX_CLUSTERS-1:0]  done_log[$];  // sweep_done masks in order
+  int unsigned              clear_ends;
+  logic                     inj_taken;
+  int                       inj_expected;  // injections decided and not yet reported done
+  logic                     inj_request;  // arm at the next falling edge
+  logic                     inj_drop;
+  int unsigned              grid_last;  // cycle of the first scrub_row checked
+  int unsigned              grid_index;
+  logic                     grid_strict;  // no lookups: rows must be exactly one period apart
+  int unsigned              grid_rows;
+  int unsigned              grid_passes;
+  int unsigned              free_hold;  // cycles until the table stand-in reserves again
+  int unsigned              p_free_gap;  // longest gap, cycles
+  int unsigned              p_victim_open;  // percent
+  int unsigned              p_walk_busy;  // percent of ways held busy at W1
+
+  int unsigned             n_walk_rows;
+  int unsigned             n_walk_writes;
+  int unsigned             n_scrub_ce;
+  int unsigned             n_scrub_ue;
+  int unsigned             n_scrub_plru;
+  int unsigned             n_walk_after_lookup;
+  int unsigned             n_lookup_after_walk;
+  int unsigned             n_walk_stalls;
+  int unsigned             n_reclaims;
+  int unsigned             n_reclaim_refused;
+  int unsigned             n_reclaim_busy;
+  int unsigned             n_sweep_cleared;
+  int unsigned             n_err_cleared;
+  int unsigned             n_inject_f2;
+  int unsigned             n_inject_walk;
+  int unsigned             n_grid_checked;
 
   task automatic fail(input string msg);
     errors++;
@@ -399,6 +464,47 @@ module tb_filter_pipe;
   end
 
   // ---------------------------------------------------------------------------
+  // TRACKER SIDE: WALKED SET AND RECLAIM ENTRY
+  // ---------------------------------------------------------------------------
+  // Busy ways of the walked set are drawn afresh each cycle and remembered per set, because the walker
+  // takes them in W1 and uses them in W2.
+  always_comb begin
+    walk_trk_if.busy_ways = '0;
+    if (walk_trk_if.set_valid) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        walk_trk_if.busy_ways[w] = ($urandom_range(0, 99) < p_walk_busy);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_trk_if.set_valid) busy_seen[int'(walk_trk_if.set)] = walk_trk_if.busy_ways;
+  end
+
+  // The stand-in keeps one entry reserved, drops it the cycle after an open and takes another after a
+  // random gap, like the table.
+  always @(negedge clk) begin
+    walk_trk_if.victim_open = walk_trk_if.free_valid && $urandom_range(0, 99) < p_victim_open;
+    if (!rst_n) begin
+      walk_trk_if.free_valid = 1'b0;
+      free_hold              = 0;
+    end else if (walk_trk_if.free_valid) begin
+      if (walk_trk_if.open) begin
+        walk_trk_if.free_valid = 1'b0;
+        free_hold              = $urandom_range(1, p_free_gap);
+      end else if (!walk_trk_if.sweeping) begin
+        walk_trk_if.free_valid = 1'b0;
+      end
+    end else if (!walk_trk_if.sweeping) begin
+      free_hold = 0;
+    end else if (free_hold > 0) begin
+      free_hold--;
+    end else begin
+      walk_trk_if.free_valid = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // ENGINE SIDE: F2 CHECK AND DECISION
   // ---------------------------------------------------------------------------
   function automatic filter_entry_t new_entry(input logic [TAG_W-1:0] tag);
@@ -421,6 +527,15 @@ module tb_filter_pipe;
     logic          [   WAY_W-1:0] way;
     filter_entry_t                entry;
     logic          [NUM_WAYS-1:0] written;
+
+    // injection arm, written here only so the model below sees what the pipeline sees
+    if (inj_drop) begin
+      inject_if.filt_arm = 1'b0;
+      inj_drop           = 1'b0;
+    end else if (inj_request) begin
+      inject_if.filt_arm = 1'b1;
+      inj_request        = 1'b0;
+    end
 
     // junk while nothing is in F2, the pipeline must ignore it
     case ($urandom_range(
@@ -599,6 +714,14 @@ module tb_filter_pipe;
           m.flips[w] = '0;
         end
       end
+      if (inject_if.filt_arm && !inj_taken && written != '0 &&
+          (inject_if.filt_any_set || inject_if.filt_set == stage[2].set)) begin
+        inj_taken = 1'b1;
+        inj_expected++;
+        n_inject_f2++;
+        written[inject_if.filt_way] = 1'b1;
+        m.flips[inject_if.filt_way] = inj_mask();
+      end
       if (plru_bad) begin
         m.tree       = '0;
         m.tree_flips = '0;
@@ -631,6 +754,28 @@ module tb_filter_pipe;
     return 1'b0;
   endfunction
 
+  // the walker holds a set from its read to its write, and the bank of a write that waits
+  function automatic logic walk_holds(input logic [SET_W-1:0] set);
+    for (int s = 0; s < 3; s++) begin
+      if (u_dut.walk_lock_valid[s] && u_dut.walk_lock_set[s] == set) return 1'b1;
+    end
+    return u_dut.walk_hold_banks[bank_of(set)];
+  endfunction
+
+  function automatic logic walk_busy(input logic [SET_W-1:0] set);
+    for (int s = 0; s < 3; s++) begin
+      if (u_dut.walk_lock_valid[s] && u_dut.walk_lock_set[s] == set) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [FILTER_WORD_W-1:0] inj_mask();
+    logic [FILTER_WORD_W-1:0] bits;
+    bits = FILTER_WORD_W'(1) << inject_if.filt_bit0;
+    if (inject_if.filt_two) bits |= FILTER_WORD_W'(1) << inject_if.filt_bit1;
+    return bits;
+  endfunction
+
   function automatic logic bank_taken(input logic [SET_W-1:0] set);
     return f3_now.bank_write && f3_now.bank == bank_of(set);
   endfunction
@@ -657,20 +802,26 @@ module tb_filter_pipe;
 
       // readies, exactly
       open = rst_n && init_cycles >= INIT_CYCLES;
-      want_reissue = open && !set_locked(reissue_set) && !bank_taken(reissue_set);
+      want_reissue = open && !set_locked(reissue_set) && !bank_taken(reissue_set) &&
+          !walk_holds(reissue_set);
       want_alloc = open && !(reissue_if.valid && want_reissue) && !set_locked(alloc_set) &&
-          !bank_taken(alloc_set);
+          !bank_taken(alloc_set) && !walk_holds(alloc_set);
+      if (open && alloc_if.valid && !set_locked(alloc_set) && !bank_taken(alloc_set) &&
+          walk_holds(alloc_set)) begin
+        n_walk_stalls++;
+      end
       if (reissue_if.ready !== want_reissue) begin
         fail($sformatf("reissue.ready is %b, expected %b", reissue_if.ready, want_reissue));
       end
       if (alloc_if.f0_ready !== want_alloc) begin
         fail($sformatf("alloc.f0_ready is %b, expected %b", alloc_if.f0_ready, want_alloc));
       end
-      if (open && reissue_if.valid && !want_reissue) begin
+      if (open && reissue_if.valid && !want_reissue && !walk_holds(reissue_set)) begin
         if (set_locked(reissue_set)) n_lock_stalls++;
         else n_bank_stalls++;
       end
-      if (open && alloc_if.valid && !(reissue_if.valid && want_reissue) && !want_alloc) begin
+      if (open && alloc_if.valid && !(reissue_if.valid && want_reissue) && !want_alloc &&
+          !walk_holds(alloc_set)) begin
         if (set_locked(alloc_set)) n_lock_stalls++;
         else n_bank_stalls++;
       end
@@ -729,6 +880,8 @@ module tb_filter_pipe;
       end
     end
 
+    walk_step(fired, fresh.set);
+
     // ADVANCE
     if (!rst_n) begin
       checking    = 1'b1;
@@ -745,6 +898,281 @@ module tb_filter_pipe;
     last_fire = fired;
     if (fired) last_fire_cycle = cycle;
     cycle++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // WALKER MODEL
+  // ---------------------------------------------------------------------------
+  // The walker chooses when a row is read, the model says what it must find and write. A row is applied
+  // to the model when it leaves W2, which is safe because the set stays locked until its write.
+  task automatic walk_row(input logic [SET_W-1:0] set, input logic pass_row);
+    set_model_t          m;
+    logic [NUM_WAYS-1:0] ce_ways;
+    logic [NUM_WAYS-1:0] ue_ways;
+    logic [NUM_WAYS-1:0] written;
+    logic [NUM_WAYS-1:0] held_u;
+    logic [NUM_WAYS-1:0] busy;
+    logic                plru_bad;
+    logic                clear;
+    logic [MAX_CLUSTERS-1:0] mask;
+    int                  reclaim_way;
+    logic                reclaim_go;
+    logic                again;
+    logic                injected;
+
+    m        = get_set(set);
+    clear    = pass_row && m_pass_clear;
+    mask     = pass_row ? m_pass_mask : '0;
+    plru_bad = m.tree_flips != '0;
+    busy     = busy_seen.exists(int'(set)) ? busy_seen[int'(set)] : '0;
+    written  = '0;
+    held_u   = '0;
+    n_walk_rows++;
+
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      filter_entry_t e;
+      logic          valid;
+      e          = m.entry[w];
+      ce_ways[w] = popcount(m.flips[w]) == 1;
+      ue_ways[w] = popcount(m.flips[w]) == 2;
+      valid      = !ue_ways[w] && (e.state == FST_S || e.state == FST_U);
+      written[w] = ce_ways[w] || ue_ways[w];
+      if (ue_ways[w]) m.entry[w] = '{tag: '0, state: FST_ERR, presence: '1};
+      if (clear && (ue_ways[w] || e.state == FST_ERR)) begin
+        m.entry[w] = '0;
+        written[w] = 1'b1;
+        n_err_cleared++;
+      end else if (valid && (e.presence & mask) != '0) begin
+        if (e.state == FST_U) begin
+          held_u[w] = 1'b1;
+        end else begin
+          m.entry[w].presence = e.presence & ~mask;
+          if (m.entry[w].presence == '0) m.entry[w] = '0;
+          written[w] = 1'b1;
+          n_sweep_cleared++;
+        end
+      end
+    end
+
+    // one reclaim, the lowest U line of a swept cluster
+    reclaim_way = -1;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) if (held_u[w]) reclaim_way = w;
+    reclaim_go = reclaim_way >= 0 && !busy[reclaim_way] && walk_trk_if.free_valid &&
+                 reclaim_queue.size() == 0;
+    again      = held_u != '0 && !(reclaim_go && $onehot(held_u));
+    if (reclaim_way >= 0 && !reclaim_go) begin
+      if (busy[reclaim_way]) n_reclaim_busy++;
+      else n_reclaim_refused++;
+    end
+    if (reclaim_go) begin
+      reclaim_queue.push_back({m.entry[reclaim_way].tag, set});
+      m.entry[reclaim_way] = '0;
+      written[reclaim_way] = 1'b1;
+    end
+
+    // injection, behind a lookup in F2 when any set will do
+    injected = 1'b0;
+    if (inject_if.filt_arm && !inj_taken && written != '0 &&
+        (inject_if.filt_any_set ? !stage[2].valid : inject_if.filt_set == set)) begin
+      inj_taken = 1'b1;
+      injected  = 1'b1;
+      inj_expected++;
+      n_inject_walk++;
+      written[inject_if.filt_way] = 1'b1;
+    end
+
+    for (int w = 0; w < NUM_WAYS; w++) if (written[w]) m.flips[w] = '0;
+    if (injected) m.flips[inject_if.filt_way] = inj_mask();
+    if (plru_bad) begin
+      m.tree       = '0;
+      m.tree_flips = '0;
+    end
+    model[int'(set)] = m;
+    if (written != '0 || plru_bad) n_walk_writes++;
+
+    walk_now.set      = set;
+    walk_now.ce       = |ce_ways;
+    walk_now.ue       = |ue_ways;
+    walk_now.plru_err = plru_bad;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (ce_ways[w]) walk_now.ce_way = WAY_W'(w);
+      if (ue_ways[w]) walk_now.ue_way = WAY_W'(w);
+    end
+    if (|ce_ways) n_scrub_ce++;
+    if (|ue_ways) n_scrub_ue++;
+    if (plru_bad) n_scrub_plru++;
+
+    // order of the rows
+    if (pass_row) begin
+      if (set !== m_pass_set) fail($sformatf("pass read set %h, expected %h", set, m_pass_set));
+      if (!again) begin
+        if (m_pass_set == SET_W'(NUM_SETS - 1)) begin
+          done_now      = m_pass_mask;
+          clear_end_now = m_pass_clear;
+          m_swept       = m_swept | m_pass_mask;
+          m_pass_active = 1'b0;
+          m_pass_clear  = 1'b0;
+          m_pass_mask   = '0;
+        end else begin
+          m_pass_set++;
+        end
+      end
+    end else begin
+      if (row_of(set) !== m_scrub_row[bank_of(set)]) begin
+        fail($sformatf("scrub read row %h of bank %0d, expected row %h", row_of(set), bank_of(set),
+                       m_scrub_row[bank_of(set)]));
+      end
+      m_scrub_row[bank_of(set)]++;
+    end
+  endtask
+
+  task automatic walk_reset();
+    for (int b = 0; b < NUM_BANKS; b++) m_scrub_row[b] = '0;
+    m_pass_active = 1'b0;
+    m_pass_set    = '0;
+    m_pass_clear  = 1'b0;
+    m_pass_mask   = '0;
+    m_clear_pend  = 1'b0;
+    m_swept       = '0;
+    walk_now      = '0;
+    done_now      = '0;
+    clear_end_now = 1'b0;
+    inj_taken     = 1'b0;
+    inj_expected  = 0;
+    reclaim_queue.delete();
+    busy_seen.delete();
+  endtask
+
+  // one clock edge of the walker, called from the F0 checks before the stages advance
+  task automatic walk_step(input logic lookup_fired, input logic [SET_W-1:0] lookup_set);
+    logic                    start;
+    logic [MAX_CLUSTERS-1:0] pend;
+    logic [LINE_ADDR_W-1:0]  line;
+
+    if (!rst_n) begin
+      walk_reset();
+      return;
+    end
+
+    // REPORTS OF THE LAST ROW AND PASS
+    if (checking) begin
+      if (err_if.scrub_ce !== walk_now.ce || (walk_now.ce && (err_if.scrub_ce_set !== walk_now.set ||
+                                                           err_if.scrub_ce_way !== walk_now.ce_way)))
+        fail($sformatf("scrub_ce %b set %h way %0d, expected %b %h %0d", err_if.scrub_ce,
+                       err_if.scrub_ce_set, err_if.scrub_ce_way, walk_now.ce, walk_now.set,
+                       walk_now.ce_way));
+      if (err_if.scrub_ue !== walk_now.ue || (walk_now.ue && (err_if.scrub_ue_set !== walk_now.set ||
+                                                           err_if.scrub_ue_way !== walk_now.ue_way)))
+        fail($sformatf("scrub_ue %b set %h way %0d, expected %b %h %0d", err_if.scrub_ue,
+                       err_if.scrub_ue_set, err_if.scrub_ue_way, walk_now.ue, walk_now.set,
+                       walk_now.ue_way));
+      if (err_if.scrub_plru_err !== walk_now.plru_err ||
+          (walk_now.plru_err && err_if.scrub_plru_err_set !== walk_now.set))
+        fail($sformatf("scrub_plru_err %b set %h, expected %b %h", err_if.scrub_plru_err,
+                       err_if.scrub_plru_err_set, walk_now.plru_err, walk_now.set));
+      if (walk_if.sweep_done !== done_now)
+        fail($sformatf("sweep_done %b, expected %b", walk_if.sweep_done, done_now));
+      if (walk_trk_if.clear_end !== clear_end_now)
+        fail($sformatf("clear_end %b, expected %b", walk_trk_if.clear_end, clear_end_now));
+      if (walk_if.clear_busy !== (m_clear_pend || (m_pass_active && m_pass_clear)))
+        fail($sformatf("clear_busy %b, expected %b", walk_if.clear_busy,
+                       m_clear_pend || (m_pass_active && m_pass_clear)));
+      pend = walk_if.sweep_req & ~m_swept & ~(m_pass_active ? m_pass_mask : '0);
+      if (walk_if.sweep_busy !== ((m_pass_active && m_pass_mask != '0) || pend != '0))
+        fail($sformatf("sweep_busy %b, expected %b", walk_if.sweep_busy,
+                       (m_pass_active && m_pass_mask != '0) || pend != '0));
+    end
+    if (done_now != '0) done_log.push_back(done_now);
+    if (clear_end_now) clear_ends++;
+    walk_now      = '0;
+    done_now      = '0;
+    clear_end_now = 1'b0;
+
+    // PASS START, FROM THE STATE OF THIS CYCLE
+    pend  = walk_if.sweep_req & ~m_swept & ~(m_pass_active ? m_pass_mask : '0);
+    start = !m_pass_active && alloc_if.init_done && (m_clear_pend || pend != '0);
+
+    // ROW LEAVING W2
+    if (u_dut.u_walk.w2_advance) begin
+      walk_row(u_dut.u_walk.w2_set, u_dut.u_walk.w2_pass);
+    end
+
+    // RECLAIM OPEN
+    if (walk_trk_if.open) begin
+      if (reclaim_queue.size() == 0) begin
+        fail($sformatf("reclaim of line %h opened, none expected", walk_trk_if.line));
+      end else begin
+        line = reclaim_queue.pop_front();
+        if (walk_trk_if.line !== line)
+          fail($sformatf("reclaim of line %h opened, expected %h", walk_trk_if.line, line));
+        n_reclaims++;
+      end
+    end
+
+    // INJECTION WRITTEN
+    if (inject_if.filt_done) begin
+      if (inj_expected <= 0) fail("filt_done without an injection decided");
+      inj_expected--;
+      inj_drop = 1'b1;
+    end
+    if (!inject_if.filt_arm) inj_taken = 1'b0;
+
+    // PASS STATE FOR THE NEXT CYCLE
+    if (start) begin
+      m_pass_active = 1'b1;
+      m_pass_set    = '0;
+      m_pass_clear  = m_clear_pend;
+      m_pass_mask   = pend;
+    end
+    if (walk_if.clear_start) m_clear_pend = 1'b1;
+    else if (start) m_clear_pend = 1'b0;
+    m_swept = m_swept & walk_if.sweep_req;
+
+    // SET INTERLOCK IN BOTH ORDERS
+    if (u_dut.walk_rd_valid && f3_prev.valid &&
+        f3_prev.set == {u_dut.walk_rd_row, u_dut.walk_rd_bank}) begin
+      n_walk_after_lookup++;
+    end
+    f3_prev = stage[3];
+    if (lookup_fired && walk_done_recently(lookup_set)) n_lookup_after_walk++;
+
+    // SCRUB GRID
+    // A row held by a write may come a few cycles late, but the grid does not move.
+    if (walk_if.scrub_row) begin
+      if (grid_strict && grid_last != 0) begin
+        grid_index++;
+        n_grid_checked++;
+        if (cycle > grid_last + grid_index * period_of(walk_if.scrub_period) + GRID_SLACK ||
+            cycle + GRID_SLACK < grid_last + grid_index * period_of(walk_if.scrub_period))
+          fail($sformatf("scrub row %0d at cycle %0d, grid from %0d at period %0d", grid_index,
+                         cycle, grid_last, period_of(walk_if.scrub_period)));
+      end else begin
+        grid_last  = cycle;
+        grid_index = 0;
+      end
+      grid_rows++;
+    end
+    if (walk_if.scrub_pass) grid_passes++;
+  endtask
+
+  function automatic int unsigned period_of(input logic [SCRUB_PERIOD_W-1:0] period);
+    return period < 8 ? 8 : int'(period);
+  endfunction
+
+  // a walk of the set wrote it or left W2 in the last two cycles
+  logic [SET_W-1:0] recent_walk_set[2];
+  logic             recent_walk_valid[2];
+
+  function automatic logic walk_done_recently(input logic [SET_W-1:0] set);
+    for (int k = 0; k < 2; k++) if (recent_walk_valid[k] && recent_walk_set[k] == set) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    recent_walk_valid[1] = recent_walk_valid[0];
+    recent_walk_set[1]   = recent_walk_set[0];
+    recent_walk_valid[0] = rst_n && u_dut.u_walk.w3_fire;
+    recent_walk_set[0]   = u_dut.u_walk.w3_set;
   end
 
   // ---------------------------------------------------------------------------
@@ -816,7 +1244,62 @@ module tb_filter_pipe;
   task automatic drain();
     idle_inputs();
     repeat (6) @(negedge clk);
+    while (u_dut.walk_lock_valid != '0) @(negedge clk);
   endtask
+
+  // a valid codeword written straight into the array, and into the model
+  task automatic place_entry(input logic [SET_W-1:0] set, input int way, input filter_entry_t entry);
+    logic       [NUM_WAYS*FILTER_WORD_W-1:0] row;
+    set_model_t                              m;
+    row = read_row(set);
+    row[way*FILTER_WORD_W+:FILTER_WORD_W] = stored_word(entry);
+    write_row(set, row);
+    m                = get_set(set);
+    m.entry[way]     = entry;
+    m.flips[way]     = '0;
+    model[int'(set)] = m;
+  endtask
+
+  task automatic arm_injection(input logic any_set, input logic [SET_W-1:0] set, input int way,
+                               input int bit0, input int bit1, input logic two);
+    @(negedge clk);
+    inject_if.filt_any_set = any_set;
+    inject_if.filt_set     = set;
+    inject_if.filt_way     = WAY_W'(way);
+    inject_if.filt_bit0    = FILTER_BIT_W'(bit0);
+    inject_if.filt_bit1    = FILTER_BIT_W'(bit1);
+    inject_if.filt_two     = two;
+    inj_request            = 1'b1;
+  endtask
+
+  task automatic wait_injected(input string what, input int unsigned limit);
+    int unsigned n;
+    n = 0;
+    do begin
+      @(negedge clk);
+      n++;
+    end while ((inject_if.filt_arm || inj_request) && n < limit);
+    if (n >= limit) fail($sformatf("injection %s was never written", what));
+  endtask
+
+  task automatic wait_pass_end(input string what, input int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while ((walk_if.clear_busy || walk_if.sweep_busy) && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= limit) fail($sformatf("%s pass did not end in %0d cycles", what, limit));
+  endtask
+
+  function automatic filter_entry_t entry_of(input filter_state_e state,
+                                              input logic [MAX_CLUSTERS-1:0] presence);
+    filter_entry_t e;
+    e.tag      = TAG_W'($urandom);
+    e.state    = state;
+    e.presence = presence;
+    return e;
+  endfunction
 
   task automatic apply_reset(input int unsigned length);
     rst_n = 1'b0;
@@ -829,7 +1312,7 @@ module tb_filter_pipe;
   // a random set that no lookup holds between F1 and F3
   function automatic logic [SET_W-1:0] quiet_set();
     logic [SET_W-1:0] set;
-    do set = pick_set(); while (set_locked(set));
+    do set = pick_set(); while (set_locked(set) || walk_busy(set));
     return set;
   endfunction
 
@@ -895,6 +1378,218 @@ module tb_filter_pipe;
   endtask
 
   // ---------------------------------------------------------------------------
+  // WALKER SEQUENCES
+  // ---------------------------------------------------------------------------
+  task automatic walk_sequences();
+    logic        [SET_W-1:0] set_a;
+    logic        [SET_W-1:0] set_b;
+    logic        [SET_W-1:0] sweep_sets[$];
+    int unsigned             t0;
+    int unsigned             rows0;
+    int unsigned             passes0;
+    int unsigned             held_lines;
+    int unsigned             reclaims0;
+    set_model_t              m;
+
+    // IDLE GRID AND ERRORS FOUND BY THE SCRUB
+    // A period below 8 acts as 8, so a pass takes 8,192 cycles.
+    walk_if.scrub_en = 1'b0;
+    drain();
+    flip_way(SET_W'(12'h123), 1, FILTER_WORD_W'(1) << 3);
+    flip_way(SET_W'(12'h456), 4, (FILTER_WORD_W'(1) << 20) | (FILTER_WORD_W'(1) << 26));
+    flip_plru(SET_W'(12'h789), 2);
+    walk_if.scrub_period = SCRUB_PERIOD_W'(5);
+    grid_strict          = 1'b1;
+    grid_last            = 0;
+    passes0              = grid_passes;
+    rows0                = grid_rows;
+    walk_if.scrub_en     = 1'b1;
+    t0                   = cycle;
+    while (grid_passes < passes0 + 1 && cycle - t0 < 10000) @(negedge clk);
+    rows0 = grid_rows;
+    t0    = cycle;
+    while (grid_passes < passes0 + 2 && cycle - t0 < 10000) @(negedge clk);
+    grid_strict = 1'b0;
+    if (grid_passes < passes0 + 2) fail("idle scrub passes did not end");
+    if (grid_rows - rows0 != ROWS) fail($sformatf("idle scrub pass of %0d rows", grid_rows - rows0));
+    if (cycle - t0 > ROWS * 8 + GRID_SLACK)
+      fail($sformatf("idle scrub pass took %0d cycles at period 8", cycle - t0));
+    drain();
+    audit("after idle scrub passes");
+
+    // DR-04, WALK FIRST
+    // A lookup offered while the scrub holds its set waits for the correction and finds none.
+    set_a = {m_scrub_row[1] + ROW_W'(2), BANK_W'(1)};
+    flip_way(set_a, 6, FILTER_WORD_W'(1) << 11);
+    t0 = cycle;
+    while (!(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == set_a) && cycle - t0 < 100) @(negedge clk);
+    if (cycle - t0 >= 100) fail("scrub of the chosen set not seen");
+    lookup(set_a, absent_tag(set_a), t0);
+    drain();
+
+    // DR-04, LOOKUP FIRST
+    // Lookups of one set back to back hold the scrub of it, which then reads the corrected row.
+    set_b = {m_scrub_row[2] + ROW_W'(1), BANK_W'(2)};
+    flip_way(set_b, 2, FILTER_WORD_W'(1) << 17);
+    for (int i = 0; i < 12; i++) lookup(set_b, hot_tag[i % HOT_TAGS], t0);
+    drain();
+    audit("after the interlock cases");
+
+    // INJECTION
+    // At F3 writes: one bit, two bits and one in a spare bit, then any set. By the walker: a set whose
+    // scrub finds a correctable error is written with the injected flip.
+    set_a = hot_set[4];
+    arm_injection(1'b0, set_a, 3, 7, 0, 1'b0);
+    lookup(set_a, absent_tag(set_a), t0);
+    wait_injected("one bit at F3", 50);
+    lookup(set_a, hot_tag[0], t0);
+    arm_injection(1'b0, set_a, 5, 1, 22, 1'b1);
+    lookup(set_a, absent_tag(set_a), t0);
+    wait_injected("two bits at F3", 50);
+    lookup(set_a, hot_tag[0], t0);
+    arm_injection(1'b0, set_a, 0, 31, 0, 1'b0);
+    lookup(set_a, absent_tag(set_a), t0);
+    wait_injected("spare bit at F3", 50);
+    lookup(set_a, hot_tag[0], t0);
+    arm_injection(1'b1, '0, 2, 4, 9, 1'b1);
+    fork
+      begin
+        random_traffic(400, 60, 10, 0);
+        idle_inputs();
+      end
+      wait_injected("any set", 400);
+    join
+    drain();
+    set_b = {m_scrub_row[3] + ROW_W'(1), BANK_W'(3)};
+    flip_way(set_b, 7, FILTER_WORD_W'(1) << 2);
+    arm_injection(1'b0, set_b, 1, 13, 0, 1'b0);
+    wait_injected("by the scrub", 100);
+    set_b = {m_scrub_row[0] + ROW_W'(1), BANK_W'(0)};
+    flip_way(set_b, 0, FILTER_WORD_W'(1) << 5);
+    arm_injection(1'b1, '0, 6, 3, 0, 1'b0);
+    wait_injected("any set by the scrub", 100);
+    drain();
+    audit("after injections");
+
+    // SCRUB UNDER LOAD
+    // Rows keep to the grid: over the window the count is within a few of one per period.
+    walk_if.scrub_period = SCRUB_PERIOD_W'(36);
+    rows0 = grid_rows;
+    t0    = cycle;
+    random_traffic(18000, 85, 20, 20);
+    if ((grid_rows - rows0) + 3 < (cycle - t0) / 36) begin
+      fail($sformatf("%0d scrub rows in %0d cycles at period 36", grid_rows - rows0, cycle - t0));
+    end
+    walk_if.scrub_period = SCRUB_PERIOD_W'(8);
+    random_traffic(8000, 85, 20, 30);
+    walk_if.scrub_en = 1'b0;
+    drain();
+    audit("after scrub under load");
+
+    // ERR WAY CLEAR
+    // ERR ways placed and made by double flips turn to I while lookups go on.
+    for (int i = 0; i < 40; i++) begin
+      set_a = SET_W'($urandom);
+      place_entry(set_a, $urandom_range(0, NUM_WAYS - 1), ERR_ENTRY_TB);
+    end
+    @(negedge clk);
+    walk_if.clear_start = 1'b1;
+    @(negedge clk);
+    walk_if.clear_start = 1'b0;
+    fork
+      begin
+        random_traffic(6000, 70, 20, 0);
+        idle_inputs();
+      end
+      wait_pass_end("clear", 30000);
+    join
+    drain();
+    foreach (model[s]) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (model[s].entry[w].state == FST_ERR)
+          fail($sformatf("set %h way %0d still ERR after the clear pass", s, w));
+      end
+    end
+    if (clear_ends < 1) fail("clear pass did not report its end");
+    audit("after the clear pass");
+
+    // SWEEP
+    // Clusters 2 and 5 are swept, and cluster 7 is added half way and gets a pass of its own. U lines
+    // of swept clusters are reclaimed, with the reserved entry often missing and ways often busy.
+    policy = POLICY_DIRECTED;
+    held_lines = 0;
+    for (int i = 0; i < 48; i++) begin
+      set_a = SET_W'($urandom);
+      place_entry(set_a, 0, entry_of(FST_S, 8'b0010_0110));
+      place_entry(set_a, 1, entry_of(FST_S, 8'b0000_0100));
+      place_entry(set_a, 2, entry_of(FST_U, 8'b0010_0000));
+      place_entry(set_a, 3, entry_of(FST_U, 8'b0000_0010));
+      place_entry(set_a, 4, ERR_ENTRY_TB);
+      place_entry(set_a, 5, entry_of(FST_U, 8'b1000_0000));
+      if (i % 3 == 0) place_entry(set_a, 6, entry_of(FST_U, 8'b0000_0100));
+      sweep_sets.push_back(set_a);
+    end
+    foreach (model[s]) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (model[s].entry[w].state == FST_U && (model[s].entry[w].presence & 8'b1010_0100) != '0)
+          held_lines++;
+      end
+    end
+    reclaims0     = n_reclaims;
+    p_free_gap    = 12;
+    p_walk_busy   = 15;
+    p_victim_open = 20;
+    done_log.delete();
+    @(negedge clk);
+    walk_if.sweep_req = 8'b0010_0100;
+    t0 = cycle;
+    while (!(m_pass_active && m_pass_set > SET_W'(2048)) && cycle - t0 < 40000) @(negedge clk);
+    walk_if.sweep_req = 8'b1010_0100;
+    wait_pass_end("sweep", 150000);
+    drain();
+    if (done_log.size() != 2 || done_log[0] !== 8'b0010_0100 || done_log[1] !== 8'b1000_0000) begin
+      fail($sformatf("sweep_done masks %p, expected 24 then 80", done_log));
+    end
+    if (n_reclaims - reclaims0 != held_lines) begin
+      fail($sformatf("%0d reclaims for %0d U lines of swept clusters", n_reclaims - reclaims0,
+                     held_lines));
+    end
+    foreach (model[s]) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        m = model[s];
+        if (m.entry[w].state inside {FST_S, FST_U} && (m.entry[w].presence & 8'b1010_0100) != '0)
+          fail($sformatf("set %h way %0d keeps a swept presence bit", s, w));
+      end
+    end
+    foreach (sweep_sets[i]) begin
+      m = get_set(sweep_sets[i]);
+      if (m.entry[4].state != FST_ERR) fail("the sweep changed an ERR way");
+    end
+    audit("after the sweep");
+
+    // SWEEP BESIDE LOOKUPS
+    // Swept clusters stay requested, so nothing is swept again until the request falls.
+    policy            = POLICY_RANDOM;
+    walk_if.sweep_req = '0;
+    repeat (2) @(negedge clk);
+    walk_if.sweep_req = 8'b0100_0000;
+    walk_if.scrub_en  = 1'b1;
+    fork
+      begin
+        random_traffic(8000, 70, 20, 10);
+        idle_inputs();
+      end
+      wait_pass_end("sweep beside lookups", 60000);
+    join
+    walk_if.scrub_en  = 1'b0;
+    drain();
+    audit("after the sweep beside lookups");
+    walk_if.sweep_req = '0;
+    p_walk_busy       = 0;
+    p_victim_open     = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DIRECTED AND RANDOM SEQUENCES
   // ---------------------------------------------------------------------------
   initial begin
@@ -923,6 +1618,26 @@ module tb_filter_pipe;
       hot_set[i] = SET_W'($urandom) & ~SET_W'(3) | SET_W'(i % 3);
     end
     for (int i = 0; i < HOT_TAGS; i++) hot_tag[i] = TAG_W'($urandom);
+    walk_if.scrub_en       = 1'b0;
+    walk_if.scrub_period   = SCRUB_PERIOD_W'(36);
+    walk_if.clear_start    = 1'b0;
+    walk_if.sweep_req      = '0;
+    walk_trk_if.err_parked = 1'b0;
+    inject_if.filt_arm     = 1'b0;
+    inject_if.filt_any_set = 1'b0;
+    inject_if.filt_set     = '0;
+    inject_if.filt_way     = '0;
+    inject_if.filt_bit0    = '0;
+    inject_if.filt_bit1    = '0;
+    inject_if.filt_two     = 1'b0;
+    inj_request            = 1'b0;
+    inj_drop               = 1'b0;
+    grid_strict            = 1'b0;
+    grid_last              = 0;
+    p_free_gap             = 8;
+    p_victim_open          = 0;
+    p_walk_busy            = 0;
+    walk_reset();
     rst_n = 1'b0;
     idle_inputs();
     alloc_if.req   = '0;
@@ -1044,7 +1759,10 @@ module tb_filter_pipe;
     audit("after errors");
 
     // RANDOM TRAFFIC
+    // The scrubber runs at its shortest period through the random sections.
     policy = POLICY_RANDOM;
+    walk_if.scrub_period = SCRUB_PERIOD_W'(3);
+    walk_if.scrub_en     = 1'b1;
     random_traffic(RANDOM_CYCLES / 2, 80, 15, 20);
     drain();
     audit("after random traffic");
@@ -1074,6 +1792,8 @@ module tb_filter_pipe;
     drain();
     audit("at the end");
 
+    walk_sequences();
+
     // SUMMARY
     $display(
         "tb_filter_pipe: %0d lookups, %0d hits, %0d victims, %0d without victim, %0d re-issues",
@@ -1092,6 +1812,21 @@ module tb_filter_pipe;
         inits_completed != 3 || first_cycle_lookups != inits_completed) begin
       fail("a case was not reached often enough");
     end
+    $display("tb_filter_pipe: walker %0d rows, %0d writes, %0d CE, %0d UE, %0d PLRU, %0d lookups held",
+             n_walk_rows, n_walk_writes, n_scrub_ce, n_scrub_ue, n_scrub_plru, n_walk_stalls);
+    $display("tb_filter_pipe: interlock %0d walks after a lookup, %0d lookups after a walk",
+             n_walk_after_lookup, n_lookup_after_walk);
+    $display("tb_filter_pipe: %0d reclaims, %0d refused, %0d on busy ways, %0d presence clears, %0d ERR clears",
+             n_reclaims, n_reclaim_refused, n_reclaim_busy, n_sweep_cleared, n_err_cleared);
+    $display("tb_filter_pipe: %0d injections at F3, %0d by the walker, %0d grid intervals checked",
+             n_inject_f2, n_inject_walk, n_grid_checked);
+    if (n_walk_rows < 20000 || n_walk_writes < 100 || n_scrub_ce < 20 || n_scrub_ue < 10 ||
+        n_scrub_plru < 10 || n_walk_stalls < 50 || n_walk_after_lookup < 1 || n_lookup_after_walk < 1 ||
+        n_reclaims < 20 || n_reclaim_refused < 1 || n_reclaim_busy < 1 || n_sweep_cleared < 20 ||
+        n_err_cleared < 20 || n_inject_f2 < 3 || n_inject_walk < 2 || n_grid_checked < 1000 ||
+        inj_expected != 0 || reclaim_queue.size() != 0) begin
+      fail("a walker case was not reached often enough");
+    end
     if (errors == 0) begin
       $display("tb_filter_pipe: PASS");
     end else begin
@@ -1102,7 +1837,7 @@ module tb_filter_pipe;
 
   // WATCHDOG
   initial begin
-    #(10 * 400000);
+    #(10 * 1000000);
     $error("tb_filter_pipe: watchdog expired");
     $display("tb_filter_pipe: FAIL (watchdog)");
     $finish;
