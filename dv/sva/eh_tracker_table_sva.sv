@@ -29,7 +29,13 @@ module eh_tracker_table_sva
     input logic [    NUM_TRK-1:0][      TRK_W-1:0] succ,
     input logic [    NUM_TRK-1:0][LINE_ADDR_W-1:0] line,
     input logic                                    f2_valid,
-    input logic [      TRK_W-1:0]                  f2_trk
+    input logic [      TRK_W-1:0]                  f2_trk,
+    input logic                                    reclaim_open,
+    input logic [LINE_ADDR_W-1:0]                  reclaim_line,
+    input logic                                    rsv_valid,
+    input logic [      TRK_W-1:0]                  rsv_trk,
+    input logic [    NUM_TRK-1:0]                  reclaim,
+    input logic                                    victim_opening
 );
 
   default clocking cb @(posedge clk);
@@ -144,7 +150,8 @@ module eh_tracker_table_sva
   end
 
   internal_count :
-  assert property (count_ones(open & internal) + int'($past(victim_valid)) <= INTERNAL_TRK)
+  assert property (count_ones(open & internal) + int'($past(victim_valid)) + int'(rsv_valid) <=
+                   INTERNAL_TRK)
   else begin
     failures++;
     $error("internal_count");
@@ -155,7 +162,7 @@ module eh_tracker_table_sva
       open & internal
   ) + int'($past(
       victim_valid
-  )) < INTERNAL_TRK))
+  )) + int'(rsv_valid) < INTERNAL_TRK))
   else begin
     failures++;
     $error("int_free_count");
@@ -323,6 +330,12 @@ module eh_tracker_table_sva
           next_rank <= next_rank + 1;
         end
       end
+      if (reclaim_open) begin
+        rank[rsv_trk] <= lowest_rank(open & ~close, line, reclaim_line, rank, next_rank);
+        if (!alloc_fire) begin
+          next_rank <= next_rank + 1;
+        end
+      end
     end
   end
 
@@ -331,6 +344,29 @@ module eh_tracker_table_sva
   else begin
     failures++;
     $error("victim_entry_free");
+  end
+
+  // RECLAIMS
+  reclaim_limit :
+  assert property (count_ones(open & reclaim) + int'(rsv_valid) <= 2)
+  else begin
+    failures++;
+    $error("reclaim_limit");
+  end
+
+  reclaim_reserved :
+  assert property (reclaim_open |-> rsv_valid && !open[rsv_trk] && !victim_opening)
+  else begin
+    failures++;
+    $error("reclaim_reserved");
+  end
+
+  reservation_kept :
+  assert property (rsv_valid |-> !open[rsv_trk] && !(alloc_fire && alloc_trk == rsv_trk) &&
+                                 !(victim_entry_q && victim_entry_trk_q == rsv_trk))
+  else begin
+    failures++;
+    $error("reservation_kept");
   end
 
   for (genvar i = 0; i < NUM_TRK; i++) begin : g_order
@@ -399,5 +435,11 @@ bind eh_tracker_table eh_tracker_table_sva u_tracker_table_sva (
     .succ          (succ_q),
     .line          (entry_line),
     .f2_valid      (f2_valid_q),
-    .f2_trk        (f2_trk_q)
+    .f2_trk        (f2_trk_q),
+    .reclaim_open  (walk.open),
+    .reclaim_line  (walk.line),
+    .rsv_valid     (rsv_valid_q),
+    .rsv_trk       (rsv_trk_q),
+    .reclaim       (reclaim_q),
+    .victim_opening(victim_valid_q)
 );

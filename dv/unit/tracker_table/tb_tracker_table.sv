@@ -21,6 +21,7 @@ module tb_tracker_table;
   eh_reissue_if reissue_if ();
   eh_busy_if busy_if ();
   eh_trk_ctl_if ctl_if ();
+  eh_walk_trk_if walk_if ();
 
   eh_tracker_table u_dut (
       .clk    (clk),
@@ -28,7 +29,8 @@ module tb_tracker_table;
       .alloc  (alloc_if.tracker),
       .reissue(reissue_if.tracker),
       .busy   (busy_if.tracker),
-      .ctl    (ctl_if.tracker)
+      .ctl    (ctl_if.tracker),
+      .walk   (walk_if.tracker)
   );
 
   initial begin
@@ -66,6 +68,10 @@ module tb_tracker_table;
   int m_rr_last;
   bit m_offer;  // re-issue choice registered last cycle
   int m_offer_trk;
+  bit m_reclaim[NUM_TRK];
+  bit m_err_park[NUM_TRK];  // parked on an all-ERR set
+  bit m_rsv;  // an entry is reserved for the next reclaim
+  int m_rsv_trk;
 
   function automatic logic [LINE_ADDR_W-1:0] m_line(int i);
     return line_of(m_req[i].addr);
@@ -92,7 +98,18 @@ module tb_tracker_table;
   endfunction
 
   function automatic bit m_free(int i);
-    return !m_open[i] && !(m_pend && m_pend_trk == i);
+    return !m_open[i] && !(m_pend && m_pend_trk == i) && !(m_rsv && m_rsv_trk == i);
+  endfunction
+
+  function automatic int m_reclaims();
+    int n = int'(m_rsv);
+    for (int i = 0; i < NUM_TRK; i++) if (m_open[i] && m_reclaim[i]) n++;
+    return n;
+  endfunction
+
+  function automatic bit m_any_err_park();
+    for (int i = 0; i < NUM_TRK; i++) if (m_err_park[i]) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic int m_lowest_free();
@@ -110,7 +127,7 @@ module tb_tracker_table;
   endfunction
 
   function automatic bit m_int_free_valid();
-    return m_internal_held() + int'(m_pend) < INTERNAL_TRK;
+    return m_internal_held() + int'(m_pend) + int'(m_rsv) < INTERNAL_TRK;
   endfunction
 
   // the offer made last cycle, valid while its entry is still ready
@@ -142,7 +159,11 @@ module tb_tracker_table;
       m_woken[i]    = 0;
       m_rank[i]     = 0;
       m_req[i]      = '0;
+      m_reclaim[i]  = 0;
+      m_err_park[i] = 0;
     end
+    m_rsv         = 0;
+    m_rsv_trk     = 0;
     m_wake_event  = 0;
     m_wake_passed = 0;
     m_wake_last   = NUM_TRK - 1;
@@ -169,6 +190,11 @@ module tb_tracker_table;
   int p_alloc;  // percent
   int p_take;  // percent, F0 takes an offered re-issue
   int p_no_way;  // percent of lookups that go on without holding a way
+  int p_relook;  // per mille per cycle
+  int p_park_err;  // percent of parks on an all-ERR set
+  int p_reclaim;  // percent of cycles with a reserved entry that open a reclaim
+  int p_clear_end;  // per mille per cycle
+  bit sweeping;
 
   // filter pipeline stand-in
   bit p_f1_valid;
@@ -199,6 +225,13 @@ module tb_tracker_table;
   bit in_int_free;  // int_free_valid as the engine saw it in this F2 cycle
   bit in_f1_valid;
   logic [SET_W-1:0] in_f1_set;
+  bit in_relook[NUM_TRK];
+  bit in_park_err;
+  bit in_open;  // reclaim opens on the reserved entry
+  logic [LINE_ADDR_W-1:0] in_open_line;
+  bit in_clear_end;
+  bit in_walk_valid;
+  logic [SET_W-1:0] in_walk_set;
 
   // scenario counters, each must be reached
   int c_release;
@@ -223,6 +256,14 @@ module tb_tracker_table;
   int c_reissue_stall;
   int c_all_busy;
   int c_resets;
+  int c_relook;
+  int c_err_park;
+  int c_err_wake;
+  int c_reclaim;
+  int c_reclaim_chain;
+  int c_reclaim_limit;  // sweeping, reservation free, but two reclaims open
+  int c_rsv_drop;
+  int c_walk_busy;
 
   function automatic logic [SET_W-1:0] pool_set(int k);
     case (k)
@@ -329,6 +370,28 @@ module tb_tracker_table;
     end
     if (busy_if.f2_busy_ways !== m_busy)
       fail($sformatf("busy ways %b, model %b", busy_if.f2_busy_ways, m_busy));
+    if (walk_if.free_valid !== m_rsv) fail($sformatf("free_valid %b, model %b", walk_if.free_valid, m_rsv));
+    if (walk_if.victim_open !== m_pend)
+      fail($sformatf("victim_open %b, model %b", walk_if.victim_open, m_pend));
+    if (walk_if.err_parked !== m_any_err_park())
+      fail($sformatf("err_parked %b, model %b", walk_if.err_parked, m_any_err_park()));
+    if (m_reclaims() > 2) fail("more than two reclaim entries");
+  endtask
+
+  // outputs that follow this cycle's inputs
+  task automatic check_same_cycle();
+    logic [NUM_WAYS-1:0] want;
+    want = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (in_walk_valid && m_open[i] && !in_close[i] && m_holds[i] && set_of(m_line(i)) == in_walk_set)
+        want[m_way[i]] = 1;
+    end
+    if (want != '0) c_walk_busy++;
+    if (walk_if.busy_ways !== want) fail($sformatf("walk busy ways %b, model %b", walk_if.busy_ways, want));
+    if (ctl_if.reclaim_valid !== in_open ||
+        (in_open && (ctl_if.reclaim_trk !== TRK_W'(m_rsv_trk) || ctl_if.reclaim_line !== in_open_line)))
+      fail($sformatf("reclaim %b trk %0d line %h, model %b %0d %h", ctl_if.reclaim_valid,
+                     ctl_if.reclaim_trk, ctl_if.reclaim_line, in_open, m_rsv_trk, in_open_line));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -342,6 +405,11 @@ module tb_tracker_table;
     in_decided       = 0;
     in_park          = 0;
     in_victim        = 0;
+    in_park_err      = 0;
+    in_open          = 0;
+    in_clear_end     = sweeping ? 0 : ($urandom_range(999) < p_clear_end);
+    in_walk_valid    = $urandom_range(1) == 1;
+    in_walk_set      = pool_set($urandom_range(NUM_SETS_USED - 1));
     in_int_free      = m_int_free_valid();
     in_reissue_trk   = m_reissue_trk();
     in_reissue_valid = in_reissue_trk >= 0;
@@ -383,15 +451,17 @@ module tb_tracker_table;
         c_all_busy++;
         in_park     = 1;
         in_park_trk = t;
+        in_park_err = $urandom_range(99) < p_park_err;
       end else if (r < 50) begin
         in_decided     = 1;
         in_decided_trk = t;
         in_decided_way = random_free_way(m_busy);
         m_done[t]      = 1;
-      end else if (!m_int_free_valid()) begin
-        c_park_no_internal++;
+      end else if (!m_int_free_valid() || $urandom_range(99) < p_park_err / 4) begin
         in_park     = 1;
         in_park_trk = t;
+        in_park_err = m_int_free_valid() || $urandom_range(99) < p_park_err;
+        if (!in_park_err) c_park_no_internal++;
       end else begin
         logic [LINE_ADDR_W-1:0] cand[$];
         logic [LINE_ADDR_W-1:0] busy_cand[$];
@@ -421,6 +491,30 @@ module tb_tracker_table;
       end
     end
 
+    // RECLAIM
+    // The walker opens the reserved entry for a line that no entry holds, while it holds the set.
+    if (m_rsv && !m_pend && !in_victim_pending_line() && $urandom_range(99) < p_reclaim) begin
+      logic [LINE_ADDR_W-1:0] l;
+      l = make_line(pool_set($urandom_range(NUM_SETS_USED - 1)), $urandom_range(MAX_TAGS - 1));
+      if (victim_ok(l) && !set_locked(set_of(l)) && !(in_victim && set_of(in_victim_line) == set_of(l))) begin
+        in_open      = 1;
+        in_open_line = l;
+      end
+    end
+
+    // RELOOK
+    for (int i = 0; i < NUM_TRK; i++) begin
+      bit in_pipe;
+      in_pipe = (p_f1_valid && p_f1_trk == i) || (p_f2_valid && p_f2_trk == i);
+      in_relook[i] = m_open[i] && m_done[i] && !m_internal[i] && !in_close[i] && !in_pipe &&
+          !m_waiting(i) && !m_ready[i] && !m_parked[i] && !m_park_int[i] &&
+          !(in_reissue_valid && in_reissue_trk == i) && $urandom_range(999) < p_relook;
+      if (in_relook[i]) begin
+        c_relook++;
+        m_done[i] = 0;
+      end
+    end
+
     // F0 RE-ISSUE BEFORE ALLOCATION
     if (in_reissue_valid) begin
       in_take = !set_locked(set_of(m_line(in_reissue_trk))) && $urandom_range(99) < p_take;
@@ -434,7 +528,7 @@ module tb_tracker_table;
     end
     in_req = random_req(pick_line());
     alloc_if.f0_ready = !in_take && !set_locked(set_of(line_of(in_req.addr))) &&
-        $urandom_range(9) != 0;
+        !(in_open && set_of(in_open_line) == set_of(line_of(in_req.addr))) && $urandom_range(9) != 0;
 
     alloc_if.req = in_req;
     in_fire = alloc_if.valid && alloc_if.f0_ready;
@@ -453,8 +547,23 @@ module tb_tracker_table;
     ctl_if.victim_valid  = in_victim;
     ctl_if.victim_line   = in_victim_line;
     ctl_if.victim_way    = WAY_W'(in_decided_way);
+    ctl_if.park_err      = in_park_err;
     for (int i = 0; i < NUM_TRK; i++) ctl_if.close[i] = in_close[i];
+    for (int i = 0; i < NUM_TRK; i++) ctl_if.relook[i] = in_relook[i];
+    walk_if.set_valid    = in_walk_valid;
+    walk_if.set          = in_walk_set;
+    walk_if.sweeping     = sweeping;
+    walk_if.open         = in_open;
+    walk_if.line         = in_open ? in_open_line : LINE_ADDR_W'($urandom);
+    walk_if.clear_end    = in_clear_end;
+    #1;
+    check_same_cycle();
   endtask
+
+  // a reclaim never opens in the cycle a victim opens
+  function automatic bit in_victim_pending_line();
+    return m_pend;
+  endfunction
 
   task automatic drive_idle();
     alloc_if.valid       = 0;
@@ -472,6 +581,16 @@ module tb_tracker_table;
     ctl_if.victim_line   = '0;
     ctl_if.victim_way    = '0;
     ctl_if.close         = '0;
+    ctl_if.relook        = '0;
+    ctl_if.park_err      = 0;
+    walk_if.set_valid    = 0;
+    walk_if.set          = '0;
+    walk_if.sweeping     = 0;
+    walk_if.open         = 0;
+    walk_if.line         = '0;
+    walk_if.clear_end    = 0;
+    in_open              = 0;
+    in_walk_valid        = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -488,6 +607,16 @@ module tb_tracker_table;
     int                  opened_trk;
     bit                  holders_next    [NUM_TRK];
     logic [NUM_WAYS-1:0] busy_next;
+    bit                  rsv_take;
+    bit                  rsv_drop;
+    int                  rsv_new_trk;
+
+    // reclaim reservation, from the state at the start of the cycle
+    rsv_take    = sweeping && !m_rsv && !in_victim && m_int_free_valid() && m_reclaims() < 2;
+    rsv_drop    = m_rsv && !sweeping && !in_open;
+    rsv_new_trk = m_highest_free();
+    if (sweeping && !m_rsv && !in_victim && m_int_free_valid() && m_reclaims() >= 2) c_reclaim_limit++;
+    if (rsv_drop) c_rsv_drop++;
 
     // busy ways of the F1 set, closing entries excluded
     busy_next = '0;
@@ -498,7 +627,7 @@ module tb_tracker_table;
     end
 
     // only a lookup parked while int_free_valid was high waits on busy ways
-    way_park        = in_park && in_int_free;
+    way_park        = in_park && (in_int_free || in_park_err);
     release_all     = 0;
     wake_next       = 0;
     internal_closed = 0;
@@ -508,12 +637,16 @@ module tb_tracker_table;
         wake_next       = 1;
         internal_closed = 1;
       end
+      if (rsv_drop) begin
+        wake_next       = 1;
+        internal_closed = 1;
+      end
       prev_waiting[i] = m_waiting(i);
     end
 
     // A woken lookup that takes no internal entry in F2 hands its wake on.
     if (p_f2_valid && m_woken[p_f2_trk]) begin
-      if (!in_victim && !(in_park && !in_int_free)) begin
+      if (!in_victim && !(in_park && !in_park_err && !in_int_free)) begin
         wake_next = 1;
         c_wake_passed++;
       end
@@ -548,6 +681,8 @@ module tb_tracker_table;
         m_done[i]     = 0;
         m_park_int[i] = 0;
         m_woken[i]    = 0;
+        m_reclaim[i]  = 0;
+        m_err_park[i] = 0;
       end
     end
 
@@ -582,6 +717,52 @@ module tb_tracker_table;
     end
     opened      = m_pend;
     opened_trk  = m_pend_trk;
+
+    // reclaim opened on the reserved entry, in front of its line like a victim
+    if (in_open) begin
+      longint rank;
+      bit     found;
+      found = 0;
+      rank  = 0;
+      for (int j = 0; j < NUM_TRK; j++) begin
+        if (m_open[j] && m_line(j) == in_open_line && (!found || m_rank[j] < rank)) begin
+          rank  = m_rank[j];
+          found = 1;
+        end
+      end
+      if (found) begin
+        rank = rank - 1;
+        c_reclaim_chain++;
+      end else begin
+        rank = m_next_rank++;
+      end
+      c_reclaim++;
+      m_open[m_rsv_trk]     = 1;
+      m_internal[m_rsv_trk] = 1;
+      m_reclaim[m_rsv_trk]  = 1;
+      m_req[m_rsv_trk]      = '0;
+      m_req[m_rsv_trk].op   = TOP_RECLAIM;
+      m_req[m_rsv_trk].addr = {in_open_line, OFFSET_W'(0)};
+      m_rank[m_rsv_trk]     = rank;
+      m_done[m_rsv_trk]     = 1;
+      m_holds[m_rsv_trk]    = 0;
+      m_parked[m_rsv_trk]   = 0;
+      m_ready[m_rsv_trk]    = 0;
+      m_watch[m_rsv_trk]    = 0;
+      m_park_int[m_rsv_trk] = 0;
+      m_woken[m_rsv_trk]    = 0;
+      m_err_park[m_rsv_trk] = 0;
+      opened                = 1;
+      opened_trk            = m_rsv_trk;
+      m_rsv                 = 0;
+    end
+    if (rsv_take) begin
+      m_rsv     = 1;
+      m_rsv_trk = rsv_new_trk;
+    end else if (rsv_drop) begin
+      m_rsv = 0;
+    end
+
     m_pend      = in_victim;
     m_pend_trk  = in_victim_trk;
     m_pend_line = in_victim_line;
@@ -607,23 +788,36 @@ module tb_tracker_table;
 
     // parking and its release
     if (in_park) begin
-      if (way_park) m_parked[in_park_trk] = 1;
-      else m_park_int[in_park_trk] = 1;
+      if (way_park) begin
+        m_parked[in_park_trk]   = 1;
+        m_err_park[in_park_trk] = in_park_err;
+        if (in_park_err) c_err_park++;
+      end else begin
+        m_park_int[in_park_trk] = 1;
+      end
       c_park++;
     end
     for (int i = 0; i < NUM_TRK; i++) begin
       if (release_all) begin
         if (m_parked[i]) begin
-          m_parked[i] = 0;
-          m_ready[i]  = 1;
+          m_parked[i]   = 0;
+          m_ready[i]    = 1;
+          m_err_park[i] = 0;
           c_park_release++;
         end
         m_watch[i] = 0;
-      end else if (way_park && m_holders[i] && m_open[i]) begin
-        m_watch[i] = 1;
+      end else begin
+        if (in_clear_end && m_parked[i] && m_err_park[i]) begin
+          m_parked[i]   = 0;
+          m_ready[i]    = 1;
+          m_err_park[i] = 0;
+          c_err_wake++;
+        end
+        if (way_park && m_holders[i] && m_open[i]) m_watch[i] = 1;
       end
     end
 
+    for (int i = 0; i < NUM_TRK; i++) if (in_relook[i]) m_ready[i] = 1;
     if (in_take) m_ready[in_take_trk] = 0;
 
     // chain changes
@@ -648,6 +842,7 @@ module tb_tracker_table;
         m_parked[i]   = 0;
         m_park_int[i] = 0;
         m_woken[i]    = 0;
+        m_err_park[i] = 0;
       end
     end
     m_wake_passed = wake_next && !internal_closed;
@@ -738,6 +933,10 @@ module tb_tracker_table;
     p_take      = take_pct;
     allocs_on   = (p != PH_DRAIN);
     p_no_way    = (p == PH_HOT_SET) ? 5 : 20;
+    p_relook    = 3;
+    p_park_err  = 20;
+    p_reclaim   = 30;
+    p_clear_end = 4;
   endtask
 
   task automatic drain();
@@ -767,6 +966,7 @@ module tb_tracker_table;
     m_reset();
     pipeline_reset();
     alloc_if.init_done = 1;
+    sweeping = 0;
     set_phase(PH_WIDE, 60, 40, 80);
 
     apply_reset(4);
@@ -794,6 +994,21 @@ module tb_tracker_table;
     set_phase(PH_WIDE, 70, 40, 80);
     p_int_close = 8;
     run_cycles(3000);
+
+    // SWEEP RECLAIMS BESIDE VICTIMS
+    // The sweep starts and stops, so the reservation is taken, used and dropped.
+    for (int k = 0; k < 6; k++) begin
+      set_phase(k % 2 == 0 ? PH_WIDE : PH_HOT_SET, 60, 40, 80);
+      sweeping = 1;
+      p_reclaim = (k < 3) ? 60 : 10;
+      run_cycles(600);
+      sweeping = 0;
+      run_cycles(200);
+    end
+    sweeping = 1;
+    set_phase(PH_WIDE, 60, 40, 80);
+    run_cycles(2000);
+    sweeping = 0;
 
     // RESET IN MID-TRAFFIC
     set_phase(PH_HOT_SET, 70, 30, 70);
@@ -832,6 +1047,14 @@ module tb_tracker_table;
     require(c_int_full, "internal entries exhausted");
     require(c_reissue_stall, "re-issue held by F0");
     require(c_resets, "reset in mid-traffic");
+    require(c_relook, "tracker queued for a second lookup");
+    require(c_err_park, "lookup parked on an all-ERR set");
+    require(c_err_wake, "all-ERR lookup woken by the end of a clear pass");
+    require(c_reclaim, "reclaim opened");
+    require(c_reclaim_chain, "reclaim in front of a waiting chain");
+    require(c_reclaim_limit, "reservation held back by two open reclaims");
+    require(c_rsv_drop, "reservation dropped when the sweep ends");
+    require(c_walk_busy, "busy ways of a walked set");
 
     if (u_dut.u_tracker_table_sva.failures != 0) begin
       fail($sformatf(
@@ -841,6 +1064,9 @@ module tb_tracker_table;
     $display(
         "tb_tracker_table: %0d cycles, %0d checks, releases %0d, victims %0d (%0d on chains), parks %0d (%0d all busy)",
         cycle, checks, c_release, c_victim, c_victim_chain, c_park, c_all_busy);
+    $display(
+        "tb_tracker_table: %0d relooks, %0d ERR parks (%0d woken by a clear), %0d reclaims (%0d on chains), %0d held at two, %0d drops",
+        c_relook, c_err_park, c_err_wake, c_reclaim, c_reclaim_chain, c_reclaim_limit, c_rsv_drop);
     if (errors == 0) begin
       $display("tb_tracker_table: PASS");
     end else begin
