@@ -7,5 +7,7 @@ dv/tb/eh_tb_pkg.sv
 dv/tb/eh_tb_cluster_pkg.sv
 dv/tb/eh_tb_axi_pkg.sv
 dv/tb/eh_tb_env_pkg.sv
+dv/tb/eh_tb_walk_pkg.sv
+dv/tb/eh_tb_walk_probe.sv
 dv/tb/eh_tb_test_pkg.sv
 dv/tb/tb_eh.sv
