@@ -30,9 +30,11 @@ Unit                  Module                       Directory     Job
 Request ingress       ``eh_req_ingress``           ingress       Agent queues, age order, tracker offers,
                                                                  retries, protocol credit grants, REQ credits
 Tracker table         ``eh_tracker_table``         tracker       32 entries, line CAM, same-line chains, busy
-                                                                 ways, parking, victim entries, re-issue
+                                                                 ways, parking, victim and reclaim entries,
+                                                                 re-issue
 Filter pipeline       ``eh_filter_pipe``           filter        Banked SECDED arrays, F0 to F3, PLRU, victim
-                                                                 choice, initialization
+                                                                 choice, initialization, walker (scrub, clear,
+                                                                 sweep), injection
 Protocol engine       ``eh_protocol_engine``       engine        F2 decision table, flow state per tracker,
                                                                  snoop, message and memory posts
 Snoop unit            ``eh_snoop_unit``            snoop         Per-cluster snoop queues and SNP credits,
@@ -69,6 +71,8 @@ Interface           Between                                      Carries
 ``eh_io_if``        bridge, ingress and engine                   Line requests, allocations, per-tracker events
 ``eh_lb_wr_if``     memory, router lanes, bridge to line buffer  Beat writes into slots
 ``eh_lb_rd_if``     router, memory, bridge to line buffer        Beat reads, data two cycles after the grant
+``eh_walk_trk_if``  filter walker, tracker table                 Busy ways of the walked set, reclaim opens,
+                                                                 clear-pass wakes, ERR parking
 ``eh_err_if``       filter, line buffer, memory to error mgr     Error events
 ``eh_csr_if``       error manager, registers                     Records, status, enables, clears
 ==================  ===========================================  ==============================================
@@ -147,7 +151,45 @@ Bank and set rules:
   bank, and an F0 read of that bank waits a cycle. Reads and writes of different banks go together.
 - The set interlock keeps a read of a set in F0 while an earlier read of the same set is in F1, F2 or F3.
   There is no forwarding, so back-to-back lookups of one set are four cycles apart.
-- The interlock is to cover scrub and sweep reads in both directions as well. Neither is built yet.
+- The interlock covers walk reads in both directions. A lookup of a set stays in F0 while a walk row of
+  that set is between its read and its write, and a walk read waits while a lookup of the set is in F1 to
+  F3 or another walk row of the set is in flight.
+
+Walker
+------
+
+``eh_filter_walk`` sits beside the lookup pipeline and shares the banks with it. It serves three kinds of
+rows: scrub rows on the scrub grid, and the rows of a clear pass or a sweep pass, which walk the sets in
+order. It has its own decoder and write encoders, so no lookup stage is lent to it.
+
+=====  ======================================================================================
+Stage  Work
+=====  ======================================================================================
+W0     Choice among the due scrub rows (one per bank) and the pass row, read enable
+W1     SRAM read. The set goes to the tracker table for its busy ways
+W2     Macro outputs and busy ways registered. Decode of 8 ways, corrections, ERR and clear
+       writes, presence clearing, reclaim choice, injection
+W3     Write of the changed ways and PLRU word, with new check bits. A reclaim opens here
+=====  ======================================================================================
+
+- A walk read goes only in a cycle in which F0 does not read its bank and F3 does not write it. F0's
+  choice arrives late in the cycle, so it only masks the walker's choice at the end, and every other
+  input of the choice is registered.
+- W1 cannot stall, so a read starts only when its row will find W2 free. W2 holds while a W3 write waits
+  for its bank. Rows without writes go two in three cycles, which is four rows in six cycles against a
+  shortest scrub period of 8.
+- A W3 write waits while F3 writes its bank, and a write with a reclaim also while a victim opens, because
+  the table enters one internal entry in the CAM a cycle. While a write waits, F0 reads nothing from its
+  bank, so it waits at most three cycles.
+- A walk read that has waited 16 cycles claims its bank in the same way. Without the claim, lookups of one
+  set every four cycles, or of one bank in every cycle, would starve it.
+- The grid counts a due row per bank every period into a small counter, so late rows do not move the
+  grid. SCRUB_ROW pulses when every bank has read one more row, and SCRUB_PASS when that count wraps.
+- A pass reads one set at a time and moves to the next set only when its row is done. A sweep row that
+  needs a second reclaim, a reclaim of a busy way, or a reclaim while no entry is reserved is read again.
+  After a refusal for want of an entry, the pass waits until the table reserves one again.
+- Injection is decided in F2 or W2, and the chosen word is flipped after the encoder in F3 or W3. The arm
+  is held as taken from then until the registers drop it, so one arm flips one word.
 
 Tracker table
 -------------
@@ -156,7 +198,7 @@ The table holds 32 entries. Each entry keeps the request record, open and waitin
 pointer, the way it holds busy, and parking state.
 
 - Agent requests hold at most 28 entries. The other 4 are kept for home-internal transactions. Victims may
-  use all four, and reclaims (not built yet) at most two.
+  use all four, and reclaims at most two.
 - The ingress is offered the lowest free entry and a victim gets the highest, so the two never meet.
 - At allocation the line is compared with every open entry that has no successor. A match makes the new
   entry that one's successor, and it waits. Closing an entry releases its successor into the re-issue
@@ -178,6 +220,15 @@ pointer, the way it holds busy, and parking state.
   never left unused while lookups wait for it.
 - Re-issues are chosen round-robin into an offer register, a cycle after the entry becomes ready. An
   offer that can enter F0 wins it over a new allocation, and an offer that cannot is held until F0 takes it.
+- A relook pulse from the engine queues a tracker for a second lookup after its broadcast, as a released
+  waiter is queued.
+- A lookup parked on an all-ERR set waits for a busy way of its set like any way park, and never for an
+  internal entry. Every such lookup is also re-issued when a clear pass ends.
+- While a sweep runs, the table keeps one internal entry reserved for the next reclaim. It is taken as a
+  victim's entry is, in a cycle without a victim, and counts as internal from then on. The walker opens it
+  in the W3 write of the reclaimed set, which puts the reclaim in the CAM ahead of the undecided head of its
+  line, as for a victim. Open reclaims and the reservation are at most two. The reservation is dropped when
+  the sweep ends.
 
 Request ingress
 ---------------
@@ -287,7 +338,8 @@ cycle after the engine reports its data.
 Errors and registers
 --------------------
 
-The filter reports correctable and uncorrectable way errors and PLRU parity errors. The line buffer
+The filter reports correctable and uncorrectable way errors and PLRU parity errors, those of lookups and
+those of walk rows apart. The line buffer
 reports uncorrectable errors and the memory interface poisoned beats. The error manager keeps one record
 per kind and the interrupt status. The register block is an APB4 slave without wait states.
 
@@ -347,8 +399,7 @@ Not built yet
 -------------
 
 - The far-atomics unit. Atomics are answered with an error.
-- ERR-way broadcast recovery, software clearing of ERR ways, the scrubber, agent timers, fencing, the sweep
-  and re-admission.
+- ERR-way broadcast recovery, agent timers, fencing and re-admission.
 - I/O shapes other than whole-line INCR bursts, partial writes merged with snooped data, and masked memory
   writes.
 - Error injection and event counters in the registers.

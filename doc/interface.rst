@@ -774,8 +774,12 @@ Rules for the corner cases:
   IRQ_STATUS.UE. It goes on once software has cleared the ERR ways or a way of the set frees.
 - A WriteBack that misses in a set with an ERR way writes data that is still valid, and releases no ERR
   way.
-- Software clears the ERR ways after a flush of every cluster's cache, through a register in the range
-  kept for it.
+- Software clears the ERR ways after a flush of every cluster's cache, by writing ERR_WAY_CLEAR.START.
+  A clear pass then reads every set in order, inside the set interlock, and writes each ERR way as I.
+  ERR_WAY_STATUS.BUSY reads 1 from the write until the pass ends. A START written during a pass starts
+  another pass after it.
+- ERR_WAY_STATUS.PARKED reads 1 while a lookup waits on a set whose ways not busy are all ERR. Such a
+  lookup is looked up again when a tracker of its set closes or when a clear pass ends.
 
 Not built yet. A miss in a set with an ERR way is served as a normal miss, without the broadcast.
 
@@ -815,14 +819,23 @@ Not built yet. There is no timer, fencing or isolation. A hung cluster holds the
 Sweep and re-admission
 ~~~~~~~~~~~~~~~~~~~~~~
 
-After fencing, the filter is walked in banks that no lookup uses in that cycle. F's presence bits are
-cleared, and each line F held in U gets a reclaim transaction that writes poison to memory, logs the line
-and sets the entry to I. Reclaims use at most two of the four internal trackers, and a sweep read that
-finds none is repeated later. The sweep is not part of the 2,000-cycle bound. Software re-admits F after
-the sweep. F's caches must be empty by then, and the home then returns F's full link credits as after
-reset.
+After fencing, the filter is swept for F. A sweep pass reads every set in order, in cycles in which no
+lookup uses the set's bank, and stays inside the set interlock like the scrubber.
 
-Not built yet.
+- F's presence bits are cleared. An S entry left without presence becomes I.
+- Each line F held in U gets a reclaim transaction. Its entry is written I in the cycle the reclaim opens on
+  an internal tracker and enters the line CAM, so a later request of the line waits for the reclaim. The
+  reclaim writes poison to memory, logs the line and closes.
+- ERR ways are left alone.
+- Reclaims use at most two of the four internal trackers. A set is read again later when its reclaim finds
+  no tracker, when the U way is held by an open tracker, or when the set holds a second such line. Lookups
+  are never held for it.
+- A cluster fenced while a pass runs gets a whole pass of its own after it. FENCE_STATUS.SWEEP_BUSY reads
+  1 while a pass runs or waits, and a cluster's SWEPT bit is set once a whole pass has run for it.
+
+A pass reads at most one set every three cycles, so it takes at least 12,288 cycles, plus the time its
+reclaims wait for trackers. The sweep is not part of the 2,000-cycle bound. Software re-admits F after the
+sweep. F's caches must be empty by then, and the home then returns F's full link credits as after reset.
 
 Poison
 ~~~~~~
@@ -837,12 +850,37 @@ Poison
 Scrubber
 ~~~~~~~~
 
-A background scrubber reads one row per bank every 36 cycles (a register), in banks that no lookup uses in
-that cycle, so a pass over the filter takes 36,864 cycles. It corrects single-bit errors in place and
-writes uncorrectable ways as ERR, with the records and interrupts above. It takes a lookup slot only for a
-write.
+A background scrubber reads the filter one row of one bank at a time, with its own decoder. While
+SCRUB_CTRL.EN is 1, a row of every bank falls due every SCRUB_PERIOD cycles (reset 36, values below 8 act
+as 8), counted from the end of the initialization. A pass over the 1,024 rows therefore takes 1,024
+periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes completed.
 
-Not built yet.
+- A row is read in a cycle in which no lookup reads or writes its bank. A row that cannot go at its due
+  time goes in the next free cycle, and the rows after it keep their due times.
+- A single-bit error is corrected and the way written back. A double-bit error writes the way as ERR, and a
+  PLRU parity error resets the set's PLRU bits. Each is counted in the same record as a lookup's error
+  and sets the same interrupt, one event of each kind per row, naming the lowest way.
+- A scrub read of a set holds every lookup of that set out of F0 until its write, and it does not start
+  while a lookup of the set is in F1 to F3.
+- A write takes its bank for one cycle, which is the only lookup slot the scrubber takes in normal
+  operation. A write that waits for its bank, and a read that has waited 16 cycles, keep lookups out of
+  that bank until they go, so a set or bank that lookups use in every cycle cannot starve the scrubber.
+
+Filter error injection
+~~~~~~~~~~~~~~~~~~~~~~
+
+Software flips one or two bits of a chosen way's stored 32-bit word (INJ_FILT_TARGET, INJ_FILT_BITS) at
+the next write of a chosen set, or of any set with ANY_SET, after setting INJ_CTRL.FILT_ARM. Bits 23:0
+of the word are the entry, 29:24 the check bits and 31:30 are spare.
+
+- The write is a lookup's write of the set's ways, or a scrub, clear or sweep write of the set. A write of
+  the PLRU bits alone does not count.
+- With ANY_SET, a lookup's write goes first. A scrub, clear or sweep write takes the arm only in a cycle
+  in which no lookup is in F2.
+- If that write leaves the chosen way unchanged, the way is written with its current entry.
+- FILT_ARM reads 1 until the flipped word has been written, then the arm falls.
+- One flipped bit in the entry or check bits is a correctable error at the next read of the way, two are
+  an uncorrectable one. A flipped spare bit is never reported.
 
 Reset
 -----
@@ -861,6 +899,8 @@ in 1,024 cycles.
   access phase in cycle 2. STATUS.INIT_DONE reads 0 until the initialization is over.
 - After reset every line misses in the filter, every error record and interrupt is clear, and every
   register has its reset value.
+- The scrubber starts when the initialization ends, and its first rows fall due one scrub period later.
+  A clear pass or sweep requested by then starts at the same time.
 - A reset in mid-traffic discards every transaction without a response. The clusters, the I/O masters and
   the memory must be reset with the home, and the clusters must come out of it with empty caches. A memory
   write that had all its beats accepted may or may not have been done.
