@@ -43,6 +43,7 @@ rtl/engine/eh_pe_flow.sv
 rtl/engine/eh_pe_issue.sv
 rtl/common/eh_rr_arb.sv
 rtl/engine/eh_pe_tracker.sv
+rtl/engine/eh_pe_timer.sv
 rtl/engine/eh_protocol_engine.sv
 rtl/snoop/eh_snoop_unit.sv
 rtl/snoop/eh_snp_collect.sv

@@ -5,13 +5,17 @@ module eh_pe_decide
 #(
     parameter int unsigned NUM_CLUSTERS = 8
 ) (
-    input logic                     f2_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // ERR ways matter only to the broadcast recovery, which is not built yet
-    input f2_lookup_t               lk,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [NUM_TRK-1:0] waiting,
-    input logic                     int_free_valid,
+    input logic                          f2_valid,
+    input f2_lookup_t                    lk,
+    input logic       [     NUM_TRK-1:0] waiting,
+    input logic                          int_free_valid,
+
+    // REGISTERED STATE
+    input logic       [     NUM_TRK-1:0] second,      // the tracker's broadcast is answered
+    input logic       [     NUM_TRK-1:0] held,        // a broadcast answer said held
+    input logic       [     NUM_TRK-1:0] line_in,     // dirty data of the broadcast is in the slot
+    input logic       [MAX_CLUSTERS-1:0] fenced,
+    input logic                          fenced_err,  // a cluster was fenced since the last ERR clear
 
     // FILTER UPDATE
     output f2_outcome_e               outcome,
@@ -23,6 +27,7 @@ module eh_pe_decide
     // TRACKER TABLE
     output logic                   decided_valid,
     output logic                   park_valid,
+    output logic                   park_err,
     output logic                   victim_valid,
     output logic [LINE_ADDR_W-1:0] victim_line,
 
@@ -44,31 +49,79 @@ module eh_pe_decide
     return ACK_CNT_W'(sum);
   endfunction
 
+  function automatic logic [WAY_W-1:0] lowest_way(input logic [NUM_WAYS-1:0] ways);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (ways[w]) begin
+        way = WAY_W'(w);
+      end
+    end
+    return way;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // LOOKUP
   // ---------------------------------------------------------------------------
   logic [ LINE_ADDR_W-1:0] line;
   logic [MAX_CLUSTERS-1:0] req_bit;
+  logic [MAX_CLUSTERS-1:0] live_clusters;
   logic                    hit;
-  logic                    is_shared;
   logic                    is_unique;
   logic [MAX_CLUSTERS-1:0] presence;
   logic [MAX_CLUSTERS-1:0] others;
   logic                    owned_elsewhere;
   logic                    req_present;
+  logic                    lost;
+  logic                    req_fenced;
 
   assign line = line_of(lk.req.addr);
   assign req_bit = (lk.req.agent < AGENT_W'(NUM_CLUSTERS)) ? MAX_CLUSTERS'(1) << lk.req.agent[2:0] : '0;
+  assign live_clusters = CLUSTER_MASK & ~fenced;
 
   // Only S and U ways count as hits, so an ERR way whose tag matches is never taken as the entry.
-  assign is_shared = lk.hit && (lk.hit_entry.state == FST_S);
-  assign is_unique = lk.hit && (lk.hit_entry.state == FST_U);
-  assign hit = is_shared || is_unique;
-  assign presence = hit ? (lk.hit_entry.presence & CLUSTER_MASK) : '0;
+  // A U line of a fenced owner is lost and is no longer owned by anybody.
+  assign hit = lk.hit && ((lk.hit_entry.state == FST_S) || (lk.hit_entry.state == FST_U));
+  assign lost = hit && (lk.hit_entry.state == FST_U) && ((lk.hit_entry.presence & fenced & CLUSTER_MASK) != '0);
+  assign is_unique = hit && (lk.hit_entry.state == FST_U) && !lost;
+  assign presence = hit ? (lk.hit_entry.presence & live_clusters) : '0;
+  assign req_fenced = (req_bit & fenced) != '0;
 
   assign others = presence & ~req_bit;
   assign owned_elsewhere = is_unique && (others != '0);
   assign req_present = (presence & req_bit) != '0;
+
+  // ---------------------------------------------------------------------------
+  // ERR WAYS
+  // ---------------------------------------------------------------------------
+  // The last ERR way of a set is kept until software clears it, so that every miss in the set goes on
+  // broadcasting. Lines held by clusters whose entries were lost stay found that way however many ERR
+  // ways have been taken for other lines.
+  logic             err_set;
+  logic             err_spare;
+  logic [WAY_W-1:0] err_way;
+  logic             second_pass;
+  logic             held_any;
+  logic             data_in;
+  logic             bcast_op;
+  logic             bcast;
+  logic             poison_miss;
+
+  assign err_set     = lk.err_ways != '0;
+  assign err_spare   = (lk.err_ways & (lk.err_ways - NUM_WAYS'(1))) != '0;
+  assign err_way     = lowest_way(lk.err_ways);
+  assign second_pass = second[lk.trk];
+  assign held_any    = held[lk.trk];
+  assign data_in     = line_in[lk.trk];
+
+  assign bcast_op = (lk.req.op == TOP_READ_SHARED) || (lk.req.op == TOP_READ_UNIQUE) ||
+                    (lk.req.op == TOP_CLEAN_UNIQUE) || (lk.req.op == TOP_ATOMIC) ||
+                    (lk.req.op == TOP_IO_READ) || (lk.req.op == TOP_IO_WRITE);
+  assign bcast = bcast_op && !hit && err_set && !second_pass && !req_fenced;
+
+  // A whole-line I/O write replaces whatever the lost line held, so only the other requests are poisoned.
+  assign poison_miss = second_pass && !hit && err_set && fenced_err && !held_any &&
+                       !((lk.req.op == TOP_IO_WRITE) && lk.req.io_full);
 
   // ---------------------------------------------------------------------------
   // WAY CHOICE
@@ -77,23 +130,31 @@ module eh_pe_decide
   logic need_way;
   logic use_free;
   logic use_victim;
+  logic use_err;
+  logic free_err;
   logic cancel;
   logic park;
   logic proceed;
 
   assign read_type = (lk.req.op == TOP_READ_SHARED) || (lk.req.op == TOP_READ_UNIQUE) ||
                      (lk.req.op == TOP_CLEAN_UNIQUE);
-  assign need_way = read_type && !hit;
-  assign use_free = need_way && lk.free_valid;
-  assign use_victim = need_way && !lk.free_valid && lk.victim_valid && int_free_valid;
+  assign need_way = read_type && !hit && !bcast && !req_fenced;
+
+  // A held answer puts the line into an ERR way. Without one an ERR way is taken only when nothing else is left.
+  assign use_err = need_way && err_spare && (held_any && second_pass || !lk.free_valid && !(lk.victim_valid && int_free_valid));
+  assign use_free = need_way && !use_err && lk.free_valid;
+  assign use_victim = need_way && !use_err && !lk.free_valid && lk.victim_valid && int_free_valid;
+  assign free_err = !read_type && !hit && second_pass && held_any && err_spare && !req_fenced;
 
   assign cancel = waiting[lk.trk];
-  assign park = !cancel && need_way && !use_free && !use_victim;
+  assign park = !cancel && need_way && !use_free && !use_victim && !use_err;
   assign proceed = f2_valid && !cancel && !park;
 
   always_comb begin
-    if (hit) begin
+    if (hit || lost) begin
       wr_way = lk.hit_way;
+    end else if (use_err || free_err) begin
+      wr_way = err_way;
     end else if (use_free) begin
       wr_way = lk.free_way;
     end else begin
@@ -213,6 +274,64 @@ module eh_pe_decide
       default: begin
       end
     endcase
+
+    // SNOOPS THAT CAN LOSE THE LINE
+    launch.snp_owner = is_unique && launch.snp && !launch.fwd && (launch.snp_op != SNP_INV);
+    launch.wb_lost = (lk.req.op == TOP_WRITE_BACK) && ((is_unique && req_present) || (!hit && err_set));
+
+    // ERR WAYS AND LOST LINES
+    if (second_pass && data_in) begin
+      launch.mem_rd = 1'b0;
+      if (launch.dn_on_data) begin
+        launch.dn_on_data = 1'b0;
+        launch.dn_now     = 1'b1;
+      end
+    end
+
+    if ((lost && !((lk.req.op == TOP_IO_WRITE) && lk.req.io_full)) || poison_miss) begin
+      launch.lost = 1'b1;
+      if (read_type) begin
+        launch.mem_rd     = 1'b0;
+        launch.dn_on_data = 1'b0;
+        launch.dn_now     = 1'b1;
+        launch.dn_kind    = DN_COMP_DATA;
+      end
+    end
+
+    if (free_err) begin
+      write_entry       = 1'b1;
+      wr_entry.state    = FST_I;
+      wr_entry.presence = '0;
+    end
+
+    if (bcast) begin
+      write_entry        = 1'b0;
+      launch             = '0;
+      launch.flow        = lk.req.op;
+      launch.bcast       = 1'b1;
+      launch.dn_kind     = DN_COMP;
+      launch.dn_state    = CST_I;
+      launch.snp_op      = ((lk.req.op == TOP_IO_WRITE) && lk.req.io_full) ? SNP_INV : SNP_UNIQUE;
+      launch.snp_targets = live_clusters &
+          (((lk.req.op == TOP_CLEAN_UNIQUE) || (lk.req.op == TOP_ATOMIC)) ? '1 : ~req_bit);
+      launch.snp         = launch.snp_targets != '0;
+    end
+
+    // A fenced requester is answered nothing, its lookup only settles the filter and the memory.
+    if (req_fenced) begin
+      write_entry     = hit && (lost || (lk.req.op == TOP_WRITE_BACK) || (lk.req.op == TOP_EVICT));
+      launch          = '0;
+      launch.flow     = lk.req.op;
+      launch.dn_kind  = DN_COMP;
+      launch.dn_state = CST_I;
+      launch.lost     = lost || ((lk.req.op == TOP_WRITE_BACK) && !hit && err_set);
+    end
+
+    if (lost && (!read_type || req_fenced)) begin
+      wr_entry.state    = FST_I;
+      wr_entry.presence = '0;
+      write_entry       = 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -220,7 +339,7 @@ module eh_pe_decide
   // ---------------------------------------------------------------------------
   logic [MAX_CLUSTERS-1:0] victim_presence;
 
-  assign victim_presence = lk.victim_entry.presence & CLUSTER_MASK;
+  assign victim_presence = lk.victim_entry.presence & live_clusters;
   assign victim_line     = {lk.victim_entry.tag, set_of(line)};
 
   always_comb begin
@@ -231,6 +350,8 @@ module eh_pe_decide
     victim_launch.snp         = victim_presence != '0;
     victim_launch.snp_op      = (lk.victim_entry.state == FST_U) ? SNP_UNIQUE : SNP_INV;
     victim_launch.snp_targets = victim_presence;
+    victim_launch.snp_owner   = lk.victim_entry.state == FST_U;
+    victim_launch.lost        = (lk.victim_entry.state == FST_U) && ((lk.victim_entry.presence & fenced) != '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -247,11 +368,12 @@ module eh_pe_decide
   end
 
   assign wr_valid      = proceed && write_entry;
-  assign decided_valid = proceed && (hit || use_free || use_victim);
+  assign decided_valid = proceed && (hit || use_free || use_victim || use_err);
   assign plru_valid    = decided_valid && (read_type || (lk.req.op == TOP_IO_READ));
   assign park_valid    = f2_valid && park;
+  assign park_err      = park_valid && err_set && !lk.free_valid && !lk.victim_valid;
   assign victim_valid  = proceed && use_victim;
-  assign mem_rd_valid  = proceed && launch.mem_rd;
+  assign mem_rd_valid  = proceed && launch.mem_rd && !launch.lost;
   assign launch_valid  = proceed;
 
 endmodule

@@ -2,7 +2,9 @@
 module eh_pe_flow
   import eh_pkg::*;
   import eh_pe_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CLUSTERS = 8
+) (
     input logic clk,
     input logic rst_n,
 
@@ -13,8 +15,16 @@ module eh_pe_flow
     input logic                   victim_valid,
     input logic       [TRK_W-1:0] victim_trk,
     input pe_launch_t             victim_launch,
+    input logic                   reclaim_valid,
+    input logic       [TRK_W-1:0] reclaim_trk,
     input logic                   alloc_fire,
     input logic       [TRK_W-1:0] alloc_trk,
+    input trk_req_t   [NUM_TRK-1:0] entry,
+
+    // FENCING
+    input logic [MAX_CLUSTERS-1:0] fenced,
+    input logic [     NUM_TRK-1:0] proxy,
+    input logic                    tick,
 
     // EVENTS
           eh_upev_if.sink               up,
@@ -34,6 +44,8 @@ module eh_pe_flow
     input logic [NUM_TRK-1:0] dn_grant_main,
     input logic [NUM_TRK-1:0] rd_grant,
     input logic [NUM_TRK-1:0] wr_grant,
+    input logic [NUM_TRK-1:0] lost_grant,
+    input logic [NUM_TRK-1:0] timeout_grant,
 
     // POSTS
     output logic         [NUM_TRK-1:0]                   snp_req,
@@ -47,7 +59,17 @@ module eh_pe_flow
     output logic         [NUM_TRK-1:0]                   rd_req,
     output logic         [NUM_TRK-1:0]                   wr_req,
     output logic         [NUM_TRK-1:0]                   wr_masked,
+    output logic         [NUM_TRK-1:0]                   wr_poison,
+    output logic         [NUM_TRK-1:0][       BEATS-1:0] dn_poison,
     output logic         [NUM_TRK-1:0]                   close,
+
+    // RECOVERY
+    output logic [NUM_TRK-1:0] relook,
+    output logic [NUM_TRK-1:0] second,
+    output logic [NUM_TRK-1:0] held,
+    output logic [NUM_TRK-1:0] line_in,
+    output logic [NUM_TRK-1:0] lost_req,
+    output logic [NUM_TRK-1:0] timeout_req,
 
     // I/O BRIDGE
     output logic [NUM_TRK-1:0] rdata_ready,
@@ -59,16 +81,50 @@ module eh_pe_flow
   localparam int unsigned LANES = up.LANES;
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
 
+  // A reclaim writes its line poisoned, logs it and closes on the write response.
+  pe_launch_t reclaim_launch;
+
+  always_comb begin
+    reclaim_launch          = '0;
+    reclaim_launch.flow     = TOP_RECLAIM;
+    reclaim_launch.dn_kind  = DN_COMP;
+    reclaim_launch.dn_state = CST_I;
+    reclaim_launch.lost     = 1'b1;
+  end
+
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_trk
     logic                    load;
     pe_launch_t              start;
     logic                    rsp_valid;
     logic                    dat_valid;
     logic       [LANE_W-1:0] dat_lane;
+    logic                    req_fenced;
+    logic                    owner_fenced;
 
-    // the decision and a new victim never name the same tracker
-    assign load  = (launch_valid && (launch_trk == TRK_W'(t))) || (victim_valid && (victim_trk == TRK_W'(t)));
-    assign start = (launch_valid && (launch_trk == TRK_W'(t))) ? launch : victim_launch;
+    // the decision, a new victim and a new reclaim never name the same tracker
+    assign load = (launch_valid && (launch_trk == TRK_W'(t))) || (victim_valid && (victim_trk == TRK_W'(t))) ||
+                  (reclaim_valid && (reclaim_trk == TRK_W'(t)));
+
+    always_comb begin
+      if (launch_valid && (launch_trk == TRK_W'(t))) begin
+        start = launch;
+      end else if (victim_valid && (victim_trk == TRK_W'(t))) begin
+        start = victim_launch;
+      end else begin
+        start = reclaim_launch;
+      end
+    end
+
+    // FENCE FLAGS
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        req_fenced <= 1'b0;
+      end else begin
+        req_fenced <= (entry[t].agent < AGENT_W'(NUM_CLUSTERS)) && fenced[entry[t].agent[2:0]];
+      end
+    end
+
+    assign owner_fenced = (snp_targets[t] & fenced) != '0;
 
     assign rsp_valid = up.rsp_valid && (up.rsp.htid == TRK_W'(t));
 
@@ -108,11 +164,17 @@ module eh_pe_flow
         .wdata_done     (wdata_done[t]),
         .rdata_taken    (rdata_taken[t]),
         .snp_pending    (snp_pending[t]),
+        .proxy          (proxy[t]),
+        .req_fenced     (req_fenced),
+        .owner_fenced   (owner_fenced),
+        .tick           (tick),
         .snp_grant      (snp_grant[t]),
         .dn_grant       (dn_grant[t]),
         .dn_grant_main  (dn_grant_main[t]),
         .rd_grant       (rd_grant[t]),
         .wr_grant       (wr_grant[t]),
+        .lost_grant     (lost_grant[t]),
+        .timeout_grant  (timeout_grant[t]),
         .snp_req        (snp_req[t]),
         .snp_op         (snp_op[t]),
         .snp_targets    (snp_targets[t]),
@@ -124,7 +186,15 @@ module eh_pe_flow
         .rd_req         (rd_req[t]),
         .wr_req         (wr_req[t]),
         .wr_masked      (wr_masked[t]),
+        .wr_poison      (wr_poison[t]),
+        .dn_poison      (dn_poison[t]),
         .close          (close[t]),
+        .relook         (relook[t]),
+        .second         (second[t]),
+        .held           (held[t]),
+        .line_in        (line_in[t]),
+        .lost_req       (lost_req[t]),
+        .timeout_req    (timeout_req[t]),
         .rdata_ready    (rdata_ready[t]),
         .ordered        (ordered[t]),
         .wr_resp        (wr_resp[t]),

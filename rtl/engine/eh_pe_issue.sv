@@ -19,6 +19,7 @@ module eh_pe_issue
     input  dn_kind_e     [NUM_TRK-1:0]                dn_kind,
     input  cache_state_e [NUM_TRK-1:0]                dn_state,
     input  logic         [NUM_TRK-1:0][ACK_CNT_W-1:0] dn_ack,
+    input  logic         [NUM_TRK-1:0][    BEATS-1:0] dn_poison,
     output logic         [NUM_TRK-1:0]                dn_grant,
     output logic         [NUM_TRK-1:0]                dn_grant_main,
 
@@ -30,7 +31,14 @@ module eh_pe_issue
     output logic [    NUM_TRK-1:0] rd_grant,
     input  logic [    NUM_TRK-1:0] wr_req,
     input  logic [    NUM_TRK-1:0] wr_masked,
+    input  logic [    NUM_TRK-1:0] wr_poison,
     output logic [    NUM_TRK-1:0] wr_grant,
+
+    // LOST LINES
+    input  logic [    NUM_TRK-1:0] lost_req,
+    output logic [    NUM_TRK-1:0] lost_grant,
+    output logic                   lost,
+    output logic [LINE_ADDR_W-1:0] lost_line,
 
     eh_snp_if.engine    snp,
     eh_dnmsg_if.source  dn,
@@ -133,6 +141,7 @@ module eh_pe_issue
   dn_kind_e                     dn_kind_sel;
   cache_state_e                 dn_state_sel;
   logic         [ACK_CNT_W-1:0] dn_ack_sel;
+  logic         [    BEATS-1:0] dn_poison_sel;
   trk_req_t                     dn_entry;
   logic                         dn_offer_q;
   logic         [  NUM_TRK-1:0] dn_offer_pick_q;
@@ -155,12 +164,14 @@ module eh_pe_issue
     dn_kind_sel  = dn_kind_e'('0);
     dn_state_sel = cache_state_e'('0);
     dn_ack_sel   = '0;
+    dn_poison_sel = '0;
     dn_entry     = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
       dn_main_sel = dn_main_sel | (dn_pick[t] && dn_main[t]);
       dn_kind_sel = dn_kind_e'(dn_kind_sel | (dn_pick[t] ? dn_kind[t] : dn_kind_e'('0)));
       dn_state_sel = cache_state_e'(dn_state_sel | (dn_pick[t] ? dn_state[t] : cache_state_e'('0)));
       dn_ack_sel = dn_ack_sel | (dn_pick[t] ? dn_ack[t] : '0);
+      dn_poison_sel = dn_poison_sel | (dn_pick[t] ? dn_poison[t] : '0);
       dn_entry = dn_entry | (dn_pick[t] ? entry[t] : '0);
     end
   end
@@ -185,6 +196,7 @@ module eh_pe_issue
       dn_offer_msg_q.ack_count <= dn_ack_sel;
       dn_offer_msg_q.state     <= dn_state_sel;
       dn_offer_msg_q.err       <= dn_kind_sel == DN_ATOMIC_DATA;
+      dn_offer_msg_q.poison_beats <= (dn_kind_sel == DN_COMP_DATA) ? dn_poison_sel : '0;
       if (dn_any) begin
         dn_after_q <= spread_up(dn_pick << 1);
       end
@@ -291,6 +303,7 @@ module eh_pe_issue
   logic [      TRK_W-1:0] wr_offer_trk_q;
   logic [LINE_ADDR_W-1:0] wr_offer_line_q;
   logic                   wr_offer_masked_q;
+  logic                   wr_offer_poison_q;
   logic [    NUM_TRK-1:0] wr_after_q;
   logic                   wr_post;
   logic                   wr_load;
@@ -319,6 +332,7 @@ module eh_pe_issue
       wr_offer_trk_q    <= '0;
       wr_offer_line_q   <= '0;
       wr_offer_masked_q <= 1'b0;
+      wr_offer_poison_q <= 1'b0;
       wr_after_q        <= '0;
     end else if (wr_load) begin
       wr_offer_q        <= wr_any;
@@ -326,6 +340,7 @@ module eh_pe_issue
       wr_offer_trk_q    <= index_of(wr_pick);
       wr_offer_line_q   <= wr_line_sel;
       wr_offer_masked_q <= (wr_pick & wr_masked) != '0;
+      wr_offer_poison_q <= (wr_pick & wr_poison) != '0;
       if (wr_any) begin
         wr_after_q <= spread_up(wr_pick << 1);
       end
@@ -336,7 +351,36 @@ module eh_pe_issue
   assign mem.wr_trk    = wr_offer_trk_q;
   assign mem.wr_line   = wr_offer_line_q;
   assign mem.wr_masked = wr_offer_masked_q;
-  assign mem.wr_poison = 1'b0;
+  assign mem.wr_poison = wr_offer_poison_q;
   assign wr_grant      = wr_post ? wr_offer_pick_q : '0;
+
+  // ---------------------------------------------------------------------------
+  // LOST LINES
+  // ---------------------------------------------------------------------------
+  logic [    NUM_TRK-1:0] lost_after_q;
+  logic [LINE_ADDR_W-1:0] lost_line_sel;
+
+  assign lost_grant = rr_pick(lost_req, lost_after_q);
+
+  always_comb begin
+    lost_line_sel = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      lost_line_sel = lost_line_sel | (lost_grant[t] ? line_of(entry[t].addr) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_after_q <= '0;
+      lost         <= 1'b0;
+      lost_line    <= '0;
+    end else begin
+      lost      <= lost_req != '0;
+      lost_line <= lost_line_sel;
+      if (lost_req != '0) begin
+        lost_after_q <= spread_up(lost_grant << 1);
+      end
+    end
+  end
 
 endmodule

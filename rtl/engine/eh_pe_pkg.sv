@@ -23,6 +23,10 @@ package eh_pe_pkg;
     logic                    io_read;
     logic                    io_write;
     logic                    io_partial;
+    logic                    bcast;        // broadcast pass of an ERR set, looked up again when answered
+    logic                    snp_owner;    // the snoop goes to the U owner, a proxy answer loses the line
+    logic                    lost;         // the line is lost: poisoned write, poisoned CompData, logged
+    logic                    wb_lost;      // a WriteBack whose data never comes writes poison
   } pe_launch_t;
 
   // ---------------------------------------------------------------------------

@@ -18,16 +18,42 @@ module eh_protocol_engine
           eh_upev_if.sink      up,
           eh_dnmsg_if.source   dn,
           eh_memreq_if.engine  mem,
-          eh_io_if.engine      io
+          eh_io_if.engine      io,
+          eh_fence_if.engine   fence,
+          eh_walk_if.monitor   walk,
+          eh_err_if.engine     err
 );
+
+  localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
+
+  // ---------------------------------------------------------------------------
+  // FENCE STATE
+  // ---------------------------------------------------------------------------
+  // Any ERR way may hold a dirty line of a fenced cluster until software clears the ERR ways, even
+  // after that cluster is re-admitted.
+  logic [MAX_CLUSTERS-1:0] fenced;
+  logic                    fenced_err_q;
+
+  assign fenced = fence.fenced & CLUSTER_MASK;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fenced_err_q <= 1'b0;
+    end else begin
+      fenced_err_q <= (fenced != '0) || (fenced_err_q && !walk.clear_start);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // F2 DECISION
   // ---------------------------------------------------------------------------
-  logic       mem_rd_valid;
-  logic       launch_valid;
-  pe_launch_t launch;
-  pe_launch_t victim_launch;
+  logic                     mem_rd_valid;
+  logic                     launch_valid;
+  pe_launch_t               launch;
+  pe_launch_t               victim_launch;
+  logic       [NUM_TRK-1:0] second;
+  logic       [NUM_TRK-1:0] held;
+  logic       [NUM_TRK-1:0] line_in;
 
   eh_pe_decide #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
@@ -36,6 +62,11 @@ module eh_protocol_engine
       .lk            (f2.lk),
       .waiting       (trk.waiting),
       .int_free_valid(trk.int_free_valid),
+      .second        (second),
+      .held          (held),
+      .line_in       (line_in),
+      .fenced        (fenced),
+      .fenced_err    (fenced_err_q),
       .outcome       (f2.outcome),
       .wr_valid      (f2.wr_valid),
       .wr_way        (f2.wr_way),
@@ -43,6 +74,7 @@ module eh_protocol_engine
       .plru_valid    (f2.plru_valid),
       .decided_valid (trk.decided_valid),
       .park_valid    (trk.park_valid),
+      .park_err      (trk.park_err),
       .victim_valid  (trk.victim_valid),
       .victim_line   (trk.victim_line),
       .mem_rd_valid  (mem_rd_valid),
@@ -68,6 +100,8 @@ module eh_protocol_engine
   logic                   victim_valid_q;
   logic       [TRK_W-1:0] victim_trk_q;
   pe_launch_t             victim_q;
+  logic                   reclaim_valid_q;
+  logic       [TRK_W-1:0] reclaim_trk_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,6 +111,8 @@ module eh_protocol_engine
       victim_valid_q <= 1'b0;
       victim_trk_q   <= '0;
       victim_q       <= '0;
+      reclaim_valid_q <= 1'b0;
+      reclaim_trk_q   <= '0;
     end else begin
       launch_valid_q <= launch_valid;
       launch_trk_q   <= f2.lk.trk;
@@ -84,8 +120,12 @@ module eh_protocol_engine
       victim_valid_q <= trk.victim_valid;
       victim_trk_q   <= trk.int_free_trk;
       victim_q       <= victim_launch;
+      reclaim_valid_q <= trk.reclaim_valid;
+      reclaim_trk_q   <= trk.reclaim_trk;
     end
   end
+
+  assign err.broadcast = launch_valid_q && launch_q.bcast;
 
   // ---------------------------------------------------------------------------
   // TRACKER FLOWS
@@ -105,9 +145,18 @@ module eh_protocol_engine
   logic         [NUM_TRK-1:0]                   rd_grant;
   logic         [NUM_TRK-1:0]                   wr_req;
   logic         [NUM_TRK-1:0]                   wr_masked;
+  logic         [NUM_TRK-1:0]                   wr_poison;
+  logic         [NUM_TRK-1:0][       BEATS-1:0] dn_poison;
   logic         [NUM_TRK-1:0]                   wr_grant;
+  logic         [NUM_TRK-1:0]                   lost_req;
+  logic         [NUM_TRK-1:0]                   lost_grant;
+  logic         [NUM_TRK-1:0]                   timeout_req;
+  logic         [NUM_TRK-1:0]                   timeout_grant;
+  logic                                         tick;
 
-  eh_pe_flow u_flow (
+  eh_pe_flow #(
+      .NUM_CLUSTERS(NUM_CLUSTERS)
+  ) u_flow (
       .clk          (clk),
       .rst_n        (rst_n),
       .launch_valid (launch_valid_q),
@@ -116,8 +165,14 @@ module eh_protocol_engine
       .victim_valid (victim_valid_q),
       .victim_trk   (victim_trk_q),
       .victim_launch(victim_q),
+      .reclaim_valid(reclaim_valid_q),
+      .reclaim_trk  (reclaim_trk_q),
       .alloc_fire   (alloc.fire),
       .alloc_trk    (alloc.trk),
+      .entry        (trk.entry),
+      .fenced       (fenced),
+      .proxy        (snp.proxy),
+      .tick         (tick),
       .up           (up),
       .rd_done      (mem.rd_done),
       .rd_done_trk  (mem.rd_done_trk),
@@ -133,6 +188,8 @@ module eh_protocol_engine
       .dn_grant_main(dn_grant_main),
       .rd_grant     (rd_grant),
       .wr_grant     (wr_grant),
+      .lost_grant   (lost_grant),
+      .timeout_grant(timeout_grant),
       .snp_req      (snp_req),
       .snp_op       (snp_op),
       .snp_targets  (snp_targets),
@@ -144,7 +201,15 @@ module eh_protocol_engine
       .rd_req       (rd_req),
       .wr_req       (wr_req),
       .wr_masked    (wr_masked),
+      .wr_poison    (wr_poison),
+      .dn_poison    (dn_poison),
       .close        (trk.close),
+      .relook       (trk.relook),
+      .second       (second),
+      .held         (held),
+      .line_in      (line_in),
+      .lost_req     (lost_req),
+      .timeout_req  (timeout_req),
       .rdata_ready  (io.rdata_ready),
       .ordered      (io.ordered),
       .wr_resp      (io.wr_resp),
@@ -167,6 +232,7 @@ module eh_protocol_engine
       .dn_kind      (dn_kind),
       .dn_state     (dn_state),
       .dn_ack       (dn_ack),
+      .dn_poison    (dn_poison),
       .dn_grant     (dn_grant),
       .dn_grant_main(dn_grant_main),
       .f2_rd_valid  (mem_rd_valid),
@@ -176,10 +242,30 @@ module eh_protocol_engine
       .rd_grant     (rd_grant),
       .wr_req       (wr_req),
       .wr_masked    (wr_masked),
+      .wr_poison    (wr_poison),
       .wr_grant     (wr_grant),
+      .lost_req     (lost_req),
+      .lost_grant   (lost_grant),
+      .lost         (err.lost),
+      .lost_line    (err.lost_line),
       .snp          (snp),
       .dn           (dn),
       .mem          (mem)
+  );
+
+  // ---------------------------------------------------------------------------
+  // AGENT TIMERS
+  // ---------------------------------------------------------------------------
+  eh_pe_timer u_timer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .limit          (fence.limit),
+      .entry          (trk.entry),
+      .timeout_req    (timeout_req),
+      .tick           (tick),
+      .timeout_grant  (timeout_grant),
+      .trk_timeout    (fence.trk_timeout),
+      .trk_timeout_trk(fence.trk_timeout_trk)
   );
 
 endmodule

@@ -304,7 +304,10 @@ module eh_home_node
       .up   (up_if.sink),
       .dn   (dn_if.source),
       .mem  (mem_if.engine),
-      .io   (io_if.engine)
+      .io   (io_if.engine),
+      .fence(fence_if.engine),
+      .walk (walk_if.monitor),
+      .err  (err_if.engine)
   );
 
   eh_snoop_unit #(
@@ -458,8 +461,6 @@ module eh_home_node
   // FEATURES NOT CONNECTED YET
   // ---------------------------------------------------------------------------
   // Tied off until their units drive them, so every interface signal has exactly one driver.
-  assign trk_if.relook              = '0;
-  assign trk_if.park_err            = 1'b0;
   assign snp_if.proxy               = '0;
   assign trk_if.reclaim_valid       = 1'b0;
   assign trk_if.reclaim_trk         = '0;
@@ -475,9 +476,6 @@ module eh_home_node
   assign err_if.scrub_plru_err_set  = '0;
   assign err_if.lb_ce               = 1'b0;
   assign err_if.lb_ce_trk           = '0;
-  assign err_if.lost                = 1'b0;
-  assign err_if.lost_line           = '0;
-  assign err_if.broadcast           = 1'b0;
   assign err_if.fence               = 1'b0;
   assign err_if.fence_cluster       = '0;
   assign err_if.fence_cause         = '0;
@@ -488,8 +486,6 @@ module eh_home_node
   assign fence_if.readmit_req       = '0;
   assign fence_if.snp_timeout       = '0;
   assign fence_if.snp_timeout_trk   = '0;
-  assign fence_if.trk_timeout       = '0;
-  assign fence_if.trk_timeout_trk   = '0;
   assign fence_if.link_timeout      = '0;
   assign fence_if.link_timeout_trk  = '0;
   assign fence_if.fenced            = '0;
@@ -525,15 +521,15 @@ module eh_home_node
 
   logic unused_features;
   assign unused_features = ^{
-    trk_if.relook, trk_if.park_err, snp_if.proxy, trk_if.reclaim_valid, trk_if.reclaim_trk, trk_if.reclaim_line,
+    trk_if.relook, trk_if.park_err, trk_if.reclaim_line,
     err_if.scrub_ce, err_if.scrub_ce_set, err_if.scrub_ce_way, err_if.scrub_ue, err_if.scrub_ue_set,
     err_if.scrub_ue_way, err_if.scrub_plru_err, err_if.scrub_plru_err_set, err_if.lb_ce, err_if.lb_ce_trk,
     err_if.lost, err_if.lost_line, err_if.broadcast, err_if.fence, err_if.fence_cluster,
     err_if.fence_cause, err_if.fence_line,
-    fence_if.limit, fence_if.force_fence, fence_if.readmit_req, fence_if.snp_timeout,
+    fence_if.force_fence, fence_if.readmit_req, fence_if.snp_timeout,
     fence_if.snp_timeout_trk, fence_if.trk_timeout, fence_if.trk_timeout_trk, fence_if.link_timeout,
-    fence_if.link_timeout_trk, fence_if.fenced, fence_if.fence_now, fence_if.readmit,
-    walk_if.scrub_en, walk_if.scrub_period, walk_if.scrub_row, walk_if.scrub_pass, walk_if.clear_start,
+    fence_if.link_timeout_trk, fence_if.fence_now, fence_if.readmit,
+    walk_if.scrub_en, walk_if.scrub_period, walk_if.scrub_row, walk_if.scrub_pass,
     walk_if.clear_busy, walk_if.err_parked, walk_if.sweep_req, walk_if.sweep_busy, walk_if.sweep_done,
     inject_if.filt_arm, inject_if.filt_any_set, inject_if.filt_set, inject_if.filt_way,
     inject_if.filt_bit0, inject_if.filt_bit1, inject_if.filt_two, inject_if.filt_done, inject_if.lb_arm,
