@@ -14,7 +14,10 @@ module eh_protocol_engine_sva
           eh_upev_if.sink      up,
           eh_dnmsg_if.source   dn,
           eh_memreq_if.engine  mem,
-          eh_io_if.engine      io
+          eh_io_if.engine      io,
+          eh_fence_if.engine   fence,
+          eh_walk_if.monitor   walk,
+          eh_err_if.engine     err
 );
 
   localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
@@ -70,13 +73,21 @@ module eh_protocol_engine_sva
   logic    [NUM_TRK-1:0][    CNT_W-1:0] invs_sent;
   logic    [NUM_TRK-1:0][    CNT_W-1:0] invs_got;
   logic    [NUM_TRK-1:0][    CNT_W-1:0] invs_relayed;
+  logic    [NUM_TRK-1:0]                relook_seen;   // the next lookup is the second one of a broadcast
+  logic    [NUM_TRK-1:0]                req_fenced;    // the requester was fenced while the flow ran
+  logic    [NUM_TRK-1:0]                last_inv;      // the last snoop posted was SnpInv
+  logic    [NUM_TRK-1:0][    BEATS-1:0] grant_poison;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_shadow
     logic start;
     logic rsp_here;
+    logic fenced_now;
+
+    assign fenced_now = (trk.entry[t].agent < AGENT_W'(NUM_CLUSTERS)) && fence.fenced[trk.entry[t].agent[2:0]];
 
     assign start    = (proceed && (f2.lk.trk == TRK_W'(t))) ||
-                      (trk.victim_valid && (trk.int_free_trk == TRK_W'(t)));
+                      (trk.victim_valid && (trk.int_free_trk == TRK_W'(t))) ||
+                      (trk.reclaim_valid && (trk.reclaim_trk == TRK_W'(t)));
     assign rsp_here = up.rsp_valid && (up.rsp.htid == TRK_W'(t));
 
     always_ff @(posedge clk) begin
@@ -95,24 +106,45 @@ module eh_protocol_engine_sva
         invs_sent[t]     <= '0;
         invs_got[t]      <= '0;
         invs_relayed[t]  <= '0;
+        relook_seen[t]   <= 1'b0;
+        req_fenced[t]    <= 1'b0;
+        last_inv[t]      <= 1'b0;
+        grant_poison[t]  <= '0;
       end else if (start) begin
         flow_open[t]     <= 1'b1;
-        flow_op[t]       <= (proceed && (f2.lk.trk == TRK_W'(t))) ? f2.lk.req.op : TOP_VICTIM;
+        flow_op[t]       <= (proceed && (f2.lk.trk == TRK_W'(t))) ? f2.lk.req.op :
+                            (trk.victim_valid && (trk.int_free_trk == TRK_W'(t))) ? TOP_VICTIM : TOP_RECLAIM;
         ack_seen[t]      <= 1'b0;
         rd_seen[t]       <= 1'b0;
         wb_seen[t]       <= 1'b0;
         taken_seen[t]    <= 1'b0;
         operand_seen[t]  <= 1'b0;
-        snp_data_seen[t] <= 1'b0;
+        snp_data_seen[t] <= relook_seen[t] && snp_data_seen[t];
         fwd_beats[t]     <= '0;
         grants[t]        <= '0;
         grant_ack[t]     <= '0;
         invs_sent[t]     <= '0;
         invs_got[t]      <= '0;
         invs_relayed[t]  <= '0;
+        relook_seen[t]   <= 1'b0;
+        req_fenced[t]    <= fenced_now;
+        last_inv[t]      <= 1'b0;
+        grant_poison[t]  <= '0;
       end else begin
         if (trk.close[t]) begin
           flow_open[t] <= 1'b0;
+        end
+        if (trk.relook[t]) begin
+          relook_seen[t] <= 1'b1;
+        end
+        if (fenced_now) begin
+          req_fenced[t] <= 1'b1;
+        end
+        if (snp_post && (snp.trk == TRK_W'(t))) begin
+          last_inv[t] <= snp.opcode == SNP_INV;
+        end
+        if (snp.proxy[t] && last_inv[t]) begin
+          invs_got[t] <= invs_got[t] + 1'b1;
         end
         if (rsp_here && (up.rsp.opcode == RSPU_COMP_ACK)) begin
           ack_seen[t] <= 1'b1;
@@ -145,6 +177,7 @@ module eh_protocol_engine_sva
         if (grant_post && (dn.msg.trk == TRK_W'(t))) begin
           grants[t]    <= grants[t] + 1'b1;
           grant_ack[t] <= dn.msg.ack_count;
+          grant_poison[t] <= dn.msg.poison_beats;
         end
         if (dn_post && (dn.msg.trk == TRK_W'(t)) && (dn.msg.kind == DN_INV_ACK)) begin
           invs_relayed[t] <= invs_relayed[t] + 1'b1;
@@ -197,12 +230,12 @@ module eh_protocol_engine_sva
 
     a_close_forward :
     assert property (@(posedge clk) disable iff (!rst_n)
-      trk.close[t] |-> (fwd_beats[t] == '0) || (fwd_beats[t] == '1));
+      trk.close[t] |-> (fwd_beats[t] == '0) || ((fwd_beats[t] | grant_poison[t]) == '1));
 
     a_close_read :
     assert property (@(posedge clk) disable iff (!rst_n) trk.close[t] && is_read_type(
         flow_op[t]
-    ) |-> ack_seen[t] && (grants[t] == CNT_W'(1)) && (CNT_W'(grant_ack[t]) == invs_sent[t]) &&
+    ) && !req_fenced[t] |-> ack_seen[t] && (grants[t] == CNT_W'(1)) && (CNT_W'(grant_ack[t]) == invs_sent[t]) &&
         (invs_relayed[t] == invs_got[t]));
 
     a_close_not_read :
@@ -212,11 +245,18 @@ module eh_protocol_engine_sva
 
     a_close_write_back :
     assert property (@(posedge clk) disable iff (!rst_n)
-      trk.close[t] && (flow_op[t] == TOP_WRITE_BACK) |-> wb_seen[t]);
+      trk.close[t] && (flow_op[t] == TOP_WRITE_BACK) |-> wb_seen[t] || req_fenced[t]);
 
     a_close_atomic :
     assert property (@(posedge clk) disable iff (!rst_n)
-      trk.close[t] && (flow_op[t] == TOP_ATOMIC) |-> operand_seen[t]);
+      trk.close[t] && (flow_op[t] == TOP_ATOMIC) |-> operand_seen[t] || req_fenced[t]);
+
+    a_close_relook :
+    assert property (@(posedge clk) disable iff (!rst_n) trk.close[t] |-> !relook_seen[t]);
+
+    a_relook :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      trk.relook[t] |-> flow_open[t] && !snp.pending[t] && !wr_out[t] && !relook_seen[t]);
 
     a_close_io_read :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -266,7 +306,8 @@ module eh_protocol_engine_sva
 
   a_data_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dn_post && (dn.msg.kind == DN_COMP_DATA) |-> rd_seen[dn.msg.trk] || (fwd_beats[dn.msg.trk] == '1));
+    dn_post && (dn.msg.kind == DN_COMP_DATA) |-> rd_seen[dn.msg.trk] || snp_data_seen[dn.msg.trk] ||
+      ((fwd_beats[dn.msg.trk] | dn.msg.poison_beats) == '1));
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) mem.rd_valid |-> !rd_out[mem.rd_trk]);
@@ -314,10 +355,26 @@ module eh_protocol_engine_sva
   a_no_allocation :
   assert property (@(posedge clk) disable iff (!rst_n) proceed && !is_read_type(
       f2.lk.req.op
-  ) && f2.wr_valid |-> f2.lk.hit && (f2.wr_way == f2.lk.hit_way));
+  ) && f2.wr_valid |-> (f2.lk.hit && (f2.wr_way == f2.lk.hit_way)) ||
+      (f2.lk.err_ways[f2.wr_way] && (f2.wr_entry.state == FST_I)));
 
   a_start_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) proceed |-> !flow_open[f2.lk.trk]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    proceed |-> !flow_open[f2.lk.trk] || relook_seen[f2.lk.trk]);
+
+  a_park_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk.park_err |-> trk.park_valid && (f2.lk.err_ways != '0) && !f2.lk.free_valid);
+
+  // the last ERR way of a set is never taken
+  a_err_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    f2.wr_valid && f2.lk.err_ways[f2.wr_way] |-> !$onehot(f2.lk.err_ways));
+
+  a_timeout_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fence.trk_timeout != '0) |-> $onehot(fence.trk_timeout) && ((fence.trk_timeout & ~CLUSTER_MASK) == '0));
+
 
   a_filter_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -339,5 +396,8 @@ bind eh_protocol_engine eh_protocol_engine_sva #(
     .up   (up),
     .dn   (dn),
     .mem  (mem),
-    .io   (io)
+    .io   (io),
+    .fence(fence),
+    .walk (walk),
+    .err  (err)
 );
