@@ -13,6 +13,11 @@ module tb_pe_decide;
   f2_lookup_t                      lk;
   logic          [    NUM_TRK-1:0] waiting;
   logic                            int_free_valid;
+  logic          [    NUM_TRK-1:0] second;
+  logic          [    NUM_TRK-1:0] held;
+  logic          [    NUM_TRK-1:0] line_in;
+  logic          [            7:0] fenced;
+  logic                            fenced_err;
   f2_outcome_e                     outcome;
   logic                            wr_valid;
   logic          [      WAY_W-1:0] wr_way;
@@ -20,6 +25,7 @@ module tb_pe_decide;
   logic                            plru_valid;
   logic                            decided_valid;
   logic                            park_valid;
+  logic                            park_err;
   logic                            victim_valid;
   logic          [LINE_ADDR_W-1:0] victim_line;
   logic                            mem_rd_valid;
@@ -34,6 +40,11 @@ module tb_pe_decide;
       .lk            (lk),
       .waiting       (waiting),
       .int_free_valid(int_free_valid),
+      .second        (second),
+      .held          (held),
+      .line_in       (line_in),
+      .fenced        (fenced),
+      .fenced_err    (fenced_err),
       .outcome       (outcome),
       .wr_valid      (wr_valid),
       .wr_way        (wr_way),
@@ -41,6 +52,7 @@ module tb_pe_decide;
       .plru_valid    (plru_valid),
       .decided_valid (decided_valid),
       .park_valid    (park_valid),
+      .park_err      (park_err),
       .victim_valid  (victim_valid),
       .victim_line   (victim_line),
       .mem_rd_valid  (mem_rd_valid),
@@ -73,6 +85,11 @@ module tb_pe_decide;
     f2_valid        = 1'b1;
     waiting         = '0;
     int_free_valid  = 1'b1;
+    second          = '0;
+    held            = '0;
+    line_in         = '0;
+    fenced          = '0;
+    fenced_err      = 1'b0;
     lk              = '0;
     lk.trk          = 5'd9;
     lk.req.op       = op;

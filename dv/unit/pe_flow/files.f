@@ -7,10 +7,14 @@ rtl/common/eh_upev_if.sv
 rtl/common/eh_dnmsg_if.sv
 rtl/common/eh_memreq_if.sv
 rtl/common/eh_io_if.sv
+rtl/common/eh_fence_if.sv
+rtl/common/eh_walk_if.sv
+rtl/common/eh_err_if.sv
 rtl/common/eh_fifo.sv
 rtl/engine/eh_pe_pkg.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_tracker.sv
+rtl/engine/eh_pe_timer.sv
 rtl/engine/eh_pe_flow.sv
 rtl/common/eh_rr_arb.sv
 rtl/engine/eh_pe_issue.sv

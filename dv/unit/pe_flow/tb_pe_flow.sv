@@ -31,10 +31,15 @@ module tb_pe_flow;
   eh_f2_if f2_if ();
   eh_trk_ctl_if trk_if ();
   eh_snp_if snp_if ();
+  eh_snp_if snp_unit_if ();
+  eh_upev_if up_snp_if ();
   eh_upev_if up_if ();
   eh_dnmsg_if dn_if ();
   eh_memreq_if mem_if ();
   eh_io_if #(.NUM_IO_PORTS(NUM_IO_PORTS)) io_if ();
+  eh_fence_if fence_if ();
+  eh_walk_if walk_if ();
+  eh_err_if err_if ();
 
   logic [NUM_CLUSTERS-1:0] cl_snp_valid;
   snp_flit_t [NUM_CLUSTERS-1:0] cl_snp_flit;
@@ -53,7 +58,10 @@ module tb_pe_flow;
       .up   (up_if.sink),
       .dn   (dn_if.source),
       .mem  (mem_if.engine),
-      .io   (io_if.engine)
+      .io   (io_if.engine),
+      .fence(fence_if.engine),
+      .walk (walk_if.monitor),
+      .err  (err_if.engine)
   );
 
   eh_snoop_unit #(
@@ -61,12 +69,29 @@ module tb_pe_flow;
   ) u_snoop_unit (
       .clk          (clk),
       .rst_n        (rst_n),
-      .snp          (snp_if.snoop),
-      .up           (up_if.sink),
+      .snp          (snp_unit_if.snoop),
+      .up           (up_snp_if.sink),
       .cl_snp_valid (cl_snp_valid),
       .cl_snp_flit  (cl_snp_flit),
       .cl_snp_credit(cl_snp_credit)
   );
+
+  logic [NUM_CLUSTERS-1:0] fenced_tb;
+
+  // The snoop unit sees the answers given for a fenced cluster, as the fenced snoop unit collects them,
+  // while the engine only sees the proxy pulse.
+  logic [NUM_TRK-1:0] snp_proxy;
+
+  assign snp_unit_if.valid     = snp_if.valid;
+  assign snp_unit_if.trk       = snp_if.trk;
+  assign snp_unit_if.opcode    = snp_if.opcode;
+  assign snp_unit_if.targets   = snp_if.targets;
+  assign snp_unit_if.line      = snp_if.line;
+  assign snp_unit_if.req_agent = snp_if.req_agent;
+  assign snp_unit_if.req_txn   = snp_if.req_txn;
+  assign snp_if.room           = snp_unit_if.room;
+  assign snp_if.pending        = snp_unit_if.pending;
+  assign snp_if.proxy          = snp_proxy;
 
   int unsigned passed;
   int unsigned failed;
@@ -109,6 +134,7 @@ module tb_pe_flow;
   } dat_item_t;
 
   rsp_item_t rsp_queue[$];
+  rsp_item_t proxy_queue[$];
   dat_item_t dat_queue[2] [$];
 
   task automatic send_rsp(input int unsigned c, input rsp_up_op_e op, input int unsigned htid,
@@ -151,11 +177,23 @@ module tb_pe_flow;
     up_if.rsp_valid   = 1'b0;
     up_if.rsp         = '0;
     up_if.rsp_cluster = '0;
-    if (rst_n && (rsp_queue.size() != 0) && ($urandom_range(3) != 0)) begin
-      r                 = rsp_queue.pop_front();
-      up_if.rsp_valid   = 1'b1;
-      up_if.rsp         = r.flit;
-      up_if.rsp_cluster = r.cluster;
+    snp_proxy         = '0;
+    if (rst_n && (proxy_queue.size() != 0)) begin
+      r                 = proxy_queue.pop_front();
+      snp_proxy[r.flit.htid] = 1'b1;
+      up_snp_if.rsp_valid   = 1'b1;
+      up_snp_if.rsp         = r.flit;
+      up_snp_if.rsp_cluster = r.cluster;
+    end else begin
+      if (rst_n && (rsp_queue.size() != 0) && ($urandom_range(3) != 0)) begin
+        r                 = rsp_queue.pop_front();
+        up_if.rsp_valid   = 1'b1;
+        up_if.rsp         = r.flit;
+        up_if.rsp_cluster = r.cluster;
+      end
+      up_snp_if.rsp_valid   = up_if.rsp_valid;
+      up_snp_if.rsp         = up_if.rsp;
+      up_snp_if.rsp_cluster = up_if.rsp_cluster;
     end
     for (int l = 0; l < 2; l++) begin
       up_if.dat_valid[l]   = 1'b0;
@@ -167,6 +205,9 @@ module tb_pe_flow;
         up_if.dat_hdr[l]     = d.hdr;
         up_if.dat_cluster[l] = d.cluster;
       end
+      up_snp_if.dat_valid[l]   = up_if.dat_valid[l];
+      up_snp_if.dat_hdr[l]     = up_if.dat_hdr[l];
+      up_snp_if.dat_cluster[l] = up_if.dat_cluster[l];
     end
   end
 
@@ -178,6 +219,24 @@ module tb_pe_flow;
   int unsigned snoops_seen[     NUM_TRK] [NUM_CLUSTERS];
   snp_op_e     snoop_op   [     NUM_TRK] [NUM_CLUSTERS];
 
+  // the fenced snoop unit answers held 0 without data, as InvAck for SnpInv
+  task automatic proxy_answer(input int unsigned c, input snp_flit_t s);
+    rsp_item_t item;
+    item.cluster     = 3'(c);
+    item.flit        = '0;
+    item.flit.opcode = (s.opcode == SNP_INV) ? RSPU_INV_ACK : RSPU_SNP_RESP;
+    item.flit.htid   = s.htid;
+    proxy_queue.push_back(item);
+  endtask
+
+  // HANG POINTS
+  logic        [NUM_CLUSTERS-1:0] hang_snoop;  // snoops are never answered
+  logic        [NUM_CLUSTERS-1:0] hang_ack;  // CompAck is withheld
+  logic        [NUM_CLUSTERS-1:0] hang_data;  // WriteData and the atomic operand are withheld
+  int unsigned                    fwd_beats_sent[NUM_CLUSTERS];  // FwdData beats sent before a hang
+  snp_flit_t                      hung[$];
+  int unsigned                    hung_cluster[$];
+
   task automatic answer_snoop(input int unsigned c, input snp_flit_t s);
     cache_state_e st;
     logic         held;
@@ -187,6 +246,18 @@ module tb_pe_flow;
     st    = state_of(s.line, c);
     held  = st != CST_I;
     dirty = st == CST_UD;
+    if (fenced_tb[c]) begin
+      proxy_answer(c, s);
+      return;
+    end
+    if (hang_snoop[c]) begin
+      if ((s.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE}) && held) begin
+        send_dat(c, DATU_FWD_DATA, int'(s.htid), fwd_beats_sent[c], CST_UC);
+      end
+      hung.push_back(s);
+      hung_cluster.push_back(c);
+      return;
+    end
     case (s.opcode)
       SNP_INV: begin
         send_rsp(c, RSPU_INV_ACK, int'(s.htid), held);
@@ -283,22 +354,40 @@ module tb_pe_flow;
     logic         closed;
     logic         still_valid;
     logic         wdata_in;
+    logic [3:0]   grant_poison;
+    int unsigned  poisoned_writes;
+    int unsigned  relooks;
+    int unsigned  discarded;
+    int unsigned  first_write_cycle;
+    int unsigned  first_read_cycle;
   } trk_log_t;
 
   trk_log_t    trk_log[NUM_TRK];
   logic [NUM_TRK-1:0] sent_pending;
+  int unsigned sent_cycle[NUM_TRK];
+  int unsigned cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
 
   task automatic deliver(input int unsigned c, input dn_msg_t m);
     int unsigned t;
     t = int'(m.trk);
     repeat (SENT_DELAY) @(posedge clk);
     sent_pending[t] = 1'b1;
+    sent_cycle[t]   = cycle;
+    if (fenced_tb[c]) begin
+      trk_log[t].discarded++;
+      return;
+    end
     case (m.kind)
       DN_COMP, DN_COMP_DATA: begin
         trk_log[t].grants++;
         trk_log[t].grant_kind = m.kind;
         trk_log[t].grant_state = m.state;
         trk_log[t].grant_ack = int'(m.ack_count);
+        trk_log[t].grant_poison = m.poison_beats;
         cache[key(line_of(trk_if.entry[t].addr), c)] = m.state;
       end
       DN_INV_ACK: begin
@@ -306,7 +395,8 @@ module tb_pe_flow;
       end
       DN_DBID_RESP: begin
         trk_log[t].dbids++;
-        if (trk_if.entry[t].op == TOP_WRITE_BACK) begin
+        if (hang_data[c]) begin
+        end else if (trk_if.entry[t].op == TOP_WRITE_BACK) begin
           send_dat(c, DATU_WRITE_DATA, t, BEATS, CST_I, 1'b0, 1'b0, trk_log[t].still_valid);
           cache[key(line_of(trk_if.entry[t].addr), c)] = CST_I;
         end else begin
@@ -322,6 +412,7 @@ module tb_pe_flow;
       end
     endcase
     if ((trk_log[t].grants != 0) && (trk_log[t].invs == trk_log[t].grant_ack) && !trk_log[t].ack_sent &&
+        !hang_ack[c] &&
         (trk_if.entry[t].op inside {TOP_READ_SHARED, TOP_READ_UNIQUE, TOP_CLEAN_UNIQUE})) begin
       trk_log[t].ack_sent = 1'b1;
       send_rsp(c, RSPU_COMP_ACK, t, 1'b0);
@@ -365,6 +456,9 @@ module tb_pe_flow;
   always @(posedge clk) begin
     if (rst_n && mem_if.rd_valid) begin
       trk_log[mem_if.rd_trk].reads++;
+      if (trk_log[mem_if.rd_trk].first_read_cycle == 0) begin
+        trk_log[mem_if.rd_trk].first_read_cycle = cycle;
+      end
       check("read line", mem_if.rd_line == line_of(trk_if.entry[mem_if.rd_trk].addr));
       fork
         automatic int unsigned tt = int'(mem_if.rd_trk);
@@ -373,6 +467,12 @@ module tb_pe_flow;
     end
     if (rst_n && mem_if.wr_valid && mem_if.wr_ready) begin
       trk_log[mem_if.wr_trk].writes++;
+      if (mem_if.wr_poison) begin
+        trk_log[mem_if.wr_trk].poisoned_writes++;
+      end
+      if (trk_log[mem_if.wr_trk].first_write_cycle == 0) begin
+        trk_log[mem_if.wr_trk].first_write_cycle = cycle;
+      end
       trk_log[mem_if.wr_trk].masked = mem_if.wr_masked;
       check("write line", mem_if.wr_line == line_of(trk_if.entry[mem_if.wr_trk].addr));
       if (trk_if.entry[mem_if.wr_trk].op == TOP_IO_WRITE) begin
@@ -456,12 +556,54 @@ module tb_pe_flow;
   // ---------------------------------------------------------------------------
   semaphore pipe;
 
+  logic          last_wr_valid;
+  int unsigned   last_wr_way;
+  filter_entry_t last_wr_entry;
+  logic          last_decided;
+  logic          last_read_at_f2;
+
+  // One lookup at F2, taken from the pipe so that lookups of different trackers never collide.
+  task automatic present(input int unsigned t, input f2_lookup_t lk, output f2_outcome_e outcome);
+    pipe.get(1);
+    @(negedge clk);
+    f2_if.valid  = 1'b1;
+    f2_if.lk     = lk;
+    f2_if.lk.trk = TRK_W'(t);
+    f2_if.lk.req = trk_if.entry[t];
+    @(posedge clk);
+    outcome         = f2_if.outcome;
+    last_wr_valid   = f2_if.wr_valid;
+    last_wr_way     = int'(f2_if.wr_way);
+    last_wr_entry   = f2_if.wr_entry;
+    last_decided    = trk_if.decided_valid;
+    last_read_at_f2 = mem_if.rd_valid && (mem_if.rd_trk == TRK_W'(t));
+    @(negedge clk);
+    f2_if.valid = 1'b0;
+    pipe.put(1);
+  endtask
+
+  // A relook is answered with the second lookup after a few cycles, as the table's re-issue would.
+  f2_lookup_t  second_lk[NUM_TRK];
+  logic        [NUM_TRK-1:0] relook_seen;
+
+  always @(posedge clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (rst_n && trk_if.relook[t]) begin
+        trk_log[t].relooks++;
+        relook_seen[t] = 1'b1;
+      end
+    end
+  end
+
   task automatic request(input int unsigned t, input trk_op_e op, input int unsigned agent,
                          input logic [LINE_ADDR_W-1:0] line, input f2_lookup_t lk,
-                         input logic io_full = 1'b1, input logic still_valid = 1'b1);
+                         input logic io_full = 1'b1, input logic still_valid = 1'b1,
+                         input int unsigned limit = TIMEOUT);
     int unsigned waited;
+    f2_outcome_e outcome;
     trk_log[t]             = '{default: '0, grant_kind: DN_COMP, grant_state: CST_I};
     trk_log[t].still_valid = still_valid;
+    relook_seen[t]         = 1'b0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       snoops_seen[t][c] = 0;
     end
@@ -484,24 +626,86 @@ module tb_pe_flow;
     if (op == TOP_IO_WRITE) begin
       wdata_pending[t] = 1'b1;
     end
-    @(negedge clk);
-    f2_if.valid  = 1'b1;
-    f2_if.lk     = lk;
-    f2_if.lk.trk = TRK_W'(t);
-    f2_if.lk.req = trk_if.entry[t];
-    @(posedge clk);
-    check("proceeds", f2_if.outcome == F2_PROCEED);
-    @(negedge clk);
-    f2_if.valid = 1'b0;
     pipe.put(1);
+    present(t, lk, outcome);
+    check("proceeds", outcome == F2_PROCEED);
 
     waited = 0;
-    while (!trk_log[t].closed && (waited < TIMEOUT)) begin
+    while (!trk_log[t].closed && (waited < limit)) begin
       @(posedge clk);
       waited++;
+      if (relook_seen[t]) begin
+        relook_seen[t] = 1'b0;
+        repeat (3) @(posedge clk);
+        present(t, second_lk[t], outcome);
+        check("second lookup proceeds", outcome == F2_PROCEED);
+      end
     end
-    check($sformatf("tracker %0d closes", t), trk_log[t].closed);
-    repeat (2) @(posedge clk);
+    if (limit == TIMEOUT) begin
+      check($sformatf("tracker %0d closes", t), trk_log[t].closed);
+      repeat (2) @(posedge clk);
+    end
+  endtask
+
+  // LOST LINES, BROADCASTS AND TIMEOUTS
+  logic [LINE_ADDR_W-1:0] lost_lines[$];
+  int unsigned            broadcasts;
+  int unsigned            timeout_cycle [NUM_CLUSTERS];
+  int unsigned            timeouts      [NUM_CLUSTERS];
+
+  always @(posedge clk) begin
+    if (rst_n && err_if.lost) begin
+      lost_lines.push_back(err_if.lost_line);
+    end
+    if (rst_n && err_if.broadcast) begin
+      broadcasts++;
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (rst_n && fence_if.trk_timeout[c]) begin
+        timeouts[c]++;
+        if (timeout_cycle[c] == 0) begin
+          timeout_cycle[c] = cycle;
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned lost_count(input logic [LINE_ADDR_W-1:0] line);
+    int unsigned n;
+    n = 0;
+    foreach (lost_lines[i]) begin
+      n += (lost_lines[i] == line);
+    end
+    return n;
+  endfunction
+
+  // Fence control raises fenced and the snoop unit answers every snoop still owed by the cluster.
+  task automatic fence(input int unsigned c);
+    @(negedge clk);
+    fenced_tb[c]         = 1'b1;
+    fence_if.fenced[c]    = 1'b1;
+    fence_if.fence_now[c] = 1'b1;
+    for (int i = hung.size() - 1; i >= 0; i--) begin
+      if (hung_cluster[i] == c) begin
+        proxy_answer(c, hung[i]);
+        hung.delete(i);
+        hung_cluster.delete(i);
+      end
+    end
+    @(negedge clk);
+    fence_if.fence_now = '0;
+  endtask
+
+  task automatic readmit_all();
+    @(negedge clk);
+    fenced_tb          = '0;
+    fence_if.fenced    = '0;
+    hang_snoop         = '0;
+    hang_ack           = '0;
+    hang_data          = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      fwd_beats_sent[c] = 0;
+    end
   endtask
 
   function automatic f2_lookup_t hit_lookup(input filter_state_e state, input logic [7:0] presence);
@@ -948,6 +1152,253 @@ module tb_pe_flow;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // ERR RECOVERY AND FENCING
+  // ---------------------------------------------------------------------------
+  function automatic f2_lookup_t err_lookup(input logic [NUM_WAYS-1:0] err_ways, input logic free_valid = 1'b0,
+                                            input int unsigned free_way = 4);
+    f2_lookup_t lk;
+    lk            = '0;
+    lk.err_ways   = err_ways;
+    lk.free_valid = free_valid;
+    lk.free_way   = WAY_W'(free_way);
+    return lk;
+  endfunction
+
+  function automatic logic [NUM_CLUSTERS-1:0] snooped(input int unsigned t, input snp_op_e op);
+    logic [NUM_CLUSTERS-1:0] seen;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      seen[c] = (snoops_seen[t][c] == 1) && (snoop_op[t][c] == op);
+    end
+    return seen;
+  endfunction
+
+  // the wait starts when the engine sees the sent pulse, a cycle after it is recorded
+  function automatic logic in_timer_window(input int unsigned started, input int unsigned expired,
+                                           input int unsigned limit);
+    return (expired > started + limit) && (expired <= started + 1 + limit + limit / 4 + 6);
+  endfunction
+
+  task automatic recovery();
+    int unsigned broadcasts_before;
+    int unsigned timeouts_before;
+
+    test = "broadcast finds a dirty holder";
+    cache[key(26'h400, 3)] = CST_UD;
+    broadcasts_before = broadcasts;
+    second_lk[1] = err_lookup(8'h06, 1'b1);
+    request(1, TOP_READ_SHARED, 1, 26'h400, err_lookup(8'h06, 1'b1));
+    check("SnpUnique to every cluster but the requester", snooped(1, SNP_UNIQUE) == 8'hfd);
+    check("one broadcast, one relook", broadcasts == broadcasts_before + 1 && trk_log[1].relooks == 1);
+    check("ERR way 1 becomes the entry",
+          last_wr_valid && last_wr_way == 1 && last_wr_entry.state == FST_S && last_wr_entry.presence == 8'h02);
+    check("dirty line written and served from the slot",
+          trk_log[1].writes == 1 && trk_log[1].poisoned_writes == 0 && trk_log[1].reads == 0 &&
+          trk_log[1].grants == 1 && trk_log[1].grant_state == CST_SC && trk_log[1].grant_poison == '0);
+
+    test = "broadcast finds no holder";
+    second_lk[2] = err_lookup(8'h80, 1'b1, 4);
+    request(2, TOP_READ_UNIQUE, 2, 26'h401, err_lookup(8'h80, 1'b1, 4));
+    check("normal miss on the free way, ERR way kept",
+          last_wr_valid && last_wr_way == 4 && last_wr_entry.state == FST_U && last_decided);
+    check("memory read, no write", trk_log[2].reads == 1 && trk_log[2].writes == 0 && trk_log[2].grants == 1);
+
+    test = "CleanUnique in an ERR set";
+    cache[key(26'h402, 5)] = CST_SC;
+    second_lk[3] = err_lookup(8'h03, 1'b1, 6);
+    request(3, TOP_CLEAN_UNIQUE, 5, 26'h402, err_lookup(8'h03, 1'b1, 6));
+    check("requester snooped too", snooped(3, SNP_UNIQUE) == 8'hff);
+    check("held releases ERR way 0 as U of the requester",
+          last_wr_valid && last_wr_way == 0 && last_wr_entry.state == FST_U && last_wr_entry.presence == 8'h20);
+    check("CompData UC as a ReadUnique",
+          trk_log[3].grant_kind == DN_COMP_DATA && trk_log[3].grant_state == CST_UC &&
+          trk_log[3].grant_ack == 0 && trk_log[3].reads == 1);
+
+    test = "WriteBack that misses in an ERR set";
+    broadcasts_before = broadcasts;
+    cache[key(26'h403, 2)] = CST_UD;
+    request(4, TOP_WRITE_BACK, 2, 26'h403, err_lookup(8'h01), 1'b1, 1'b1);
+    check("data written, nothing released",
+          trk_log[4].writes == 1 && trk_log[4].poisoned_writes == 0 && !last_wr_valid && total_snoops(4) == 0 &&
+          trk_log[4].relooks == 0 && broadcasts == broadcasts_before);
+
+    test = "I/O read broadcast with a dirty holder";
+    cache[key(26'h40e, 2)] = CST_UD;
+    second_lk[5] = err_lookup(8'h0c);
+    request(5, TOP_IO_READ, NUM_CLUSTERS, 26'h40e, err_lookup(8'h0c));
+    check("every cluster snooped", snooped(5, SNP_UNIQUE) == 8'hff);
+    check("ERR way 2 back to I", last_wr_valid && last_wr_way == 2 && last_wr_entry.state == FST_I);
+    check("line written once and returned from the slot",
+          trk_log[5].writes == 1 && trk_log[5].reads == 0 && trk_log[5].rdata_seen);
+
+    test = "line of a fenced owner is lost";
+    fence(3);
+    request(6, TOP_READ_SHARED, 1, 26'h404, hit_lookup(FST_U, 8'h08));
+    check("no snoop, no read", total_snoops(6) == 0 && trk_log[6].reads == 0 && !last_read_at_f2);
+    check("poisoned CompData and write, logged",
+          trk_log[6].grant_poison == 4'hf && trk_log[6].poisoned_writes == 1 && lost_count(26'h404) == 1);
+    check("entry S of the requester", last_wr_entry.state == FST_S && last_wr_entry.presence == 8'h02);
+    readmit_all();
+
+    test = "fenced presence ignored";
+    fence(6);
+    cache[key(26'h406, 0)] = CST_SC;
+    cache[key(26'h406, 4)] = CST_SC;
+    request(7, TOP_READ_UNIQUE, 1, 26'h406, hit_lookup(FST_S, 8'h51));
+    check("SnpInv to the live sharers only", snooped(7, SNP_INV) == 8'h11 && total_snoops(7) == 2);
+    check("two acks", trk_log[7].grant_ack == 2 && trk_log[7].invs == 2);
+
+    test = "ERR miss after a fence";
+    second_lk[8] = err_lookup(8'h30, 1'b1, 2);
+    request(8, TOP_READ_SHARED, 0, 26'h405, err_lookup(8'h30, 1'b1, 2));
+    check("broadcast leaves out the fenced cluster and the requester", snooped(8, SNP_UNIQUE) == 8'hbe);
+    check("poisoned CompData and write, logged, no read",
+          trk_log[8].grant_poison == 4'hf && trk_log[8].poisoned_writes == 1 && trk_log[8].reads == 0 &&
+          lost_count(26'h405) == 1);
+    check("entry on the free way", last_wr_way == 2 && last_wr_entry.presence == 8'h01);
+    readmit_all();
+
+    test = "ERR miss after re-admission, before the clear";
+    second_lk[9] = err_lookup(8'h30, 1'b1, 2);
+    request(9, TOP_READ_SHARED, 0, 26'h40f, err_lookup(8'h30, 1'b1, 2));
+    check("still poisoned", trk_log[9].grant_poison == 4'hf && lost_count(26'h40f) == 1);
+
+    test = "ERR miss after the clear";
+    @(negedge clk);
+    walk_if.clear_start = 1'b1;
+    @(negedge clk);
+    walk_if.clear_start = 1'b0;
+    second_lk[9] = err_lookup(8'h30, 1'b1, 2);
+    request(9, TOP_READ_SHARED, 0, 26'h410, err_lookup(8'h30, 1'b1, 2));
+    check("read from memory, not poisoned",
+          trk_log[9].grant_poison == '0 && trk_log[9].reads == 1 && lost_count(26'h410) == 0);
+
+    test = "proxy InvAck relayed, CompAck timer waits for it";
+    fence_if.limit = TIMEOUT_W'(64);
+    cache[key(26'h407, 0)] = CST_SC;
+    cache[key(26'h407, 4)] = CST_SC;
+    hang_snoop[4] = 1'b1;
+    timeouts_before = timeouts[1];
+    fork
+      request(10, TOP_READ_UNIQUE, 1, 26'h407, hit_lookup(FST_S, 8'h11));
+    join_none
+    repeat (400) @(posedge clk);
+    check("not closed while the sharer hangs", !trk_log[10].closed && trk_log[10].grants == 1);
+    check("requester not timed out", timeouts[1] == timeouts_before);
+    fence(4);
+    wait fork;
+    check("both InvAcks relayed", trk_log[10].invs == 2 && trk_log[10].grant_ack == 2);
+    check("requester never timed out", timeouts[1] == timeouts_before);
+    readmit_all();
+
+    test = "forward to an owner fenced in mid-line";
+    cache[key(26'h408, 3)] = CST_UD;
+    hang_snoop[3] = 1'b1;
+    fwd_beats_sent[3] = 2;
+    fork
+      request(11, TOP_READ_SHARED, 1, 26'h408, hit_lookup(FST_U, 8'h08));
+    join_none
+    repeat (100) @(posedge clk);
+    check("waits for the owner", !trk_log[11].closed && trk_log[11].grants == 0);
+    fence(3);
+    wait fork;
+    check("missing beats poisoned", trk_log[11].grant_poison == 4'b1100 && trk_log[11].grant_state == CST_SC);
+    check("poisoned write, logged, no read",
+          trk_log[11].poisoned_writes == 1 && trk_log[11].writes == 1 && trk_log[11].reads == 0 &&
+          lost_count(26'h408) == 1);
+    readmit_all();
+
+    test = "requester withholds CompAck";
+    hang_ack[5] = 1'b1;
+    timeout_cycle[5] = 0;
+    timeouts_before = timeouts[5];
+    fork
+      request(12, TOP_READ_SHARED, 5, 26'h409, miss_lookup());
+    join_none
+    @(posedge clk);
+    wait (timeouts[5] != timeouts_before || cycle > sent_cycle[12] + 400 && trk_log[12].grants != 0);
+    check("one timeout of the requester", timeouts[5] == timeouts_before + 1);
+    check("timed from the CompData", in_timer_window(sent_cycle[12], timeout_cycle[5], 64));
+    fence(5);
+    wait fork;
+    check("closed without CompAck", trk_log[12].closed && !trk_log[12].ack_sent);
+    check("no second timeout", timeouts[5] == timeouts_before + 1);
+    readmit_all();
+
+    test = "WriteBack of the owner whose data never comes";
+    hang_data[2] = 1'b1;
+    timeout_cycle[2] = 0;
+    timeouts_before = timeouts[2];
+    fork
+      request(13, TOP_WRITE_BACK, 2, 26'h40a, hit_lookup(FST_U, 8'h04));
+    join_none
+    @(posedge clk);
+    wait (timeouts[2] != timeouts_before || cycle > sent_cycle[13] + 400 && trk_log[13].dbids != 0);
+    check("timed from the DBIDResp", timeouts[2] == timeouts_before + 1 &&
+          in_timer_window(sent_cycle[13], timeout_cycle[2], 64));
+    fence(2);
+    wait fork;
+    check("poison written and logged", trk_log[13].poisoned_writes == 1 && lost_count(26'h40a) == 1);
+    readmit_all();
+
+    test = "WriteBack of a sharer whose data never comes";
+    hang_data[2] = 1'b1;
+    fork
+      request(14, TOP_WRITE_BACK, 2, 26'h40b, hit_lookup(FST_S, 8'h24));
+    join_none
+    @(posedge clk);
+    wait (trk_log[14].dbids != 0);
+    repeat (20) @(posedge clk);
+    fence(2);
+    wait fork;
+    check("nothing written", trk_log[14].writes == 0 && lost_count(26'h40b) == 0);
+    readmit_all();
+
+    test = "atomic operand withheld";
+    hang_data[3] = 1'b1;
+    timeout_cycle[3] = 0;
+    timeouts_before = timeouts[3];
+    fork
+      request(15, TOP_ATOMIC, 3, 26'h411, miss_lookup());
+    join_none
+    @(posedge clk);
+    wait (timeouts[3] != timeouts_before || cycle > sent_cycle[15] + 400 && trk_log[15].dbids != 0);
+    check("timed from the DBIDResp", timeouts[3] == timeouts_before + 1 &&
+          in_timer_window(sent_cycle[15], timeout_cycle[3], 64));
+    fence(3);
+    wait fork;
+    check("closed, nothing written", trk_log[15].writes == 0 && trk_log[15].atomics == 0);
+    readmit_all();
+    fence_if.limit = TIMEOUT_W'(1024);
+
+    test = "I/O read of a lost line";
+    fence(3);
+    request(16, TOP_IO_READ, NUM_CLUSTERS + 1, 26'h40d, hit_lookup(FST_U, 8'h08));
+    check("poisoned write before the read",
+          trk_log[16].poisoned_writes == 1 && trk_log[16].reads == 1 &&
+          trk_log[16].first_read_cycle > trk_log[16].first_write_cycle && trk_log[16].rdata_seen);
+    check("logged, entry I", lost_count(26'h40d) == 1 && last_wr_valid && last_wr_entry.state == FST_I);
+    readmit_all();
+
+    test = "reclaim";
+    trk_log[29] = '{default: '0, grant_kind: DN_COMP, grant_state: CST_I};
+    @(negedge clk);
+    trk_if.entry[29]      = '0;
+    trk_if.entry[29].op   = TOP_RECLAIM;
+    trk_if.entry[29].addr = {26'h40c, 6'd0};
+    trk_if.open[29]       = 1'b1;
+    trk_if.reclaim_valid  = 1'b1;
+    trk_if.reclaim_trk    = TRK_W'(29);
+    trk_if.reclaim_line   = 26'h40c;
+    @(negedge clk);
+    trk_if.reclaim_valid = 1'b0;
+    wait (trk_log[29].closed || cycle > TIMEOUT * 100);
+    check("poisoned write, logged, closed",
+          trk_log[29].closed && trk_log[29].writes == 1 && trk_log[29].poisoned_writes == 1 &&
+          lost_count(26'h40c) == 1 && total_snoops(29) == 0 && trk_log[29].grants == 0);
+  endtask
+
   initial begin
     passed              = 0;
     failed              = 0;
@@ -964,6 +1415,25 @@ module tb_pe_flow;
     trk_if.open         = '0;
     trk_if.entry        = '0;
     trk_if.int_free_trk = TRK_W'(VICTIM_TRK);
+    trk_if.reclaim_valid = 1'b0;
+    trk_if.reclaim_trk   = '0;
+    trk_if.reclaim_line  = '0;
+    fence_if.limit       = TIMEOUT_W'(1024);
+    fence_if.fenced      = '0;
+    fence_if.fence_now   = '0;
+    walk_if.clear_start  = 1'b0;
+    hang_snoop           = '0;
+    hang_ack             = '0;
+    hang_data            = '0;
+    fenced_tb            = '0;
+    cycle                = 0;
+    broadcasts           = 0;
+    relook_seen          = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      fwd_beats_sent[c] = 0;
+      timeouts[c]       = 0;
+      timeout_cycle[c]  = 0;
+    end
     sent_pending        = '0;
     wdata_pending       = '0;
     taken_pending       = '0;
@@ -976,6 +1446,7 @@ module tb_pe_flow;
       credit_owed[c] = SNP_CREDITS;
     end
     directed();
+    recovery();
     races();
     load();
     repeat (20) @(posedge clk);
