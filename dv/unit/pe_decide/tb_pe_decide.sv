@@ -351,6 +351,272 @@ module tb_pe_decide;
           !mem_rd_valid && !launch_valid);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // ERR WAYS AND FENCING
+  // ---------------------------------------------------------------------------
+  task automatic err_lookup(input trk_op_e op, input int unsigned agent, input logic [7:0] err_ways,
+                            input logic free_valid = 1'b0, input logic victim = 1'b0,
+                            input logic io_full = 1'b1);
+    lookup(op, agent, 1'b0, 0, '0, free_valid, 5, victim, entry(FST_S, 8'h03, OLD_TAG), io_full);
+    lk.err_ways = err_ways;
+  endtask
+
+  task automatic check_broadcast(input snp_op_e op, input logic [7:0] targets);
+    #1;
+    check("proceeds", outcome == F2_PROCEED && launch_valid && launch.bcast);
+    check("writes nothing", !wr_valid && !decided_valid && !plru_valid && !victim_valid && !park_valid);
+    check("no read, no message", !mem_rd_valid && !launch.dn_now && !launch.dn_on_data && !launch.comp_ack);
+    check_snoop(targets != '0, op, targets);
+  endtask
+
+  task automatic err_directed();
+    name = "ReadShared miss in an ERR set";
+    err_lookup(TOP_READ_SHARED, 2, 8'h10, 1'b1);
+    check_broadcast(SNP_UNIQUE, 8'hfb);
+
+    name = "ReadUnique miss in an ERR set";
+    err_lookup(TOP_READ_UNIQUE, 0, 8'h01, 1'b0, 1'b1);
+    check_broadcast(SNP_UNIQUE, 8'hfe);
+
+    name = "CleanUnique miss in an ERR set includes the requester";
+    err_lookup(TOP_CLEAN_UNIQUE, 4, 8'h01, 1'b1);
+    check_broadcast(SNP_UNIQUE, 8'hff);
+
+    name = "atomic miss in an ERR set includes the requester";
+    err_lookup(TOP_ATOMIC, 6, 8'h40);
+    check_broadcast(SNP_UNIQUE, 8'hff);
+
+    name = "I/O read miss in an ERR set";
+    err_lookup(TOP_IO_READ, NUM_CLUSTERS, 8'h40);
+    check_broadcast(SNP_UNIQUE, 8'hff);
+
+    name = "I/O partial write miss in an ERR set";
+    err_lookup(TOP_IO_WRITE, NUM_CLUSTERS + 1, 8'h40, 1'b1, 1'b0, 1'b0);
+    check_broadcast(SNP_UNIQUE, 8'hff);
+
+    name = "I/O full write miss in an ERR set";
+    err_lookup(TOP_IO_WRITE, NUM_CLUSTERS + 1, 8'h40, 1'b1);
+    check_broadcast(SNP_INV, 8'hff);
+
+    name = "broadcast leaves out fenced clusters";
+    err_lookup(TOP_READ_SHARED, 2, 8'h10, 1'b1);
+    fenced = 8'h21;
+    check_broadcast(SNP_UNIQUE, 8'hda);
+
+    name = "WriteBack miss in an ERR set";
+    err_lookup(TOP_WRITE_BACK, 2, 8'h10);
+    #1;
+    check("no broadcast, nothing released", !launch.bcast && !launch.snp && !wr_valid && outcome == F2_PROCEED);
+    check("data still written", launch.wb_data && launch.dn_kind == DN_DBID_RESP && launch.wb_lost);
+
+    name = "Evict miss in an ERR set";
+    err_lookup(TOP_EVICT, 2, 8'h10);
+    #1;
+    check("no broadcast", !launch.bcast && !launch.snp && !wr_valid && outcome == F2_PROCEED);
+
+    name = "hit in an ERR set";
+    lookup(TOP_READ_SHARED, 1, 1'b1, 3, entry(FST_S, 8'h04));
+    lk.err_ways = 8'h80;
+    check_proceed_entry(3, FST_S, 8'h06);
+    check("no broadcast", !launch.bcast && mem_rd_valid);
+
+    name = "second lookup, held, two ERR ways";
+    err_lookup(TOP_READ_SHARED, 2, 8'h24, 1'b1);
+    second[9] = 1'b1;
+    held[9]   = 1'b1;
+    check_proceed_entry(2, FST_S, 8'h04);
+    check("memory read, busy way", mem_rd_valid && decided_valid && plru_valid && !launch.bcast && !launch.snp);
+
+    name = "second lookup, held, line in the slot";
+    err_lookup(TOP_READ_UNIQUE, 2, 8'h24, 1'b1);
+    second[9]  = 1'b1;
+    held[9]    = 1'b1;
+    line_in[9] = 1'b1;
+    check_proceed_entry(2, FST_U, 8'h04);
+    check("CompData at once, no read", !mem_rd_valid && !launch.mem_rd);
+    check_message(1'b1, 1'b0, DN_COMP_DATA, CST_UC, 0);
+
+    name = "second lookup, held, last ERR way kept";
+    err_lookup(TOP_READ_SHARED, 2, 8'h20, 1'b1);
+    second[9] = 1'b1;
+    held[9]   = 1'b1;
+    check_proceed_entry(5, FST_S, 8'h04);
+
+    name = "second lookup, no holder, free way";
+    err_lookup(TOP_READ_SHARED, 2, 8'h24, 1'b1);
+    second[9] = 1'b1;
+    check_proceed_entry(5, FST_S, 8'h04);
+    check("memory read, not poisoned", mem_rd_valid && !launch.lost);
+
+    name = "second lookup, no holder, victim";
+    err_lookup(TOP_READ_SHARED, 2, 8'h24, 1'b0, 1'b1);
+    second[9] = 1'b1;
+    check_proceed_entry(6, FST_S, 8'h04);
+    check("victim opened", victim_valid);
+
+    name = "second lookup, no holder, spare ERR way";
+    err_lookup(TOP_READ_SHARED, 2, 8'h24, 1'b0, 1'b0);
+    second[9] = 1'b1;
+    check_proceed_entry(2, FST_S, 8'h04);
+    check("no victim", !victim_valid && !park_valid);
+
+    name = "second lookup, no holder, spare ERR way instead of a park for an internal tracker";
+    err_lookup(TOP_READ_SHARED, 2, 8'h24, 1'b0, 1'b1);
+    second[9]      = 1'b1;
+    int_free_valid = 1'b0;
+    check_proceed_entry(2, FST_S, 8'h04);
+
+    name = "second lookup, only the last ERR way not busy";
+    err_lookup(TOP_READ_UNIQUE, 2, 8'h08, 1'b0, 1'b0);
+    second[9] = 1'b1;
+    #1;
+    check("parked for the ERR ways", outcome == F2_PARK && park_valid && park_err);
+    check("nothing issued", !wr_valid && !mem_rd_valid && !decided_valid && !launch_valid);
+
+    name = "second lookup, last ERR way and a victim without an internal tracker";
+    err_lookup(TOP_READ_UNIQUE, 2, 8'h08, 1'b0, 1'b1);
+    second[9]      = 1'b1;
+    int_free_valid = 1'b0;
+    #1;
+    check("parked for an internal tracker", outcome == F2_PARK && park_valid && !park_err);
+
+    name = "CleanUnique second lookup, held, as a ReadUnique";
+    err_lookup(TOP_CLEAN_UNIQUE, 4, 8'h03, 1'b1);
+    second[9] = 1'b1;
+    held[9]   = 1'b1;
+    check_proceed_entry(0, FST_U, 8'h10);
+    check_message(1'b0, 1'b1, DN_COMP_DATA, CST_UC, 0);
+    check("memory read, no snoop", mem_rd_valid && !launch.snp && launch.comp_ack);
+
+    name = "I/O read second lookup, held, ERR way back to I";
+    err_lookup(TOP_IO_READ, NUM_CLUSTERS, 8'h0c);
+    second[9]  = 1'b1;
+    held[9]    = 1'b1;
+    line_in[9] = 1'b1;
+    #1;
+    check("ERR way 2 written I", wr_valid && wr_way == 3'd2 && wr_entry.state == FST_I && !decided_valid);
+    check("no read", !mem_rd_valid && launch.io_read && !launch.snp);
+
+    name = "I/O read second lookup, held, last ERR way kept";
+    err_lookup(TOP_IO_READ, NUM_CLUSTERS, 8'h04);
+    second[9] = 1'b1;
+    held[9]   = 1'b1;
+    #1;
+    check("nothing written", !wr_valid && mem_rd_valid);
+
+    name = "second lookup after a fence, no holder";
+    err_lookup(TOP_READ_SHARED, 2, 8'h24, 1'b1);
+    second[9]  = 1'b1;
+    fenced_err = 1'b1;
+    check_proceed_entry(5, FST_S, 8'h04);
+    check("poisoned CompData at once, no read", launch.lost && !mem_rd_valid && !launch.mem_rd);
+    check_message(1'b1, 1'b0, DN_COMP_DATA, CST_SC, 0);
+
+    name = "second lookup after a fence, holder found";
+    err_lookup(TOP_READ_SHARED, 2, 8'h24, 1'b1);
+    second[9]  = 1'b1;
+    held[9]    = 1'b1;
+    fenced_err = 1'b1;
+    check_proceed_entry(2, FST_S, 8'h04);
+    check("not poisoned", !launch.lost && mem_rd_valid);
+
+    name = "I/O read second lookup after a fence, no holder";
+    err_lookup(TOP_IO_READ, NUM_CLUSTERS, 8'h04);
+    second[9]  = 1'b1;
+    fenced_err = 1'b1;
+    #1;
+    check("poisoned write, read after it", launch.lost && launch.mem_rd && !mem_rd_valid);
+
+    name = "I/O full write second lookup after a fence, no holder";
+    err_lookup(TOP_IO_WRITE, NUM_CLUSTERS, 8'h04, 1'b1);
+    second[9]  = 1'b1;
+    fenced_err = 1'b1;
+    #1;
+    check("not poisoned", !launch.lost && launch.io_write && !launch.bcast);
+
+    name = "fenced sharer ignored";
+    lookup(TOP_READ_UNIQUE, 1, 1'b1, 3, entry(FST_S, 8'h51));
+    fenced = 8'h40;
+    check_proceed_entry(3, FST_U, 8'h02);
+    check_snoop(1'b1, SNP_INV, 8'h11);
+    check_message(1'b0, 1'b1, DN_COMP_DATA, CST_UC, 2);
+
+    name = "ReadShared of a line U at a fenced owner";
+    lookup(TOP_READ_SHARED, 1, 1'b1, 3, entry(FST_U, 8'h08));
+    fenced = 8'h08;
+    check_proceed_entry(3, FST_S, 8'h02);
+    check_snoop(1'b0);
+    check("lost, CompData at once", launch.lost && !mem_rd_valid && !launch.fwd);
+    check_message(1'b1, 1'b0, DN_COMP_DATA, CST_SC, 0);
+
+    name = "CleanUnique of a line U at a fenced owner";
+    lookup(TOP_CLEAN_UNIQUE, 1, 1'b1, 3, entry(FST_U, 8'h08));
+    fenced = 8'h08;
+    check_proceed_entry(3, FST_U, 8'h02);
+    check("lost, CompData", launch.lost && !mem_rd_valid);
+    check_message(1'b1, 1'b0, DN_COMP_DATA, CST_UC, 0);
+
+    name = "I/O read of a line U at a fenced owner";
+    lookup(TOP_IO_READ, NUM_CLUSTERS, 1'b1, 3, entry(FST_U, 8'h08));
+    fenced = 8'h08;
+    check_proceed_entry(3, FST_I, 8'h00);
+    check("lost, read after the write, no snoop", launch.lost && launch.mem_rd && !mem_rd_valid && !launch.snp);
+
+    name = "I/O full write of a line U at a fenced owner";
+    lookup(TOP_IO_WRITE, NUM_CLUSTERS, 1'b1, 3, entry(FST_U, 8'h08));
+    fenced = 8'h08;
+    check_proceed_entry(3, FST_I, 8'h00);
+    check("not lost, no snoop", !launch.lost && !launch.snp);
+
+    name = "victim owned by a fenced cluster";
+    lookup(TOP_READ_SHARED, 1, 1'b0, 0, '0, 1'b0, 0, 1'b1, entry(FST_U, 8'h10, OLD_TAG));
+    fenced = 8'h10;
+    check_proceed_entry(6, FST_S, 8'h02);
+    check("victim lost without a snoop", victim_valid && victim_launch.lost && !victim_launch.snp);
+
+    name = "WriteBack of a fenced owner";
+    lookup(TOP_WRITE_BACK, 2, 1'b1, 6, entry(FST_U, 8'h04));
+    fenced = 8'h04;
+    check_proceed_entry(6, FST_I, 8'h00);
+    check("poison only", launch.lost && !launch.wb_data && !launch.dn_now && !launch.comp_ack);
+
+    name = "WriteBack of a fenced sharer";
+    lookup(TOP_WRITE_BACK, 2, 1'b1, 6, entry(FST_S, 8'h24));
+    fenced = 8'h04;
+    check_proceed_entry(6, FST_S, 8'h20);
+    check("nothing to do", !launch.lost && !launch.wb_data && !launch.dn_now);
+
+    name = "WriteBack of a fenced cluster, miss in an ERR set";
+    err_lookup(TOP_WRITE_BACK, 2, 8'h10);
+    fenced = 8'h04;
+    #1;
+    check("poison written", launch.lost && !wr_valid && !launch.wb_data);
+
+    name = "ReadShared of a fenced cluster";
+    err_lookup(TOP_READ_SHARED, 2, 8'h10, 1'b1);
+    fenced = 8'h04;
+    #1;
+    check("proceeds with nothing", outcome == F2_PROCEED && launch_valid && !wr_valid && !decided_valid);
+    check("no broadcast, no read, no message",
+          !launch.bcast && !launch.snp && !mem_rd_valid && !launch.dn_now && !launch.dn_on_data && !launch.lost);
+
+    name = "WriteBack of the owner, unfenced";
+    lookup(TOP_WRITE_BACK, 2, 1'b1, 6, entry(FST_U, 8'h04));
+    check_proceed_entry(6, FST_I, 8'h00);
+    check("poison if its data never comes", launch.wb_lost && !launch.lost);
+
+    name = "I/O read of a line U at a live owner";
+    lookup(TOP_IO_READ, NUM_CLUSTERS, 1'b1, 3, entry(FST_U, 8'h08));
+    #1;
+    check("snoop to the owner can lose the line", launch.snp_owner && launch.snp_op == SNP_SHARED);
+
+    name = "forward is not an owner snoop";
+    lookup(TOP_READ_SHARED, 1, 1'b1, 3, entry(FST_U, 8'h08));
+    #1;
+    check("forward", launch.fwd && !launch.snp_owner);
+  endtask
+
   // ---------------------------------------------------------------------------
   // RANDOM LOOKUPS
   // ---------------------------------------------------------------------------
@@ -478,11 +744,103 @@ module tb_pe_decide;
     end
   endtask
 
+
+  // lookups with ERR ways, fenced clusters and second lookups, checked against the recovery rules
+  task automatic random_err_lookups();
+    trk_op_e       op;
+    int unsigned   agent;
+    logic    [7:0] req_bit;
+    logic          live;
+    logic          owner_lost;
+    logic          req_out;
+    logic          bcast_op;
+    logic          full_write;
+    logic          expect_bcast;
+    logic          expect_lost;
+    filter_entry_t hit_entry;
+    int unsigned   choice;
+
+    name = "random with ERR ways and fences";
+    for (int n = 0; n < RANDOM_LOOKUPS; n++) begin
+      choice = $urandom_range(7);
+      op     = trk_op_e'((choice == 7) ? 4'd0 : 4'(choice));
+      agent  = ((op == TOP_IO_READ) || (op == TOP_IO_WRITE)) ? NUM_CLUSTERS + $urandom_range(1) :
+          $urandom_range(NUM_CLUSTERS - 1);
+      req_bit = (agent < NUM_CLUSTERS) ? 8'(1 << agent) : 8'h00;
+
+      hit_entry.tag   = TAG;
+      hit_entry.state = filter_state_e'($urandom_range(2));
+      if (hit_entry.state == FST_U) begin
+        hit_entry.presence = 8'(1 << $urandom_range(NUM_CLUSTERS - 1));
+      end else begin
+        hit_entry.presence = (hit_entry.state == FST_S) ? 8'($urandom_range(255)) | 8'h01 : 8'h00;
+      end
+      lookup(op, agent, 1'($urandom_range(1)), $urandom_range(7), hit_entry, 1'($urandom_range(1)),
+             $urandom_range(7), 1'($urandom_range(1)), entry(FST_U, 8'(1 << $urandom_range(7)), OLD_TAG),
+             1'($urandom_range(1)));
+      // an ERR way is never the hit, the free way or the victim
+      lk.err_ways    = ($urandom_range(1) == 0) ? 8'h00 : 8'($urandom_range(255));
+      lk.err_ways    = lk.err_ways & ~(lk.hit ? 8'(1 << lk.hit_way) : 8'h00) &
+          ~(lk.free_valid ? 8'(1 << lk.free_way) : 8'h00) & ~(lk.victim_valid ? 8'(1 << lk.victim_way) : 8'h00);
+      fenced         = ($urandom_range(2) == 0) ? 8'(1 << $urandom_range(7)) : 8'h00;
+      fenced_err     = 1'($urandom_range(1));
+      second[lk.trk] = 1'($urandom_range(1));
+      held[lk.trk]   = 1'($urandom_range(1));
+      line_in[lk.trk] = held[lk.trk] && ($urandom_range(1) == 0);
+      int_free_valid = 1'($urandom_range(1));
+      #1;
+
+      live       = lk.hit && (lk.hit_entry.state != FST_I);
+      owner_lost = live && (lk.hit_entry.state == FST_U) && ((lk.hit_entry.presence & fenced) != '0);
+      req_out    = (req_bit & fenced) != '0;
+      full_write = (op == TOP_IO_WRITE) && lk.req.io_full;
+      bcast_op   = op inside {TOP_READ_SHARED, TOP_READ_UNIQUE, TOP_CLEAN_UNIQUE, TOP_ATOMIC, TOP_IO_READ,
+                              TOP_IO_WRITE};
+      expect_bcast = bcast_op && !live && (lk.err_ways != '0) && !second[lk.trk] && !req_out;
+      expect_lost = (owner_lost && !full_write) ||
+          (second[lk.trk] && !live && (lk.err_ways != '0) && fenced_err && !held[lk.trk] && !full_write);
+
+      if (outcome == F2_PARK) begin
+        check("park only for a read without a way",
+              (op inside {TOP_READ_SHARED, TOP_READ_UNIQUE, TOP_CLEAN_UNIQUE}) && !live && !expect_bcast && !req_out);
+        check("ERR park only with the last ERR way left",
+              park_err == ((lk.err_ways != '0) && !lk.free_valid && !lk.victim_valid));
+        check("ERR park with one ERR way", !park_err || $onehot(lk.err_ways));
+        continue;
+      end
+
+      check("proceeds", outcome == F2_PROCEED && launch_valid);
+      check("broadcast when the rules say", launch.bcast == expect_bcast);
+      if (expect_bcast) begin
+        check("broadcast writes nothing", !wr_valid && !decided_valid && !mem_rd_valid);
+        check("broadcast targets",
+              launch.snp_targets == (8'hff & ~fenced & ((op == TOP_CLEAN_UNIQUE || op == TOP_ATOMIC) ? 8'hff : ~req_bit)));
+      end
+      if (wr_valid && lk.err_ways[wr_way]) begin
+        check("last ERR way kept", !$onehot(lk.err_ways) && !live);
+      end
+      check("fenced cluster never snooped", (launch.snp_targets & fenced) == '0 &&
+            (!victim_valid || (victim_launch.snp_targets & fenced) == '0));
+      check("fenced cluster never entered", !wr_valid || (wr_entry.presence & fenced) == '0);
+      if (req_out) begin
+        check("fenced requester answered nothing",
+              !launch.dn_now && !launch.dn_on_data && !launch.comp_ack && !launch.snp && !mem_rd_valid);
+      end else begin
+        check("lost when the rules say", launch.lost == expect_lost);
+      end
+      if (launch.lost) begin
+        check("no read ahead of the poison", !mem_rd_valid);
+      end
+    end
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
     directed();
+    err_directed();
     random_lookups();
+    random_err_lookups();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
