@@ -759,25 +759,42 @@ A read-type request, an Atomic or an I/O request whose line misses the valid way
 ERR way is served in two passes.
 
 1. The first lookup only decides a broadcast and writes nothing. The home sends SnpUnique to every
-   unfenced cluster other than R. For CleanUnique and Atomic, R is included.
-2. Dirty data returned is written to memory and serves the request.
-3. When every answer is in, the tracker is looked up again. If an answer (SnpResp, SnpRespData or InvAck)
-   said held 1, the line was one of the lost ones. One ERR way then becomes the line's entry, or returns to
-   I for a request that does not allocate. Otherwise the line allocates as a normal miss.
+   unfenced cluster other than R. For CleanUnique and Atomic, R is included. An I/O write of a whole line
+   sends SnpInv instead, because the write replaces whatever a cluster held.
+2. Dirty data returned is written to memory and kept in the slot, where it serves the request. For an
+   I/O write it is merged under the written bytes and reaches memory with them.
+3. When every answer is in and that write has its response, the tracker is looked up again. If an answer
+   (SnpResp, SnpRespData or InvAck) said held 1, the line was one of the lost ones. One ERR way then
+   becomes the line's entry, or returns to I for a request that does not allocate. Otherwise the line
+   allocates as a normal miss.
 
 Rules for the corner cases:
 
-- Only a snoop answer counts as held. A CleanUnique in such a set is answered with CompData as a
-  ReadUnique, because R may have lost its copy while its request was on the way, and the ERR way may stand
-  for another line.
-- A miss whose only ways not busy are ERR, and whose broadcast found no holder, waits and raises
-  IRQ_STATUS.UE. It goes on once software has cleared the ERR ways or a way of the set frees.
+- Only a whole snoop answer counts as held. Part of a SnpRespData from a cluster fenced in mid-message
+  does not. A CleanUnique in such a set is answered with CompData as a ReadUnique, because R may have lost
+  its copy while its request was on the way, and the ERR way may stand for another line.
+- The last ERR way of a set is never taken. While it stands, every miss in the set broadcasts, so a line
+  whose entry was lost is still found however many of the set's ERR ways have become entries. A held
+  answer in a set with one ERR way allocates as a normal miss.
+- A miss that finds no I way and no victim takes an ERR way when the set has two or more.
+- A miss whose only way not busy is the last ERR way of its set, and whose broadcast found no holder,
+  waits and raises IRQ_STATUS.UE, with ERR_WAY_STATUS.PARKED set. Every other way of the set is then held
+  by a decided tracker, so the miss goes on when one of them closes, or when software clears the ERR ways.
 - A WriteBack that misses in a set with an ERR way writes data that is still valid, and releases no ERR
   way.
-- Software clears the ERR ways after a flush of every cluster's cache, through a register in the range
-  kept for it.
 
-Not built yet. A miss in a set with an ERR way is served as a normal miss, without the broadcast.
+Software clears the ERR ways with this sequence:
+
+1. Flush every cluster's cache. Each cluster writes back or evicts every line it holds and waits for the
+   home's answers.
+2. Write ERR_WAY_CLEAR.START and wait until ERR_WAY_STATUS.BUSY reads 0.
+3. If the FILT_UE count changed after the flush began, repeat from step 1, because the new ERR way may
+   stand for a line that the flush did not cover.
+
+The sequence always completes. No lookup waits for the clear itself, only for trackers of its set that
+are already decided, so no tracker is held for good, and the flush's WriteBack, Evict and CleanUnique
+requests always find one. This settles the open issue of the model check, where lookups parked on a set
+of ERR ways kept their trackers until the clear and could hold up the flush.
 
 Agent timeout and fencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -792,6 +809,10 @@ never gets a healthy one fenced:
 - The WriteData of a WriteBack and the operand of an Atomic are timed from the DBIDResp.
 - A downstream message that waits for a credit of its cluster is timed from the cycle it is ready.
 
+The CompAck, WriteData and operand timers share a tick of a quarter of the limit, rounded up. Each runs
+out between limit + 1 and 1.25 x limit + 7 cycles after its wait starts. Timers that run out on the same
+tick are reported one a cycle.
+
 When cluster F is fenced:
 
 - Its links are isolated. Upstream flits from F are dropped, nothing is sent to F, no credit is returned
@@ -799,14 +820,21 @@ When cluster F is fenced:
 - Every snoop pending at F is answered on its behalf at once, with InvAck relayed to the requester where
   one is due, and SnpResp held 0 at the home.
 - A forward to F, or a snoop to F as the U owner, completes with poisoned data to the requester (beats not
-  received are poisoned) and a poisoned memory write, and the line is logged.
+  received are poisoned) and a poisoned memory write, and the line is logged. A forward whose line is
+  already all in the slot is served as it is. For ReadShared that line is also written to memory, because
+  the SnpResp that would have said whether it was dirty never comes.
 - Trackers of F's own requests close without their remaining messages. A WriteBack whose data did not come
   writes poison if the lookup found F the U owner, or missed in a set with an ERR way, and writes nothing
-  otherwise.
+  otherwise. A request of F looked up after the fence gets no answer, and only writes poison where the
+  WriteBack rule or a lost line asks for it.
 - From then on the lookup ignores F's presence bits. A line F held in U is treated as lost. Its next access
-  gets poisoned data, writes poison to memory and is logged.
+  gets poisoned data, writes poison to memory and is logged. An I/O read of a lost line writes the poison
+  first and then reads the line, so AXI R returns SLVERR. A whole-line I/O write of a lost line is written
+  as it is, because it replaces the line.
 - Every ERR way counts as possibly a dirty line of F. Until software clears the ERR ways, a miss in such a
-  set whose broadcast finds no live holder returns poisoned data, writes poison and is logged.
+  set whose broadcast finds no live holder returns poisoned data, writes poison and is logged. This holds
+  after F is re-admitted too, and ends with the first ERR-way clear started while no cluster is fenced.
+  A whole-line I/O write is again written as it is.
 - F's pending snoops are answered at once and its open trackers all close within 2,000 cycles of the
   timeout.
 
@@ -817,7 +845,7 @@ Sweep and re-admission
 
 After fencing, the filter is walked in banks that no lookup uses in that cycle. F's presence bits are
 cleared, and each line F held in U gets a reclaim transaction that writes poison to memory, logs the line
-and sets the entry to I. Reclaims use at most two of the four internal trackers, and a sweep read that
+and sets the entry to I. A reclaim closes on its write response. Reclaims use at most two of the four internal trackers, and a sweep read that
 finds none is repeated later. The sweep is not part of the 2,000-cycle bound. Software re-admits F after
 the sweep. F's caches must be empty by then, and the home then returns F's full link credits as after
 reset.
