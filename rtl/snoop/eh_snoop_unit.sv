@@ -1,4 +1,4 @@
-// Snoop unit: per-cluster snoop queues with link credits, multicast and answer collection.
+// Snoop unit: per-cluster snoop queues with link credits, multicast, answer collection and timers.
 module eh_snoop_unit
   import eh_pkg::*;
 #(
@@ -8,6 +8,10 @@ module eh_snoop_unit
     input  logic                              rst_n,
            eh_snp_if.snoop                    snp,
            eh_upev_if.sink                    up,
+           eh_fence_if.snoop                  fence,
+    input  logic                              timer_tick,
+    output logic           [MAX_CLUSTERS-1:0] credit_timeout,      // a queued snoop waited for a credit
+    output logic           [       TRK_W-1:0] credit_timeout_trk,
     output logic           [NUM_CLUSTERS-1:0] cl_snp_valid,
     output snp_flit_t      [NUM_CLUSTERS-1:0] cl_snp_flit,
     input  logic           [NUM_CLUSTERS-1:0] cl_snp_credit
@@ -36,13 +40,21 @@ module eh_snoop_unit
   // ---------------------------------------------------------------------------
   // CLUSTER QUEUES
   // ---------------------------------------------------------------------------
+  // A fenced cluster has room at all times. Its targets are taken without a push and answered by
+  // proxy, and whatever its queue still holds is dropped one entry a cycle.
+  logic [MAX_CLUSTERS-1:0]               fenced;
   logic [NUM_CLUSTERS-1:0][CREDIT_W-1:0] credit;
   logic [NUM_CLUSTERS-1:0]               send;
+  logic [NUM_CLUSTERS-1:0]               discard;
+  logic [NUM_CLUSTERS-1:0]               wait_expired;
+  logic [NUM_CLUSTERS-1:0][   TRK_W-1:0] head_trk;
+
+  assign fenced = fence.fenced;
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
-    logic [FLIT_W-1:0] head;
-    logic              empty;
-    logic              full;
+    snp_flit_t head;
+    logic      empty;
+    logic      full;
 
     eh_fifo #(
         .WIDTH(FLIT_W),
@@ -50,9 +62,9 @@ module eh_snoop_unit
     ) u_queue (
         .clk  (clk),
         .rst_n(rst_n),
-        .push (take && snp.targets[c]),
+        .push (take && snp.targets[c] && !fenced[c]),
         .wdata(flit),
-        .pop  (send[c]),
+        .pop  (send[c] || discard[c]),
         .rdata(head),
         .empty(empty),
         .full (full),
@@ -62,17 +74,32 @@ module eh_snoop_unit
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    assign room[c] = !full;
-    assign send[c] = !empty && (credit[c] != '0);
+    assign room[c]     = !full || fenced[c];
+    assign send[c]     = !empty && (credit[c] != '0) && !fenced[c];
+    assign discard[c]  = !empty && fenced[c];
+    assign head_trk[c] = head.htid;
 
-    // credits start at zero, the cluster returns its buffer count after reset
+    // Credits start at zero after reset and after a fence, and the cluster returns its buffer count
+    // again once it is re-admitted. Credits returned while fenced are lost.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        credit[c] <= '0;
+      end else if (fenced[c]) begin
         credit[c] <= '0;
       end else begin
         credit[c] <= credit[c] + CREDIT_W'(cl_snp_credit[c]) - CREDIT_W'(send[c]);
       end
     end
+
+    // CREDIT WAIT
+    eh_agent_timer u_wait_timer (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .run    (!empty && !fenced[c]),
+        .restart(send[c]),
+        .tick   (timer_tick),
+        .expired(wait_expired[c])
+    );
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -97,8 +124,46 @@ module eh_snoop_unit
   end
 
   // ---------------------------------------------------------------------------
+  // CREDIT WAIT REPORT
+  // ---------------------------------------------------------------------------
+  logic [NUM_CLUSTERS-1:0] wait_reported_q;
+  logic [NUM_CLUSTERS-1:0] wait_report;
+
+  always_comb begin
+    wait_report = '0;
+    for (int c = NUM_CLUSTERS - 1; c >= 0; c--) begin
+      if (wait_expired[c] && !wait_reported_q[c] && !fenced[c]) begin
+        wait_report    = '0;
+        wait_report[c] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reported_q    <= '0;
+      credit_timeout     <= '0;
+      credit_timeout_trk <= '0;
+    end else begin
+      wait_reported_q <= (wait_reported_q | wait_report) & ~fenced[NUM_CLUSTERS-1:0];
+      credit_timeout  <= MAX_CLUSTERS'(wait_report);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (wait_report[c]) begin
+          credit_timeout_trk <= head_trk[c];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // ANSWERS
   // ---------------------------------------------------------------------------
+  logic [NUM_CLUSTERS-1:0][TRK_W-1:0] link_trk;
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_link_trk
+    assign link_trk[c] = cl_snp_flit[c].htid;
+  end
+
   eh_snp_collect #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
   ) u_collect (
@@ -108,7 +173,14 @@ module eh_snoop_unit
       .take_trk    (snp.trk),
       .take_targets(snp.targets),
       .up          (up),
-      .pending     (snp.pending)
+      .sent        (cl_snp_valid),
+      .sent_trk    (link_trk),
+      .fenced      (fenced),
+      .tick        (timer_tick),
+      .pending     (snp.pending),
+      .proxy       (snp.proxy),
+      .timeout     (fence.snp_timeout),
+      .timeout_trk (fence.snp_timeout_trk)
   );
 
 endmodule
