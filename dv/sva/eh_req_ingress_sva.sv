@@ -26,7 +26,9 @@ module eh_req_ingress_sva
     input req_flit_t [             NUM_CLUSTERS-1:0]                 cl_req_flit,
     input trk_req_t                                                  alloc_req,
     input logic      [                    TXN_W-1:0]                 retry_txn,
-    input logic      [NUM_CLUSTERS+NUM_IO_PORTS-1:0][       TXN_W:0] reserved
+    input logic      [NUM_CLUSTERS+NUM_IO_PORTS-1:0][       TXN_W:0] reserved,
+    input logic      [             MAX_CLUSTERS-1:0]                 fenced,
+    input logic      [             MAX_CLUSTERS-1:0]                 readmit
 );
 
   localparam int unsigned LINK_W = $clog2(REQ_CREDITS + 2);
@@ -48,8 +50,15 @@ module eh_req_ingress_sva
       unanswered   <= '0;
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        link_credits[c] <= link_credits[c] + LINK_W'(cl_req_credit[c]) - LINK_W'(cl_req_valid[c]);
-        if (retry_valid && retry_cluster == 3'(c) && retry_kind == DN_RETRY_ACK) begin
+        // a re-admitted cluster comes back as after reset, holding no credit
+        if (readmit[c]) begin
+          link_credits[c] <= '0;
+        end else begin
+          link_credits[c] <= link_credits[c] + LINK_W'(cl_req_credit[c]) - LINK_W'(cl_req_valid[c]);
+        end
+        if (fenced[c]) begin
+          unanswered[c] <= '0;
+        end else if (retry_valid && retry_cluster == 3'(c) && retry_kind == DN_RETRY_ACK) begin
           unanswered[c] <= unanswered[c] + 1'b1;
         end else if (retry_valid && retry_cluster == 3'(c) && retry_kind == DN_PCRD_GRANT) begin
           unanswered[c] <= unanswered[c] - 1'b1;
@@ -86,6 +95,29 @@ module eh_req_ingress_sva
     else begin
       failures++;
       $error("grant_after_retry");
+    end
+
+    // FENCED CLUSTERS
+    no_credit_while_fenced :
+    assert property (cl_req_credit[c] |-> !fenced[c])
+    else begin
+      failures++;
+      $error("no_credit_while_fenced");
+    end
+
+    no_answer_while_fenced :
+    assert property (fenced[c] |-> !(alloc_fire && alloc_req.agent == AGENT_W'(c)) &&
+                                   !(retry_valid && retry_cluster == 3'(c)))
+    else begin
+      failures++;
+      $error("no_answer_while_fenced");
+    end
+
+    reservations_released :
+    assert property (fenced[c] ##1 fenced[c] |-> reserved[c] == '0)
+    else begin
+      failures++;
+      $error("reservations_released");
     end
   end
 
@@ -193,16 +225,22 @@ module eh_req_ingress_sva
       reserved_copy <= '0;
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        queue_count[c] <= queue_count[c] + QUEUE_W'(cl_req_valid[c]) -
-                          QUEUE_W'(allocated[c] || retried[c]);
-        reserved_copy[c] <= reserved_copy[c] + (TXN_W + 1)'(granted[c]) -
-                            (TXN_W + 1)'(allocated[c] && !alloc_req.allow_retry);
+        // a fenced cluster's requests are dropped unanswered, with its reservations
+        if (fenced[c]) begin
+          queue_count[c]   <= '0;
+          reserved_copy[c] <= '0;
+        end else begin
+          queue_count[c] <= queue_count[c] + QUEUE_W'(cl_req_valid[c]) -
+                            QUEUE_W'(allocated[c] || retried[c]);
+          reserved_copy[c] <= reserved_copy[c] + (TXN_W + 1)'(granted[c]) -
+                              (TXN_W + 1)'(allocated[c] && !alloc_req.allow_retry);
+        end
         if (allocated[c] || retried[c]) begin
           for (int k = 0; k < REQ_CREDITS - 1; k++) begin
             queue_copy[c][k] <= queue_copy[c][k+1];
           end
         end
-        if (cl_req_valid[c]) begin
+        if (cl_req_valid[c] && !fenced[c]) begin
           queue_copy[c][queue_count[c]-QUEUE_W'(allocated[c]||retried[c])] <= {
             cl_req_flit[c].allow_retry, cl_req_flit[c].txn_id
           };
@@ -284,5 +322,7 @@ bind eh_req_ingress eh_req_ingress_sva #(
     .cl_req_flit   (cl_req_flit),
     .alloc_req     (alloc.req),
     .retry_txn     (retry.msg.txn_id),
-    .reserved      (reserved_q)
+    .reserved      (reserved_q),
+    .fenced        (fence.fenced),
+    .readmit       (fence.readmit)
 );

@@ -13,7 +13,10 @@ module eh_req_ingress
            eh_io_if.ingress                         io,
            eh_alloc_if.ingress                      alloc,
            eh_trk_ctl_if.monitor                    trk,
-           eh_dnmsg_if.source                       retry
+           eh_dnmsg_if.source                       retry,
+           eh_fence_if.unit                         fence,
+    input  logic                                    timer_tick,
+    output logic                 [MAX_CLUSTERS-1:0] resv_timeout   // a reservation or grant went unused
 );
 
   localparam int unsigned NUM_AGENT = NUM_CLUSTERS + NUM_IO_PORTS;
@@ -44,12 +47,25 @@ module eh_req_ingress
     endcase
   endfunction
 
+  // FENCED CLUSTERS
+  // Flits of a fenced cluster are dropped at the link, and its queue is emptied one entry a cycle.
+  logic [NUM_CLUSTERS-1:0] fenced;
+  logic [NUM_CLUSTERS-1:0] fence_now;
+  logic [NUM_CLUSTERS-1:0] readmit;
+  logic [NUM_CLUSTERS-1:0] drop;
+  logic [NUM_AGENT-1:0]    fenced_agent;
+
+  assign fenced    = fence.fenced[NUM_CLUSTERS-1:0];
+  assign fence_now = fence.fence_now[NUM_CLUSTERS-1:0];
+  assign readmit   = fence.readmit[NUM_CLUSTERS-1:0];
+  assign fenced_agent = NUM_AGENT'(fenced);
+
   // The link credit keeps a cluster queue from overflowing, so its full flag is left open.
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster_queue
     logic                    empty;
     logic [CREDIT_CNT_W-1:0] count;
 
-    assign push[c] = cl_req_valid[c];
+    assign push[c] = cl_req_valid[c] && !fenced[c];
 
     always_comb begin
       push_req[c]             = '0;
@@ -70,7 +86,7 @@ module eh_req_ingress
         .rst_n(rst_n),
         .push (push[c]),
         .wdata(push_req[c]),
-        .pop  (pop[c]),
+        .pop  (pop[c] || drop[c]),
         .rdata(head[c]),
         .empty(empty),
         /* verilator lint_off PINCONNECTEMPTY */
@@ -79,7 +95,8 @@ module eh_req_ingress
         .count(count)
     );
 
-    assign head_valid[c] = !empty;
+    assign head_valid[c] = !empty && !fenced[c];
+    assign drop[c]       = !empty && fenced[c];
     assign head_new[c]   = pop[c] ? ((count > CREDIT_CNT_W'(1)) || push[c]) : (empty && push[c]);
   end
 
@@ -189,7 +206,7 @@ module eh_req_ingress
   always_comb begin
     for (int a = 0; a < NUM_AGENT; a++) begin
       grant_ok[a] = alloc.init_done && (owed_q[a] != '0) && slots_spare &&
-                    ((a >= NUM_CLUSTERS) || retry.room[a]);
+                    ((a >= NUM_CLUSTERS) || (retry.room[a] && !fenced_agent[a]));
     end
   end
 
@@ -277,21 +294,35 @@ module eh_req_ingress
   logic [NUM_AGENT-1:0]             reserved_used;
   logic [   SLOT_W-1:0]             reserved_granted;
   logic [NUM_AGENT-1:0][OWED_W-1:0] owed_next;
+  logic [   SLOT_W-1:0]             released;
 
   assign joined           = owe_join | retry_sel;
   assign reserved_used    = taken & use_reserved;
 
+  // A fenced cluster's reservations go back at once, so the next grant hands them to the next owed
+  // agent. Only the cluster in its fence_now cycle can still hold any.
+  always_comb begin
+    released = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      released = released | (fence_now[c] ? SLOT_W'(reserved_q[c]) : '0);
+    end
+  end
+
   // alloc.fire comes late through F0, so it only picks between two finished counts
-  assign reserved_granted = reserved_total_q + SLOT_W'(|grant);
+  assign reserved_granted = reserved_total_q + SLOT_W'(|grant) - released;
 
   // an agent still owed after its grant goes to the back, behind the others
   for (genvar a = 0; a < NUM_AGENT; a++) begin : g_owed_enter
     assign owed_enter[a] = (joined[a] && (owed_q[a] == '0)) || (grant[a] && (owed_q[a] > OWED_W'(1)));
   end
 
+  // a fenced cluster leaves the owed order
+  logic [NUM_AGENT-1:0][OWED_W-1:0] owed_kept;
+
   always_comb begin
     for (int a = 0; a < NUM_AGENT; a++) begin
       owed_next[a] = owed_q[a] + OWED_W'(joined[a]) - OWED_W'(grant[a]);
+      owed_kept[a] = fenced_agent[a] ? '0 : owed_next[a];
     end
   end
 
@@ -303,10 +334,14 @@ module eh_req_ingress
       reserved_total_q <= '0;
       head_owed_q      <= '0;
     end else begin
-      owed_q      <= owed_next;
-      owed_none_q <= owed_next == '0;
+      owed_q      <= owed_kept;
+      owed_none_q <= owed_kept == '0;
       for (int a = 0; a < NUM_AGENT; a++) begin
-        reserved_q[a] <= reserved_q[a] + OWED_W'(grant[a]) - OWED_W'(reserved_used[a]);
+        if (fenced_agent[a]) begin
+          reserved_q[a] <= '0;
+        end else begin
+          reserved_q[a] <= reserved_q[a] + OWED_W'(grant[a]) - OWED_W'(reserved_used[a]);
+        end
       end
       if (alloc.fire && ((offer_sel & use_reserved) != '0)) begin
         reserved_total_q <= reserved_granted - 1'b1;
@@ -322,12 +357,13 @@ module eh_req_ingress
   // ---------------------------------------------------------------------------
   // LINK CREDITS
   // ---------------------------------------------------------------------------
-  // The count starts full, so the link credits go out one a cycle once initialization is done.
+  // The count starts full, so the link credits go out one a cycle once initialization is done. A
+  // fenced cluster gets none, and re-admission fills the count again as after reset.
   logic [NUM_CLUSTERS-1:0][CREDIT_CNT_W-1:0] credit_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      cl_req_credit[c] = alloc.init_done && (credit_q[c] != '0);
+      cl_req_credit[c] = alloc.init_done && (credit_q[c] != '0) && !fenced[c];
     end
   end
 
@@ -338,8 +374,46 @@ module eh_req_ingress
       end
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        credit_q[c] <= credit_q[c] + CREDIT_CNT_W'(pop[c]) - CREDIT_CNT_W'(cl_req_credit[c]);
+        if (fenced[c]) begin
+          credit_q[c] <= '0;
+        end else if (readmit[c]) begin
+          credit_q[c] <= CREDIT_CNT_W'(REQ_CREDITS);
+        end else begin
+          credit_q[c] <= credit_q[c] + CREDIT_CNT_W'(pop[c]) - CREDIT_CNT_W'(cl_req_credit[c]);
+        end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESERVATION TIMERS
+  // ---------------------------------------------------------------------------
+  // An unused reservation, or a grant that cannot leave because the retry path stays full, runs the
+  // agent timer of its cluster. Otherwise a cluster that stops after a grant holds a tracker for good.
+  logic [NUM_CLUSTERS-1:0] resv_expired;
+  logic [NUM_CLUSTERS-1:0] resv_reported_q;
+  logic [NUM_CLUSTERS-1:0] resv_report;
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_resv_timer
+    eh_agent_timer u_timer (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .run    (!fenced[c] && ((reserved_q[c] != '0) || ((owed_q[c] != '0) && !retry.room[c]))),
+        .restart(reserved_used[c]),
+        .tick   (timer_tick),
+        .expired(resv_expired[c])
+    );
+  end
+
+  assign resv_report = resv_expired & ~resv_reported_q & ~fenced;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resv_reported_q <= '0;
+      resv_timeout    <= '0;
+    end else begin
+      resv_reported_q <= (resv_reported_q | resv_report) & ~fenced;
+      resv_timeout    <= MAX_CLUSTERS'(resv_report);
     end
   end
 

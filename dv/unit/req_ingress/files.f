@@ -3,7 +3,9 @@ rtl/common/eh_alloc_if.sv
 rtl/common/eh_io_if.sv
 rtl/common/eh_dnmsg_if.sv
 rtl/common/eh_trk_ctl_if.sv
+rtl/common/eh_fence_if.sv
 rtl/common/eh_fifo.sv
+rtl/err/eh_agent_timer.sv
 rtl/ingress/eh_age_matrix.sv
 rtl/ingress/eh_oldest_pick.sv
 rtl/ingress/eh_req_ingress.sv

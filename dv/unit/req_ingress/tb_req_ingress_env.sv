@@ -14,6 +14,8 @@ module tb_req_ingress_env #(
   localparam int unsigned IO_QUEUE_DEPTH = 2;
   localparam int unsigned NUM_TXN = 1 << TXN_W;
   localparam int unsigned DRAIN_TIMEOUT = 20000;
+  localparam int unsigned TICK_PERIOD = 128;  // agent limit 512 cycles
+  localparam int unsigned LIMIT = 4 * TICK_PERIOD;
 
   typedef enum int {
     PH_NORMAL,
@@ -32,6 +34,10 @@ module tb_req_ingress_env #(
   eh_alloc_if alloc_if ();
   eh_trk_ctl_if trk_if ();
   eh_dnmsg_if retry_if ();
+  eh_fence_if fence_if ();
+
+  logic                    timer_tick;
+  logic [MAX_CLUSTERS-1:0] resv_timeout;
 
   eh_req_ingress #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
@@ -45,7 +51,10 @@ module tb_req_ingress_env #(
       .io           (io_if.ingress),
       .alloc        (alloc_if.ingress),
       .trk          (trk_if.monitor),
-      .retry        (retry_if.source)
+      .retry        (retry_if.source),
+      .fence        (fence_if.unit),
+      .timer_tick   (timer_tick),
+      .resv_timeout (resv_timeout)
   );
 
   // assertion failures in the bound checkers
@@ -82,6 +91,17 @@ module tb_req_ingress_env #(
   int       m_credit    [NUM_CLUSTERS];
   int       m_port_held [NUM_IO_PORTS];
 
+  // fence state, driven as the fence control would
+  bit       f_fenced    [NUM_CLUSTERS];
+  bit       f_now       [NUM_CLUSTERS];
+  bit       f_readmit   [NUM_CLUSTERS];
+  bit       f_fence_req [NUM_CLUSTERS];  // fence from the next cycle
+  bit       f_readmit_req[NUM_CLUSTERS];
+
+  // reservation waits: first cycle of the current wait and whether it was reported
+  longint   w_since     [NUM_CLUSTERS];
+  bit       w_told      [NUM_CLUSTERS];
+
   // expected outputs of this cycle
   int       x_offer;
   int       x_retry;
@@ -98,7 +118,16 @@ module tb_req_ingress_env #(
       m_reserved[a]   = 0;
       m_head_owed[a]  = 0;
     end
-    for (int c = 0; c < NUM_CLUSTERS; c++) m_credit[c] = REQ_CREDITS;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      m_credit[c]      = REQ_CREDITS;
+      f_fenced[c]      = 0;
+      f_now[c]         = 0;
+      f_readmit[c]     = 0;
+      f_fence_req[c]   = 0;
+      f_readmit_req[c] = 0;
+      w_since[c]       = 0;
+      w_told[c]        = 0;
+    end
     for (int p = 0; p < NUM_IO_PORTS; p++) m_port_held[p] = 0;
   endfunction
 
@@ -143,6 +172,7 @@ module tb_req_ingress_env #(
       bit can_offer;
       bit res;
       if (m_queue[a].size() == 0) continue;
+      if (!is_io(a) && f_fenced[a]) continue;
       if (!is_io(a)) begin
         res       = !m_queue[a][0].allow_retry && m_reserved[a] > 0;
         can_offer = res || unreserved;
@@ -163,7 +193,7 @@ module tb_req_ingress_env #(
 
     if (free_beyond) begin
       for (int a = 0; a < NUM_AGENT; a++) begin
-        if (m_owed[a] > 0 && (is_io(a) || room[a])) begin
+        if (m_owed[a] > 0 && (is_io(a) || (room[a] && !f_fenced[a]))) begin
           if (x_grant < 0 || owed_before(a, x_grant)) x_grant = a;
         end
       end
@@ -194,6 +224,7 @@ module tb_req_ingress_env #(
   req_flit_t cl_retried[NUM_CLUSTERS][$];
   int cl_sent[NUM_CLUSTERS];
   int cl_done[NUM_CLUSTERS];
+  bit cl_hung[NUM_CLUSTERS];  // stops sending, keeps its protocol credits unused
 
   // bridge
   bit br_valid[NUM_IO_PORTS];
@@ -218,6 +249,11 @@ module tb_req_ingress_env #(
   int c_multi_owed;
   int c_offer_before_init;
   int c_resets;
+  int c_resv_timeout;
+  int c_healthy_timeout;
+  int c_fenced_sent;
+  int c_released;
+  int c_readmit;
 
   function automatic trk_req_t flit_to_req(req_flit_t f, int c);
     trk_req_t r;
@@ -255,6 +291,7 @@ module tb_req_ingress_env #(
       cl_retries[c] = 0;
       cl_grants[c]  = 0;
       cl_retried[c].delete();
+      cl_hung[c]    = 0;
       for (int t = 0; t < NUM_TXN; t++) begin
         cl_busy[c][t]     = 0;
         cl_is_retry[c][t] = 0;
@@ -264,6 +301,20 @@ module tb_req_ingress_env #(
       br_valid[p] = 0;
       br_req[p]   = '0;
       br_order[p].delete();
+    end
+  endfunction
+
+  // a re-admitted cluster comes back as after its own reset
+  function automatic void stand_in_readmit(int c);
+    cl_credits[c] = 0;
+    cl_tokens[c]  = 0;
+    cl_retries[c] = 0;
+    cl_grants[c]  = 0;
+    cl_hung[c]    = 0;
+    cl_retried[c].delete();
+    for (int t = 0; t < NUM_TXN; t++) begin
+      cl_busy[c][t]     = 0;
+      cl_is_retry[c][t] = 0;
     end
   endfunction
 
@@ -299,7 +350,16 @@ module tb_req_ingress_env #(
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       cl_push[c] = 0;
       cl_flit[c] = '0;
-      if (cl_credits[c] > 0 && $urandom_range(99) < p_send) begin
+      if (f_fenced[c] && cl_credits[c] > 0 && $urandom_range(99) < 30) begin
+        // a fenced cluster's flits are dropped
+        cl_flit[c].opcode      = REQ_READ_SHARED;
+        cl_flit[c].txn_id      = TXN_W'($urandom);
+        cl_flit[c].addr        = $urandom;
+        cl_flit[c].allow_retry = 1'($urandom);
+        cl_push[c]             = 1;
+        c_fenced_sent++;
+      end else if (f_fenced[c] || cl_hung[c]) begin
+      end else if (cl_credits[c] > 0 && $urandom_range(99) < p_send) begin
         if (cl_tokens[c] > 0 && cl_retried[c].size() > 0) begin
           cl_flit[c]             = cl_retried[c].pop_front();
           cl_flit[c].allow_retry = 0;
@@ -319,7 +379,9 @@ module tb_req_ingress_env #(
           end
         end
       end
-      if (cl_push[c]) begin
+      if (cl_push[c] && f_fenced[c]) begin
+        cl_credits[c]--;
+      end else if (cl_push[c]) begin
         cl_credits[c]--;
         cl_busy[c][cl_flit[c].txn_id]     = 1;
         cl_is_retry[c][cl_flit[c].txn_id] = cl_flit[c].allow_retry;
@@ -354,6 +416,12 @@ module tb_req_ingress_env #(
     alloc_if.trk         = TRK_W'(t_low < 0 ? 0 : t_low);
     retry_if.room        = room;
     trk_if.close         = close;
+    for (int c = 0; c < MAX_CLUSTERS; c++) begin
+      fence_if.fenced[c]    = (c < NUM_CLUSTERS) ? f_fenced[c] : 1'b0;
+      fence_if.fence_now[c] = (c < NUM_CLUSTERS) ? f_now[c] : 1'b0;
+      fence_if.readmit[c]   = (c < NUM_CLUSTERS) ? f_readmit[c] : 1'b0;
+    end
+    timer_tick = (cycle % TICK_PERIOD) == 0;
     for (int i = 0; i < NUM_TRK; i++) trk_if.entry[i] = t_entry[i];
     #1;
 
@@ -366,7 +434,7 @@ module tb_req_ingress_env #(
     end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       bit exp_credit;
-      exp_credit = init_done && m_credit[c] > 0;
+      exp_credit = init_done && m_credit[c] > 0 && !f_fenced[c];
       if (cl_req_credit[c] !== exp_credit)
         fail($sformatf("credit[%0d] %b, model %b", c, cl_req_credit[c], exp_credit));
     end
@@ -443,6 +511,28 @@ module tb_req_ingress_env #(
     end
     for (int a = 0; a < NUM_AGENT; a++) if (m_owed[a] > 1) c_multi_owed++;
 
+    // RESERVATION TIMEOUTS
+    // A report needs a wait of at least the limit, and a wait of 1.25 times the limit and a few cycles
+    // must have been reported. The stand-in fence control then fences the cluster.
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (resv_timeout[c]) begin
+        if (f_fenced[c] || w_told[c]) fail($sformatf("second or fenced reservation timeout of %0d", c));
+        else if (cycle - w_since[c] < LIMIT)
+          fail($sformatf("cluster %0d reservation timeout after %0d cycles", c, cycle - w_since[c]));
+        w_told[c] = 1;
+        if (cl_hung[c]) c_resv_timeout++;
+        else c_healthy_timeout++;
+        f_fence_req[c] = 1;
+      end else if (!f_fenced[c] && !w_told[c] && (m_reserved[c] > 0 || (m_owed[c] > 0 && !room[c])) &&
+                   cycle - w_since[c] > LIMIT + LIMIT / 4 + 4) begin
+        fail($sformatf("cluster %0d waited %0d cycles without a timeout", c, cycle - w_since[c]));
+        w_told[c] = 1;
+      end
+    end
+    for (int a = NUM_CLUSTERS; a < MAX_CLUSTERS; a++) begin
+      if (resv_timeout[a]) fail("reservation timeout of a cluster that does not exist");
+    end
+
     // MODEL UPDATE
     begin
       bit popped [NUM_AGENT];
@@ -513,12 +603,44 @@ module tb_req_ingress_env #(
           if (m_queue[c].size() > 0) m_head_since[c] = cycle + 1;
         end
         if (cl_req_credit[c]) m_credit[c]--;
-        if (cl_push[c]) begin
+        if (cl_push[c] && !f_fenced[c]) begin
           if (m_queue[c].size() == 0) m_head_since[c] = cycle + 1;
           m_queue[c].push_back(flit_to_req(cl_flit[c], c));
           if (m_queue[c].size() > REQ_CREDITS) fail($sformatf("cluster %0d queue overflow", c));
         end
       end
+      // reservation waits, then the fence events of the next cycle
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        bit waits;
+        bit used;
+        used  = fire && x_use_res && x_offer == c;
+        waits = !f_fenced[c] && (m_reserved[c] > 0 || (m_owed[c] > 0 && !room[c]));
+        if (!waits || used) w_since[c] = cycle + 1;
+        if (f_fenced[c]) w_told[c] = 0;
+        if (f_fenced[c]) begin
+          if (f_now[c] && m_reserved[c] > 0) c_released++;
+          m_queue[c].delete();
+          m_credit[c]   = 0;
+          m_owed[c]     = 0;
+          m_reserved[c] = 0;
+        end
+        if (f_readmit[c]) m_credit[c] = REQ_CREDITS;
+        f_now[c]     = 0;
+        f_readmit[c] = 0;
+        if (f_fence_req[c] && !f_fenced[c]) begin
+          f_fenced[c] = 1;
+          f_now[c]    = 1;
+        end
+        f_fence_req[c] = 0;
+        if (f_readmit_req[c] && f_fenced[c]) begin
+          f_fenced[c]  = 0;
+          f_readmit[c] = 1;
+          c_readmit++;
+          stand_in_readmit(c);
+        end
+        f_readmit_req[c] = 0;
+      end
+
       for (int p = 0; p < NUM_IO_PORTS; p++) begin
         int a = NUM_CLUSTERS + p;
         io_push[p] = br_valid[p] && io_if.req_ready[p];
@@ -644,6 +766,32 @@ module tb_req_ingress_env #(
     if (!all_done()) fail("requests, owed credits or link credits left after the drain");
   endtask
 
+  task automatic fence_scenario();
+    int hung = 1;
+    int other = NUM_CLUSTERS - 1;
+    int n = 0;
+    set_phase(PH_PRESSURE);
+    run_cycles(300);
+    cl_hung[hung] = 1;
+    while (!f_fenced[hung] && n < 20 * LIMIT) begin
+      run_cycles(1);
+      n++;
+    end
+    if (!f_fenced[hung]) fail("the hung cluster was never fenced");
+    n = 0;
+    while (m_queue[other].size() < 2 && n < 2000) begin
+      run_cycles(1);
+      n++;
+    end
+    f_fence_req[other] = 1;
+    run_cycles(400);
+    set_phase(PH_NORMAL);
+    f_readmit_req[hung] = 1;
+    run_cycles(3);
+    f_readmit_req[other] = 1;
+    run_cycles(1500);
+  endtask
+
   task automatic require(int count, string what);
     if (count == 0) fail($sformatf("scenario never reached: %s", what));
   endtask
@@ -664,6 +812,10 @@ module tb_req_ingress_env #(
     retry_if.room        = '0;
     trk_if.close         = '0;
     trk_if.entry         = '0;
+    fence_if.fenced      = '0;
+    fence_if.fence_now   = '0;
+    fence_if.readmit     = '0;
+    timer_tick           = 1'b0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       cl_sent[c] = 0;
       cl_done[c] = 0;
@@ -678,6 +830,11 @@ module tb_req_ingress_env #(
     run_cycles(2000);
     set_phase(PH_NO_ROOM);
     run_cycles(2000);
+
+    // FENCING
+    // Cluster 1 stops after its retries and is fenced by its reservation timer. The last cluster is
+    // fenced by hand while its requests queue, and both are re-admitted into running traffic.
+    fence_scenario();
 
     // reset in mid-traffic, with requests waiting at once
     set_phase(PH_PRESSURE);
@@ -699,6 +856,11 @@ module tb_req_ingress_env #(
     require(c_no_room, "retry held for router room");
     require(c_multi_owed, "agent owed several credits");
     require(c_resets, "reset in mid-traffic");
+    require(c_resv_timeout, "hung cluster fenced by its reservation timer");
+    require(c_released, "reservation released by a fence");
+    require(c_fenced_sent, "flits of a fenced cluster dropped");
+    require(c_readmit, "re-admission");
+    if (c_healthy_timeout > 0) fail($sformatf("%0d healthy clusters timed out", c_healthy_timeout));
     if (c_offer_before_init > 0) fail("offer, retry, credit or ready before initialization");
     if (checker_failures() != 0)
       fail($sformatf("%0d assertion failures in the bound checkers", checker_failures()));
