@@ -44,7 +44,10 @@ module eh_link_sva
     input logic [NUM_CLUSTERS-1:0][ TRK_W-1:0] cl_datd_htid,
     input logic [NUM_CLUSTERS-1:0][BEAT_W-1:0] cl_datd_beat,
     input logic [NUM_CLUSTERS-1:0]             cl_datd_poison,
-    input logic [NUM_CLUSTERS-1:0]             cl_datd_credit
+    input logic [NUM_CLUSTERS-1:0]             cl_datd_credit,
+
+    input logic [MAX_CLUSTERS-1:0] fenced,
+    input logic [MAX_CLUSTERS-1:0] readmit
 );
 
   // Link counts: credits returned by the receiver less flits sent, so the number the sender holds.
@@ -68,8 +71,19 @@ module eh_link_sva
       return count + COUNT_W'(credit === 1'b1) - COUNT_W'(valid === 1'b1);
     endfunction
 
+    // A re-admitted cluster starts again as after reset, with no credit held on either side.
+    logic fenced_q;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        fenced_q <= 1'b0;
+      end else begin
+        fenced_q <= fenced[CLUSTER];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || readmit[CLUSTER]) begin
         req_held  <= '0;
         rspu_held <= '0;
         datu_held <= '0;
@@ -180,6 +194,12 @@ module eh_link_sva
     // ---------------------------------------------------------------------------
     // ONE FLIT PER CREDIT HELD
     // ---------------------------------------------------------------------------
+    a_fenced_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) fenced_q |->
+      !cl_snp_valid[CLUSTER] && !cl_rspd_valid[CLUSTER] && !cl_datd_valid[CLUSTER] &&
+      !cl_req_credit[CLUSTER] && !cl_rspu_credit[CLUSTER] && !cl_datu_credit[CLUSTER])
+    else $error("link %0d: home sent a flit or credit to a fenced cluster", CLUSTER);
+
     a_snp_credit :
     assert property (@(posedge clk) disable iff (!rst_n) cl_snp_valid[CLUSTER] |-> snp_held != '0)
     else $error("link %0d: home sent a snoop without a credit", CLUSTER);

@@ -17,6 +17,13 @@ module eh_rsp_router_sva
     input logic              [NUM_CLUSTERS-1:0] cl_datd_valid,
     input dat_dn_flit_t      [NUM_CLUSTERS-1:0] cl_datd_flit,
     input logic              [NUM_CLUSTERS-1:0] cl_datd_credit,
+          eh_fence_if.router                    fence,
+    input logic              [NUM_CLUSTERS-1:0] rsp_sent,
+    input logic              [NUM_CLUSTERS-1:0][TRK_W-1:0] rsp_sent_trk,
+    input logic              [NUM_CLUSTERS-1:0] dat_sent,
+    input logic              [NUM_CLUSTERS-1:0][TRK_W-1:0] dat_sent_trk,
+    input logic                                 discard_q,
+    input logic              [       TRK_W-1:0] discard_trk_q,
           eh_upev_if.router                     up,
           eh_dnmsg_if.router                    dn,
           eh_dnmsg_if.router                    retry,
@@ -75,6 +82,26 @@ module eh_rsp_router_sva
                    up.dat_valid == {lbw1.valid && lbw1.ready, lbw0.valid && lbw0.ready})
   else failed("a_beat_reported_when_written");
 
+  logic [MAX_CLUSTERS-1:0] fenced;
+  logic [MAX_CLUSTERS-1:0] fenced_q;
+
+  assign fenced = fence.fenced;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fenced_q <= '0;
+    end else begin
+      fenced_q <= fenced;
+    end
+  end
+
+  // a message for a fenced cluster is reported sent in the next cycle
+  a_discard_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) dn.valid && fenced[dn.cluster] |=> dn.sent[$past(
+      dn.msg.trk
+  )])
+  else failed("a_discard_sent");
+
   // ---------------------------------------------------------------------------
   // PER CLUSTER
   // ---------------------------------------------------------------------------
@@ -105,14 +132,27 @@ module eh_rsp_router_sva
         next_beat_q   <= '0;
         msg_trk_q     <= '0;
       end else begin
-        rspu_given_q <= rspu_given_q + COUNT_W'(cl_rspu_credit[c]) - COUNT_W'(rsp_drained);
-        rspu_held_q <= rspu_held_q + COUNT_W'(cl_rspu_credit[c]) - COUNT_W'(cl_rspu_valid[c]);
-        datu_given_q <= datu_given_q + COUNT_W'(cl_datu_credit[c]) - COUNT_W'($countones(
-            dat_drained
-        ));
-        datu_held_q <= datu_held_q + COUNT_W'(cl_datu_credit[c]) - COUNT_W'(cl_datu_valid[c]);
-        rspd_credit_q <= rspd_credit_q + COUNT_W'(cl_rspd_credit[c]) - COUNT_W'(cl_rspd_valid[c]);
-        datd_credit_q <= datd_credit_q + COUNT_W'(cl_datd_credit[c]) - COUNT_W'(cl_datd_valid[c]);
+        // A fenced cluster holds nothing at the home, and comes back as after reset.
+        if (fenced[c] || fence.readmit[c]) begin
+          rspu_given_q  <= '0;
+          datu_given_q  <= '0;
+          rspd_credit_q <= '0;
+          datd_credit_q <= '0;
+        end else begin
+          rspu_given_q <= rspu_given_q + COUNT_W'(cl_rspu_credit[c]) - COUNT_W'(rsp_drained);
+          datu_given_q <= datu_given_q + COUNT_W'(cl_datu_credit[c]) - COUNT_W'($countones(
+              dat_drained
+          ));
+          rspd_credit_q <= rspd_credit_q + COUNT_W'(cl_rspd_credit[c]) - COUNT_W'(cl_rspd_valid[c]);
+          datd_credit_q <= datd_credit_q + COUNT_W'(cl_datd_credit[c]) - COUNT_W'(cl_datd_valid[c]);
+        end
+        if (fence.readmit[c]) begin
+          rspu_held_q <= '0;
+          datu_held_q <= '0;
+        end else begin
+          rspu_held_q <= rspu_held_q + COUNT_W'(cl_rspu_credit[c]) - COUNT_W'(cl_rspu_valid[c]);
+          datu_held_q <= datu_held_q + COUNT_W'(cl_datu_credit[c]) - COUNT_W'(cl_datu_valid[c]);
+        end
         if (cl_datd_valid[c]) begin
           next_beat_q <= dat_last(cl_datd_flit[c]) ? '0 : cl_datd_flit[c].beat + 1'b1;
           msg_trk_q   <= cl_datd_flit[c].htid;
@@ -138,6 +178,19 @@ module eh_rsp_router_sva
     a_datu_sent_with_credit :
     assert property (@(posedge clk) disable iff (!rst_n) cl_datu_valid[c] |-> datu_held_q != '0)
     else failed("a_datu_sent_with_credit");
+
+    // nothing goes to a fenced cluster and nothing of it is delivered
+    a_nothing_down_fenced :
+    assert property (@(posedge clk) disable iff (!rst_n) fenced_q[c] |->
+                     !cl_rspd_valid[c] && !cl_datd_valid[c] && !cl_rspu_credit[c] && !cl_datu_credit[c])
+    else failed("a_nothing_down_fenced");
+    a_nothing_up_fenced :
+    assert property (@(posedge clk) disable iff (!rst_n) fenced[c] |->
+                     (dat_drained == '0) && !(rsp_drained && fenced_q[c]))
+    else failed("a_nothing_up_fenced");
+    a_room_fenced :
+    assert property (@(posedge clk) disable iff (!rst_n) fenced[c] |-> dn.room[c])
+    else failed("a_room_fenced");
 
     // downstream flits only on a held credit, counters within range
     a_rspd_flit_has_credit :
@@ -177,12 +230,24 @@ module eh_rsp_router_sva
   // ---------------------------------------------------------------------------
   // ONE SENT PULSE PER MESSAGE
   // ---------------------------------------------------------------------------
+  // Messages of a fenced cluster leave without a flit, and two of one tracker may share a pulse.
   logic        [NUM_TRK-1:0] last_flit;
+  logic        [NUM_TRK-1:0] quiet_sent;
   int unsigned               last_flits;
 
   always_comb begin
     last_flit  = '0;
+    quiet_sent = '0;
     last_flits = 0;
+    if (discard_q) begin
+      quiet_sent[discard_trk_q] = 1'b1;
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (fenced[c] || fenced_q[c]) begin
+        if (rsp_sent[c]) quiet_sent[rsp_sent_trk[c]] = 1'b1;
+        if (dat_sent[c]) quiet_sent[dat_sent_trk[c]] = 1'b1;
+      end
+    end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       if (cl_rspd_valid[c] && engine_rsp(cl_rspd_flit[c].opcode)) begin
         last_flit[cl_rspd_flit[c].htid] = 1'b1;
@@ -196,10 +261,10 @@ module eh_rsp_router_sva
   end
 
   a_sent_only_with_last_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) (dn.sent & ~last_flit) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (dn.sent & ~last_flit & ~quiet_sent) == '0)
   else failed("a_sent_only_with_last_flit");
   a_one_message_of_a_tracker_a_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(dn.sent) == last_flits)
+  assert property (@(posedge clk) disable iff (!rst_n) (quiet_sent == '0) |-> $countones(dn.sent) == last_flits)
   else failed("a_one_message_of_a_tracker_a_cycle");
 
 endmodule
@@ -220,6 +285,13 @@ bind eh_rsp_router eh_rsp_router_sva #(
     .cl_datd_valid (cl_datd_valid),
     .cl_datd_flit  (cl_datd_flit),
     .cl_datd_credit(cl_datd_credit),
+    .fence         (fence),
+    .rsp_sent      (rsp_sent),
+    .rsp_sent_trk  (rsp_sent_trk),
+    .dat_sent      (dat_sent),
+    .dat_sent_trk  (dat_sent_trk),
+    .discard_q     (discard_q),
+    .discard_trk_q (discard_trk_q),
     .up            (up),
     .dn            (dn),
     .retry         (retry),

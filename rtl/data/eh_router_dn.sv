@@ -4,6 +4,8 @@ module eh_router_dn
 (
     input logic clk,
     input logic rst_n,
+    input logic fenced,  // queues drained without sending, sent pulses kept, credits zero
+    input logic tick,
 
     // DESCRIPTORS
     input  logic    eng_push,    // engine message for this cluster, room was high
@@ -34,7 +36,11 @@ module eh_router_dn
     output logic             rsp_sent,
     output logic [TRK_W-1:0] rsp_sent_trk,
     output logic             dat_sent,
-    output logic [TRK_W-1:0] dat_sent_trk
+    output logic [TRK_W-1:0] dat_sent_trk,
+
+    // A MESSAGE WAITED TOO LONG FOR A CREDIT
+    output logic             wait_expired,
+    output logic [TRK_W-1:0] wait_trk
 );
 
   localparam int unsigned RSP_DEPTH = 4;
@@ -148,13 +154,17 @@ module eh_router_dn
   logic                  head_atomic;
   logic                  atomic_load;
   logic                  dat_take;
+  logic                  dat_drop;
 
+  // A fenced cluster's message is dropped without slot reads once its reads in flight are back, so
+  // a message cut between beats still gives exactly one sent pulse.
   assign head_comp   = !dat_empty && (dat_head.kind == DN_COMP_DATA);
   assign head_atomic = !dat_empty && (dat_head.kind == DN_ATOMIC_DATA);
-  assign rd_req      = head_comp && (dat_credit_q != '0);
-  assign atomic_load = head_atomic && (dat_credit_q != '0) && (inflight_q == '0);
+  assign rd_req      = head_comp && (dat_credit_q != '0) && !fenced;
+  assign atomic_load = head_atomic && (dat_credit_q != '0) && (inflight_q == '0) && !fenced;
+  assign dat_drop    = !dat_empty && fenced && (inflight_q == '0);
   assign dat_take    = rd_grant || atomic_load;
-  assign dat_pop     = atomic_load || (rd_grant && (issue_beat_q == BEAT_W'(BEATS - 1)));
+  assign dat_pop     = atomic_load || dat_drop || (rd_grant && (issue_beat_q == BEAT_W'(BEATS - 1)));
 
   always_comb begin
     rd_flit           = '0;
@@ -174,9 +184,15 @@ module eh_router_dn
       issue_beat_q <= '0;
       inflight_q   <= '0;
     end else begin
-      dat_credit_q <= dat_credit_q + CREDIT_W'(datd_credit) - CREDIT_W'(dat_take);
-      inflight_q   <= inflight_q + INFLIGHT_W'(rd_grant) - INFLIGHT_W'(ret_valid);
-      if (rd_grant) begin
+      if (fenced) begin
+        dat_credit_q <= '0;
+      end else begin
+        dat_credit_q <= dat_credit_q + CREDIT_W'(datd_credit) - CREDIT_W'(dat_take);
+      end
+      inflight_q <= inflight_q + INFLIGHT_W'(rd_grant) - INFLIGHT_W'(ret_valid);
+      if (dat_drop) begin
+        issue_beat_q <= '0;
+      end else if (rd_grant) begin
         issue_beat_q <= issue_beat_q + 1'b1;
       end
     end
@@ -201,7 +217,7 @@ module eh_router_dn
     atomic_flit.data      = DATA_W'(dat_head.value);
   end
 
-  assign dat_last     = atomic_load || (ret_valid && (ret_flit.beat == BEAT_W'(BEATS - 1)));
+  assign dat_last     = atomic_load || dat_drop || (ret_valid && (ret_flit.beat == BEAT_W'(BEATS - 1)));
   assign dat_last_trk = ret_valid ? ret_flit.htid : dat_head.trk;
 
   always_ff @(posedge clk) begin
@@ -209,7 +225,7 @@ module eh_router_dn
       datd_valid <= 1'b0;
       dat_sent   <= 1'b0;
     end else begin
-      datd_valid <= ret_valid || atomic_load;
+      datd_valid <= (ret_valid || atomic_load) && !fenced;
       dat_sent   <= dat_last;
     end
   end
@@ -243,7 +259,7 @@ module eh_router_dn
   assign dat_last_same = dat_last && (dat_last_trk == eng_rsp_head.htid);
   assign eng_ok        = !eng_rsp_empty && !dat_last_same;
   assign pick_retry    = !retry_empty && (retry_first_q || !eng_ok);
-  assign rsp_load      = (rsp_credit_q != '0) && (eng_ok || !retry_empty);
+  assign rsp_load      = ((rsp_credit_q != '0) || fenced) && (eng_ok || !retry_empty);
   assign retry_pop     = rsp_load && pick_retry;
   assign eng_rsp_pop   = rsp_load && !pick_retry;
 
@@ -254,11 +270,15 @@ module eh_router_dn
       rspd_valid    <= 1'b0;
       rsp_sent      <= 1'b0;
     end else begin
-      rsp_credit_q <= rsp_credit_q + CREDIT_W'(rspd_credit) - CREDIT_W'(rsp_load);
+      if (fenced) begin
+        rsp_credit_q <= '0;
+      end else begin
+        rsp_credit_q <= rsp_credit_q + CREDIT_W'(rspd_credit) - CREDIT_W'(rsp_load);
+      end
       if (rsp_load) begin
         retry_first_q <= !pick_retry;
       end
-      rspd_valid <= rsp_load;
+      rspd_valid <= rsp_load && !fenced;
       rsp_sent   <= eng_rsp_pop;
     end
   end
@@ -272,5 +292,33 @@ module eh_router_dn
       rsp_sent_trk <= eng_rsp_head.htid;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // CREDIT WAIT TIMERS
+  // ---------------------------------------------------------------------------
+  // RetryAck and PCrdGrant carry no tracker and are timed by the ingress through the reservation.
+  logic rsp_expired;
+  logic dat_expired;
+
+  eh_agent_timer u_rsp_timer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .run    (!eng_rsp_empty && !fenced),
+      .restart(eng_rsp_pop),
+      .tick   (tick),
+      .expired(rsp_expired)
+  );
+
+  eh_agent_timer u_dat_timer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .run    (!dat_empty && !fenced),
+      .restart(dat_take),
+      .tick   (tick),
+      .expired(dat_expired)
+  );
+
+  assign wait_expired = rsp_expired || dat_expired;
+  assign wait_trk     = rsp_expired ? eng_rsp_head.htid : dat_head.trk;
 
 endmodule

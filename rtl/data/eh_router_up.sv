@@ -5,6 +5,8 @@ module eh_router_up
     input logic clk,
     input logic rst_n,
     input logic init_done,
+    input logic fenced,     // flits dropped, buffers emptied, no credits
+    input logic readmit,
 
     // LINK
     input  logic         rspu_valid,
@@ -29,7 +31,10 @@ module eh_router_up
   // ---------------------------------------------------------------------------
   // RSP UP
   // ---------------------------------------------------------------------------
+  // Entries of a fenced cluster leave one a cycle without being delivered, so no late answer of it
+  // reaches a tracker that was answered on its behalf.
   logic rsp_empty;
+  logic rsp_drop;
 
   /* verilator lint_off PINCONNECTEMPTY */
   eh_fifo #(
@@ -38,9 +43,9 @@ module eh_router_up
   ) u_rsp_fifo (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (rspu_valid),
+      .push (rspu_valid && !fenced),
       .wdata(rspu_flit),
-      .pop  (rsp_pop),
+      .pop  (rsp_pop || rsp_drop),
       .rdata(rsp_head),
       .empty(rsp_empty),
       .full (),
@@ -48,7 +53,8 @@ module eh_router_up
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rsp_head_valid = !rsp_empty;
+  assign rsp_head_valid = !rsp_empty && !fenced;
+  assign rsp_drop       = !rsp_empty && fenced;
 
   eh_credit_return #(
       .CREDITS(RSP_UP_CREDITS)
@@ -56,6 +62,8 @@ module eh_router_up
       .clk      (clk),
       .rst_n    (rst_n),
       .init_done(init_done),
+      .fenced   (fenced),
+      .readmit  (readmit),
       .freed    (rsp_pop),
       .credit   (rspu_credit)
   );
@@ -64,6 +72,7 @@ module eh_router_up
   // DAT UP
   // ---------------------------------------------------------------------------
   logic dat_empty;
+  logic dat_drop;
 
   /* verilator lint_off PINCONNECTEMPTY */
   eh_fifo #(
@@ -72,9 +81,9 @@ module eh_router_up
   ) u_dat_fifo (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (datu_valid),
+      .push (datu_valid && !fenced),
       .wdata(datu_flit),
-      .pop  (dat_pop),
+      .pop  (dat_pop || dat_drop),
       .rdata(dat_head),
       .empty(dat_empty),
       .full (),
@@ -82,7 +91,8 @@ module eh_router_up
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign dat_head_valid = !dat_empty;
+  assign dat_head_valid = !dat_empty && !fenced;
+  assign dat_drop       = !dat_empty && fenced;
 
   eh_credit_return #(
       .CREDITS(DAT_UP_CREDITS)
@@ -90,6 +100,8 @@ module eh_router_up
       .clk      (clk),
       .rst_n    (rst_n),
       .init_done(init_done),
+      .fenced   (fenced),
+      .readmit  (readmit),
       .freed    (dat_pop),
       .credit   (datu_credit)
   );

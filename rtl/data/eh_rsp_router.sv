@@ -7,6 +7,7 @@ module eh_rsp_router
     input logic clk,
     input logic rst_n,
     input logic init_done,
+    input logic timer_tick,
 
     // CLUSTER LINKS
     input  logic         [NUM_CLUSTERS-1:0] cl_rspu_valid,
@@ -23,6 +24,7 @@ module eh_rsp_router
     input  logic         [NUM_CLUSTERS-1:0] cl_datd_credit,
 
     // UNITS
+    eh_fence_if.router fence,
     eh_upev_if.router  up,
     eh_dnmsg_if.router dn,
     eh_dnmsg_if.router retry,
@@ -56,12 +58,19 @@ module eh_rsp_router
   logic         [NUM_CLUSTERS-1:0][       TRK_W-1:0] rsp_sent_trk;
   logic         [NUM_CLUSTERS-1:0]                   dat_sent;
   logic         [NUM_CLUSTERS-1:0][       TRK_W-1:0] dat_sent_trk;
+  logic         [NUM_CLUSTERS-1:0]                   wait_expired;
+  logic         [NUM_CLUSTERS-1:0][       TRK_W-1:0] wait_trk;
+  logic         [NUM_CLUSTERS-1:0]                   fenced;
+
+  assign fenced = fence.fenced[NUM_CLUSTERS-1:0];
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     eh_router_up u_up (
         .clk           (clk),
         .rst_n         (rst_n),
         .init_done     (init_done),
+        .fenced        (fenced[c]),
+        .readmit       (fence.readmit[c]),
         .rspu_valid    (cl_rspu_valid[c]),
         .rspu_flit     (cl_rspu_flit[c]),
         .rspu_credit   (cl_rspu_credit[c]),
@@ -79,7 +88,9 @@ module eh_rsp_router
     eh_router_dn u_dn (
         .clk         (clk),
         .rst_n       (rst_n),
-        .eng_push    (dn.valid && (dn.cluster == CLUSTER_W'(c)) && eng_room[c]),
+        .fenced      (fenced[c]),
+        .tick        (timer_tick),
+        .eng_push    (dn.valid && (dn.cluster == CLUSTER_W'(c)) && eng_room[c] && !fenced[c]),
         .eng_msg     (dn.msg),
         .eng_room    (eng_room[c]),
         .retry_push  (retry.valid && (retry.cluster == CLUSTER_W'(c)) && retry_room[c]),
@@ -99,11 +110,14 @@ module eh_rsp_router
         .rsp_sent    (rsp_sent[c]),
         .rsp_sent_trk(rsp_sent_trk[c]),
         .dat_sent    (dat_sent[c]),
-        .dat_sent_trk(dat_sent_trk[c])
+        .dat_sent_trk(dat_sent_trk[c]),
+        .wait_expired(wait_expired[c]),
+        .wait_trk    (wait_trk[c])
     );
   end
 
-  assign dn.room    = MAX_CLUSTERS'(eng_room);
+  // A fenced link always has room, so no tracker waits on it.
+  assign dn.room    = MAX_CLUSTERS'(eng_room | fenced);
   assign retry.room = MAX_CLUSTERS'(retry_room);
 
   // ---------------------------------------------------------------------------
@@ -264,8 +278,25 @@ module eh_rsp_router
   // ---------------------------------------------------------------------------
   // SENT PULSES
   // ---------------------------------------------------------------------------
+  // A message for a fenced cluster is discarded as it arrives and reported sent in the next cycle.
+  logic             discard_q;
+  logic [TRK_W-1:0] discard_trk_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_q     <= 1'b0;
+      discard_trk_q <= '0;
+    end else begin
+      discard_q     <= dn.valid && fence.fenced[dn.cluster];
+      discard_trk_q <= dn.msg.trk;
+    end
+  end
+
   always_comb begin
     dn.sent = '0;
+    if (discard_q) begin
+      dn.sent[discard_trk_q] = 1'b1;
+    end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       if (rsp_sent[c]) begin
         dn.sent[rsp_sent_trk[c]] = 1'b1;
@@ -277,5 +308,38 @@ module eh_rsp_router
   end
 
   assign retry.sent = '0;
+
+  // ---------------------------------------------------------------------------
+  // CREDIT WAIT REPORT
+  // ---------------------------------------------------------------------------
+  // One cluster a cycle, once until it is fenced.
+  logic [NUM_CLUSTERS-1:0] reported_q;
+  logic [NUM_CLUSTERS-1:0] report;
+
+  always_comb begin
+    report = '0;
+    for (int c = NUM_CLUSTERS - 1; c >= 0; c--) begin
+      if (wait_expired[c] && !reported_q[c] && !fenced[c]) begin
+        report    = '0;
+        report[c] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reported_q             <= '0;
+      fence.link_timeout     <= '0;
+      fence.link_timeout_trk <= '0;
+    end else begin
+      reported_q         <= (reported_q | report) & ~fenced;
+      fence.link_timeout <= MAX_CLUSTERS'(report);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (report[c]) begin
+          fence.link_timeout_trk <= wait_trk[c];
+        end
+      end
+    end
+  end
 
 endmodule
