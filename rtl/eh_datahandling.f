@@ -26,6 +26,7 @@ rtl/common/eh_secded_dec.sv
 rtl/common/eh_secded_enc.sv
 rtl/common/eh_sram_1p.sv
 rtl/common/eh_sram_2p.sv
+rtl/err/eh_agent_timer.sv
 rtl/ingress/eh_age_matrix.sv
 rtl/ingress/eh_oldest_pick.sv
 rtl/ingress/eh_req_ingress.sv
@@ -61,6 +62,7 @@ rtl/io/eh_io_port.sv
 rtl/io/eh_io_rd.sv
 rtl/io/eh_io_rr_arb.sv
 rtl/io/eh_io_wr.sv
+rtl/err/eh_fence_ctl.sv
 rtl/err/eh_err_mgr.sv
 rtl/regs/eh_regs.sv
 rtl/top/eh_home_node.sv

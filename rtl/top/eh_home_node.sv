@@ -254,6 +254,12 @@ module eh_home_node
   logic init_done;
   assign init_done = alloc_if.init_done;
 
+  // agent timers
+  logic                    timer_tick;
+  logic [MAX_CLUSTERS-1:0] snp_credit_timeout;
+  logic [       TRK_W-1:0] snp_credit_timeout_trk;
+  logic [MAX_CLUSTERS-1:0] resv_timeout;
+
   // ---------------------------------------------------------------------------
   // REQUEST SIDE
   // ---------------------------------------------------------------------------
@@ -269,7 +275,10 @@ module eh_home_node
       .io           (io_if.ingress),
       .alloc        (alloc_if.ingress),
       .trk          (trk_if.monitor),
-      .retry        (retry_if.source)
+      .retry        (retry_if.source),
+      .fence        (fence_if.unit),
+      .timer_tick   (timer_tick),
+      .resv_timeout (resv_timeout)
   );
 
   eh_tracker_table u_tracker_table (
@@ -310,10 +319,14 @@ module eh_home_node
   eh_snoop_unit #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
   ) u_snoop_unit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .snp          (snp_if.snoop),
-      .up           (up_if.sink),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .snp               (snp_if.snoop),
+      .up                (up_if.sink),
+      .fence             (fence_if.snoop),
+      .timer_tick        (timer_tick),
+      .credit_timeout    (snp_credit_timeout),
+      .credit_timeout_trk(snp_credit_timeout_trk),
       .cl_snp_valid (cl_snp_valid),
       .cl_snp_flit  (snp_flit),
       .cl_snp_credit(cl_snp_credit)
@@ -328,6 +341,8 @@ module eh_home_node
       .clk           (clk),
       .rst_n         (rst_n),
       .init_done     (init_done),
+      .timer_tick    (timer_tick),
+      .fence         (fence_if.router),
       .cl_rspu_valid (cl_rspu_valid),
       .cl_rspu_flit  (rspu_flit),
       .cl_rspu_credit(cl_rspu_credit),
@@ -460,7 +475,6 @@ module eh_home_node
   // Tied off until their units drive them, so every interface signal has exactly one driver.
   assign trk_if.relook              = '0;
   assign trk_if.park_err            = 1'b0;
-  assign snp_if.proxy               = '0;
   assign trk_if.reclaim_valid       = 1'b0;
   assign trk_if.reclaim_trk         = '0;
   assign trk_if.reclaim_line        = '0;
@@ -478,23 +492,12 @@ module eh_home_node
   assign err_if.lost                = 1'b0;
   assign err_if.lost_line           = '0;
   assign err_if.broadcast           = 1'b0;
-  assign err_if.fence               = 1'b0;
-  assign err_if.fence_cluster       = '0;
-  assign err_if.fence_cause         = '0;
-  assign err_if.fence_line          = '0;
 
   assign fence_if.limit             = TIMEOUT_W'(1024);
   assign fence_if.force_fence       = '0;
   assign fence_if.readmit_req       = '0;
-  assign fence_if.snp_timeout       = '0;
-  assign fence_if.snp_timeout_trk   = '0;
   assign fence_if.trk_timeout       = '0;
   assign fence_if.trk_timeout_trk   = '0;
-  assign fence_if.link_timeout      = '0;
-  assign fence_if.link_timeout_trk  = '0;
-  assign fence_if.fenced            = '0;
-  assign fence_if.fence_now         = '0;
-  assign fence_if.readmit           = '0;
 
   assign walk_if.scrub_en           = 1'b0;
   assign walk_if.scrub_period       = SCRUB_PERIOD_W'(36);
@@ -503,7 +506,6 @@ module eh_home_node
   assign walk_if.clear_start        = 1'b0;
   assign walk_if.clear_busy         = 1'b0;
   assign walk_if.err_parked         = 1'b0;
-  assign walk_if.sweep_req          = '0;
   assign walk_if.sweep_busy         = 1'b0;
   assign walk_if.sweep_done         = '0;
 
@@ -530,9 +532,7 @@ module eh_home_node
     err_if.scrub_ue_way, err_if.scrub_plru_err, err_if.scrub_plru_err_set, err_if.lb_ce, err_if.lb_ce_trk,
     err_if.lost, err_if.lost_line, err_if.broadcast, err_if.fence, err_if.fence_cluster,
     err_if.fence_cause, err_if.fence_line,
-    fence_if.limit, fence_if.force_fence, fence_if.readmit_req, fence_if.snp_timeout,
-    fence_if.snp_timeout_trk, fence_if.trk_timeout, fence_if.trk_timeout_trk, fence_if.link_timeout,
-    fence_if.link_timeout_trk, fence_if.fenced, fence_if.fence_now, fence_if.readmit,
+    fence_if.fence_now, fence_if.readmit,
     walk_if.scrub_en, walk_if.scrub_period, walk_if.scrub_row, walk_if.scrub_pass, walk_if.clear_start,
     walk_if.clear_busy, walk_if.err_parked, walk_if.sweep_req, walk_if.sweep_busy, walk_if.sweep_done,
     inject_if.filt_arm, inject_if.filt_any_set, inject_if.filt_set, inject_if.filt_way,
@@ -544,6 +544,21 @@ module eh_home_node
   // ---------------------------------------------------------------------------
   // ERRORS AND REGISTERS
   // ---------------------------------------------------------------------------
+  eh_fence_ctl #(
+      .NUM_CLUSTERS(NUM_CLUSTERS)
+  ) u_fence_ctl (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fence                 (fence_if.ctl),
+      .walk                  (walk_if.fence),
+      .err                   (err_if.fencing),
+      .trk                   (trk_if.monitor),
+      .snp_credit_timeout    (snp_credit_timeout),
+      .snp_credit_timeout_trk(snp_credit_timeout_trk),
+      .resv_timeout          (resv_timeout),
+      .timer_tick            (timer_tick)
+  );
+
   eh_err_mgr u_err_mgr (
       .clk      (clk),
       .rst_n    (rst_n),
