@@ -39,7 +39,9 @@ bind eh_home_node eh_link_sva #( \
   .cl_datd_htid(cl_datd_htid), \
   .cl_datd_beat(cl_datd_beat), \
   .cl_datd_poison(cl_datd_poison), \
-  .cl_datd_credit(cl_datd_credit) \
+  .cl_datd_credit(cl_datd_credit), \
+  .fenced(fence_if.fenced), \
+  .readmit(fence_if.readmit) \
 );
 
 `EH_BIND_LINK(0)
