@@ -647,11 +647,11 @@ package eh_tb_test_pkg;
 
         op(observer, REQ_READ_SHARED, d, request);
         if (chained) begin
-          clusters[holder].ack_delay = 1500;
+          clusters[holder].ack_delay = 800;
           op(holder, REQ_READ_SHARED, d, request);
           clusters[holder].ack_delay = 0;
         end else begin
-          clusters[observer].snoop_wait = 1500;
+          clusters[observer].snoop_wait = 800;
         end
         @(negedge ctl.clk);
         first  = masters[port].start_write(d, id);
