@@ -1,4 +1,4 @@
-// Formal harness of the snoop unit with two clusters and clusters that answer only what they owe.
+// Formal harness of the snoop unit with two clusters that answer only what they owe and can be fenced.
 module eh_snoop_unit_props
   import eh_pkg::*;
 #(
@@ -16,7 +16,12 @@ module eh_snoop_unit_props
     input logic         [             1:0]      dat_valid,
     input logic         [             1:0][2:0] dat_cluster,
     input dat_up_hdr_t  [             1:0]      dat_hdr,
-    input logic         [NUM_CLUSTERS-1:0]      snp_credit
+    input logic         [NUM_CLUSTERS-1:0]      snp_credit,
+    input logic                                 fence_ask,
+    input logic         [             2:0]      fence_pick,
+    input logic                                 readmit_ask,
+    input logic         [             2:0]      readmit_pick,
+    input logic                                 tick
 );
 
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
@@ -36,6 +41,10 @@ module eh_snoop_unit_props
   // ---------------------------------------------------------------------------
   eh_snp_if snp ();
   eh_upev_if up ();
+  eh_fence_if fence ();
+
+  logic [MAX_CLUSTERS-1:0] credit_timeout;
+  logic [       TRK_W-1:0] credit_timeout_trk;
 
   logic      [NUM_CLUSTERS-1:0] cl_snp_valid;
   snp_flit_t [NUM_CLUSTERS-1:0] cl_snp_flit;
@@ -48,10 +57,52 @@ module eh_snoop_unit_props
       .rst_n        (rst_n),
       .snp          (snp.snoop),
       .up           (up.sink),
+      .fence        (fence.snoop),
+      .timer_tick   (tick),
+      .credit_timeout    (credit_timeout),
+      .credit_timeout_trk(credit_timeout_trk),
       .cl_snp_valid (cl_snp_valid),
       .cl_snp_flit  (cl_snp_flit),
       .cl_snp_credit(cl_snp_credit)
   );
+
+  // ---------------------------------------------------------------------------
+  // FENCE CONTROL
+  // ---------------------------------------------------------------------------
+  // One new fence a cycle. A cluster is re-admitted only once nothing is owed at it.
+  logic [MAX_CLUSTERS-1:0] fenced_q;
+  logic [MAX_CLUSTERS-1:0] fenced_prev_q;  // fenced in the cycle before
+  logic [MAX_CLUSTERS-1:0] fence_set;
+  logic [MAX_CLUSTERS-1:0] fence_clear;
+  logic [NUM_CLUSTERS-1:0] owed_at;
+
+  always_comb begin
+    fence_set   = '0;
+    fence_clear = '0;
+    if (fence_ask && int'(fence_pick) < NUM_CLUSTERS) begin
+      fence_set[fence_pick] = !fenced_q[fence_pick];
+    end
+    if (readmit_ask && int'(readmit_pick) < NUM_CLUSTERS && !fence_set[readmit_pick]) begin
+      fence_clear[readmit_pick] = fenced_q[readmit_pick] && !owed_at[readmit_pick[0]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fenced_q      <= '0;
+      fenced_prev_q <= '0;
+    end else begin
+      fenced_q      <= (fenced_q | fence_set) & ~fence_clear;
+      fenced_prev_q <= fenced_q;
+    end
+  end
+
+  assign fence.fenced      = fenced_q;
+  assign fence.fence_now   = fenced_q & ~fenced_prev_q;
+  assign fence.readmit     = fenced_prev_q & ~fenced_q;
+  assign fence.limit       = TIMEOUT_W'(1024);
+  assign fence.force_fence = '0;
+  assign fence.readmit_req = '0;
 
   // ---------------------------------------------------------------------------
   // EXPECTED ANSWERS
@@ -59,6 +110,7 @@ module eh_snoop_unit_props
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] expected_q;  // posted, answer not yet seen
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] posted;
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] answer;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] proxied;  // answered on behalf of a fenced cluster, lowest first
   logic [NUM_TRK-1:0]                   expected_any;
   logic                                 taken;
   logic                                 rsp_answer;
@@ -87,6 +139,19 @@ module eh_snoop_unit_props
         end
       end
       expected_any[t] = expected_q[t] != '0;
+      proxied[t] = '0;
+      for (int c = NUM_CLUSTERS - 1; c >= 0; c--) begin
+        if (expected_q[t][c] && fenced_q[c] && !answer[t][c]) begin
+          proxied[t]    = '0;
+          proxied[t][c] = 1'b1;
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      owed_at[c] = 1'b0;
+      for (int t = 0; t < NUM_TRK; t++) begin
+        owed_at[c] = owed_at[c] || expected_q[t][c];
+      end
     end
   end
 
@@ -94,7 +159,7 @@ module eh_snoop_unit_props
     if (!rst_n) begin
       expected_q <= '0;
     end else begin
-      expected_q <= (expected_q & ~answer) | posted;
+      expected_q <= (expected_q & ~answer & ~proxied) | posted;
     end
   end
 
@@ -158,7 +223,11 @@ module eh_snoop_unit_props
       link_credit_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        link_credit_q[c] <= link_credit_q[c] + CREDIT_W'(cl_snp_credit[c]) - CREDIT_W'(cl_snp_valid[c]);
+        if (fenced_q[c]) begin
+          link_credit_q[c] <= '0;
+        end else begin
+          link_credit_q[c] <= link_credit_q[c] + CREDIT_W'(cl_snp_credit[c]) - CREDIT_W'(cl_snp_valid[c]);
+        end
       end
     end
   end
@@ -174,7 +243,44 @@ module eh_snoop_unit_props
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] outstanding_q;
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] posted_q;
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] answer_q;
+  logic [NUM_TRK-1:0]                   proxy_q;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] dropped;  // cleared without an answer
   logic                                 past_valid_q = 1'b0;
+
+  // cycles in a row a snoop has been pending at a fenced cluster
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0][1:0] fenced_wait_q;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0]      at_fenced;
+
+  // one bit per tracker or pair, so each property is one expression
+  logic [NUM_TRK-1:0]                   clear_ok;
+  logic [NUM_TRK-1:0]                   proxy_dropped;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] bound_ok;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        at_fenced[t][c] = outstanding[t][c] && fenced_q[c];
+        bound_ok[t][c]  = !at_fenced[t][c] || (fenced_wait_q[t][c] < 2'(NUM_CLUSTERS));
+      end
+      dropped[t] = outstanding_q[t] & ~outstanding[t] & ~answer_q[t];
+      // cleared by an answer, or by one proxy answer for a cluster that was fenced
+      clear_ok[t] = (dropped[t] == '0) || (snp.proxy[t] && ((dropped[t] & (dropped[t] - 1'b1)) == '0) &&
+                                          ((dropped[t] & ~fenced_prev_q[NUM_CLUSTERS-1:0]) == '0));
+      proxy_dropped[t] = dropped[t] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (!rst_n || !at_fenced[t][c]) begin
+          fenced_wait_q[t][c] <= '0;
+        end else if (fenced_wait_q[t][c] != 2'd3) begin
+          fenced_wait_q[t][c] <= fenced_wait_q[t][c] + 1'b1;
+        end
+      end
+    end
+  end
 
   assign outstanding = u_dut.u_collect.outstanding;
 
@@ -182,13 +288,17 @@ module eh_snoop_unit_props
     outstanding_q <= outstanding;
     posted_q      <= posted;
     answer_q      <= answer;
+    proxy_q       <= snp.proxy;
     past_valid_q  <= rst_n;
   end
 
   always_ff @(posedge clk) begin
     if (rst_n && past_valid_q) begin
       set_by_post : assert ((outstanding & ~outstanding_q & ~posted_q) == '0);
-      cleared_by_answer : assert ((outstanding_q & ~outstanding & ~answer_q) == '0);
+      cleared_by_answer : assert (clear_ok == '1);
+      proxy_with_drop : assert ((snp.proxy & ~proxy_dropped) == '0);
+      // the link register may still hold a flit chosen before the fence, nothing follows
+      nothing_to_fenced : assert ((cl_snp_valid & fenced_prev_q[NUM_CLUSTERS-1:0]) == '0);
     end
     if (rst_n) begin
       if (INVARIANTS) begin
@@ -196,6 +306,11 @@ module eh_snoop_unit_props
       end
       pending_while_owed : assert ((expected_any & ~snp.pending) == '0);
       pending_only_owed : assert ((snp.pending & ~expected_any) == '0);
+
+      // a snoop pending at a fenced cluster is answered on its behalf within NUM_CLUSTERS cycles
+      proxy_bound : assert (bound_ok == '1);
+      no_timeout_fenced : assert ((fence.snp_timeout & fenced_prev_q) == '0);
+      room_fenced : assert ((fenced_q[NUM_CLUSTERS-1:0] & ~snp.room[NUM_CLUSTERS-1:0]) == '0);
     end
   end
 

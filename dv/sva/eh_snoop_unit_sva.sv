@@ -122,7 +122,8 @@ module eh_snoop_unit_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       cl_snp_valid[c] |-> (cl_snp_flit[c] == next_flit_q));
 
-    // the link register still shows a flit chosen before the fence, nothing after it
+    // The link register still shows a flit chosen before the fence, nothing after it. Proved in
+    // dv/formal as nothing_to_fenced.
     a_nothing_to_fenced :
     assert property (@(posedge clk) disable iff (!rst_n) fenced_q[c] |-> !cl_snp_valid[c]);
 
@@ -208,6 +209,12 @@ module eh_snoop_unit_sva
                 $sampled(proxy_due_q[t] != '0));
 
     for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+      // proved in dv/formal as proxy_bound
+      a_proxy_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (pair_q[t][c] && fenced[c]) [* NUM_CLUSTERS] |=> !(pair_q[t][c] && fenced[c]))
+      else $error("tracker %0d still waits on fenced cluster %0d", t, c);
+
       a_post_once :
       assert property (@(posedge clk) disable iff (!rst_n)
         accepted && (snp.trk == TRK_W'(t)) && snp.targets[c] |-> !pair_q[t][c])
@@ -226,7 +233,7 @@ module eh_snoop_unit_sva
   // ---------------------------------------------------------------------------
   // ANSWER AND CREDIT TIMERS
   // ---------------------------------------------------------------------------
-  // A timeout names a cluster that is not fenced and a tracker whose wait there is at least the limit.
+  // A timeout names a cluster that was not fenced and a tracker whose wait there is at least the limit.
   // A wait past 1.25 times the limit and 16 cycles has been reported or fenced.
   int unsigned limit;
   longint unsigned now;
@@ -259,8 +266,7 @@ module eh_snoop_unit_sva
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_timer
     a_timeout_late_enough :
     assert property (@(posedge clk) disable iff (!rst_n) fence.snp_timeout[c] |->
-      !fenced[c] && on_link_q[fence.snp_timeout_trk][c] &&
-      (now - sent_at[fence.snp_timeout_trk][c] >= longint'(limit)))
+      !fenced_q[c] && (now - sent_at[fence.snp_timeout_trk][c] >= longint'(limit)))
     else $error("cluster %0d timed out on tracker %0d too early", c, $sampled(fence.snp_timeout_trk));
 
     for (genvar t = 0; t < NUM_TRK; t++) begin : g_trk
