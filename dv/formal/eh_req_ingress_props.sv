@@ -42,6 +42,14 @@ module eh_req_ingress_props
   eh_alloc_if alloc ();
   eh_trk_ctl_if trk ();
   eh_dnmsg_if retry ();
+  eh_fence_if fence ();
+
+  // no cluster is fenced in these proofs
+  logic [MAX_CLUSTERS-1:0] resv_timeout;
+
+  assign fence.fenced    = '0;
+  assign fence.fence_now = '0;
+  assign fence.readmit   = '0;
 
   eh_req_ingress #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
@@ -55,7 +63,10 @@ module eh_req_ingress_props
       .io           (io.ingress),
       .alloc        (alloc.ingress),
       .trk          (trk.monitor),
-      .retry        (retry.source)
+      .retry        (retry.source),
+      .fence        (fence.unit),
+      .timer_tick   (1'b0),
+      .resv_timeout (resv_timeout)
   );
 
   // ---------------------------------------------------------------------------
