@@ -7,7 +7,9 @@ rtl/common/eh_upev_if.sv
 rtl/common/eh_dnmsg_if.sv
 rtl/common/eh_memreq_if.sv
 rtl/common/eh_io_if.sv
+rtl/common/eh_fence_if.sv
 rtl/common/eh_fifo.sv
+rtl/err/eh_agent_timer.sv
 rtl/engine/eh_pe_pkg.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_tracker.sv

@@ -35,6 +35,16 @@ module tb_pe_flow;
   eh_dnmsg_if dn_if ();
   eh_memreq_if mem_if ();
   eh_io_if #(.NUM_IO_PORTS(NUM_IO_PORTS)) io_if ();
+  eh_fence_if fence_if ();
+
+  // no cluster is fenced here
+  logic [MAX_CLUSTERS-1:0] snp_credit_timeout;
+  logic [TRK_W-1:0] snp_credit_timeout_trk;
+
+  assign fence_if.limit       = TIMEOUT_W'(1024);
+  assign fence_if.fenced      = '0;
+  assign fence_if.fence_now   = '0;
+  assign fence_if.readmit     = '0;
 
   logic [NUM_CLUSTERS-1:0] cl_snp_valid;
   snp_flit_t [NUM_CLUSTERS-1:0] cl_snp_flit;
@@ -63,6 +73,10 @@ module tb_pe_flow;
       .rst_n        (rst_n),
       .snp          (snp_if.snoop),
       .up           (up_if.sink),
+      .fence        (fence_if.snoop),
+      .timer_tick   (1'b0),
+      .credit_timeout    (snp_credit_timeout),
+      .credit_timeout_trk(snp_credit_timeout_trk),
       .cl_snp_valid (cl_snp_valid),
       .cl_snp_flit  (cl_snp_flit),
       .cl_snp_credit(cl_snp_credit)
