@@ -647,7 +647,10 @@ taken in age order, the age of a request counting from the cycle it reached the 
 - Each RetryAck is answered by exactly one PCrdGrant. The grant follows its RetryAck on the same ordered
   path, at the earliest in the next cycle.
 
-Not built yet. Reservations of a fenced cluster are to be released when it is fenced.
+When a cluster is fenced, its reservations and its place in the owed order are released, and the trackers
+go to the next owed agents. An unused reservation, and a PCrdGrant that cannot leave because the cluster's
+RetryAck and PCrdGrant path stays full, run the agent timer of that cluster (see `Agent timeout and
+fencing`_). A cluster that stops after a grant is therefore fenced rather than holding a tracker for good.
 
 Requests that meet
 ------------------
@@ -782,22 +785,47 @@ Not built yet. A miss in a set with an ERR way is served as a normal miss, witho
 Agent timeout and fencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every wait of a tracker on a cluster runs a timer, by default 1,024 cycles and set by a register. When a
-timer expires, that cluster is fenced and IRQ_STATUS.FENCE is set. Timers are kept so that a hung cluster
-never gets a healthy one fenced:
+Every wait of a tracker on a cluster runs a timer, by default 1,024 cycles and set by the TIMEOUT register.
+When a timer expires, that cluster is fenced and IRQ_STATUS.FENCE is set. Timers are kept so that a hung
+cluster never gets a healthy one fenced:
 
 - Each cluster's snoop answer has its own timer, started when the snoop is sent on that cluster's link.
+- A snoop, RSP down or DAT down message that waits for a credit of its cluster is timed from the cycle it
+  reaches the head of that cluster's queue, and again after each flit of it that goes out.
 - R's CompAck timer starts only when the home has sent R the CompData or Comp and the last relayed InvAck.
   A hung sharer or a hung owner of a forward therefore runs out first.
 - The WriteData of a WriteBack and the operand of an Atomic are timed from the DBIDResp.
-- A downstream message that waits for a credit of its cluster is timed from the cycle it is ready.
+- An unused reservation and a blocked PCrdGrant are timed as in `Retries and protocol credits`_. Using a
+  reservation starts the timer again.
+
+The timers count a shared tick that comes every quarter of the limit, rounded up, so a timer expires after
+at least the limit and at most 1.25 times the limit plus 16 cycles. The cluster is fenced in the cycle
+after the expiry. At most one cluster is fenced per cycle, and others wait a cycle each. A timeout of a
+cluster that is already fenced is ignored.
+
+The FENCE record holds the cluster, the cause and the line of the overdue wait:
+
+=====  ===========================================================  ======================================
+Cause  Expired wait                                                 Line
+=====  ===========================================================  ======================================
+0      A snoop answer                                               The snooping tracker's line
+1      CompAck, WriteData or an atomic operand, or a reservation    The tracker's line, 0 for a reservation
+2      A snoop or downstream message waiting for a link credit      The tracker's line
+3      FENCE_FORCE                                                  0
+=====  ===========================================================  ======================================
 
 When cluster F is fenced:
 
 - Its links are isolated. Upstream flits from F are dropped, nothing is sent to F, no credit is returned
-  to F, and F's reservations and owed place are released.
+  to F, and F's reservations and owed place are released. Flits of F still buffered in the home are
+  discarded. A snoop, RSP down or DAT down flit chosen in the cycle before the fence still leaves in the
+  first fenced cycle, and nothing follows it. Credit pulses from F are ignored until it is re-admitted.
+- Downstream messages for F are discarded as they are issued, and those queued for F are discarded within
+  a few cycles, so no tracker waits on F's link.
 - Every snoop pending at F is answered on its behalf at once, with InvAck relayed to the requester where
-  one is due, and SnpResp held 0 at the home.
+  one is due, and SnpResp held 0 at the home. A new snoop that names F is taken without sending to F and
+  answered the same way. A tracker gets at most one such answer per cycle, so one that waits on k fenced
+  clusters has its last answer at most k cycles after the last of those fences.
 - A forward to F, or a snoop to F as the U owner, completes with poisoned data to the requester (beats not
   received are poisoned) and a poisoned memory write, and the line is logged.
 - Trackers of F's own requests close without their remaining messages. A WriteBack whose data did not come
@@ -810,7 +838,9 @@ When cluster F is fenced:
 - F's pending snoops are answered at once and its open trackers all close within 2,000 cycles of the
   timeout.
 
-Not built yet. There is no timer, fencing or isolation. A hung cluster holds the trackers that wait on it.
+Not built yet. The CompAck, WriteData and operand timers, and the engine's part of the fence: relayed
+InvAcks for answers given on F's behalf, poisoned completions and writes, closes of F's trackers and the
+lookup rules. Fence records and IRQ_STATUS.FENCE wait for the error manager.
 
 Sweep and re-admission
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -818,11 +848,19 @@ Sweep and re-admission
 After fencing, the filter is walked in banks that no lookup uses in that cycle. F's presence bits are
 cleared, and each line F held in U gets a reclaim transaction that writes poison to memory, logs the line
 and sets the entry to I. Reclaims use at most two of the four internal trackers, and a sweep read that
-finds none is repeated later. The sweep is not part of the 2,000-cycle bound. Software re-admits F after
-the sweep. F's caches must be empty by then, and the home then returns F's full link credits as after
-reset.
+finds none is repeated later. The sweep is not part of the 2,000-cycle bound. A cluster fenced while a
+sweep runs gets a whole pass of its own.
 
-Not built yet.
+Software re-admits F through READMIT after the sweep. The write is ignored unless F is fenced, its sweep
+has completed since the fence, and no request of F's own is still open. F's caches must be empty by then,
+and F must come back as after its own reset, holding no credit. On re-admission:
+
+- The home returns 4 REQ, 4 RSP up and 8 DAT up credits to F, one pulse a cycle on each channel, starting
+  in the second cycle after the write takes effect.
+- The home holds no SNP, RSP down or DAT down credit for F. F returns its full counts, one pulse a cycle,
+  once it has seen its first credit from the home.
+
+Not built yet. The sweep, so no cluster is re-admitted.
 
 Poison
 ~~~~~~
@@ -865,7 +903,7 @@ in 1,024 cycles.
   the memory must be reset with the home, and the clusters must come out of it with empty caches. A memory
   write that had all its beats accepted may or may not have been done.
 
-A cluster reset on its own is seen by the home as a hung cluster, which is fenced and later re-admitted.
-Until fencing is built, a cluster must not be reset without the home.
+A cluster reset on its own is seen by the home as a hung cluster, which is fenced and later re-admitted as
+described in `Sweep and re-admission`_.
 
 .. include:: registers.rst
