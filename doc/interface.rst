@@ -855,8 +855,9 @@ Software re-admits F through READMIT after the sweep. The write is ignored unles
 has completed since the fence, and no request of F's own is still open. F's caches must be empty by then,
 and F must come back as after its own reset, holding no credit. On re-admission:
 
-- The home returns 4 REQ, 4 RSP up and 8 DAT up credits to F, one pulse a cycle on each channel, starting
-  in the second cycle after the write takes effect.
+- The home returns 4 REQ, 4 RSP up and 8 DAT up credits to F, one pulse a cycle on each channel. Taking
+  the first cycle in which F is no longer fenced as cycle 0, REQ credits start in cycle 1 and RSP up and
+  DAT up credits in cycle 2, as after reset.
 - The home holds no SNP, RSP down or DAT down credit for F. F returns its full counts, one pulse a cycle,
   once it has seen its first credit from the home.
 
