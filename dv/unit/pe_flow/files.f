@@ -11,6 +11,7 @@ rtl/common/eh_fence_if.sv
 rtl/common/eh_walk_if.sv
 rtl/common/eh_err_if.sv
 rtl/common/eh_fifo.sv
+rtl/err/eh_agent_timer.sv
 rtl/engine/eh_pe_pkg.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_tracker.sv

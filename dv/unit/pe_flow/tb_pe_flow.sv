@@ -41,6 +41,16 @@ module tb_pe_flow;
   eh_walk_if walk_if ();
   eh_err_if err_if ();
 
+  // the snoop unit here sees no fenced cluster, the testbench answers for fenced ones
+  eh_fence_if snp_fence_if ();
+  logic [MAX_CLUSTERS-1:0] snp_credit_timeout;
+  logic [TRK_W-1:0] snp_credit_timeout_trk;
+
+  assign snp_fence_if.limit     = TIMEOUT_W'(1024);
+  assign snp_fence_if.fenced    = '0;
+  assign snp_fence_if.fence_now = '0;
+  assign snp_fence_if.readmit   = '0;
+
   logic [NUM_CLUSTERS-1:0] cl_snp_valid;
   snp_flit_t [NUM_CLUSTERS-1:0] cl_snp_flit;
   logic [NUM_CLUSTERS-1:0] cl_snp_credit;
@@ -71,6 +81,10 @@ module tb_pe_flow;
       .rst_n        (rst_n),
       .snp          (snp_unit_if.snoop),
       .up           (up_snp_if.sink),
+      .fence        (snp_fence_if.snoop),
+      .timer_tick   (1'b0),
+      .credit_timeout    (snp_credit_timeout),
+      .credit_timeout_trk(snp_credit_timeout_trk),
       .cl_snp_valid (cl_snp_valid),
       .cl_snp_flit  (cl_snp_flit),
       .cl_snp_credit(cl_snp_credit)
