@@ -63,5 +63,6 @@ rtl/io/eh_io_rr_arb.sv
 rtl/io/eh_io_wr.sv
 rtl/err/eh_err_mgr.sv
 rtl/regs/eh_regs.sv
+rtl/regs/eh_event_counters.sv
 rtl/top/eh_home_node.sv
 rtl/top/eh_hn_payload.sv

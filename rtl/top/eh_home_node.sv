@@ -483,9 +483,6 @@ module eh_home_node
   assign err_if.fence_cause         = '0;
   assign err_if.fence_line          = '0;
 
-  assign fence_if.limit             = TIMEOUT_W'(1024);
-  assign fence_if.force_fence       = '0;
-  assign fence_if.readmit_req       = '0;
   assign fence_if.snp_timeout       = '0;
   assign fence_if.snp_timeout_trk   = '0;
   assign fence_if.trk_timeout       = '0;
@@ -496,62 +493,41 @@ module eh_home_node
   assign fence_if.fence_now         = '0;
   assign fence_if.readmit           = '0;
 
-  assign walk_if.scrub_en           = 1'b0;
-  assign walk_if.scrub_period       = SCRUB_PERIOD_W'(36);
   assign walk_if.scrub_row          = 1'b0;
   assign walk_if.scrub_pass         = 1'b0;
-  assign walk_if.clear_start        = 1'b0;
   assign walk_if.clear_busy         = 1'b0;
   assign walk_if.err_parked         = 1'b0;
   assign walk_if.sweep_req          = '0;
   assign walk_if.sweep_busy         = 1'b0;
   assign walk_if.sweep_done         = '0;
 
-  assign inject_if.filt_arm         = 1'b0;
-  assign inject_if.filt_any_set     = 1'b0;
-  assign inject_if.filt_set         = '0;
-  assign inject_if.filt_way         = '0;
-  assign inject_if.filt_bit0        = '0;
-  assign inject_if.filt_bit1        = '0;
-  assign inject_if.filt_two         = 1'b0;
   assign inject_if.filt_done        = 1'b0;
-  assign inject_if.lb_arm           = 1'b0;
-  assign inject_if.lb_trk           = '0;
-  assign inject_if.lb_beat          = '0;
-  assign inject_if.lb_bit0          = '0;
-  assign inject_if.lb_bit1          = '0;
-  assign inject_if.lb_two           = 1'b0;
   assign inject_if.lb_done          = 1'b0;
 
   logic unused_features;
   assign unused_features = ^{
-    trk_if.relook, trk_if.park_err, snp_if.proxy, trk_if.reclaim_valid, trk_if.reclaim_trk, trk_if.reclaim_line,
-    err_if.scrub_ce, err_if.scrub_ce_set, err_if.scrub_ce_way, err_if.scrub_ue, err_if.scrub_ue_set,
-    err_if.scrub_ue_way, err_if.scrub_plru_err, err_if.scrub_plru_err_set, err_if.lb_ce, err_if.lb_ce_trk,
-    err_if.lost, err_if.lost_line, err_if.broadcast, err_if.fence, err_if.fence_cluster,
-    err_if.fence_cause, err_if.fence_line,
+    trk_if.relook, trk_if.park_err, snp_if.proxy, trk_if.reclaim_trk, trk_if.reclaim_line,
     fence_if.limit, fence_if.force_fence, fence_if.readmit_req, fence_if.snp_timeout,
     fence_if.snp_timeout_trk, fence_if.trk_timeout, fence_if.trk_timeout_trk, fence_if.link_timeout,
-    fence_if.link_timeout_trk, fence_if.fenced, fence_if.fence_now, fence_if.readmit,
-    walk_if.scrub_en, walk_if.scrub_period, walk_if.scrub_row, walk_if.scrub_pass, walk_if.clear_start,
-    walk_if.clear_busy, walk_if.err_parked, walk_if.sweep_req, walk_if.sweep_busy, walk_if.sweep_done,
+    fence_if.link_timeout_trk, fence_if.fence_now, fence_if.readmit,
+    walk_if.scrub_en, walk_if.scrub_period, walk_if.clear_start, walk_if.sweep_req,
     inject_if.filt_arm, inject_if.filt_any_set, inject_if.filt_set, inject_if.filt_way,
-    inject_if.filt_bit0, inject_if.filt_bit1, inject_if.filt_two, inject_if.filt_done, inject_if.lb_arm,
-    inject_if.lb_trk, inject_if.lb_beat, inject_if.lb_bit0, inject_if.lb_bit1, inject_if.lb_two,
-    inject_if.lb_done
+    inject_if.filt_bit0, inject_if.filt_bit1, inject_if.filt_two, inject_if.lb_arm,
+    inject_if.lb_trk, inject_if.lb_beat, inject_if.lb_bit0, inject_if.lb_bit1, inject_if.lb_two
   };
 
   // ---------------------------------------------------------------------------
   // ERRORS AND REGISTERS
   // ---------------------------------------------------------------------------
   eh_err_mgr u_err_mgr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .err      (err_if.mgr),
-      .csr      (csr_if.mgr),
-      .irq_ce   (irq_ce),
-      .irq_ue   (irq_ue),
-      .irq_fence(irq_fence)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .err       (err_if.mgr),
+      .csr       (csr_if.mgr),
+      .err_parked(walk_if.err_parked),
+      .irq_ce    (irq_ce),
+      .irq_ue    (irq_ue),
+      .irq_fence (irq_fence)
   );
 
   eh_regs #(
@@ -562,6 +538,9 @@ module eh_home_node
       .rst_n      (rst_n),
       .init_done  (init_done),
       .csr        (csr_if.regs),
+      .walk       (walk_if.regs),
+      .fence      (fence_if.regs),
+      .inject     (inject_if.regs),
       .apb_psel   (apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite (apb_pwrite),
@@ -572,6 +551,36 @@ module eh_home_node
       .apb_prdata (apb_prdata),
       .apb_pready (apb_pready),
       .apb_pslverr(apb_pslverr)
+  );
+
+  // EVENT COUNTERS
+  logic [NUM_CLUSTERS-1:0] datd_poison;
+  logic [NUM_IO_PORTS-1:0] io_poison;
+
+  assign datd_poison = cl_datd_valid & cl_datd_poison;
+
+  for (genvar p = 0; p < NUM_IO_PORTS; p++) begin : g_io_poison
+    assign io_poison[p] = io_rvalid[p] && io_rready[p] && io_rresp[p] == eh_io_pkg::AXI_RESP_SLVERR;
+  end
+
+  eh_event_counters #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .NUM_IO_PORTS(NUM_IO_PORTS)
+  ) u_event_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .csr        (csr_if.counters),
+      .alloc      (alloc_if.monitor),
+      .trk        (trk_if.monitor),
+      .snp        (snp_if.monitor),
+      .retry      (retry_if.monitor),
+      .up         (up_if.sink),
+      .mem        (mem_if.monitor),
+      .err        (err_if.mgr),
+      .walk       (walk_if.monitor),
+      .fence      (fence_if.monitor),
+      .datd_poison(datd_poison),
+      .io_poison  (io_poison)
   );
 
 endmodule
