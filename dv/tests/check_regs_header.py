@@ -1,297 +1,180 @@
 #!/usr/bin/env python3
 import re
+import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILDS = ("payload", "data handling")
-ACCESS_TYPES = ("RO", "RW", "W1C", "WO")
-
-SUMMARY_HEAD = ["Offset", "Register", "Access", "Reset", "Description"]
-FIELD_HEAD = ["Bits", "Field", "Access", "Reset", "Description"]
-RESERVED_HEAD = ["Range", "Reserved for"]
-
-BORDER = re.compile(r"^=+( +=+)*\s*$")
-UNDERLINE = re.compile(r"^([=\-~^\"'`#*+])\1+\s*$")
-NUMBER = r"(?:0x[0-9A-Fa-f]+|\d+)"
+BUILDS = {"payload": [], "data handling": ["-DEH_DATAHANDLING_BUILD"]}
+ACCESS_TYPES = ("RO", "RW", "W1C", "WO", "W1S")
+NUMBER = r"(0x[0-9A-Fa-f]+|\d+)"
 
 
 class ParseError(Exception):
     pass
 
 
-def number(text):
-    return int(text, 16) if text.lower().startswith("0x") else int(text)
+# RST TABLES
+def tables(path):
+    """Yields (title, header cells, rows) of every simple table; a row with an empty first cell continues
+    the row above."""
+    lines = path.read_text().splitlines()
+    border = re.compile(r"^=+( +=+)*\s*$")
+    title, i = None, 0
+    while i < len(lines):
+        if i + 1 < len(lines) and lines[i].strip() and not border.match(lines[i]) \
+                and re.fullmatch(r"([=\-~^])\1+", lines[i + 1].strip()):
+            title = lines[i].strip()
+        if not border.match(lines[i]):
+            i += 1
+            continue
+        spans = [(m.start(), m.end()) for m in re.finditer(r"=+", lines[i])]
+        parts, rows = [], []
+        for i in range(i + 1, len(lines)):
+            line = lines[i]
+            if border.match(line):
+                parts.append(rows)
+                rows = []
+                if len(parts) == 2:
+                    break
+                continue
+            if not line.strip() or any(line[end:start].strip() for (_, end), (start, _) in zip(spans, spans[1:])):
+                raise ParseError(f"{path.name}:{i + 1}: blank line or text in a column margin")
+            cells = [line[a:b].strip() for a, b in spans[:-1]] + [line[spans[-1][0]:].strip()]
+            if rows and not cells[0]:
+                rows[-1] = [f"{old} {new}".strip() for old, new in zip(rows[-1], cells)]
+            else:
+                rows.append(cells)
+        if len(parts) != 2 or len(parts[0]) != 1:
+            raise ParseError(f"{path.name}:{i + 1}: table without a single header row or not closed")
+        i += 1
+        yield title, parts[0][0], parts[1]
 
 
-def reset_values(text, where):
-    """A reset cell holds one value, or one value for each build."""
-    m = re.fullmatch(rf"({NUMBER})", text)
+def value(text, where):
+    """A reset cell holds one value, or one for each build."""
+    m = re.fullmatch(rf"{NUMBER} \(payload\), {NUMBER} \(data handling\)", text)
     if m:
-        return {b: number(m.group(1)) for b in BUILDS}
-    m = re.fullmatch(rf"({NUMBER}) \(payload\), ({NUMBER}) \(data handling\)", text)
-    if m:
-        return {"payload": number(m.group(1)), "data handling": number(m.group(2))}
+        return {"payload": int(m.group(1), 0), "data handling": int(m.group(2), 0)}
+    if re.fullmatch(NUMBER, text):
+        return dict.fromkeys(BUILDS, int(text, 0))
     raise ParseError(f"{where}: cannot parse reset value '{text}'")
 
 
-# RST TABLES
-def split_row(line, columns, where):
-    cells = []
-    for i, (start, end) in enumerate(columns):
-        if i + 1 < len(columns):
-            gap = line[end:columns[i + 1][0]]
-            if gap.strip():
-                raise ParseError(f"{where}: text in a column margin: {line.rstrip()}")
-            cells.append(line[start:end].strip())
-        else:
-            cells.append(line[start:].strip())
-    if len(line) > 0 and line[:columns[0][0]].strip():
-        raise ParseError(f"{where}: text left of the table: {line.rstrip()}")
-    return cells
-
-
-def read_tables(path):
-    lines = path.read_text().splitlines()
-    tables = []
-    title = None
-    i = 0
-    while i < len(lines):
-        line = lines[i]
-        if i + 1 < len(lines) and line.strip() and UNDERLINE.match(lines[i + 1]) \
-                and not BORDER.match(line) and len(lines[i + 1].rstrip()) >= len(line.rstrip()):
-            title = line.strip()
-            i += 2
-            continue
-        if not BORDER.match(line):
-            i += 1
-            continue
-        columns = [(m.start(), m.end()) for m in re.finditer(r"=+", line)]
-        start = i
-        i += 1
-        head = []
-        while i < len(lines) and not BORDER.match(lines[i]):
-            head.append(split_row(lines[i], columns, f"{path.name}:{i + 1}"))
-            i += 1
-        if i >= len(lines) or len(head) != 1:
-            raise ParseError(f"{path.name}:{start + 1}: table without a single header row")
-        i += 1
-        rows = []
-        while i < len(lines) and not BORDER.match(lines[i]):
-            if not lines[i].strip():
-                raise ParseError(f"{path.name}:{i + 1}: blank line inside a table")
-            rows.append((i + 1, split_row(lines[i], columns, f"{path.name}:{i + 1}")))
-            i += 1
-        if i >= len(lines):
-            raise ParseError(f"{path.name}:{start + 1}: table is not closed")
-        i += 1
-        tables.append((title, head[0], rows))
-    return tables
-
-
 def parse_doc(path):
-    registers = {}
-    order = []
-    fields = {}
-    reserved = []
-    for title, head, rows in read_tables(path):
-        if head == SUMMARY_HEAD:
-            for lineno, (offset, name, access, reset, _) in rows:
-                where = f"{path.name}:{lineno}"
-                if not re.fullmatch(r"0x[0-9A-Fa-f]{3}", offset):
-                    raise ParseError(f"{where}: cannot parse offset '{offset}'")
-                if not re.fullmatch(r"[A-Z][A-Z0-9_]*", name):
-                    raise ParseError(f"{where}: cannot parse register name '{name}'")
-                if access not in ACCESS_TYPES:
-                    raise ParseError(f"{where}: unknown access type '{access}'")
-                if name in registers:
-                    raise ParseError(f"{where}: register {name} listed twice")
-                registers[name] = {"offset": number(offset), "access": access,
-                                   "reset": reset_values(reset, where)}
-                order.append(name)
-        elif head == FIELD_HEAD:
-            m = re.fullmatch(r"([A-Z][A-Z0-9_]*) \((0x[0-9A-Fa-f]{3})\)", title or "")
+    registers, fields, reserved, events = {}, {}, [], {}
+    for title, head, rows in tables(path):
+        where = f"{path.name}, table '{title}'"
+        if head == ["Offset", "Register", "Access", "Reset", "Description"]:
+            for offset, name, access, reset, _ in rows:
+                if access not in ACCESS_TYPES or name in registers:
+                    raise ParseError(f"{where}: {name} listed twice or with access '{access}'")
+                registers[name] = {"offset": int(offset, 16), "access": access, "reset": value(reset, where)}
+        elif head == ["Bits", "Field", "Access", "Reset", "Description"]:
+            # one register, NAME (0x040), or an array, CNTn_SEL (0x220 + 4n)
+            m = re.fullmatch(r"([A-Z0-9_]+?)(n?)([A-Z0-9_]*) \((0x[0-9A-F]{3})(?: \+ (\d+)n)?\)", title or "")
             if not m:
-                raise ParseError(f"{path.name}: field table under a title that names no register: '{title}'")
-            name = m.group(1)
-            if name in fields:
-                raise ParseError(f"{path.name}: two field tables for {name}")
-            fields[name] = {"offset": number(m.group(2)), "fields": []}
-            for lineno, (bits, field, access, reset, _) in rows:
-                where = f"{path.name}:{lineno}"
-                b = re.fullmatch(r"(\d+)(?::(\d+))?", bits)
-                if not b:
-                    raise ParseError(f"{where}: cannot parse bits '{bits}'")
-                msb = int(b.group(1))
-                lsb = int(b.group(2)) if b.group(2) is not None else msb
-                if not re.fullmatch(r"[A-Z][A-Z0-9_]*", field):
-                    raise ParseError(f"{where}: cannot parse field name '{field}'")
-                if access not in ACCESS_TYPES:
-                    raise ParseError(f"{where}: unknown access type '{access}'")
-                if lsb > msb or msb > 31:
-                    raise ParseError(f"{where}: bits {bits} out of order or range")
-                fields[name]["fields"].append({"name": field, "msb": msb, "lsb": lsb, "access": access,
-                                               "reset": reset_values(reset, where), "where": where})
-        elif head == RESERVED_HEAD:
-            for lineno, (span, _) in rows:
-                m = re.fullmatch(r"(0x[0-9A-Fa-f]{3})-(0x[0-9A-Fa-f]{3})", span)
-                if not m:
-                    raise ParseError(f"{path.name}:{lineno}: cannot parse range '{span}'")
-                reserved.append((number(m.group(1)), number(m.group(2))))
+                raise ParseError(f"{where}: field table under a title that names no register")
+            parsed = []
+            for bits, name, access, reset, _ in rows:
+                msb, _, lsb = bits.partition(":")
+                parsed.append({"name": name, "msb": int(msb), "lsb": int(lsb or msb), "access": access,
+                               "reset": value(reset, where)})
+            base, stride = int(m.group(4), 16), int(m.group(5) or 0)
+            for n in range(32 if m.group(2) else 1):
+                name = f"{m.group(1)}{n}{m.group(3)}" if m.group(2) else m.group(1) + m.group(3)
+                if m.group(2) and name not in registers:
+                    break
+                if name in fields:
+                    raise ParseError(f"{where}: two field tables for {name}")
+                fields[name] = {"offset": base + stride * n, "fields": parsed}
+        elif head == ["Range", "Reserved for"]:
+            reserved += [tuple(int(x, 16) for x in span.split("-")) for span, _ in rows]
+        elif head[:2] == ["Code", "Event"]:
+            events = {f"EH_EVENT_{row[1]}": int(row[0]) for row in rows}
     if not registers:
         raise ParseError(f"{path.name}: no register summary table")
-    return registers, order, fields, reserved
+    return registers, fields, reserved, events
 
 
-# C HEADER
+# C HEADER, read through the preprocessor of each build
 def parse_header(path):
-    """Returns the macros seen in each build, and the register list macro."""
-    lines = path.read_text().splitlines()
-    configs = {"payload": {}, "data handling": {}}
-    stack = []
-    reg_list = None
-    i = 0
-    while i < len(lines):
-        line = lines[i].rstrip()
-        where = f"{path.name}:{i + 1}"
-        active = [b for b in BUILDS if all(cond(b) for cond in stack)]
-        i += 1
-        if not line.strip() or re.fullmatch(r"\s*/\*.*\*/", line):
-            continue
-        if line == "#ifndef EH_REGS_H":
-            stack.append(lambda b: True)
-            continue
-        if line == "#ifdef EH_DATAHANDLING_BUILD":
-            stack.append(lambda b: b == "data handling")
-            continue
-        if line == "#else" and stack:
-            previous = stack.pop()
-            stack.append(lambda b, previous=previous: not previous(b))
-            continue
-        if line == "#endif" and stack:
-            stack.pop()
-            continue
-        if line == "#define EH_REGS_H":
-            continue
-        if line == "#define EH_REG_LIST(X) \\":
-            reg_list = []
-            while i < len(lines):
-                m = re.fullmatch(r"\s+X\(([A-Z][A-Z0-9_]*)\)( \\)?", lines[i].rstrip())
-                if not m:
-                    raise ParseError(f"{path.name}:{i + 1}: cannot parse register list line")
-                reg_list.append(m.group(1))
-                i += 1
-                if not m.group(2):
-                    break
-            continue
-        m = re.fullmatch(r"#define (EH_[A-Z0-9_]+) +(?:(0x[0-9A-Fa-f]+|\d+)u|(EH_[A-Z0-9_]+))", line)
-        if not m:
-            raise ParseError(f"{where}: cannot parse line: {line}")
-        for b in active:
-            if m.group(1) in configs[b]:
-                raise ParseError(f"{where}: {m.group(1)} defined twice")
-            configs[b][m.group(1)] = number(m.group(2)) if m.group(2) else m.group(3)
-    if stack:
-        raise ParseError(f"{path.name}: conditional not closed")
-    if reg_list is None:
-        raise ParseError(f"{path.name}: no EH_REG_LIST")
-    return configs, reg_list
-
-
-def resolve(macros, name):
-    seen = set()
-    value = macros.get(name)
-    while isinstance(value, str):
-        if value in seen:
-            return None
-        seen.add(value)
-        value = macros.get(value)
-    return value
+    configs, lists = {}, {}
+    for build, flags in BUILDS.items():
+        result = subprocess.run(["cc", "-E", "-dM", "-x", "c", *flags, str(path)], capture_output=True, text=True)
+        if result.returncode:
+            raise ParseError(f"{path.name}: preprocessor failed: {result.stderr.strip()}")
+        macros = dict(re.findall(r"^#define (EH_\w+(?:\(X\))?) (.*)$", result.stdout, re.M))
+        lists[build] = re.findall(r"X\((\w+)\)", macros.pop("EH_REG_LIST(X)", ""))
+        for name in ["EH_REGS_H"] + [flag[2:] for flag in flags]:
+            macros.pop(name, None)
+        numbers = {name: int(text[:-1], 0) for name, text in macros.items() if re.fullmatch(rf"{NUMBER}u", text)}
+        for name, text in macros.items():
+            # a register's RESET may name the build's own macro, ACCESS names an access type
+            macros[name] = numbers.get(name, numbers.get(text, text) if name.endswith("_RESET") else text)
+        configs[build] = macros
+    return configs, lists
 
 
 # COMPARISON
-def compare(doc_path, header_path):
-    registers, order, fields, reserved = parse_doc(doc_path)
-    configs, reg_list = parse_header(header_path)
+def compare(doc, header):
+    registers, fields, reserved, events = parse_doc(doc)
+    configs, lists = parse_header(header)
     errors = []
-    expected = {"EH_ACCESS_" + a: n for n, a in enumerate(ACCESS_TYPES)}
-
-    if reg_list != order:
-        errors.append(f"EH_REG_LIST {reg_list} differs from the register summary {order}")
+    order = list(registers)
+    expected = {f"EH_ACCESS_{a}": n for n, a in enumerate(ACCESS_TYPES)} | events
+    if order != sorted(order, key=lambda name: registers[name]["offset"]):
+        errors.append("the register summary is not in address order")
+    for build in BUILDS:
+        if lists[build] != order:
+            errors.append(f"EH_REG_LIST differs from the register summary in address order ({build} build)")
+    if sorted(events.values()) != list(range(len(events))):
+        errors.append("event codes are not 0 to n-1, each once")
 
     offsets = {}
     for name in order:
-        reg = registers[name]
+        reg, prefix = registers[name], "EH_" + name
         offset = reg["offset"]
-        if offset % 4:
-            errors.append(f"{name}: offset 0x{offset:03X} is not word aligned")
-        if offset in offsets:
-            errors.append(f"{name}: offset 0x{offset:03X} also used by {offsets[offset]}")
+        if offset % 4 or offset in offsets:
+            errors.append(f"{name}: offset 0x{offset:03X} not word aligned or also used by {offsets.get(offset)}")
         offsets[offset] = name
-        for low, high in reserved:
-            if low <= offset <= high:
-                errors.append(f"{name}: offset 0x{offset:03X} lies in reserved range 0x{low:03X}-0x{high:03X}")
-
-        if name not in fields:
-            errors.append(f"{name}: no field table")
+        errors += [f"{name}: offset in reserved range 0x{a:03X}-0x{b:03X}" for a, b in reserved if a <= offset <= b]
+        if name not in fields or fields[name]["offset"] != offset:
+            errors.append(f"{name}: no field table at 0x{offset:03X}")
             continue
-        if fields[name]["offset"] != offset:
-            errors.append(f"{name}: field table title gives offset 0x{fields[name]['offset']:03X}")
-
-        prefix = "EH_" + name
-        expected[prefix + "_OFFSET"] = offset
-        expected[prefix + "_ACCESS"] = "EH_ACCESS_" + reg["access"]
-        per_build = reg["reset"]["payload"] != reg["reset"]["data handling"]
-        if per_build:
+        expected |= {prefix + "_OFFSET": offset, prefix + "_ACCESS": "EH_ACCESS_" + reg["access"],
+                     prefix + "_RESET": reg["reset"]}
+        if reg["reset"]["payload"] != reg["reset"]["data handling"]:
             expected[prefix + "_RESET_PAYLOAD"] = reg["reset"]["payload"]
             expected[prefix + "_RESET_DATAHANDLING"] = reg["reset"]["data handling"]
-        expected[prefix + "_RESET"] = reg["reset"]
-
-        used = 0
-        composed = {b: 0 for b in BUILDS}
+        used, composed = 0, dict.fromkeys(BUILDS, 0)
         for field in fields[name]["fields"]:
             width = field["msb"] - field["lsb"] + 1
             mask = ((1 << width) - 1) << field["lsb"]
-            if used & mask:
-                errors.append(f"{field['where']}: {name}.{field['name']} overlaps another field")
-            used |= mask
+            if used & mask or field["lsb"] > field["msb"] or field["msb"] > 31:
+                errors.append(f"{name}.{field['name']}: bits overlap another field or out of range")
             if field["access"] != reg["access"]:
-                errors.append(f"{field['where']}: {name}.{field['name']} access {field['access']} differs "
-                              f"from the register's {reg['access']}")
+                errors.append(f"{name}.{field['name']}: access {field['access']}, register {reg['access']}")
             for b in BUILDS:
                 if field["reset"][b] >> width:
-                    errors.append(f"{field['where']}: {name}.{field['name']} reset does not fit {width} bits")
+                    errors.append(f"{name}.{field['name']}: reset does not fit {width} bits")
                 composed[b] |= (field["reset"][b] << field["lsb"]) & mask
+            used |= mask
             expected[f"{prefix}_{field['name']}_SHIFT"] = field["lsb"]
             expected[f"{prefix}_{field['name']}_MASK"] = mask
         expected[prefix + "_MASK"] = used
-        for b in BUILDS:
-            if composed[b] != reg["reset"][b]:
-                errors.append(f"{name}: field resets give 0x{composed[b]:08X} in the {b} build, "
-                              f"the summary 0x{reg['reset'][b]:08X}")
+        errors += [f"{name}: field resets give 0x{composed[b]:08X}, the summary 0x{reg['reset'][b]:08X} ({b})"
+                   for b in BUILDS if composed[b] != reg["reset"][b]]
+    errors += [f"{name}: field table for a register missing from the summary" for name in fields if name not in registers]
 
-    for name in fields:
-        if name not in registers:
-            errors.append(f"{name}: field table for a register missing from the summary")
-
-    for build in BUILDS:
-        macros = configs[build]
+    for build, macros in configs.items():
         for macro, want in expected.items():
-            if isinstance(want, dict):
-                want = want[build]
-            if macro not in macros:
-                errors.append(f"{macro}: missing from the header ({build} build)")
-                continue
-            have = macros[macro] if isinstance(want, str) else resolve(macros, macro)
-            if have != want:
-                show = (lambda v: v if isinstance(v, str) or v is None else f"0x{v:X}")
-                errors.append(f"{macro}: header has {show(have)}, register map {show(want)} ({build} build)")
-        for macro in macros:
-            if macro not in expected:
-                errors.append(f"{macro}: in the header but not in the register map ({build} build)")
-
-    field_count = sum(len(f["fields"]) for f in fields.values())
-    return errors, len(order), field_count
+            want = want[build] if isinstance(want, dict) else want
+            if macros.get(macro) != want:
+                errors.append(f"{macro}: header has {macros.get(macro)}, register map {want} ({build} build)")
+        errors += [f"{macro}: in the header but not in the register map ({build} build)"
+                   for macro in macros if macro not in expected]
+    return errors, len(order), sum(len(fields[name]["fields"]) for name in order if name in fields)
 
 
 def main(argv):
@@ -299,7 +182,7 @@ def main(argv):
     header = Path(argv[2]) if len(argv) > 2 else ROOT / "sw" / "eh_regs.h"
     try:
         errors, registers, field_count = compare(doc, header)
-    except (OSError, ParseError) as err:
+    except (OSError, ValueError, ParseError) as err:
         print(f"FAIL: {err}")
         return 2
     for error in errors:
