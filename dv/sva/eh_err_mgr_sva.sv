@@ -28,10 +28,16 @@ module eh_err_mgr_sva
   ))
   else failed("a_irq_registered");
 
-  a_fence_never_set :
-  assert property (@(posedge clk) disable iff (!rst_n) !csr.irq_status[IRQ_FENCE])
+  // FENCE RECORD
+  a_fence_line_with_record :
+  assert property (@(posedge clk) disable iff (!rst_n) !csr.record[ERR_FENCE].valid |-> csr.fence_line == '0)
+  else failed("a_fence_line_with_record");
 
-  else failed("a_fence_never_set");
+  a_fence_sets_irq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) && csr.record[ERR_FENCE].count != $past(csr.record[ERR_FENCE].count) &&
+                   !$past(csr.err_clear[ERR_FENCE]) |-> csr.irq_status[IRQ_FENCE])
+  else failed("a_fence_sets_irq");
 
   // RECORDS
   for (genvar k = 0; k < ERR_KINDS; k++) begin : g_record

@@ -1,4 +1,7 @@
 #include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
 
 #include "../../../sw/eh_regs.h"
 
@@ -41,72 +44,28 @@ int eh_reg_reset(int index, int datahandling) {
   return (int)entry(index)->reset;
 }
 
-/* fields the testbench drives or decodes, looked up by macro name */
-#define DEFINE(NAME) {#NAME, NAME},
-
-static const struct {
-  const char *name;
-  uint32_t value;
-} defines[] = {
-    DEFINE(EH_ACCESS_RO)
-    DEFINE(EH_ACCESS_RW)
-    DEFINE(EH_ACCESS_W1C)
-    DEFINE(EH_ACCESS_WO)
-    DEFINE(EH_STATUS_INIT_DONE_MASK)
-    DEFINE(EH_IRQ_STATUS_CE_MASK)
-    DEFINE(EH_IRQ_STATUS_UE_MASK)
-    DEFINE(EH_IRQ_STATUS_FENCE_MASK)
-    DEFINE(EH_IRQ_ENABLE_CE_MASK)
-    DEFINE(EH_IRQ_ENABLE_UE_MASK)
-    DEFINE(EH_IRQ_ENABLE_FENCE_MASK)
-    DEFINE(EH_ERR_CLEAR_FILT_CE_MASK)
-    DEFINE(EH_ERR_CLEAR_FILT_UE_MASK)
-    DEFINE(EH_ERR_CLEAR_PLRU_MASK)
-    DEFINE(EH_ERR_CLEAR_LB_UE_MASK)
-    DEFINE(EH_ERR_CLEAR_POISON_MASK)
-    DEFINE(EH_ERR_FILT_CE_COUNT_COUNT_MASK)
-    DEFINE(EH_ERR_FILT_CE_COUNT_COUNT_SHIFT)
-    DEFINE(EH_ERR_FILT_CE_FIRST_SET_SHIFT)
-    DEFINE(EH_ERR_FILT_CE_FIRST_WAY_SHIFT)
-    DEFINE(EH_ERR_FILT_CE_FIRST_OVERFLOW_MASK)
-    DEFINE(EH_ERR_FILT_CE_FIRST_VALID_MASK)
-    DEFINE(EH_ERR_FILT_UE_COUNT_COUNT_MASK)
-    DEFINE(EH_ERR_FILT_UE_COUNT_COUNT_SHIFT)
-    DEFINE(EH_ERR_FILT_UE_FIRST_SET_SHIFT)
-    DEFINE(EH_ERR_FILT_UE_FIRST_WAY_SHIFT)
-    DEFINE(EH_ERR_FILT_UE_FIRST_OVERFLOW_MASK)
-    DEFINE(EH_ERR_FILT_UE_FIRST_VALID_MASK)
-    DEFINE(EH_ERR_PLRU_COUNT_COUNT_MASK)
-    DEFINE(EH_ERR_PLRU_COUNT_COUNT_SHIFT)
-    DEFINE(EH_ERR_PLRU_FIRST_SET_SHIFT)
-    DEFINE(EH_ERR_PLRU_FIRST_OVERFLOW_MASK)
-    DEFINE(EH_ERR_PLRU_FIRST_VALID_MASK)
-    DEFINE(EH_ERR_LB_UE_COUNT_COUNT_MASK)
-    DEFINE(EH_ERR_LB_UE_COUNT_COUNT_SHIFT)
-    DEFINE(EH_ERR_LB_UE_FIRST_TRK_SHIFT)
-    DEFINE(EH_ERR_LB_UE_FIRST_OVERFLOW_MASK)
-    DEFINE(EH_ERR_LB_UE_FIRST_VALID_MASK)
-    DEFINE(EH_ERR_POISON_COUNT_COUNT_MASK)
-    DEFINE(EH_ERR_POISON_COUNT_COUNT_SHIFT)
-    DEFINE(EH_ERR_POISON_FIRST_TRK_SHIFT)
-    DEFINE(EH_ERR_POISON_FIRST_OVERFLOW_MASK)
-    DEFINE(EH_ERR_POISON_FIRST_VALID_MASK)
-};
-
+/* any numeric macro of the header, read from its text so that every field is at hand */
 int eh_define(const char *name, int *value) {
-  for (unsigned i = 0; i < sizeof(defines) / sizeof(defines[0]); i++) {
-    const char *a = defines[i].name;
-    const char *b = name;
-    while (*a != '\0' && *a == *b) {
-      a++;
-      b++;
-    }
-    if (*a == '\0' && *b == '\0') {
-      *value = (int)defines[i].value;
-      return 1;
+  char line[256];
+  char key[128];
+  char text[128];
+  char *end;
+  int found = 0;
+  FILE *header = fopen("sw/eh_regs.h", "r");
+  if (header == NULL) {
+    return 0;
+  }
+  while (!found && fgets(line, sizeof(line), header) != NULL) {
+    if (sscanf(line, "#define %127s %127s", key, text) == 2 && strcmp(key, name) == 0) {
+      unsigned long number = strtoul(text, &end, 0);
+      if (end != text && *end == 'u') {
+        *value = (int)number;
+        found = 1;
+      }
     }
   }
-  return 0;
+  fclose(header);
+  return found;
 }
 
 #ifdef __cplusplus
