@@ -1,8 +1,5 @@
 `verilator_config
 
-// The slot's byte mask for partial I/O writes is not stored yet, so the memory interface writes whole lines.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/eh_memreq_if.sv" -match "*'wr_masked'*"
-
 // Poison travels with each beat in the slot; the per-read summary is left for the error counters.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/eh_memreq_if.sv" -match "*'rd_done_poison'*"
 

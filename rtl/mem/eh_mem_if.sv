@@ -9,6 +9,7 @@ module eh_mem_if
           eh_lb_wr_if.writer lbw,
           eh_lb_rd_if.reader lbr,
           eh_err_if.mem      err,
+          eh_mask_if.reader  mask,
 
     // AXI4 MASTER
     output logic [MEM_ID_W-1:0] mem_awid,
@@ -75,10 +76,6 @@ module eh_mem_if
   assign mem_awcache = CACHE_NORMAL_NONCACHEABLE_BUFFERABLE;
   assign mem_awprot  = PROT_DATA_SECURE_UNPRIVILEGED;
 
-  // Every write is a full line for now: the slot byte mask is not built yet, so wr_masked is
-  // ignored and WSTRB stays all ones.
-  assign mem_wstrb   = '1;
-
   // ---------------------------------------------------------------------------
   // READS
   // ---------------------------------------------------------------------------
@@ -123,6 +120,7 @@ module eh_mem_if
       .wr_trk     (req.wr_trk),
       .wr_line    (req.wr_line),
       .wr_poison  (req.wr_poison),
+      .wr_masked  (req.wr_masked),
       .wr_done    (req.wr_done),
       .wr_done_trk(req.wr_done_trk),
       .wr_done_err(req.wr_done_err),
@@ -133,11 +131,15 @@ module eh_mem_if
       .lbr_rvalid (lbr.rvalid),
       .lbr_rdata  (lbr.rdata),
       .lbr_rpoison(lbr.rpoison),
+      .mask_trk   (mask.trk),
+      .mask_beat  (mask.beat),
+      .mask_strb  (mask.strb),
       .mem_awid   (mem_awid),
       .mem_awaddr (mem_awaddr),
       .mem_awvalid(mem_awvalid),
       .mem_awready(mem_awready),
       .mem_wdata  (mem_wdata),
+      .mem_wstrb  (mem_wstrb),
       .mem_wlast  (mem_wlast),
       .mem_wuser  (mem_wuser),
       .mem_wvalid (mem_wvalid),

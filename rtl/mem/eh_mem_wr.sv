@@ -12,6 +12,7 @@ module eh_mem_wr
     input  logic [      TRK_W-1:0] wr_trk,
     input  logic [LINE_ADDR_W-1:0] wr_line,
     input  logic                   wr_poison,
+    input  logic                   wr_masked,
     output logic                   wr_done,
     output logic [      TRK_W-1:0] wr_done_trk,
     output logic                   wr_done_err,
@@ -25,12 +26,18 @@ module eh_mem_wr
     input  logic [DATA_W-1:0] lbr_rdata,
     input  logic              lbr_rpoison,
 
+    // BYTE MASKS
+    output logic [ TRK_W-1:0] mask_trk,
+    output logic [BEAT_W-1:0] mask_beat,
+    input  logic [STRB_W-1:0] mask_strb,
+
     // AXI AW, W AND B
     output logic [MEM_ID_W-1:0] mem_awid,
     output logic [  ADDR_W-1:0] mem_awaddr,
     output logic                mem_awvalid,
     input  logic                mem_awready,
     output logic [  DATA_W-1:0] mem_wdata,
+    output logic [  STRB_W-1:0] mem_wstrb,
     output logic                mem_wlast,
     output logic                mem_wuser,
     output logic                mem_wvalid,
@@ -45,8 +52,8 @@ module eh_mem_wr
   localparam int unsigned WBUF_DEPTH = 4;  // covers the read latency at one beat a cycle
   localparam int unsigned SPACE_W = $clog2(WBUF_DEPTH + LB_RD_LAT + 1);
   localparam int unsigned AW_ENTRY_W = TRK_W + LINE_ADDR_W;
-  localparam int unsigned W_ENTRY_W = TRK_W + 1;
-  localparam int unsigned WBUF_W = DATA_W + 2;
+  localparam int unsigned W_ENTRY_W = TRK_W + 2;
+  localparam int unsigned WBUF_W = DATA_W + STRB_W + 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   // ---------------------------------------------------------------------------
@@ -61,6 +68,7 @@ module eh_mem_wr
   logic                  w_pop;
   logic [     TRK_W-1:0] w_head_trk;
   logic                  w_head_poison;
+  logic                  w_head_masked;
   logic                  accept;
 
   assign wr_ready = !aw_full && !w_full;
@@ -89,9 +97,9 @@ module eh_mem_wr
       .clk  (clk),
       .rst_n(rst_n),
       .push (accept),
-      .wdata({wr_trk, wr_poison}),
+      .wdata({wr_trk, wr_poison, wr_masked}),
       .pop  (w_pop),
-      .rdata({w_head_trk, w_head_poison}),
+      .rdata({w_head_trk, w_head_poison, w_head_masked}),
       .empty(w_empty),
       .full (w_full),
       .count()
@@ -141,6 +149,7 @@ module eh_mem_wr
   logic                 issue;
   logic [LB_RD_LAT-1:0] pipe_last_q;
   logic [LB_RD_LAT-1:0] pipe_poison_q;
+  logic [STRB_W-1:0]    pipe_strb_q    [LB_RD_LAT];
 
   assign lbr_valid = init_done && !w_empty && ((wbuf_count + inflight_q) < SPACE_W'(WBUF_DEPTH));
   assign lbr_trk   = w_head_trk;
@@ -160,9 +169,17 @@ module eh_mem_wr
     end
   end
 
+  // A masked write takes the I/O write's byte mask of each beat as WSTRB, every other write all ones.
+  assign mask_trk  = w_head_trk;
+  assign mask_beat = issue_beat_q;
+
   always_ff @(posedge clk) begin
-    pipe_last_q   <= {pipe_last_q[LB_RD_LAT-2:0], w_pop};
-    pipe_poison_q <= {pipe_poison_q[LB_RD_LAT-2:0], w_head_poison};
+    pipe_last_q    <= {pipe_last_q[LB_RD_LAT-2:0], w_pop};
+    pipe_poison_q  <= {pipe_poison_q[LB_RD_LAT-2:0], w_head_poison};
+    pipe_strb_q[0] <= w_head_masked ? mask_strb : '1;
+    for (int s = 1; s < LB_RD_LAT; s++) begin
+      pipe_strb_q[s] <= pipe_strb_q[s-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -180,7 +197,8 @@ module eh_mem_wr
       .clk  (clk),
       .rst_n(rst_n),
       .push (lbr_rvalid),
-      .wdata({pipe_last_q[LB_RD_LAT-1], lbr_rpoison || pipe_poison_q[LB_RD_LAT-1], lbr_rdata}),
+      .wdata({pipe_last_q[LB_RD_LAT-1], lbr_rpoison || pipe_poison_q[LB_RD_LAT-1], pipe_strb_q[LB_RD_LAT-1],
+              lbr_rdata}),
       .pop  (mem_wvalid && mem_wready),
       .rdata(wbuf_head),
       .empty(wbuf_empty),
@@ -190,7 +208,7 @@ module eh_mem_wr
   /* verilator lint_on PINCONNECTEMPTY */
 
   // W fields read as zero while the buffer is empty, so that no output is unknown after reset
-  assign {mem_wlast, mem_wuser, mem_wdata} = wbuf_empty ? '0 : wbuf_head;
+  assign {mem_wlast, mem_wuser, mem_wstrb, mem_wdata} = wbuf_empty ? '0 : wbuf_head;
 
   assign wbuf_count = SPACE_W'(wbuf_fill);
   assign mem_wvalid = !wbuf_empty;
