@@ -17,6 +17,7 @@ rtl/common/eh_io_if.sv
 rtl/common/eh_lb_rd_if.sv
 rtl/common/eh_lb_wr_if.sv
 rtl/common/eh_memreq_if.sv
+rtl/common/eh_mask_if.sv
 rtl/common/eh_reissue_if.sv
 rtl/common/eh_snp_if.sv
 rtl/common/eh_trk_ctl_if.sv
@@ -57,6 +58,8 @@ rtl/mem/eh_mem_rd.sv
 rtl/mem/eh_mem_wr.sv
 rtl/io/eh_io_bridge.sv
 rtl/io/eh_io_burst.sv
+rtl/io/eh_io_cmd.sv
+rtl/io/eh_io_mask.sv
 rtl/io/eh_io_port.sv
 rtl/io/eh_io_rd.sv
 rtl/io/eh_io_rr_arb.sv

@@ -95,6 +95,8 @@ module eh_io_bridge_sva
     int unsigned aw_len[$];
     int unsigned ar_len[IDS][$];
     int unsigned r_beat[IDS];
+    int unsigned writes_open;  // AW accepted, B not yet sent
+    int unsigned reads_open;  // AR accepted, last R not yet sent
 
     // READY gating
     a_no_ready_in_reset :
@@ -164,7 +166,8 @@ module eh_io_bridge_sva
     a_req_fields :
     assert property (@(posedge clk) disable iff (!rst_n) io.req_valid[p] |->
                      (io.req[p].op == TOP_IO_READ || io.req[p].op == TOP_IO_WRITE)
-                     && io.req[p].agent == AGENT_W'(FIRST_AGENT + p) && io.req[p].io_full
+                     && io.req[p].agent == AGENT_W'(FIRST_AGENT + p)
+                     && (io.req[p].op == TOP_IO_WRITE || !io.req[p].io_full)
                      && io.req[p].addr[OFFSET_W-1:0] == '0 && !io.req[p].allow_retry)
 
     else failed("a_req_fields");
@@ -173,6 +176,20 @@ module eh_io_bridge_sva
     assert property (@(posedge clk) disable iff (!rst_n) io.alloc_valid[p] |-> requests > 0)
 
     else failed("a_alloc_expected");
+
+    a_writes_open :
+    assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 4)
+    else failed("a_writes_open");
+
+    a_reads_open :
+    assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 4)
+    else failed("a_reads_open");
+
+    c_four_writes :
+    cover property (@(posedge clk) disable iff (!rst_n) writes_open == 4);
+
+    c_four_reads :
+    cover property (@(posedge clk) disable iff (!rst_n) reads_open == 4);
 
     c_b_slverr :
     cover property (@(posedge clk) disable iff (!rst_n) io_bvalid[p] && io_bready[p] && io_bresp[p] == 2'b10);
@@ -187,6 +204,8 @@ module eh_io_bridge_sva
         w_done   = 0;
         b_done   = 0;
         w_beat   = 0;
+        writes_open = 0;
+        reads_open = 0;
         aw_len.delete();
         for (int i = 0; i < IDS; i++) begin
           ar_len[i].delete();
@@ -202,6 +221,13 @@ module eh_io_bridge_sva
 
         if (io_awvalid[p] && io_awready[p]) begin
           aw_len.push_back(io_awlen[p]);
+          writes_open++;
+        end
+        if (io_arvalid[p] && io_arready[p]) begin
+          reads_open++;
+        end
+        if (io_rvalid[p] && io_rready[p] && io_rlast[p]) begin
+          reads_open--;
         end
         if (io_wvalid[p] && io_wready[p]) begin
           a_w_has_aw :
@@ -222,6 +248,7 @@ module eh_io_bridge_sva
         end
         if (io_bvalid[p] && io_bready[p]) begin
           b_done++;
+          writes_open--;
         end
 
         if (io_arvalid[p] && io_arready[p]) begin

@@ -11,6 +11,8 @@ module eh_io_bridge
           eh_io_if.bridge    io,
           eh_lb_wr_if.writer lbw,
           eh_lb_rd_if.reader lbr,
+          eh_upev_if.sink    up,
+          eh_mask_if.store   mask,
 
     // AXI4 SLAVES
     input  logic [NUM_IO_PORTS-1:0][AXI_ID_W-1:0] io_awid,
@@ -57,7 +59,9 @@ module eh_io_bridge
   logic [NUM_IO_PORTS-1:0][  TRK_W-1:0] wbeat_trk;
   logic [NUM_IO_PORTS-1:0][ BEAT_W-1:0] wbeat_idx;
   logic [NUM_IO_PORTS-1:0][ DATA_W-1:0] wbeat_data;
+  logic [NUM_IO_PORTS-1:0][ STRB_W-1:0] wbeat_strb;
   logic [NUM_IO_PORTS-1:0]              wbeat_poison;
+  logic [NUM_IO_PORTS-1:0]              wbeat_last;
   logic [NUM_IO_PORTS-1:0]              wgrant;
   logic [NUM_IO_PORTS-1:0]              rbeat_valid;
   logic [NUM_IO_PORTS-1:0]              rbeat_grant;
@@ -66,6 +70,9 @@ module eh_io_bridge
   logic [NUM_IO_PORTS-1:0]              rgrant;
   logic [NUM_IO_PORTS-1:0][NUM_TRK-1:0] rdata_taken;
   logic [     NUM_TRK-1:0]              wdata_done_q;
+  logic [     NUM_TRK-1:0]              owner_data_q;
+  logic                                 wr_last;
+  logic [      STRB_W-1:0]              wr_strb;
   logic                                 unused_axi;
 
   // Lock, cache and protection attributes do not change how a line is handled, and WLAST follows from AWLEN.
@@ -117,12 +124,15 @@ module eh_io_bridge
         .wr_err      (io.wr_err),
         .rdata_ready (io.rdata_ready),
         .rdata_taken (rdata_taken[p]),
+        .owner_data  (owner_data_q),
         .wbeat_valid (wbeat_valid[p]),
         .wbeat_ready (wbeat_ready[p]),
         .wbeat_trk   (wbeat_trk[p]),
         .wbeat_idx   (wbeat_idx[p]),
         .wbeat_data  (wbeat_data[p]),
+        .wbeat_strb  (wbeat_strb[p]),
         .wbeat_poison(wbeat_poison[p]),
+        .wbeat_last  (wbeat_last[p]),
         .rbeat_valid (rbeat_valid[p]),
         .rbeat_grant (rbeat_grant[p]),
         .rbeat_trk   (rbeat_trk[p]),
@@ -150,6 +160,8 @@ module eh_io_bridge
     lbw.beat   = '0;
     lbw.data   = '0;
     lbw.poison = 1'b0;
+    wr_strb    = '0;
+    wr_last    = 1'b0;
     for (int p = 0; p < NUM_IO_PORTS; p++) begin
       if (wgrant[p] && wbeat_valid[p]) begin
         lbw.valid  = 1'b1;
@@ -157,6 +169,8 @@ module eh_io_bridge
         lbw.beat   = wbeat_idx[p];
         lbw.data   = wbeat_data[p];
         lbw.poison = wbeat_poison[p];
+        wr_strb    = wbeat_strb[p];
+        wr_last    = wbeat_last[p];
       end
     end
   end
@@ -169,13 +183,40 @@ module eh_io_bridge
       wdata_done_q <= '0;
     end else begin
       wdata_done_q <= '0;
-      if (lbw.valid && lbw.ready && lbw.beat == BEAT_W'(BEATS - 1)) begin
+      if (lbw.valid && lbw.ready && wr_last) begin
         wdata_done_q[lbw.trk] <= 1'b1;
       end
     end
   end
 
   assign io.wdata_done = wdata_done_q;
+
+  // BYTE MASKS
+  eh_io_mask u_mask (
+      .clk     (clk),
+      .wr_valid(lbw.valid && lbw.ready),
+      .wr_trk  (lbw.trk),
+      .wr_beat (lbw.beat),
+      .wr_strb (wr_strb),
+      .rd      (mask)
+  );
+
+  // OWNER DATA
+  // The last SnpRespData beat of a partial write's owner is in the slot. The pulse is registered, and so
+  // is the engine's order pulse that it comes with, so a line sees both in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_data_q <= '0;
+    end else begin
+      owner_data_q <= '0;
+      for (int l = 0; l < up.LANES; l++) begin
+        if (up.dat_valid[l] && up.dat_hdr[l].opcode == DATU_SNP_RESP_DATA
+            && up.dat_hdr[l].beat == BEAT_W'(BEATS - 1)) begin
+          owner_data_q[up.dat_hdr[l].htid] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // LINE BUFFER READS
   eh_io_rr_arb #(

@@ -1,4 +1,4 @@
-// Decodes an AXI address command into the lines the bridge requests for it.
+// Decodes an AXI address command and checks it against the AXI4 burst rules.
 module eh_io_burst
   import eh_pkg::*;
   import eh_io_pkg::*;
@@ -11,13 +11,34 @@ module eh_io_burst
     output io_cmd_t                   cmd
 );
 
-  // Only whole-line INCR bursts are served. WRAP, FIXED, narrow, unaligned and part-line shapes are
-  // answered SLVERR and never reach the home.
-  assign cmd.id = id;
-  assign cmd.legal    = (burst == AXI_BURST_INCR) && (size == AXI_SIZE_BEAT) && (addr[OFFSET_W-1:0] == '0)
-                        && (len[BEAT_W-1:0] == BEAT_W'(BEATS - 1));
-  assign cmd.line = line_of(addr);
-  assign cmd.lines_m1 = len[AXI_LEN_W-1:BEAT_W];
-  assign cmd.len = len;
+  logic [PAGE_W:0] incr_end;
+  logic            size_ok;
+  logic            incr_ok;
+  logic            wrap_ok;
+  logic            fixed_ok;
+
+  // INCR must stay inside its 4 KiB page
+  assign incr_end = {1'b0, addr[PAGE_W-1:0] & ~size_mask(size)} + ((PAGE_W + 1)'(len) + 1'b1 << size);
+
+  assign size_ok  = size <= AXI_SIZE_BEAT;
+  assign incr_ok  = incr_end <= (PAGE_W + 1)'(1 << PAGE_W);
+  assign wrap_ok  = (len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15)
+                    && (addr[PAGE_W-1:0] & size_mask(size)) == '0;
+  assign fixed_ok = len < 8'd16;
+
+  always_comb begin
+    cmd       = '0;
+    cmd.id    = id;
+    cmd.addr  = addr;
+    cmd.len   = len;
+    cmd.size  = size;
+    cmd.burst = burst;
+    case (burst)
+      AXI_BURST_INCR:  cmd.legal = size_ok && incr_ok;
+      AXI_BURST_WRAP:  cmd.legal = size_ok && wrap_ok;
+      AXI_BURST_FIXED: cmd.legal = size_ok && fixed_ok;
+      default:         cmd.legal = 1'b0;
+    endcase
+  end
 
 endmodule

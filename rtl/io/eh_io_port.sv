@@ -52,6 +52,7 @@ module eh_io_port
     input  logic [NUM_TRK-1:0] wr_err,
     input  logic [NUM_TRK-1:0] rdata_ready,
     output logic [NUM_TRK-1:0] rdata_taken,
+    input  logic [NUM_TRK-1:0] owner_data,
 
     // LINE BUFFER
     output logic              wbeat_valid,
@@ -59,7 +60,9 @@ module eh_io_port
     output logic [ TRK_W-1:0] wbeat_trk,
     output logic [BEAT_W-1:0] wbeat_idx,
     output logic [DATA_W-1:0] wbeat_data,
+    output logic [STRB_W-1:0] wbeat_strb,
     output logic              wbeat_poison,
+    output logic              wbeat_last,
     output logic              rbeat_valid,
     input  logic              rbeat_grant,
     output logic [ TRK_W-1:0] rbeat_trk,
@@ -74,6 +77,15 @@ module eh_io_port
 
   logic                                          accept;
   logic     [              1:0]                  line_valid;
+  logic                                          wr_full;
+  logic                                          merge_valid;
+  logic                                          merge_grant;
+  logic     [        TRK_W-1:0]                  merge_trk;
+  logic     [       BEAT_W-1:0]                  merge_beat;
+  logic                                          read_valid;
+  logic                                          read_grant;
+  logic     [        TRK_W-1:0]                  read_trk;
+  logic     [       BEAT_W-1:0]                  read_beat;
   logic     [              1:0][   AXI_ID_W-1:0] line_id;
   logic     [              1:0][LINE_ADDR_W-1:0] line_addr;
   logic     [              1:0]                  line_take;
@@ -115,6 +127,7 @@ module eh_io_port
       .line_valid (line_valid[WR]),
       .line_id    (line_id[WR]),
       .line_addr  (line_addr[WR]),
+      .line_full  (wr_full),
       .line_take  (line_take[WR]),
       .alloc_valid(line_alloc[WR]),
       .alloc_trk  (alloc_trk),
@@ -122,12 +135,22 @@ module eh_io_port
       .ordered    (ordered),
       .wr_resp    (wr_resp),
       .wr_err     (wr_err),
+      .owner_data (owner_data),
       .beat_valid (wbeat_valid),
       .beat_ready (wbeat_ready),
       .beat_trk   (wbeat_trk),
       .beat_idx   (wbeat_idx),
       .beat_data  (wbeat_data),
-      .beat_poison(wbeat_poison)
+      .beat_strb  (wbeat_strb),
+      .beat_poison(wbeat_poison),
+      .beat_last  (wbeat_last),
+      .rd_valid   (merge_valid),
+      .rd_grant   (merge_grant),
+      .rd_trk     (merge_trk),
+      .rd_beat    (merge_beat),
+      .lb_rvalid  (lb_rvalid),
+      .lb_rdata   (lb_rdata),
+      .lb_rpoison (lb_rpoison)
   );
 
   eh_io_rd u_rd (
@@ -156,14 +179,22 @@ module eh_io_port
       .line_retire(line_retire[RD]),
       .rdata_ready(rdata_ready),
       .rdata_taken(rdata_taken),
-      .lb_valid   (rbeat_valid),
-      .lb_grant   (rbeat_grant),
-      .lb_trk     (rbeat_trk),
-      .lb_beat    (rbeat_idx),
+      .lb_valid   (read_valid),
+      .lb_grant   (read_grant),
+      .lb_trk     (read_trk),
+      .lb_beat    (read_beat),
       .lb_rvalid  (lb_rvalid),
       .lb_rdata   (lb_rdata),
       .lb_rpoison (lb_rpoison)
   );
+
+  // LINE BUFFER READS
+  // A merge read goes first. It is rare and holds up a write line, while R beats have a buffer ahead.
+  assign rbeat_valid = merge_valid || read_valid;
+  assign rbeat_trk   = merge_valid ? merge_trk : read_trk;
+  assign rbeat_idx   = merge_valid ? merge_beat : read_beat;
+  assign merge_grant = rbeat_grant && merge_valid;
+  assign read_grant  = rbeat_grant && !merge_valid;
 
   // REQUEST REGISTER
   // Reads and writes take turns. A line is taken into the register only while the port holds fewer than
@@ -200,7 +231,7 @@ module eh_io_port
       req_q.txn_id    <= TXN_W'(grant[WR] ? line_id[WR] : line_id[RD]);
       req_q.addr      <= {grant[WR] ? line_addr[WR] : line_addr[RD], OFFSET_W'(0)};
       req_q.atomic_op <= ATOM_ADD;
-      req_q.io_full   <= 1'b1;
+      req_q.io_full   <= grant[WR] && wr_full;
     end
   end
 

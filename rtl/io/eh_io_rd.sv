@@ -45,11 +45,6 @@ module eh_io_rd
     input  logic              lb_rpoison
 );
 
-  typedef struct packed {
-    logic             trk_valid;
-    logic [TRK_W-1:0] trk;
-  } rline_t;
-
   // a beat on its way to the R buffer, with or without a line buffer read
   typedef struct packed {
     logic                valid;
@@ -69,88 +64,106 @@ module eh_io_rd
     logic [DATA_W-1:0]   data;
   } rbeat_t;
 
-  localparam int unsigned CMD_IDX_W = CMD_PTR_W - 1;
   localparam int unsigned LINE_IDX_W = LINE_PTR_W - 1;
   localparam int unsigned RBUF_CNT_W = $clog2(RBUF_DEPTH + 1);
 
-  io_cmd_t                     ar_cmd;
-  io_cmd_t                     cmd_q                                              [ CMD_DEPTH];
-  logic    [    CMD_PTR_W-1:0] cmd_put_q;
-  logic    [    CMD_PTR_W-1:0] cmd_issue_q;
-  logic    [    CMD_PTR_W-1:0] cmd_read_q;
-  rline_t                      line_q                                             [LINE_DEPTH];
-  logic    [   LINE_PTR_W-1:0] line_put_q;
-  logic    [   LINE_PTR_W-1:0] line_alloc_q;
-  logic    [   LINE_PTR_W-1:0] line_read_q;
-  logic    [   LINE_PTR_W-1:0] line_retire_q;
-  logic    [BURST_LINES_W-1:0] issue_count_q;
-  logic    [    AXI_LEN_W-1:0] read_beat_q;
-  rtag_t                       tag_q                                              [ LB_RD_LAT];
-  logic    [      NUM_TRK-1:0] taken_q;
-  logic    [   LINE_DEPTH-1:0] ready_q;  // the slot's tracker has the line's data
-  logic                        alloc_q;
-  logic    [        TRK_W-1:0] alloc_trk_q;
+  logic [ LINE_IDX_W-1:0]               unused_line_slot;
+  logic [ LINE_DEPTH-1:0]               unused_live;
+  logic [ LINE_DEPTH-1:0]               has_trk;
+  logic [ LINE_DEPTH-1:0][   TRK_W-1:0] trk;
+  logic [ LINE_DEPTH-1:0][AXI_ID_W-1:0] unused_ids;
+  logic [ LINE_IDX_W-1:0]               use_slot;
+  logic                                 use_valid;
+  logic [ LINE_IDX_W-1:0]               unused_head_slot;
+  logic                                 unused_head_valid;
+  logic                                 unused_head_last;
+  logic                                 beat_pending;
+  logic                                 beat_legal;
+  logic [   AXI_ID_W-1:0]               beat_id;
+  logic [     BEAT_W-1:0]               beat_idx;
+  logic [     STRB_W-1:0]               unused_lanes;
+  logic                                 beat_last;
+  logic                                 beat_end;
+  logic                                 beat_go;
+  logic                                 unused_head_cmd_valid;
+  logic [   AXI_ID_W-1:0]               unused_head_cmd_id;
+  logic                                 unused_head_cmd_legal;
+  logic                                 unused_head_cmd_walked;
+  logic                                 r_fire;
+  rbeat_t                               rbuf_out;
 
-  logic    [    CMD_IDX_W-1:0] issue_idx;
-  logic    [    CMD_IDX_W-1:0] read_idx;
-  logic    [   LINE_IDX_W-1:0] read_slot;
-  logic                        ar_fire;
-  logic                        issue_pending;
-  logic                        issue_skip;
-  logic                        line_room;
-  logic                        line_ready;
-  logic                        read_pending;
-  logic                        credit;
-  logic                        err_beat;
-  logic                        beat_go;
-  rtag_t                       tag_in;
-  rtag_t                       tag_out;
-  rbeat_t                      rbuf_in;
-  rbeat_t                      rbuf_head;
-  rbeat_t                      rbuf_out;
-  logic                        rbuf_empty;
-  logic    [   RBUF_CNT_W-1:0] rbuf_count;
-  logic    [   RBUF_CNT_W-1:0] in_flight;
-  logic                        r_fire;
-  logic                        unused_rbuf_full;
-
-  // AR ACCEPTANCE
-  eh_io_burst u_burst (
-      .id   (arid),
-      .addr (araddr),
-      .len  (arlen),
-      .size (arsize),
-      .burst(arburst),
-      .cmd  (ar_cmd)
+  eh_io_cmd u_cmd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .accept         (accept),
+      .a_id           (arid),
+      .a_addr         (araddr),
+      .a_len          (arlen),
+      .a_size         (arsize),
+      .a_burst        (arburst),
+      .a_valid        (arvalid),
+      .a_ready        (arready),
+      .line_allow     (1'b1),
+      .line_valid     (line_valid),
+      .line_id        (line_id),
+      .line_addr      (line_addr),
+      .line_slot      (unused_line_slot),
+      .line_take      (line_take),
+      .alloc_valid    (alloc_valid),
+      .alloc_trk      (alloc_trk),
+      .live           (unused_live),
+      .has_trk        (has_trk),
+      .trk            (trk),
+      .ids            (unused_ids),
+      .use_slot       (use_slot),
+      .use_valid      (use_valid),
+      .use_step       (beat_go && beat_legal && beat_end),
+      .head_slot      (unused_head_slot),
+      .head_valid     (unused_head_valid),
+      .head_last      (unused_head_last),
+      .retire         (line_retire),
+      .beat_valid     (beat_pending),
+      .beat_legal     (beat_legal),
+      .beat_id        (beat_id),
+      .beat_idx       (beat_idx),
+      .beat_lanes     (unused_lanes),
+      .beat_last      (beat_last),
+      .beat_end       (beat_end),
+      .beat_step      (beat_go),
+      .head_cmd_valid (unused_head_cmd_valid),
+      .head_cmd_id    (unused_head_cmd_id),
+      .head_cmd_legal (unused_head_cmd_legal),
+      .head_cmd_walked(unused_head_cmd_walked),
+      .cmd_release    (r_fire && rbuf_out.last)
   );
 
-  assign arready = accept && (cmd_put_q - cmd_read_q) != CMD_PTR_W'(CMD_DEPTH);
-  assign ar_fire = arvalid && arready;
+  // DATA READY
+  // Each line entry registers its tracker's data-ready flag, so the engine's flags do not reach the
+  // line buffer request in the same cycle. A flag is one cycle late and only counts while the entry
+  // holds a tracker, which it did in the cycle before as well.
+  logic [LINE_DEPTH-1:0] ready_q;
 
-  // The command's line field steps on to the next line as each one is taken, so the line request
-  // leaves a register without an adder in front of the port.
-  always_ff @(posedge clk) begin
-    if (ar_fire) begin
-      cmd_q[cmd_put_q[CMD_IDX_W-1:0]] <= ar_cmd;
-    end
-    if (line_take) begin
-      cmd_q[issue_idx].line <= cmd_q[issue_idx].line + 1'b1;
+  for (genvar e = 0; e < LINE_DEPTH; e++) begin : g_ready
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ready_q[e] <= 1'b0;
+      end else begin
+        ready_q[e] <= has_trk[e] && rdata_ready[trk[e]];
+      end
     end
   end
-
-  // LINE REQUESTS
-  assign issue_idx = cmd_issue_q[CMD_IDX_W-1:0];
-  assign issue_pending = cmd_issue_q != cmd_put_q;
-  assign issue_skip = issue_pending && !cmd_q[issue_idx].legal;
-
-  assign line_room = (line_put_q - line_retire_q) != LINE_PTR_W'(LINE_DEPTH);
-  assign line_valid = issue_pending && cmd_q[issue_idx].legal && line_room;
-  assign line_id = cmd_q[issue_idx].id;
-  assign line_addr = cmd_q[issue_idx].line;
 
   // BEAT ISSUE
   // A beat is started only while the R buffer has room for it and every beat still in flight, so the
   // line buffer read never has to wait for RREADY. SLVERR beats take the same path to keep R in order.
+  rtag_t                  tag_q    [LB_RD_LAT];
+  rtag_t                  tag_in;
+  rtag_t                  tag_out;
+  logic [RBUF_CNT_W-1:0]  in_flight;
+  logic [RBUF_CNT_W-1:0]  rbuf_count;
+  logic                   credit;
+  logic                   err_beat;
+
   always_comb begin
     in_flight = '0;
     for (int s = 0; s < LB_RD_LAT; s++) begin
@@ -158,26 +171,21 @@ module eh_io_rd
     end
   end
 
-  assign credit = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH);
-  assign read_idx = cmd_read_q[CMD_IDX_W-1:0];
-  assign read_pending = cmd_read_q != cmd_put_q;
-  assign read_slot = line_read_q[LINE_IDX_W-1:0];
-
-  assign lb_trk = line_q[read_slot].trk;
-  assign line_ready = line_read_q != line_put_q && line_q[read_slot].trk_valid && ready_q[read_slot];
-  assign lb_valid = read_pending && cmd_q[read_idx].legal && credit && line_ready;
-  assign lb_beat = read_beat_q[BEAT_W-1:0];
-  assign err_beat = read_pending && !cmd_q[read_idx].legal && credit;
-  assign beat_go = (lb_valid && lb_grant) || err_beat;
+  assign credit   = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH);
+  assign lb_valid = beat_pending && beat_legal && credit && use_valid && ready_q[use_slot];
+  assign lb_trk   = trk[use_slot];
+  assign lb_beat  = beat_idx;
+  assign err_beat = beat_pending && !beat_legal && credit;
+  assign beat_go  = (lb_valid && lb_grant) || err_beat;
 
   always_comb begin
     tag_in          = '0;
     tag_in.valid    = beat_go;
-    tag_in.from_lb  = cmd_q[read_idx].legal;
-    tag_in.id       = cmd_q[read_idx].id;
-    tag_in.last     = read_beat_q == cmd_q[read_idx].len;
-    tag_in.line_end = cmd_q[read_idx].legal && read_beat_q[BEAT_W-1:0] == BEAT_W'(BEATS - 1);
-    tag_in.trk      = line_q[read_slot].trk;
+    tag_in.from_lb  = beat_legal;
+    tag_in.id       = beat_id;
+    tag_in.last     = beat_last;
+    tag_in.line_end = beat_legal && beat_end;
+    tag_in.trk      = trk[use_slot];
   end
 
   always_ff @(posedge clk) begin
@@ -194,6 +202,13 @@ module eh_io_rd
   end
 
   // R BUFFER
+  // Narrow and unaligned beats need no lane shift: AXI carries each byte on the lane of its address,
+  // which is where the slot beat holds it.
+  rbeat_t rbuf_in;
+  rbeat_t rbuf_head;
+  logic   rbuf_empty;
+  logic   unused_rbuf_full;
+
   assign tag_out          = tag_q[LB_RD_LAT-1];
   assign rbuf_in.id       = tag_out.id;
   // A line buffer beat that does not come back in time is answered as poisoned rather than with stale data.
@@ -229,6 +244,8 @@ module eh_io_rd
   assign r_fire = rvalid && rready;
 
   // The engine frees the slot on this pulse, one cycle after the last beat of the line left on R.
+  logic [NUM_TRK-1:0] taken_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       taken_q <= '0;
@@ -242,94 +259,5 @@ module eh_io_rd
 
   assign rdata_taken = taken_q;
   assign line_retire = r_fire && rbuf_out.line_end;
-
-  // POINTERS AND COUNTERS
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_put_q     <= '0;
-      cmd_issue_q   <= '0;
-      cmd_read_q    <= '0;
-      line_put_q    <= '0;
-      line_alloc_q  <= '0;
-      line_read_q   <= '0;
-      line_retire_q <= '0;
-      issue_count_q <= '0;
-      read_beat_q   <= '0;
-    end else begin
-      if (ar_fire) begin
-        cmd_put_q <= cmd_put_q + 1'b1;
-      end
-
-      if (issue_skip) begin
-        cmd_issue_q <= cmd_issue_q + 1'b1;
-      end else if (line_take) begin
-        line_put_q <= line_put_q + 1'b1;
-        if (issue_count_q == cmd_q[issue_idx].lines_m1) begin
-          issue_count_q <= '0;
-          cmd_issue_q   <= cmd_issue_q + 1'b1;
-        end else begin
-          issue_count_q <= issue_count_q + 1'b1;
-        end
-      end
-
-      if (alloc_q) begin
-        line_alloc_q <= line_alloc_q + 1'b1;
-      end
-
-      if (beat_go) begin
-        if (read_beat_q == cmd_q[read_idx].len) begin
-          read_beat_q <= '0;
-          cmd_read_q  <= cmd_read_q + 1'b1;
-        end else begin
-          read_beat_q <= read_beat_q + 1'b1;
-        end
-        if (tag_in.line_end) begin
-          line_read_q <= line_read_q + 1'b1;
-        end
-      end
-
-      if (line_retire) begin
-        line_retire_q <= line_retire_q + 1'b1;
-      end
-    end
-  end
-
-  // LINE TABLE
-  // The allocation is registered before it reaches the table, and each slot registers its tracker's
-  // data-ready flag, so neither the tracker table nor the engine's flags reach the line buffer request in
-  // the same cycle. A flag is one cycle late and only counts while the slot holds a tracker, which it did
-  // in the cycle before as well.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_q <= 1'b0;
-    end else begin
-      alloc_q <= alloc_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    alloc_trk_q <= alloc_trk;
-  end
-
-  for (genvar e = 0; e < LINE_DEPTH; e++) begin : g_line
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        line_q[e] <= '0;
-      end else if (line_take && line_put_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
-        line_q[e] <= '0;
-      end else if (alloc_q && line_alloc_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
-        line_q[e].trk_valid <= 1'b1;
-        line_q[e].trk       <= alloc_trk_q;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        ready_q[e] <= 1'b0;
-      end else begin
-        ready_q[e] <= line_q[e].trk_valid && rdata_ready[line_q[e].trk];
-      end
-    end
-  end
 
 endmodule

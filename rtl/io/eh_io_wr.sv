@@ -1,4 +1,4 @@
-// Write side of one I/O port: AW and W acceptance, line requests in ID order, and B responses.
+// Write side of one I/O port: AW and W acceptance, staged line data, slot writes and B responses.
 module eh_io_wr
   import eh_pkg::*;
   import eh_io_pkg::*;
@@ -28,6 +28,7 @@ module eh_io_wr
     output logic                   line_valid,
     output logic [   AXI_ID_W-1:0] line_id,
     output logic [LINE_ADDR_W-1:0] line_addr,
+    output logic                   line_full,    // every byte of the line is written
     input  logic                   line_take,
     input  logic                   alloc_valid,
     input  logic [      TRK_W-1:0] alloc_trk,
@@ -37,305 +38,340 @@ module eh_io_wr
     input logic [NUM_TRK-1:0] ordered,
     input logic [NUM_TRK-1:0] wr_resp,
     input logic [NUM_TRK-1:0] wr_err,
+    input logic [NUM_TRK-1:0] owner_data,  // the owner's line has landed in the slot
 
-    // line buffer beats
+    // line buffer writes
     output logic              beat_valid,
     input  logic              beat_ready,
     output logic [ TRK_W-1:0] beat_trk,
     output logic [BEAT_W-1:0] beat_idx,
     output logic [DATA_W-1:0] beat_data,
-    output logic              beat_poison
+    output logic [STRB_W-1:0] beat_strb,
+    output logic              beat_poison,
+    output logic              beat_last,
+
+    // line buffer reads for a merge
+    output logic              rd_valid,
+    input  logic              rd_grant,
+    output logic [ TRK_W-1:0] rd_trk,
+    output logic [BEAT_W-1:0] rd_beat,
+    input  logic              lb_rvalid,
+    input  logic [DATA_W-1:0] lb_rdata,
+    input  logic              lb_rpoison
 );
 
-  typedef struct packed {
-    logic                valid;
-    logic [AXI_ID_W-1:0] id;
-    logic                trk_valid;
-    logic [TRK_W-1:0]    trk;
-    logic                ordered;
-    logic                done;
-    logic                err;        // write response error, or a beat without every strobe
-  } wline_t;
-
-  typedef struct packed {
-    logic [TRK_W-1:0]  trk;
-    logic [BEAT_W-1:0] beat;
-    logic              poison;
-    logic [DATA_W-1:0] data;
-  } wbeat_t;
-
-  localparam int unsigned CMD_IDX_W = CMD_PTR_W - 1;
   localparam int unsigned LINE_IDX_W = LINE_PTR_W - 1;
+  localparam int unsigned STAGE_IDX_W = STAGE_PTR_W - 1;
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
 
-  io_cmd_t aw_cmd;
-  io_cmd_t cmd_q[CMD_DEPTH];
-  logic [CMD_PTR_W-1:0] cmd_put_q;
-  logic [CMD_PTR_W-1:0] cmd_issue_q;
-  logic [CMD_PTR_W-1:0] cmd_data_q;
-  logic [CMD_PTR_W-1:0] cmd_resp_q;
-  wline_t line_q[LINE_DEPTH];
-  logic [LINE_PTR_W-1:0] line_put_q;
-  logic [LINE_PTR_W-1:0] line_alloc_q;
-  logic alloc_q;
-  logic [TRK_W-1:0] alloc_trk_q;
-  logic [LINE_PTR_W-1:0] line_data_q;
-  logic [LINE_PTR_W-1:0] line_retire_q;
-  logic [BURST_LINES_W-1:0] issue_count_q;
-  logic [AXI_LEN_W-1:0] data_beat_q;
-  logic [BURST_LINES_W-1:0] resp_count_q;
-  logic resp_err_q;
-  logic bvalid_q;
-  logic [AXI_ID_W-1:0] bid_q;
-  logic [AXI_RESP_W-1:0] bresp_q;
+  logic                                 line_allow;
+  logic [ LINE_IDX_W-1:0]               line_slot;
+  logic [ LINE_DEPTH-1:0]               live;
+  logic [ LINE_DEPTH-1:0]               has_trk;
+  logic [ LINE_DEPTH-1:0][   TRK_W-1:0] trk;
+  logic [ LINE_DEPTH-1:0][AXI_ID_W-1:0] ids;
+  logic [ LINE_IDX_W-1:0]               use_slot;
+  logic                                 use_valid;
+  logic                                 use_step;
+  logic [ LINE_IDX_W-1:0]               head_slot;
+  logic                                 head_valid;
+  logic                                 head_last;
+  logic                                 retire;
+  logic                                 w_legal;
+  logic [   AXI_ID_W-1:0]               unused_w_id;
+  logic [     BEAT_W-1:0]               w_beat;
+  logic [     STRB_W-1:0]               w_lanes;
+  logic                                 unused_w_last;
+  logic                                 w_end;
+  logic                                 w_pending;
+  logic                                 w_fire;
+  logic                                 head_cmd_valid;
+  logic [   AXI_ID_W-1:0]               head_cmd_id;
+  logic                                 head_cmd_legal;
+  logic                                 head_cmd_walked;
+  logic                                 b_load;
 
-  logic [CMD_IDX_W-1:0] issue_idx;
-  logic [CMD_IDX_W-1:0] data_idx;
-  logic [CMD_IDX_W-1:0] resp_idx;
-  logic [LINE_IDX_W-1:0] data_slot;
-  logic [LINE_IDX_W-1:0] head_slot;
-  logic aw_fire;
-  logic issue_pending;
-  logic issue_skip;
-  logic id_busy;
-  logic data_pending;
-  logic data_line_ready;
-  logic w_fire;
-  logic partial;
-  logic w_partial;  // a beat without every strobe, taken for a served write
-  logic wbuf_full;
-  logic wbuf_empty;
-  wbeat_t wbuf_in;
-  wbeat_t wbuf_out;
-  logic resp_pending;
-  logic head_done;
-  logic b_free;
-  logic b_load;
-  logic resp_err;
-  logic retire;
-  logic [1:0] unused_wbuf_count;
-
-  // AW ACCEPTANCE
-  eh_io_burst u_burst (
-      .id   (awid),
-      .addr (awaddr),
-      .len  (awlen),
-      .size (awsize),
-      .burst(awburst),
-      .cmd  (aw_cmd)
+  eh_io_cmd u_cmd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .accept         (accept),
+      .a_id           (awid),
+      .a_addr         (awaddr),
+      .a_len          (awlen),
+      .a_size         (awsize),
+      .a_burst        (awburst),
+      .a_valid        (awvalid),
+      .a_ready        (awready),
+      .line_allow     (line_allow),
+      .line_valid     (line_valid),
+      .line_id        (line_id),
+      .line_addr      (line_addr),
+      .line_slot      (line_slot),
+      .line_take      (line_take),
+      .alloc_valid    (alloc_valid),
+      .alloc_trk      (alloc_trk),
+      .live           (live),
+      .has_trk        (has_trk),
+      .trk            (trk),
+      .ids            (ids),
+      .use_slot       (use_slot),
+      .use_valid      (use_valid),
+      .use_step       (use_step),
+      .head_slot      (head_slot),
+      .head_valid     (head_valid),
+      .head_last      (head_last),
+      .retire         (retire),
+      .beat_valid     (w_pending),
+      .beat_legal     (w_legal),
+      .beat_id        (unused_w_id),
+      .beat_idx       (w_beat),
+      .beat_lanes     (w_lanes),
+      .beat_last      (unused_w_last),
+      .beat_end       (w_end),
+      .beat_step      (w_fire),
+      .head_cmd_valid (head_cmd_valid),
+      .head_cmd_id    (head_cmd_id),
+      .head_cmd_legal (head_cmd_legal),
+      .head_cmd_walked(head_cmd_walked),
+      .cmd_release    (b_load)
   );
 
-  assign awready = accept && (cmd_put_q - cmd_resp_q) != CMD_PTR_W'(CMD_DEPTH);
-  assign aw_fire = awvalid && awready;
+  // LINE FLAGS
+  logic [LINE_DEPTH-1:0] ordered_q;
+  logic [LINE_DEPTH-1:0] done_q;
+  logic [LINE_DEPTH-1:0] err_q;
+  logic [LINE_DEPTH-1:0] full_q;
+  logic [LINE_DEPTH-1:0] owner_q;
 
-  // The command's line field steps on to the next line as each one is taken, so the line request
-  // leaves a register without an adder in front of the port.
-  always_ff @(posedge clk) begin
-    if (aw_fire) begin
-      cmd_q[cmd_put_q[CMD_IDX_W-1:0]] <= aw_cmd;
+  // Done and the error are taken only once, because a tracker that has answered may already serve
+  // another agent while the line waits for its turn to retire.
+  for (genvar e = 0; e < LINE_DEPTH; e++) begin : g_flags
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ordered_q[e] <= 1'b0;
+        done_q[e]    <= 1'b0;
+        err_q[e]     <= 1'b0;
+        full_q[e]    <= 1'b0;
+        owner_q[e]   <= 1'b0;
+      end else if (line_take && line_slot == LINE_IDX_W'(e)) begin
+        ordered_q[e] <= 1'b0;
+        done_q[e]    <= 1'b0;
+        err_q[e]     <= 1'b0;
+        full_q[e]    <= line_full;
+        owner_q[e]   <= 1'b0;
+      end else if (has_trk[e] && !done_q[e]) begin
+        if (ordered[trk[e]]) begin
+          ordered_q[e] <= 1'b1;
+        end
+        if (owner_data[trk[e]]) begin
+          owner_q[e] <= 1'b1;
+        end
+        if (wr_resp[trk[e]]) begin
+          done_q[e] <= 1'b1;
+          err_q[e]  <= wr_err[trk[e]];
+        end
+      end
     end
-    if (line_take) begin
-      cmd_q[issue_idx].line <= cmd_q[issue_idx].line + 1'b1;
+  end
+
+  // STAGING
+  // A line is requested only once all its data is held here, so a tracker never waits on the W
+  // channel, and a partial line knows its byte mask before the lookup chooses its snoop.
+  logic [DATA_W-1:0] stage_data_q[STAGE_DEPTH][BEATS];
+  logic [STRB_W-1:0] stage_mask_q[STAGE_DEPTH][BEATS];
+  logic [STAGE_PTR_W-1:0] fill_q;
+  logic [STAGE_PTR_W-1:0] issue_q;
+  logic [STAGE_PTR_W-1:0] copy_q;
+  logic [STAGE_IDX_W-1:0] fill_idx;
+  logic [STAGE_IDX_W-1:0] issue_idx;
+  logic [STAGE_IDX_W-1:0] copy_idx;
+  logic                   stage_room;
+  logic [STRB_W-1:0]      w_bytes;
+  logic                   copy_done;
+
+  assign fill_idx   = fill_q[STAGE_IDX_W-1:0];
+  assign issue_idx  = issue_q[STAGE_IDX_W-1:0];
+  assign copy_idx   = copy_q[STAGE_IDX_W-1:0];
+  assign stage_room = (fill_q - copy_q) != STAGE_PTR_W'(STAGE_DEPTH);
+
+  // Strobes outside the beat's byte lanes are ignored.
+  assign w_bytes = wstrb & w_lanes;
+  assign wready  = accept && w_pending && (!w_legal || stage_room);
+  assign w_fire  = wvalid && wready;
+
+  always_ff @(posedge clk) begin
+    if (w_fire && w_legal) begin
+      for (int l = 0; l < STRB_W; l++) begin
+        if (w_bytes[l]) begin
+          stage_data_q[fill_idx][w_beat][8*l+:8] <= wdata[8*l+:8];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STAGE_DEPTH; s++) begin
+        for (int b = 0; b < BEATS; b++) begin
+          stage_mask_q[s][b] <= '0;
+        end
+      end
+    end else begin
+      if (w_fire && w_legal) begin
+        stage_mask_q[fill_idx][w_beat] <= stage_mask_q[fill_idx][w_beat] | w_bytes;
+      end
+      if (copy_done) begin
+        for (int b = 0; b < BEATS; b++) begin
+          stage_mask_q[copy_idx][b] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_q  <= '0;
+      issue_q <= '0;
+      copy_q  <= '0;
+    end else begin
+      if (w_fire && w_legal && w_end) begin
+        fill_q <= fill_q + 1'b1;
+      end
+      if (line_take) begin
+        issue_q <= issue_q + 1'b1;
+      end
+      if (copy_done) begin
+        copy_q <= copy_q + 1'b1;
+      end
     end
   end
 
   // LINE REQUESTS
   // A write waits until every earlier write line of its ID has been ordered by the home.
-  assign issue_idx     = cmd_issue_q[CMD_IDX_W-1:0];
-  assign issue_pending = cmd_issue_q != cmd_put_q;
-  assign issue_skip    = issue_pending && !cmd_q[issue_idx].legal;
+  logic id_busy;
 
   always_comb begin
     id_busy = 1'b0;
     for (int e = 0; e < LINE_DEPTH; e++) begin
-      if (line_q[e].valid && !line_q[e].ordered && line_q[e].id == cmd_q[issue_idx].id) begin
+      if (live[e] && !ordered_q[e] && ids[e] == line_id) begin
         id_busy = 1'b1;
       end
     end
   end
 
-  assign line_valid = issue_pending && cmd_q[issue_idx].legal && !id_busy
-                      && (line_put_q - line_retire_q) != LINE_PTR_W'(LINE_DEPTH);
-  assign line_id = cmd_q[issue_idx].id;
-  assign line_addr = cmd_q[issue_idx].line;
+  assign line_allow = fill_q != issue_q && !id_busy;
+  assign line_full  = &{stage_mask_q[issue_idx][0], stage_mask_q[issue_idx][1], stage_mask_q[issue_idx][2],
+                        stage_mask_q[issue_idx][3]};
 
-  // W ACCEPTANCE
-  // WREADY stays low until the line the next beat belongs to has its tracker. Beats of an SLVERR command
-  // are taken and dropped.
-  assign data_idx = cmd_data_q[CMD_IDX_W-1:0];
-  assign data_pending = cmd_data_q != cmd_put_q;
-  assign data_slot = line_data_q[LINE_IDX_W-1:0];
-  assign data_line_ready = line_data_q != line_put_q && line_q[data_slot].trk_valid && !wbuf_full;
+  // SLOT WRITES
+  // A whole line goes to the slot as soon as it has its tracker. A partial line waits until its snoops
+  // are answered, because a dirty owner's line lands in the same slot; its beats are then merged over
+  // the owner's data by a read of the slot beat.
+  logic [BEAT_W-1:0]    copy_beat_q;
+  logic                 copy_go;
+  logic                 merge;
+  logic                 merged_q;
+  logic [DATA_W-1:0]    merged_data_q;
+  logic                 merged_poison_q;
+  logic                 read_busy_q;
+  logic [LB_RD_LAT-1:0] read_pipe_q;
+  logic [STRB_W-1:0]    copy_mask;
+  logic [DATA_W-1:0]    copy_data;
 
-  assign wready = accept && data_pending && (!cmd_q[data_idx].legal || data_line_ready);
-  assign w_fire = wvalid && wready;
-  assign partial = wstrb != '1;
-  assign w_partial = w_fire && cmd_q[data_idx].legal && partial;
+  assign copy_mask = stage_mask_q[copy_idx][copy_beat_q];
+  assign copy_data = stage_data_q[copy_idx][copy_beat_q];
+  assign copy_go   = use_valid && (full_q[use_slot] || ordered_q[use_slot]);
+  assign merge     = !full_q[use_slot] && owner_q[use_slot] && copy_mask != '1;
 
-  assign wbuf_in.trk = line_q[data_slot].trk;
-  assign wbuf_in.beat = data_beat_q[BEAT_W-1:0];
-  assign wbuf_in.poison = partial;
-  assign wbuf_in.data = wdata;
+  assign rd_valid  = copy_go && merge && !merged_q && !read_busy_q;
+  assign rd_trk    = trk[use_slot];
+  assign rd_beat   = copy_beat_q;
 
-  eh_fifo #(
-      .WIDTH($bits(wbeat_t)),
-      .DEPTH(2)
-  ) u_wbuf (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (w_fire && cmd_q[data_idx].legal),
-      .wdata(wbuf_in),
-      .pop  (beat_valid && beat_ready),
-      .rdata(wbuf_out),
-      .empty(wbuf_empty),
-      .full (wbuf_full),
-      .count(unused_wbuf_count)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_busy_q <= 1'b0;
+      read_pipe_q <= '0;
+      merged_q    <= 1'b0;
+    end else begin
+      read_pipe_q <= {read_pipe_q[LB_RD_LAT-2:0], rd_valid && rd_grant};
+      if (rd_valid && rd_grant) begin
+        read_busy_q <= 1'b1;
+      end else if (read_pipe_q[LB_RD_LAT-1]) begin
+        read_busy_q <= 1'b0;
+      end
+      if (read_pipe_q[LB_RD_LAT-1]) begin
+        merged_q <= 1'b1;
+      end else if (beat_valid && beat_ready) begin
+        merged_q <= 1'b0;
+      end
+    end
+  end
 
-  assign beat_valid   = !wbuf_empty;
-  assign beat_trk     = wbuf_out.trk;
-  assign beat_idx     = wbuf_out.beat;
-  assign beat_data    = wbuf_out.data;
-  assign beat_poison  = wbuf_out.poison;
+  // a slot beat that does not come back in time stays poisoned rather than taking stale data
+  always_ff @(posedge clk) begin
+    if (read_pipe_q[LB_RD_LAT-1]) begin
+      for (int l = 0; l < STRB_W; l++) begin
+        merged_data_q[8*l+:8] <= copy_mask[l] ? copy_data[8*l+:8] : lb_rdata[8*l+:8];
+      end
+      merged_poison_q <= lb_rpoison || !lb_rvalid;
+    end
+  end
+
+  assign beat_valid  = copy_go && (!merge || merged_q);
+  assign beat_trk    = trk[use_slot];
+  assign beat_idx    = copy_beat_q;
+  assign beat_data   = merge ? merged_data_q : copy_data;
+  assign beat_strb   = copy_mask;
+  assign beat_poison = merge && merged_poison_q;
+  assign beat_last   = copy_beat_q == LAST_BEAT;
+  assign copy_done   = beat_valid && beat_ready && beat_last;
+  assign use_step    = copy_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_beat_q <= '0;
+    end else if (beat_valid && beat_ready) begin
+      copy_beat_q <= copy_beat_q + 1'b1;
+    end
+  end
 
   // B RESPONSES
   // Responses leave in AW order for the whole port, which keeps them in order per ID.
-  assign resp_idx     = cmd_resp_q[CMD_IDX_W-1:0];
-  assign resp_pending = cmd_resp_q != cmd_put_q;
-  assign head_slot    = line_retire_q[LINE_IDX_W-1:0];
-  assign head_done    = line_retire_q != line_put_q && line_q[head_slot].done;
-  assign b_free       = !bvalid_q || bready;
+  logic b_free;
+  logic resp_err_q;
+  logic resp_err;
+  logic bvalid_q;
+  logic [AXI_ID_W-1:0] bid_q;
+  logic [AXI_RESP_W-1:0] bresp_q;
+
+  assign b_free = !bvalid_q || bready;
 
   always_comb begin
     retire = 1'b0;
     b_load = 1'b0;
-    if (resp_pending) begin
-      if (!cmd_q[resp_idx].legal) begin
-        b_load = b_free && cmd_data_q != cmd_resp_q;
-      end else if (head_done) begin
-        if (resp_count_q != cmd_q[resp_idx].lines_m1) begin
-          retire = 1'b1;
-        end else begin
-          retire = b_free;
-          b_load = b_free;
-        end
+    if (head_cmd_valid) begin
+      if (!head_cmd_legal) begin
+        b_load = b_free && head_cmd_walked;
+      end else if (head_valid && done_q[head_slot]) begin
+        retire = !head_last || b_free;
+        b_load = head_last && b_free;
       end
     end
   end
 
   assign line_retire = retire;
-  assign resp_err    = !cmd_q[resp_idx].legal || resp_err_q || line_q[head_slot].err;
+  assign resp_err    = !head_cmd_legal || resp_err_q || err_q[head_slot];
 
-  // POINTERS AND COUNTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cmd_put_q     <= '0;
-      cmd_issue_q   <= '0;
-      cmd_data_q    <= '0;
-      cmd_resp_q    <= '0;
-      line_put_q    <= '0;
-      line_alloc_q  <= '0;
-      line_data_q   <= '0;
-      line_retire_q <= '0;
-      issue_count_q <= '0;
-      data_beat_q   <= '0;
-      resp_count_q  <= '0;
-      resp_err_q    <= 1'b0;
-    end else begin
-      if (aw_fire) begin
-        cmd_put_q <= cmd_put_q + 1'b1;
-      end
-
-      if (issue_skip) begin
-        cmd_issue_q <= cmd_issue_q + 1'b1;
-      end else if (line_take) begin
-        line_put_q <= line_put_q + 1'b1;
-        if (issue_count_q == cmd_q[issue_idx].lines_m1) begin
-          issue_count_q <= '0;
-          cmd_issue_q   <= cmd_issue_q + 1'b1;
-        end else begin
-          issue_count_q <= issue_count_q + 1'b1;
-        end
-      end
-
-      if (alloc_q) begin
-        line_alloc_q <= line_alloc_q + 1'b1;
-      end
-
-      if (w_fire) begin
-        if (data_beat_q == cmd_q[data_idx].len) begin
-          data_beat_q <= '0;
-          cmd_data_q  <= cmd_data_q + 1'b1;
-        end else begin
-          data_beat_q <= data_beat_q + 1'b1;
-        end
-        if (cmd_q[data_idx].legal && data_beat_q[BEAT_W-1:0] == BEAT_W'(BEATS - 1)) begin
-          line_data_q <= line_data_q + 1'b1;
-        end
-      end
-
-      if (retire) begin
-        line_retire_q <= line_retire_q + 1'b1;
-      end
-      if (b_load) begin
-        cmd_resp_q   <= cmd_resp_q + 1'b1;
-        resp_count_q <= '0;
-        resp_err_q   <= 1'b0;
-      end else if (retire) begin
-        resp_count_q <= resp_count_q + 1'b1;
-        resp_err_q   <= resp_err_q || line_q[head_slot].err;
-      end
+      resp_err_q <= 1'b0;
+    end else if (b_load) begin
+      resp_err_q <= 1'b0;
+    end else if (retire) begin
+      resp_err_q <= resp_err_q || err_q[head_slot];
     end
   end
 
-  // LINE TABLE
-  // The allocation is registered before it reaches the table, to keep the tracker table's F0 choice off
-  // the table's flops. A tracker cannot report its order or write response that early.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_q <= 1'b0;
-    end else begin
-      alloc_q <= alloc_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    alloc_trk_q <= alloc_trk;
-  end
-
-  // Done and the error are taken only once, because a tracker that has answered may already serve another
-  // agent while the line waits for its turn to retire.
-  for (genvar e = 0; e < LINE_DEPTH; e++) begin : g_line
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        line_q[e] <= '0;
-      end else begin
-        if (line_take && line_put_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
-          line_q[e]       <= '0;
-          line_q[e].valid <= 1'b1;
-          line_q[e].id    <= cmd_q[issue_idx].id;
-        end else if (retire && line_retire_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
-          line_q[e].valid <= 1'b0;
-        end else begin
-          if (alloc_q && line_alloc_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
-            line_q[e].trk_valid <= 1'b1;
-            line_q[e].trk       <= alloc_trk_q;
-          end
-          if (line_q[e].trk_valid && ordered[line_q[e].trk]) begin
-            line_q[e].ordered <= 1'b1;
-          end
-          if (line_q[e].trk_valid && !line_q[e].done && wr_resp[line_q[e].trk]) begin
-            line_q[e].done <= 1'b1;
-            line_q[e].err  <= line_q[e].err || wr_err[line_q[e].trk];
-          end
-          if (w_partial && data_slot == LINE_IDX_W'(e)) begin
-            line_q[e].err <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // B CHANNEL
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bvalid_q <= 1'b0;
@@ -352,7 +388,7 @@ module eh_io_wr
       bid_q   <= '0;
       bresp_q <= AXI_RESP_OKAY;
     end else if (b_load) begin
-      bid_q   <= cmd_q[resp_idx].id;
+      bid_q   <= head_cmd_id;
       bresp_q <= resp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
   end

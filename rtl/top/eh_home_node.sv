@@ -245,6 +245,7 @@ module eh_home_node
   eh_lb_rd_if lbr_dn_if ();
   eh_lb_rd_if lbr_mem_if ();
   eh_lb_rd_if lbr_io_if ();
+  eh_mask_if mask_if ();
   eh_err_if err_if ();
   eh_csr_if csr_if ();
   eh_fence_if fence_if ();
@@ -369,6 +370,7 @@ module eh_home_node
       .lbw        (lbw_mem_if.writer),
       .lbr        (lbr_mem_if.reader),
       .err        (err_if.mem),
+      .mask       (mask_if.reader),
       .mem_awid   (mem_awid),
       .mem_awaddr (mem_awaddr),
       .mem_awlen  (mem_awlen),
@@ -417,6 +419,8 @@ module eh_home_node
       .io        (io_if.bridge),
       .lbw       (lbw_io_if.writer),
       .lbr       (lbr_io_if.reader),
+      .up        (up_if.sink),
+      .mask      (mask_if.store),
       .io_awid   (io_awid),
       .io_awaddr (io_awaddr),
       .io_awlen  (io_awlen),
