@@ -15,6 +15,7 @@ module eh_io_cmd
     input  logic [AXI_BURST_W-1:0] a_burst,
     input  logic                   a_valid,
     output logic                   a_ready,
+    input  logic                   a_held,   // a released command still waits for its response handshake
 
     // LINE REQUESTS
     input  logic                   line_allow,
@@ -92,7 +93,7 @@ module eh_io_cmd
       .cmd  (a_cmd)
   );
 
-  assign a_ready = accept && (cmd_put_q - cmd_release_q) != CMD_PTR_W'(CMD_DEPTH);
+  assign a_ready = accept && (cmd_put_q - cmd_release_q) + CMD_PTR_W'(a_held) < CMD_PTR_W'(CMD_DEPTH);
 
   always_ff @(posedge clk) begin
     if (a_valid && a_ready) begin

@@ -68,7 +68,7 @@ package eh_io_pkg;
   // request, and a FIXED burst never leaves its line.
   function automatic logic [COUNT_W-1:0] span_beats(input io_cmd_t cmd, input logic [PAGE_W-1:0] addr);
     logic [OFFSET_W:0] room;
-    room = (OFFSET_W + 1)'(1 << OFFSET_W) - (OFFSET_W + 1)'(addr[OFFSET_W-1:0] & size_mask(cmd.size));
+    room = (OFFSET_W + 1)'(1 << OFFSET_W) - (OFFSET_W + 1)'(addr[OFFSET_W-1:0] & ~size_mask(cmd.size));
     if (cmd.burst == AXI_BURST_FIXED || (cmd.burst == AXI_BURST_WRAP && wrap_mask(cmd) < PAGE_W'(1 << OFFSET_W))) begin
       return COUNT_W'(cmd.len) + 1'b1;
     end

@@ -190,11 +190,25 @@ module eh_io_port
 
   // LINE BUFFER READS
   // A merge read goes first. It is rare and holds up a write line, while R beats have a buffer ahead.
+  // An R beat read that was shown and not granted keeps the port until it is, as the request must not
+  // change under a waiting grant.
+  logic read_held_q;
+  logic pick_merge;
+
+  assign pick_merge  = merge_valid && !read_held_q;
   assign rbeat_valid = merge_valid || read_valid;
-  assign rbeat_trk   = merge_valid ? merge_trk : read_trk;
-  assign rbeat_idx   = merge_valid ? merge_beat : read_beat;
-  assign merge_grant = rbeat_grant && merge_valid;
-  assign read_grant  = rbeat_grant && !merge_valid;
+  assign rbeat_trk   = pick_merge ? merge_trk : read_trk;
+  assign rbeat_idx   = pick_merge ? merge_beat : read_beat;
+  assign merge_grant = rbeat_grant && pick_merge;
+  assign read_grant  = rbeat_grant && !pick_merge;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_held_q <= 1'b0;
+    end else begin
+      read_held_q <= read_valid && !pick_merge && !rbeat_grant;
+    end
+  end
 
   // REQUEST REGISTER
   // Reads and writes take turns. A line is taken into the register only while the port holds fewer than

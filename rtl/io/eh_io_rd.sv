@@ -103,6 +103,7 @@ module eh_io_rd
       .a_burst        (arburst),
       .a_valid        (arvalid),
       .a_ready        (arready),
+      .a_held         (1'b0),
       .line_allow     (1'b1),
       .line_valid     (line_valid),
       .line_id        (line_id),

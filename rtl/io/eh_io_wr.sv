@@ -102,6 +102,7 @@ module eh_io_wr
       .a_burst        (awburst),
       .a_valid        (awvalid),
       .a_ready        (awready),
+      .a_held         (bvalid),
       .line_allow     (line_allow),
       .line_valid     (line_valid),
       .line_id        (line_id),

@@ -1,4 +1,4 @@
-// I/O bridge against AXI masters, a behavioral home with its line buffer, and a golden memory.
+// I/O bridge against AXI masters of every burst shape, a behavioral home with its line buffer, and a golden memory.
 module tb_io_bridge #(
     parameter int unsigned NUM_IO_PORTS = 2
 );
@@ -6,14 +6,14 @@ module tb_io_bridge #(
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned LINE_BYTES = 1 << OFFSET_W;
-  localparam int unsigned PAGE_LINES = 64;  // a 4 KiB page, which no burst crosses
-  localparam int unsigned LINES = 8 * PAGE_LINES;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned PAGES = 8;
   localparam int unsigned FIRST_AGENT = NUM_AGENTS - NUM_IO_PORTS;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
-  localparam logic [1:0] BURST_FIXED = 2'b00;
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [1:0] BURST_WRAP = 2'b10;
+  localparam int unsigned BURST_FIXED = 0;
+  localparam int unsigned BURST_INCR = 1;
+  localparam int unsigned BURST_WRAP = 2;
 
   // CLOCK, RESET AND PORTS
   logic                                  clk;
@@ -59,6 +59,8 @@ module tb_io_bridge #(
   eh_io_if #(.NUM_IO_PORTS(NUM_IO_PORTS)) io_if ();
   eh_lb_wr_if lbw_if ();
   eh_lb_rd_if lbr_if ();
+  eh_upev_if up_if ();
+  eh_mask_if mask_if ();
 
   initial begin
     clk = 1'b0;
@@ -74,6 +76,8 @@ module tb_io_bridge #(
       .io        (io_if.bridge),
       .lbw       (lbw_if.writer),
       .lbr       (lbr_if.reader),
+      .up        (up_if.sink),
+      .mask      (mask_if.store),
       .io_awid   (awid),
       .io_awaddr (awaddr),
       .io_awlen  (awlen),
@@ -124,40 +128,44 @@ module tb_io_bridge #(
   endfunction
 
   // MEMORY
-  // The home's memory and the masters' golden copy start from the same pattern. Some beats start
-  // poisoned, and writes to some lines fail, by fixed rules of this testbench.
-  logic [DATA_W-1:0] mem_data   [int];
-  bit                mem_poison [int];
-  logic [DATA_W-1:0] gold_data  [int];
-  bit                gold_poison[int];
+  // Bytes are kept by address. The home's memory and the masters' golden copy start from the same
+  // pattern; some beats start poisoned and writes to some lines fail, by fixed rules of this testbench.
+  logic [7:0] mem_byte   [int];
+  bit         mem_poison [int];  // per 16-byte beat, keyed by line * 4 + beat
+  logic [7:0] gold_byte  [int];
+  bit         gold_poison[int];
 
-  function automatic logic [DATA_W-1:0] initial_data(int unsigned line, int unsigned beat);
-    return {4{32'(line * 7919 + beat * 104729 + 32'h1234_5678)}};
+  function automatic logic [7:0] initial_byte(int unsigned addr);
+    return 8'((addr * 131) ^ (addr >> 7) ^ 8'h5A);
   endfunction
 
-  function automatic bit initial_poison(int unsigned line, int unsigned beat);
-    return ((line * 4 + beat) % 23) == 5;
+  function automatic bit initial_poison(int unsigned key);
+    return (key % 23) == 5;
   endfunction
 
   function automatic bit write_fails(int unsigned line);
-    return (line % 7) == 3;
+    return (line % 29) == 3;
   endfunction
 
-  function automatic logic [DATA_W-1:0] mem_read(int unsigned line, int unsigned beat,
-                                                 output bit poison);
-    int key = line * 4 + beat;
-    poison = mem_poison.exists(key) ? mem_poison[key] : initial_poison(line, beat);
-    return mem_data.exists(key) ? mem_data[key] : initial_data(line, beat);
+  function automatic logic [7:0] mem_get(int unsigned addr);
+    return mem_byte.exists(addr) ? mem_byte[addr] : initial_byte(addr);
   endfunction
 
-  function automatic logic [DATA_W-1:0] gold_read(int unsigned line, int unsigned beat,
-                                                  output bit poison);
-    int key = line * 4 + beat;
-    poison = gold_poison.exists(key) ? gold_poison[key] : initial_poison(line, beat);
-    return gold_data.exists(key) ? gold_data[key] : initial_data(line, beat);
+  function automatic bit mem_poisoned(int unsigned key);
+    return mem_poison.exists(key) ? mem_poison[key] : initial_poison(key);
   endfunction
 
-  // MASTER SIDE
+  function automatic logic [7:0] gold_get(int unsigned addr);
+    return gold_byte.exists(addr) ? gold_byte[addr] : initial_byte(addr);
+  endfunction
+
+  function automatic bit gold_poisoned(int unsigned key);
+    return gold_poison.exists(key) ? gold_poison[key] : initial_poison(key);
+  endfunction
+
+  // BURST MODEL
+  // Beat addresses and byte lanes follow the AXI4 rules. Bursts are split into one line request per
+  // run of consecutive beats in one line.
   typedef struct {
     int unsigned id;
     int unsigned addr;
@@ -165,10 +173,46 @@ module tb_io_bridge #(
     int unsigned size;
     int unsigned burst;
     bit          legal;
-    int unsigned line;
-    int unsigned lines;
+    bit          lock;
   } cmd_t;
 
+  typedef struct {
+    int unsigned       line;
+    logic [DATA_W-1:0] data [BEATS];  // bytes written, valid under mask
+    logic [STRB_W-1:0] mask [BEATS];
+  } seg_t;
+
+  function automatic int unsigned beat_addr(cmd_t c, int unsigned n);
+    int unsigned bytes = 1 << c.size;
+    int unsigned aligned = (c.addr / bytes) * bytes;
+    int unsigned span = (c.len + 1) * bytes;
+    int unsigned low = (c.addr / span) * span;
+    case (c.burst)
+      BURST_FIXED: return c.addr;
+      BURST_WRAP: return low + ((c.addr - low + n * bytes) % span);
+      default: return (n == 0) ? c.addr : aligned + n * bytes;
+    endcase
+  endfunction
+
+  function automatic logic [STRB_W-1:0] beat_lanes(cmd_t c, int unsigned n);
+    int unsigned addr = beat_addr(c, n);
+    int unsigned bytes = 1 << c.size;
+    int unsigned top = (addr / bytes) * bytes + bytes - 1;
+    logic [STRB_W-1:0] lanes = '0;
+    for (int unsigned a = addr; a <= top; a++) lanes[a%STRB_W] = 1'b1;
+    return lanes;
+  endfunction
+
+  function automatic bit cmd_legal(cmd_t c);
+    int unsigned bytes = 1 << c.size;
+    if (c.size > 4 || c.burst > 2) return 0;
+    if (c.burst == BURST_FIXED) return c.len < 16;
+    if (c.burst == BURST_WRAP)
+      return (c.len == 1 || c.len == 3 || c.len == 7 || c.len == 15) && (c.addr % bytes) == 0;
+    return ((c.addr / bytes) * bytes) % PAGE_BYTES + (c.len + 1) * bytes <= PAGE_BYTES;
+  endfunction
+
+  // MASTER SIDE
   typedef struct {
     logic [DATA_W-1:0] data;
     logic [STRB_W-1:0] strb;
@@ -177,6 +221,7 @@ module tb_io_bridge #(
 
   typedef struct {
     cmd_t        cmd;
+    seg_t        segs[$];
     logic [1:0]  resp;
     int unsigned beat;  // next R beat
   } txn_t;
@@ -184,6 +229,10 @@ module tb_io_bridge #(
   typedef struct {
     int unsigned line;
     int unsigned id;
+    bit          full;
+    seg_t        seg;
+    bit          write;
+    bit          repeat_line;  // another line request of the burst has this line
   } line_req_t;
 
   cmd_t aw_queue[NUM_IO_PORTS][$];
@@ -195,178 +244,249 @@ module tb_io_bridge #(
   line_req_t rreq_expect[NUM_IO_PORTS][$];
   int write_busy[int];  // lines with a write in flight
   int read_busy[int];  // lines with a read in flight
-  logic [DATA_W-1:0] wr_data[int];  // data of the write in flight, per line and beat
-  bit wr_poison[int];
-  int unsigned open_txns[NUM_IO_PORTS];
+  int unsigned open_writes[NUM_IO_PORTS];
+  int unsigned open_reads[NUM_IO_PORTS];
+  int unsigned most_writes;
+  int unsigned most_reads;
   int unsigned writes_done;
   int unsigned reads_done;
   int unsigned errors_done;
+  int unsigned partial_lines;
+  int unsigned merged_lines;
+  int unsigned shapes_done[3][5];  // burst type and size of served bursts
   bit generate_on;
-  bit aw_fire[NUM_IO_PORTS];  // handshakes of the last rising edge
+  bit aw_fire[NUM_IO_PORTS];
   bit w_fire[NUM_IO_PORTS];
   bit ar_fire[NUM_IO_PORTS];
   int unsigned ready_bias;  // percent of cycles with RREADY and BREADY high
+  int unsigned valid_bias;  // percent of cycles a waiting AW, W or AR is shown
 
-  function automatic bit lines_free(int unsigned line, int unsigned lines, bit write);
-    for (int unsigned l = line; l < line + lines; l++) begin
-      if (write_busy.exists(l)) return 0;
-      if (write && read_busy.exists(l)) return 0;
-    end
-    return 1;
-  endfunction
-
-  function automatic int unsigned pick_lines();
-    int unsigned roll = $urandom_range(99);
-    if (roll < 50) return 1;
-    if (roll < 85) return $urandom_range(4, 2);
-    if (roll < 97) return $urandom_range(16, 5);
-    return PAGE_LINES;
-  endfunction
+  // owner data given to a line by the home model, for the golden copy at B
+  logic [7:0] owner_byte[int];
+  bit owner_poison[int];
 
   function automatic int unsigned pick_id();
     return ($urandom_range(3) == 0) ? $urandom_range(IDS - 1) : $urandom_range(2);
   endfunction
 
-  // a shape the bridge answers SLVERR, each legal in AXI4
-  function automatic cmd_t illegal_cmd(int unsigned id);
+  function automatic cmd_t random_cmd();
     cmd_t        c;
-    int unsigned line = $urandom_range(LINES - 2);
-    c.id    = id;
-    c.legal = 0;
-    c.line  = line;
-    c.lines = 0;
-    case ($urandom_range(
-        4
-    ))
-      0: begin  // narrow INCR inside one line
-        c.size  = 2;
-        c.burst = BURST_INCR;
-        c.len   = $urandom_range(15);
-        c.addr  = line * LINE_BYTES;
-      end
-      1: begin  // full width but starting inside a line
-        c.size  = 4;
-        c.burst = BURST_INCR;
-        c.len   = 3;
-        c.addr  = line * LINE_BYTES + 16 * $urandom_range(3, 1);
-        if ((line % PAGE_LINES) == PAGE_LINES - 1) c.addr -= LINE_BYTES;
-      end
-      2: begin  // part of a line
-        c.size  = 4;
-        c.burst = BURST_INCR;
-        c.len   = 4 * $urandom_range(3) + $urandom_range(2);
-        c.addr  = (line - (line % PAGE_LINES)) * LINE_BYTES;
-      end
-      3: begin
-        c.size  = 4;
-        c.burst = BURST_WRAP;
-        c.len   = 3;
-        c.addr  = line * LINE_BYTES + 16 * $urandom_range(3);
-      end
-      default: begin
-        c.size  = 4;
-        c.burst = BURST_FIXED;
-        c.len   = $urandom_range(3);
-        c.addr  = line * LINE_BYTES;
-      end
-    endcase
+    int unsigned roll = $urandom_range(99);
+    int unsigned page = $urandom_range(PAGES - 1) * PAGE_BYTES;
+    c.id   = pick_id();
+    c.lock = ($urandom_range(7) == 0);
+    c.size = $urandom_range(4);
+    if (roll < 25) c.size = 4;
+    if (roll < 50) begin
+      c.burst = BURST_INCR;
+      c.len   = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(15);
+      if ($urandom_range(3) == 0) c.len = 4 * $urandom_range(4, 1) - 1;
+    end else if (roll < 70) begin
+      c.burst = BURST_WRAP;
+      c.len   = (2 << $urandom_range(3)) - 1;
+    end else if (roll < 82) begin
+      c.burst = BURST_FIXED;
+      c.len   = $urandom_range(15);
+    end else begin
+      c.burst = BURST_INCR;
+      c.len   = $urandom_range(31);
+    end
+    c.addr = page + $urandom_range(PAGE_BYTES - 1);
+    if ($urandom_range(2) == 0) c.addr = (c.addr / LINE_BYTES) * LINE_BYTES;
+    if (c.burst == BURST_WRAP) c.addr = (c.addr >> c.size) << c.size;
+    // keep INCR inside its page, as AXI4 requires
+    if (c.burst == BURST_INCR) begin
+      int unsigned bytes = (c.len + 1) << c.size;
+      if ((c.addr % PAGE_BYTES) + bytes > PAGE_BYTES) c.addr = page + PAGE_BYTES - bytes;
+      if ($urandom_range(1) && c.size > 0) c.addr += $urandom_range((1 << c.size) - 1);
+      if (((c.addr >> c.size) << c.size) % PAGE_BYTES + bytes > PAGE_BYTES) c.addr = page;
+    end
+    c.legal = cmd_legal(c);
     return c;
   endfunction
 
-  function automatic void new_write(int p);
+  // a shape that breaks an AXI4 rule, each answered SLVERR
+  function automatic cmd_t broken_cmd();
     cmd_t c;
-    txn_t t;
-    bit   partial = 0;
-    bit   failed = 0;
-    if ($urandom_range(9) == 0) begin
-      c = illegal_cmd(pick_id());
-    end else begin
-      c.lines = pick_lines();
-      c.line = $urandom_range(LINES / PAGE_LINES - 1) * PAGE_LINES +
-          $urandom_range(PAGE_LINES - c.lines);
-      if (!lines_free(c.line, c.lines, 1)) return;
-      c.id    = pick_id();
-      c.legal = 1;
-      c.size  = 4;
-      c.burst = BURST_INCR;
-      c.len   = c.lines * BEATS - 1;
-      c.addr  = c.line * LINE_BYTES;
+    c.id   = pick_id();
+    c.lock = 0;
+    c.addr = $urandom_range(PAGES - 1) * PAGE_BYTES + $urandom_range(PAGE_BYTES - 1);
+    case ($urandom_range(5))
+      0: begin  // INCR across 4 KiB
+        c.burst = BURST_INCR;
+        c.size  = $urandom_range(4);
+        c.len   = $urandom_range(255, 16);
+        c.addr  = (c.addr / PAGE_BYTES) * PAGE_BYTES + PAGE_BYTES - (((c.len + 1) << c.size) / 2);
+      end
+      1: begin  // WRAP of a length AXI4 does not allow
+        c.burst = BURST_WRAP;
+        c.size  = $urandom_range(4);
+        c.len   = 2 * $urandom_range(7);
+        c.addr  = (c.addr >> c.size) << c.size;
+      end
+      2: begin  // unaligned WRAP
+        c.burst = BURST_WRAP;
+        c.size  = $urandom_range(4, 1);
+        c.len   = 3;
+        c.addr  = ((c.addr >> c.size) << c.size) + 1;
+      end
+      3: begin  // FIXED longer than 16 beats
+        c.burst = BURST_FIXED;
+        c.size  = $urandom_range(4);
+        c.len   = $urandom_range(31, 16);
+      end
+      4: begin  // wider than the data bus
+        c.burst = BURST_INCR;
+        c.size  = $urandom_range(7, 5);
+        c.len   = $urandom_range(3);
+        c.addr  = (c.addr / PAGE_BYTES) * PAGE_BYTES;
+      end
+      default: begin  // reserved burst type
+        c.burst = 3;
+        c.size  = 4;
+        c.len   = $urandom_range(7);
+      end
+    endcase
+    c.legal = cmd_legal(c);
+    return c;
+  endfunction
+
+  function automatic void split(cmd_t c, wbeat_t beats[$], ref seg_t segs[$]);
+    segs.delete();
+    for (int unsigned n = 0; n <= c.len; n++) begin
+      int unsigned addr = beat_addr(c, n);
+      int unsigned line = addr / LINE_BYTES;
+      int unsigned b = (addr % LINE_BYTES) / STRB_W;
+      logic [STRB_W-1:0] bytes;
+      if (segs.size() == 0 || segs[$].line != line) begin
+        seg_t s;
+        s.line = line;
+        for (int i = 0; i < BEATS; i++) begin
+          s.mask[i] = '0;
+          s.data[i] = '0;
+        end
+        segs.push_back(s);
+      end
+      if (beats.size() == 0) continue;
+      bytes = beats[n].strb & beat_lanes(c, n);
+      for (int l = 0; l < STRB_W; l++) begin
+        if (bytes[l]) segs[$].data[b][8*l+:8] = beats[n].data[8*l+:8];
+      end
+      segs[$].mask[b] |= bytes;
     end
+  endfunction
+
+  function automatic bit lines_free(seg_t segs[$], bit write);
+    foreach (segs[i]) begin
+      if (write_busy.exists(segs[i].line)) return 0;
+      if (write && read_busy.exists(segs[i].line)) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic logic [STRB_W-1:0] random_strb();
+    case ($urandom_range(9))
+      0, 1, 2, 3, 4: return '1;
+      5: return '0;
+      6: return STRB_W'(16'h00FF) << (8 * $urandom_range(1));
+      default: return STRB_W'($urandom());
+    endcase
+  endfunction
+
+  function automatic bit full_seg(seg_t s);
+    for (int b = 0; b < BEATS; b++) if (s.mask[b] != '1) return 0;
+    return 1;
+  endfunction
+
+  function automatic void new_write(int p);
+    cmd_t   c = ($urandom_range(11) == 0) ? broken_cmd() : random_cmd();
+    wbeat_t beats[$];
+    seg_t   segs[$];
+    txn_t   t;
+    bit     sparse = ($urandom_range(3) == 0);
+    bit     failed = 0;
     for (int unsigned n = 0; n <= c.len; n++) begin
       wbeat_t b;
       b.data = {$urandom(), $urandom(), $urandom(), $urandom()};
-      b.strb = '1;
-      if (c.legal && $urandom_range(39) == 0) b.strb = STRB_W'($urandom());
-      if (!c.legal && c.size != 4) b.strb = STRB_W'($urandom());
+      b.strb = sparse ? random_strb() : '1;
+      // strobes off the beat's lanes now and then, which the bridge ignores
+      if (!sparse && $urandom_range(3) != 0) b.strb = beat_lanes(c, n);
       b.last = (n == c.len);
-      w_queue[p].push_back(b);
-      if (c.legal) begin
-        int key = (c.line + n / BEATS) * BEATS + n % BEATS;
-        wr_data[key]   = b.data;
-        wr_poison[key] = (b.strb != '1);
-        partial |= (b.strb != '1);
+      beats.push_back(b);
+    end
+    if (c.legal) begin
+      split(c, beats, segs);
+      if (!lines_free(segs, 1)) return;
+      foreach (segs[i]) begin
+        automatic bit repeat_line = 0;
+        foreach (segs[j]) if (j != i && segs[j].line == segs[i].line) repeat_line = 1;
+        write_busy[segs[i].line] = 1;
+        failed |= write_fails(segs[i].line);
+        wreq_expect[p].push_back('{line: segs[i].line, id: c.id, full: full_seg(segs[i]), seg: segs[i],
+                                   write: 1, repeat_line: repeat_line});
       end
     end
-    for (int unsigned l = c.line; c.legal && l < c.line + c.lines; l++) begin
-      write_busy[l] = 1;
-      failed |= write_fails(l);
-      wreq_expect[p].push_back('{line: l, id: c.id});
-    end
+    foreach (beats[n]) w_queue[p].push_back(beats[n]);
     t.cmd  = c;
-    t.resp = (!c.legal || partial || failed) ? SLVERR : OKAY;
+    t.segs = segs;
+    t.resp = (!c.legal || failed) ? SLVERR : OKAY;
     t.beat = 0;
     b_expect[p][c.id].push_back(t);
     aw_queue[p].push_back(c);
-    open_txns[p]++;
+    open_writes[p]++;
   endfunction
 
   function automatic void new_read(int p);
-    cmd_t c;
-    txn_t t;
-    if ($urandom_range(9) == 0) begin
-      c = illegal_cmd(pick_id());
-    end else begin
-      c.lines = pick_lines();
-      c.line = $urandom_range(LINES / PAGE_LINES - 1) * PAGE_LINES +
-          $urandom_range(PAGE_LINES - c.lines);
-      if (!lines_free(c.line, c.lines, 0)) return;
-      c.id    = pick_id();
-      c.legal = 1;
-      c.size  = 4;
-      c.burst = BURST_INCR;
-      c.len   = c.lines * BEATS - 1;
-      c.addr  = c.line * LINE_BYTES;
-    end
-    for (int unsigned l = c.line; c.legal && l < c.line + c.lines; l++) begin
-      read_busy[l] = read_busy.exists(l) ? read_busy[l] + 1 : 1;
-      rreq_expect[p].push_back('{line: l, id: c.id});
+    cmd_t   c = ($urandom_range(11) == 0) ? broken_cmd() : random_cmd();
+    wbeat_t none[$];
+    seg_t   segs[$];
+    txn_t   t;
+    if (c.legal) begin
+      split(c, none, segs);
+      if (!lines_free(segs, 0)) return;
+      foreach (segs[i]) begin
+        read_busy[segs[i].line] = read_busy.exists(segs[i].line) ? read_busy[segs[i].line] + 1 : 1;
+        rreq_expect[p].push_back('{line: segs[i].line, id: c.id, full: 0, seg: segs[i], write: 0,
+                                   repeat_line: 0});
+      end
     end
     t.cmd  = c;
+    t.segs = segs;
     t.resp = OKAY;
     t.beat = 0;
     r_expect[p][c.id].push_back(t);
     ar_queue[p].push_back(c);
-    open_txns[p]++;
+    open_reads[p]++;
   endfunction
 
   // a write's lines reach the golden copy with its B response, unless the home failed them
   function automatic void commit_write(txn_t t);
-    for (int unsigned l = t.cmd.line; l < t.cmd.line + t.cmd.lines; l++) begin
-      for (int unsigned b = 0; b < BEATS; b++) begin
-        int key = l * BEATS + b;
-        if (!write_fails(l)) begin
-          gold_data[key]   = wr_data[key];
-          gold_poison[key] = wr_poison[key];
+    foreach (t.segs[i]) begin
+      seg_t s = t.segs[i];
+      if (!write_fails(s.line)) begin
+        for (int b = 0; b < BEATS; b++) begin
+          int key = s.line * BEATS + b;
+          bit owned = owner_poison.exists(key);
+          for (int l = 0; l < STRB_W; l++) begin
+            int unsigned addr = s.line * LINE_BYTES + b * STRB_W + l;
+            if (s.mask[b][l]) gold_byte[addr] = s.data[b][8*l+:8];
+            else if (owned) gold_byte[addr] = owner_byte[addr];
+          end
+          if (owned) gold_poison[key] = owner_poison[key] && s.mask[b] != '1;
+          else if (s.mask[b] != '0) gold_poison[key] = 0;
         end
-        wr_data.delete(key);
-        wr_poison.delete(key);
       end
-      write_busy.delete(l);
+      for (int b = 0; b < BEATS; b++) begin
+        owner_poison.delete(s.line * BEATS + b);
+        for (int l = 0; l < STRB_W; l++) owner_byte.delete(s.line * LINE_BYTES + b * STRB_W + l);
+      end
+      write_busy.delete(s.line);
     end
   endfunction
 
   function automatic void release_read(txn_t t);
-    for (int unsigned l = t.cmd.line; l < t.cmd.line + t.cmd.lines; l++) begin
+    foreach (t.segs[i]) begin
+      int unsigned l = t.segs[i].line;
       if (read_busy[l] == 1) read_busy.delete(l);
       else read_busy[l]--;
     end
@@ -389,17 +509,15 @@ module tb_io_bridge #(
           end else begin
             automatic txn_t t = b_expect[p][bid[p]].pop_front();
             check(bresp[p] == t.resp, $sformatf(
-                  "port %0d ID %0d line 0x%0x: BRESP %0d, expected %0d",
-                  p,
-                  bid[p],
-                  t.cmd.line,
-                  bresp[p],
-                  t.resp
-                  ));
-            if (t.cmd.legal) commit_write(t);
+                  "port %0d ID %0d addr 0x%0x len %0d size %0d burst %0d: BRESP %0d, expected %0d",
+                  p, bid[p], t.cmd.addr, t.cmd.len, t.cmd.size, t.cmd.burst, bresp[p], t.resp));
+            if (t.cmd.legal) begin
+              commit_write(t);
+              shapes_done[t.cmd.burst][t.cmd.size]++;
+            end
             if (t.resp == OKAY) writes_done++;
             else errors_done++;
-            open_txns[p]--;
+            open_writes[p]--;
           end
         end
 
@@ -408,33 +526,25 @@ module tb_io_bridge #(
             check(0, $sformatf("port %0d: R for ID %0d with no read open", p, rid[p]));
           end else begin
             automatic txn_t t = r_expect[p][rid[p]][0];
-            automatic bit   last = (t.beat == t.cmd.len);
-            check(rlast[p] == last, $sformatf(
-                  "port %0d ID %0d: RLAST %0d on beat %0d of %0d",
-                  p,
-                  rid[p],
-                  rlast[p],
-                  t.beat,
-                  t.cmd.len + 1
-                  ));
+            automatic bit last = (t.beat == t.cmd.len);
+            check(rlast[p] == last, $sformatf("port %0d ID %0d: RLAST %0d on beat %0d of %0d", p,
+                                              rid[p], rlast[p], t.beat, t.cmd.len + 1));
             if (t.cmd.legal) begin
-              automatic bit poison;
-              automatic
-              logic [DATA_W-1:0]
-              data = gold_read(
-                  t.cmd.line + t.beat / BEATS, t.beat % BEATS, poison
-              );
-              check(rdata[p] == data && rresp[p] == (poison ? SLVERR : OKAY), $sformatf(
-                    "port %0d ID %0d line 0x%0x beat %0d: data %h resp %0d, expected %h resp %0d",
-                    p,
-                    rid[p],
-                    t.cmd.line + t.beat / BEATS,
-                    t.beat % BEATS,
-                    rdata[p],
-                    rresp[p],
-                    data,
-                    poison ? SLVERR : OKAY
-                    ));
+              automatic int unsigned addr = beat_addr(t.cmd, t.beat);
+              automatic int unsigned key = (addr / LINE_BYTES) * BEATS + (addr % LINE_BYTES) / STRB_W;
+              automatic logic [STRB_W-1:0] lanes = beat_lanes(t.cmd, t.beat);
+              automatic bit poison = gold_poisoned(key);
+              check(rresp[p] == (poison ? SLVERR : OKAY), $sformatf(
+                    "port %0d ID %0d addr 0x%0x: RRESP %0d, poison %0d", p, rid[p], addr, rresp[p], poison));
+              for (int l = 0; l < STRB_W; l++) begin
+                if (lanes[l] && !poison) begin
+                  automatic int unsigned a = (addr / STRB_W) * STRB_W + l;
+                  check(rdata[p][8*l+:8] == gold_get(a), $sformatf(
+                        "port %0d ID %0d beat %0d of 0x%0x size %0d burst %0d: byte 0x%0x is %h, expected %h",
+                        p, rid[p], t.beat, t.cmd.addr, t.cmd.size, t.cmd.burst, a, rdata[p][8*l+:8],
+                        gold_get(a)));
+                end
+              end
             end else begin
               check(rresp[p] == SLVERR, $sformatf(
                     "port %0d ID %0d: RRESP %0d for a shape answered SLVERR", p, rid[p], rresp[p]));
@@ -444,14 +554,35 @@ module tb_io_bridge #(
               void'(r_expect[p][rid[p]].pop_front());
               if (t.cmd.legal) begin
                 release_read(t);
+                shapes_done[t.cmd.burst][t.cmd.size]++;
                 reads_done++;
               end else begin
                 errors_done++;
               end
-              open_txns[p]--;
+              open_reads[p]--;
             end
           end
         end
+      end
+    end
+  end
+
+  // outstanding bursts as the port sees them, AW or AR accepted and response not yet sent
+  int unsigned port_writes[NUM_IO_PORTS];
+  int unsigned port_reads[NUM_IO_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_IO_PORTS; p++) begin
+      if (!rst_n) begin
+        port_writes[p] = 0;
+        port_reads[p]  = 0;
+      end else begin
+        port_writes[p] += (awvalid[p] && awready[p]) - (bvalid[p] && bready[p]);
+        port_reads[p] += (arvalid[p] && arready[p]) - (rvalid[p] && rready[p] && rlast[p]);
+        check(port_writes[p] <= 4 && port_reads[p] <= 4, $sformatf(
+              "port %0d: %0d writes and %0d reads open", p, port_writes[p], port_reads[p]));
+        if (port_writes[p] > most_writes) most_writes = port_writes[p];
+        if (port_reads[p] > most_reads) most_reads = port_reads[p];
       end
     end
   end
@@ -469,27 +600,27 @@ module tb_io_bridge #(
         bready[p]  = 1'b0;
         rready[p]  = 1'b0;
       end else begin
-        if (generate_on && open_txns[p] < 24 && $urandom_range(99) < 30) begin
+        if (generate_on && open_writes[p] + open_reads[p] < 12 && $urandom_range(99) < 30) begin
           if ($urandom_range(1)) new_write(p);
           else new_read(p);
         end
 
         // a valid stays up until its handshake
         if (!awvalid[p] || aw_fire[p]) begin
-          awvalid[p] = aw_queue[p].size() > 0 && $urandom_range(99) < 70;
+          awvalid[p] = aw_queue[p].size() > 0 && $urandom_range(99) < valid_bias;
           if (aw_queue[p].size() > 0) begin
             awid[p]    = AXI_ID_W'(aw_queue[p][0].id);
             awaddr[p]  = ADDR_W'(aw_queue[p][0].addr);
             awlen[p]   = 8'(aw_queue[p][0].len);
             awsize[p]  = 3'(aw_queue[p][0].size);
             awburst[p] = 2'(aw_queue[p][0].burst);
-            awlock[p]  = 1'($urandom());
+            awlock[p]  = aw_queue[p][0].lock;
             awcache[p] = 4'($urandom());
             awprot[p]  = 3'($urandom());
           end
         end
         if (!wvalid[p] || w_fire[p]) begin
-          wvalid[p] = w_queue[p].size() > 0 && $urandom_range(99) < 80;
+          wvalid[p] = w_queue[p].size() > 0 && $urandom_range(99) < valid_bias;
           if (w_queue[p].size() > 0) begin
             wdata[p] = w_queue[p][0].data;
             wstrb[p] = w_queue[p][0].strb;
@@ -497,14 +628,14 @@ module tb_io_bridge #(
           end
         end
         if (!arvalid[p] || ar_fire[p]) begin
-          arvalid[p] = ar_queue[p].size() > 0 && $urandom_range(99) < 70;
+          arvalid[p] = ar_queue[p].size() > 0 && $urandom_range(99) < valid_bias;
           if (ar_queue[p].size() > 0) begin
             arid[p]    = AXI_ID_W'(ar_queue[p][0].id);
             araddr[p]  = ADDR_W'(ar_queue[p][0].addr);
             arlen[p]   = 8'(ar_queue[p][0].len);
             arsize[p]  = 3'(ar_queue[p][0].size);
             arburst[p] = 2'(ar_queue[p][0].burst);
-            arlock[p]  = 1'($urandom());
+            arlock[p]  = ar_queue[p][0].lock;
             arcache[p] = 4'($urandom());
             arprot[p]  = 3'($urandom());
           end
@@ -530,31 +661,37 @@ module tb_io_bridge #(
     int unsigned line;
     int unsigned id;
     int          delay;
+    int unsigned age;        // cycles since the allocation
     bit          ordered;
+    bit          owner;      // a dirty owner returns the line into the slot before the order
+    bit          owner_sent;
     bit          data_done;
     bit [3:0]    beats;
+    line_req_t   req;
   } trk_t;
 
   trk_t trk[NUM_TRK];
   logic [DATA_W-1:0] slot_data[NUM_TRK][BEATS];
   bit slot_poison[NUM_TRK][BEATS];
+  logic [DATA_W-1:0] owner_data[NUM_TRK][BEATS];
+  bit owner_beat_poison[NUM_TRK][BEATS];
   trk_req_t ingress_q[NUM_IO_PORTS][$];
+  line_req_t ingress_want[NUM_IO_PORTS][$];
   int unsigned port_trackers[NUM_IO_PORTS];
   int unsigned unordered[NUM_IO_PORTS][IDS];  // writes not yet ordered, per ID
   bit lbr_pipe[LB_RD_LAT];
   int unsigned lbr_pipe_trk[LB_RD_LAT];
   int unsigned lbr_pipe_beat[LB_RD_LAT];
-  int unsigned lb_beats_read[NUM_TRK];
-  int unsigned port_lines[NUM_IO_PORTS];  // requests sent and not yet answered by the home
+  int unsigned port_lines[NUM_IO_PORTS];
   int unsigned port_lines_max;
 
   function automatic void home_reset();
     for (int t = 0; t < NUM_TRK; t++) begin
-      trk[t].state     = TRK_FREE;
-      lb_beats_read[t] = 0;
+      trk[t].state = TRK_FREE;
     end
     for (int p = 0; p < NUM_IO_PORTS; p++) begin
       ingress_q[p].delete();
+      ingress_want[p].delete();
       port_trackers[p] = 0;
       port_lines[p]    = 0;
       for (int i = 0; i < IDS; i++) unordered[p][i] = 0;
@@ -570,59 +707,43 @@ module tb_io_bridge #(
           automatic trk_req_t r = io_if.req[p];
           automatic line_req_t want;
           automatic bit write = (r.op == TOP_IO_WRITE);
-          check(r.op == TOP_IO_WRITE || r.op == TOP_IO_READ, $sformatf(
-                "port %0d: request op %0d", p, r.op));
-          check(r.agent == AGENT_W'(FIRST_AGENT + p) && r.io_full && r.addr[OFFSET_W-1:0] == 0,
-                $sformatf(
-                "port %0d: request agent %0d full %0d addr 0x%0x", p, r.agent, r.io_full, r.addr));
+          check(r.op == TOP_IO_WRITE || r.op == TOP_IO_READ, $sformatf("port %0d: request op %0d", p, r.op));
+          check(r.agent == AGENT_W'(FIRST_AGENT + p) && r.addr[OFFSET_W-1:0] == 0, $sformatf(
+                "port %0d: request agent %0d addr 0x%0x", p, r.agent, r.addr));
           if (write ? wreq_expect[p].size() == 0 : rreq_expect[p].size() == 0) begin
-            check(0, $sformatf(
-                  "port %0d: unexpected %s request for line 0x%0x",
-                  p,
-                  write ? "write" : "read",
-                  line_of(
-                      r.addr
-                  )
-                  ));
+            check(0, $sformatf("port %0d: unexpected %s request for line 0x%0x", p,
+                               write ? "write" : "read", line_of(r.addr)));
+            want.line = line_of(r.addr);
+            want.id = r.txn_id;
+            want.full = r.io_full;
+            want.write = write;
+            want.repeat_line = 1;
           end else begin
             want = write ? wreq_expect[p].pop_front() : rreq_expect[p].pop_front();
-            check(line_of(r.addr) == want.line && r.txn_id == TXN_W'(want.id), $sformatf(
-                  "port %0d: %s request line 0x%0x ID %0d, expected line 0x%0x ID %0d",
-                  p,
-                  write ? "write" : "read",
-                  line_of(
-                      r.addr
-                  ),
-                  r.txn_id,
-                  want.line,
-                  want.id
-                  ));
+            check(line_of(r.addr) == want.line && r.txn_id == TXN_W'(want.id) && r.io_full == want.full,
+                  $sformatf("port %0d: %s request line 0x%0x ID %0d full %0d, expected line 0x%0x ID %0d full %0d",
+                            p, write ? "write" : "read", line_of(r.addr), r.txn_id, r.io_full, want.line,
+                            want.id, want.full));
           end
           if (write) begin
-            check(
-                unordered[p][r.txn_id] == 0, $sformatf(
-                "port %0d: write request of ID %0d before the previous one was ordered", p, r.txn_id
-                ));
+            check(unordered[p][r.txn_id] == 0, $sformatf(
+                  "port %0d: write request of ID %0d before the previous one was ordered", p, r.txn_id));
             unordered[p][r.txn_id]++;
           end
           ingress_q[p].push_back(r);
+          ingress_want[p].push_back(want);
           port_lines[p]++;
           if (port_lines[p] > port_lines_max) port_lines_max = port_lines[p];
-          check(port_lines[p] <= IO_PORT_TRK, $sformatf(
-                "port %0d: %0d line requests open", p, port_lines[p]));
+          check(port_lines[p] <= IO_PORT_TRK, $sformatf("port %0d: %0d line requests open", p, port_lines[p]));
         end
       end
 
       if (lbw_if.valid && lbw_if.ready) begin
         automatic int t = lbw_if.trk;
-        check(trk[t].state == TRK_WRITE && !trk[t].beats[lbw_if.beat] && !trk[t].data_done,
-              $sformatf(
-              "line buffer write to tracker %0d beat %0d in state %s beats %b",
-              t,
-              lbw_if.beat,
-              trk[t].state.name(),
-              trk[t].beats
-              ));
+        check(trk[t].state == TRK_WRITE && !trk[t].beats[lbw_if.beat] && !trk[t].data_done
+              && (trk[t].req.full || trk[t].ordered), $sformatf(
+              "line buffer write to tracker %0d beat %0d in state %s beats %b full %0d ordered %0d", t,
+              lbw_if.beat, trk[t].state.name(), trk[t].beats, trk[t].req.full, trk[t].ordered));
         slot_data[t][lbw_if.beat]   = lbw_if.data;
         slot_poison[t][lbw_if.beat] = lbw_if.poison;
         trk[t].beats[lbw_if.beat]   = 1'b1;
@@ -631,20 +752,12 @@ module tb_io_bridge #(
       for (int t = 0; t < NUM_TRK; t++) begin
         if (io_if.wdata_done[t]) begin
           check(trk[t].state == TRK_WRITE && trk[t].beats == 4'hF && !trk[t].data_done, $sformatf(
-                "wdata_done for tracker %0d in state %s beats %b",
-                t,
-                trk[t].state.name(),
-                trk[t].beats
-                ));
+                "wdata_done for tracker %0d in state %s beats %b", t, trk[t].state.name(), trk[t].beats));
           trk[t].data_done = 1'b1;
         end
         if (io_if.rdata_taken[t]) begin
-          check(trk[t].state == TRK_READ_READY && lb_beats_read[t] == BEATS, $sformatf(
-                "rdata_taken for tracker %0d in state %s after %0d beats",
-                t,
-                trk[t].state.name(),
-                lb_beats_read[t]
-                ));
+          check(trk[t].state == TRK_READ_READY, $sformatf(
+                "rdata_taken for tracker %0d in state %s", t, trk[t].state.name()));
           trk[t].state = TRK_CLOSING;
           trk[t].delay = $urandom_range(3);
           port_lines[trk[t].port]--;
@@ -658,16 +771,43 @@ module tb_io_bridge #(
       end
       lbr_pipe[0] = lbr_if.valid && lbr_if.ready;
       if (lbr_pipe[0]) begin
-        check(
-            trk[lbr_if.trk].state == TRK_READ_READY, $sformatf(
-            "line buffer read of tracker %0d in state %s", lbr_if.trk, trk[lbr_if.trk].state.name()
-            ));
-        lbr_pipe_trk[0]  = lbr_if.trk;
+        automatic int t = lbr_if.trk;
+        check(trk[t].state == TRK_READ_READY || (trk[t].state == TRK_WRITE && trk[t].owner && trk[t].ordered
+              && !trk[t].req.full), $sformatf("line buffer read of tracker %0d in state %s", t,
+                                                trk[t].state.name()));
+        lbr_pipe_trk[0]  = t;
         lbr_pipe_beat[0] = lbr_if.beat;
-        lb_beats_read[lbr_if.trk]++;
       end
     end
   end
+
+  // the home's memory write of a finished I/O write line
+  function automatic void home_write(int t);
+    seg_t s = trk[t].req.seg;
+    for (int b = 0; b < BEATS; b++) begin
+      automatic int key = trk[t].line * BEATS + b;
+      automatic logic [STRB_W-1:0] mask = dut.u_mask.mask_q[t][b];
+      check(mask == s.mask[b], $sformatf("tracker %0d line 0x%0x beat %0d: byte mask %h, expected %h", t,
+                                         trk[t].line, b, mask, s.mask[b]));
+      for (int l = 0; l < STRB_W; l++) begin
+        automatic logic [7:0] want = s.mask[b][l] ? s.data[b][8*l+:8] : owner_data[t][b][8*l+:8];
+        if (s.mask[b][l] || trk[t].owner) begin
+          check(slot_data[t][b][8*l+:8] == want, $sformatf(
+                "tracker %0d line 0x%0x beat %0d byte %0d: slot %h, expected %h (owner %0d)", t,
+                trk[t].line, b, l, slot_data[t][b][8*l+:8], want, trk[t].owner));
+        end
+      end
+      check(slot_poison[t][b] == (trk[t].owner && owner_beat_poison[t][b] && s.mask[b] != '1), $sformatf(
+            "tracker %0d beat %0d: slot poison %0d", t, b, slot_poison[t][b]));
+      if (!write_fails(trk[t].line)) begin
+        // a partial line without owner data is a masked write, so only the written bytes change
+        for (int l = 0; l < STRB_W; l++) begin
+          if (trk[t].owner || mask[l]) mem_byte[trk[t].line*LINE_BYTES+b*STRB_W+l] = slot_data[t][b][8*l+:8];
+        end
+        if (trk[t].owner || mask != '0) mem_poison[key] = slot_poison[t][b];
+      end
+    end
+  endfunction
 
   // home drive at the falling edge: allocation, engine events and line buffer answers
   always @(negedge clk) begin
@@ -675,6 +815,7 @@ module tb_io_bridge #(
     io_if.ordered     = '0;
     io_if.wr_resp     = '0;
     io_if.wr_err      = '0;
+    up_if.dat_valid   = '0;
     if (!rst_n) begin
       home_reset();
       io_if.req_ready   = '0;
@@ -686,26 +827,40 @@ module tb_io_bridge #(
       // ingress, in request order per port, with the port limit
       for (int p = 0; p < NUM_IO_PORTS; p++) begin
         io_if.req_ready[p] = $urandom_range(99) < 80;
-        if (ingress_q[p].size() > 0 && port_trackers[p] < IO_PORT_TRK && $urandom_range(
-                99
-            ) < 60) begin
+        if (ingress_q[p].size() > 0 && port_trackers[p] < IO_PORT_TRK && $urandom_range(99) < 60) begin
           automatic int free[$];
           for (int t = 0; t < NUM_TRK; t++) if (trk[t].state == TRK_FREE) free.push_back(t);
           if (free.size() > 0) begin
             // the lowest free tracker half of the time, so a tracker is soon reused by the other port
             automatic int t = $urandom_range(1) ? free[0] : free[$urandom_range(free.size()-1)];
             automatic trk_req_t r = ingress_q[p].pop_front();
+            trk[t].req = ingress_want[p].pop_front();
             trk[t].port = p;
             trk[t].line = line_of(r.addr);
             trk[t].id = r.txn_id;
             trk[t].ordered = 0;
+            trk[t].age = 0;
             trk[t].data_done = 0;
             trk[t].beats = '0;
+            trk[t].owner_sent = 0;
+            // A partial line may find a dirty owner, unless another line request of its burst has the
+            // line: this home model does not chain requests of one line.
+            trk[t].owner = (r.op == TOP_IO_WRITE) && !r.io_full && $urandom_range(2) == 0
+                           && !trk[t].req.repeat_line;
+            if (trk[t].owner) begin
+              for (int b = 0; b < BEATS; b++) begin
+                owner_data[t][b] = {$urandom(), $urandom(), $urandom(), $urandom()};
+                owner_beat_poison[t][b] = $urandom_range(4) == 0;
+                owner_poison[trk[t].line*BEATS+b] = owner_beat_poison[t][b];
+                for (int l = 0; l < STRB_W; l++)
+                  owner_byte[trk[t].line*LINE_BYTES+b*STRB_W+l] = owner_data[t][b][8*l+:8];
+              end
+              merged_lines++;
+            end
+            if (r.op == TOP_IO_WRITE && !r.io_full) partial_lines++;
             // now and then a slow one, as a line waiting on a far snoop, so later lines finish first
-            trk[t].delay = ($urandom_range(9) == 0) ? $urandom_range(150, 60) :
-                $urandom_range(30, 2);
+            trk[t].delay = ($urandom_range(9) == 0) ? $urandom_range(150, 60) : $urandom_range(30, 2);
             trk[t].state = (r.op == TOP_IO_WRITE) ? TRK_WRITE : TRK_READ_WAIT;
-            lb_beats_read[t] = 0;
             port_trackers[p]++;
             io_if.alloc_valid[p] = 1'b1;
             io_if.alloc_trk[p]   = TRK_W'(t);
@@ -716,44 +871,43 @@ module tb_io_bridge #(
       // engine
       for (int t = 0; t < NUM_TRK; t++) begin
         if (trk[t].delay > 0) trk[t].delay--;
+        trk[t].age++;
         case (trk[t].state)
           TRK_READ_WAIT: begin
             if (trk[t].delay == 0) begin
-              for (int b = 0; b < BEATS; b++)
-              slot_data[t][b] = mem_read(trk[t].line, b, slot_poison[t][b]);
+              for (int b = 0; b < BEATS; b++) begin
+                for (int l = 0; l < STRB_W; l++)
+                  slot_data[t][b][8*l+:8] = mem_get(trk[t].line * LINE_BYTES + b * STRB_W + l);
+                slot_poison[t][b] = mem_poisoned(trk[t].line * BEATS + b);
+              end
               trk[t].state = TRK_READ_READY;
             end
           end
           TRK_WRITE: begin
-            if (!trk[t].ordered && trk[t].delay < 10 && $urandom_range(3) == 0) begin
+            // The owner's SnpRespData lands in the slot, and the order follows a cycle later. Neither
+            // comes before the lookup, which is at least four cycles after the allocation.
+            if (trk[t].age >= 4 && trk[t].owner && !trk[t].owner_sent && !up_if.dat_valid[t%2] && trk[t].delay < 12
+                && $urandom_range(3) == 0) begin
+              for (int b = 0; b < BEATS; b++) begin
+                slot_data[t][b]   = owner_data[t][b];
+                slot_poison[t][b] = owner_beat_poison[t][b];
+              end
+              trk[t].owner_sent = 1;
+              up_if.dat_valid[t%2] = 1'b1;
+              up_if.dat_hdr[t%2] = '0;
+              up_if.dat_hdr[t%2].opcode = DATU_SNP_RESP_DATA;
+              up_if.dat_hdr[t%2].htid = TRK_W'(t);
+              up_if.dat_hdr[t%2].beat = BEAT_W'(BEATS - 1);
+              up_if.dat_hdr[t%2].dirty = 1'b1;
+            end else if (trk[t].age >= 4 && !trk[t].ordered && (!trk[t].owner || trk[t].owner_sent)
+                         && trk[t].delay < 10
+                         && $urandom_range(3) == 0) begin
               trk[t].ordered   = 1;
               io_if.ordered[t] = 1'b1;
               unordered[trk[t].port][trk[t].id]--;
             end
             if (trk[t].ordered && trk[t].data_done && trk[t].delay == 0) begin
-              for (int b = 0; b < BEATS; b++) begin
-                automatic int key = trk[t].line * BEATS + b;
-                check(wr_data.exists(key
-                      ) && slot_data[t][b] == wr_data[key] && slot_poison[t][b] == wr_poison[key],
-                      $sformatf(
-                      "tracker %0d line 0x%0x beat %0d: slot %h poison %0d, written %h poison %0d",
-                      t,
-                      trk[t].line,
-                      b,
-                      slot_data[t][b],
-                      slot_poison[t][b],
-                      wr_data.exists(
-                          key
-                      ) ? wr_data[key] : '0,
-                      wr_data.exists(
-                          key
-                      ) ? wr_poison[key] : 0
-                      ));
-                if (!write_fails(trk[t].line)) begin
-                  mem_data[key]   = slot_data[t][b];
-                  mem_poison[key] = slot_poison[t][b];
-                end
-              end
+              home_write(t);
               port_lines[trk[t].port]--;
               io_if.wr_resp[t] = 1'b1;
               io_if.wr_err[t]  = write_fails(trk[t].line);
@@ -798,15 +952,16 @@ module tb_io_bridge #(
         b_expect[p][i].delete();
         r_expect[p][i].delete();
       end
-      open_txns[p] = 0;
+      open_writes[p] = 0;
+      open_reads[p]  = 0;
     end
     // what the home wrote before the reset is what memory holds now
-    gold_data   = mem_data;
+    gold_byte   = mem_byte;
     gold_poison = mem_poison;
     write_busy.delete();
     read_busy.delete();
-    wr_data.delete();
-    wr_poison.delete();
+    owner_byte.delete();
+    owner_poison.delete();
   endfunction
 
   task automatic apply_reset(input int cycles);
@@ -823,7 +978,7 @@ module tb_io_bridge #(
 
   function automatic bit all_idle();
     for (int p = 0; p < NUM_IO_PORTS; p++) begin
-      if (open_txns[p] != 0) return 0;
+      if (open_writes[p] != 0 || open_reads[p] != 0) return 0;
     end
     for (int t = 0; t < NUM_TRK; t++) begin
       if (trk[t].state != TRK_FREE) return 0;
@@ -837,58 +992,75 @@ module tb_io_bridge #(
     init_done       = 1'b0;
     generate_on     = 1'b0;
     ready_bias      = 80;
+    valid_bias      = 70;
     checks          = 0;
     failures        = 0;
     writes_done     = 0;
     reads_done      = 0;
     errors_done     = 0;
+    partial_lines   = 0;
+    merged_lines    = 0;
+    most_writes     = 0;
+    most_reads      = 0;
     port_lines_max  = 0;
     io_if.alloc_trk = '0;
+    up_if.rsp_valid = 1'b0;
+    up_if.rsp       = '0;
+    up_if.rsp_cluster = '0;
+    up_if.dat_cluster = '0;
+    up_if.dat_hdr   = '0;
+    mask_if.trk     = '0;
+    mask_if.beat    = '0;
     master_reset();
     home_reset();
 
     generate_on = 1'b1;
     apply_reset(5);
 
-    // traffic with stretches of response backpressure, and resets in mid-traffic
-    for (int phase = 0; phase < 6; phase++) begin
-      ready_bias = (phase % 2) ? 30 : 85;
-      repeat (5000) @(negedge clk);
-      if (phase == 2 || phase == 4) apply_reset($urandom_range(4, 1));
+    // traffic with stretches of backpressure on every channel, and resets in mid-traffic
+    for (int phase = 0; phase < 8; phase++) begin
+      ready_bias = (phase % 2) ? 30 : 90;
+      valid_bias = (phase % 4 < 2) ? 95 : 40;
+      repeat (6000) @(negedge clk);
+      if (phase == 3 || phase == 6) apply_reset($urandom_range(4, 1));
     end
 
     // drain
     generate_on = 1'b0;
     ready_bias  = 100;
-    for (int n = 0; n < 20000 && !all_idle(); n++) @(negedge clk);
+    valid_bias  = 100;
+    for (int n = 0; n < 40000 && !all_idle(); n++) @(negedge clk);
     check(all_idle(), "traffic did not drain");
     for (int p = 0; p < NUM_IO_PORTS; p++) begin
       check(wreq_expect[p].size() == 0 && rreq_expect[p].size() == 0, $sformatf(
-            "port %0d: %0d write and %0d read line requests never came",
-            p,
-            wreq_expect[p].size(),
-            rreq_expect[p].size()
-            ));
+            "port %0d: %0d write and %0d read line requests never came", p, wreq_expect[p].size(),
+            rreq_expect[p].size()));
     end
     check(writes_done > 100 && reads_done > 100 && errors_done > 20, $sformatf(
-          "too little traffic: %0d writes, %0d reads, %0d error responses",
-          writes_done,
-          reads_done,
-          errors_done
-          ));
+          "too little traffic: %0d writes, %0d reads, %0d error responses", writes_done, reads_done,
+          errors_done));
+    check(partial_lines > 50 && merged_lines > 10, $sformatf(
+          "too few partial lines: %0d, merged with owner data %0d", partial_lines, merged_lines));
+    for (int b = 0; b < 3; b++) begin
+      for (int s = 0; s < 5; s++) begin
+        check(shapes_done[b][s] > 0, $sformatf("no burst of type %0d and size %0d served", b, s));
+      end
+    end
+    check(most_writes == 4 && most_reads == 4, $sformatf(
+          "a port had at most %0d writes and %0d reads open", most_writes, most_reads));
 
     sva_failures = dut.u_io_bridge_sva.failures;
     failures += sva_failures;
     check(port_lines_max == IO_PORT_TRK, $sformatf("a port never had %0d lines open", IO_PORT_TRK));
-    $display("%0d writes, %0d reads, %0d error responses, %0d lines open at most", writes_done,
-             reads_done, errors_done, port_lines_max);
+    $display("%0d writes, %0d reads, %0d error responses, %0d partial lines (%0d merged), %0d lines open at most",
+             writes_done, reads_done, errors_done, partial_lines, merged_lines, port_lines_max);
     if (failures == 0) $display("PASS: tb_io_bridge, %0d checks", checks);
     else $display("FAIL: tb_io_bridge, %0d of %0d checks failed", failures, checks);
     $finish;
   end
 
   initial begin
-    #20ms;
+    #50ms;
     $error("timeout");
     $display("FAIL: tb_io_bridge, timeout");
     $finish;
