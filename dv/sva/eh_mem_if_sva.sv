@@ -121,6 +121,40 @@ module eh_mem_if_sva
   else failed("a_w_stable");
 
   // ---------------------------------------------------------------------------
+  // WRITE STROBES
+  // ---------------------------------------------------------------------------
+  // W beats follow the accepted writes in order, and only a masked write may clear a strobe.
+  bit          masked_order[$];
+  int unsigned w_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      masked_order.delete();
+      w_beat = 0;
+    end else begin
+      if (req.wr_valid && req.wr_ready) begin
+        masked_order.push_back(req.wr_masked);
+      end
+      if (mem_wvalid && mem_wready) begin
+        a_w_has_write :
+        assert (masked_order.size() > 0)
+        else failed("a_w_has_write");
+        if (masked_order.size() > 0) begin
+          a_wstrb_full :
+          assert (masked_order[0] || mem_wstrb == '1)
+          else failed("a_wstrb_full");
+          if (w_beat == BEATS - 1) begin
+            void'(masked_order.pop_front());
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // BURSTS
   // ---------------------------------------------------------------------------
   a_ar_burst :

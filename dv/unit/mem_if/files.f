@@ -1,5 +1,6 @@
 rtl/common/eh_pkg.sv
 rtl/common/eh_memreq_if.sv
+rtl/common/eh_mask_if.sv
 rtl/common/eh_lb_wr_if.sv
 rtl/common/eh_lb_rd_if.sv
 rtl/common/eh_err_if.sv

@@ -57,6 +57,7 @@ module tb_mem_if;
     logic [DATA_W-1:0] data;
     bit                poison;
     bit                last;
+    logic [STRB_W-1:0] strb;
   } w_beat_t;
 
   logic clk;
@@ -73,6 +74,11 @@ module tb_mem_if;
   eh_lb_wr_if lbw ();
   eh_lb_rd_if lbr ();
   eh_err_if err ();
+  eh_mask_if mask ();
+
+  // byte masks of the slots, as the I/O bridge would hold them
+  logic [NUM_TRK-1:0][BEATS-1:0][STRB_W-1:0] slot_mask;
+  assign mask.strb = slot_mask[mask.trk][mask.beat];
 
   logic [MEM_ID_W-1:0] awid;
   logic [  ADDR_W-1:0] awaddr;
@@ -123,6 +129,7 @@ module tb_mem_if;
       .lbw        (lbw.writer),
       .lbr        (lbr.reader),
       .err        (err.mem),
+      .mask       (mask.reader),
       .mem_awid   (awid),
       .mem_awaddr (awaddr),
       .mem_awlen  (awlen),
@@ -168,6 +175,7 @@ module tb_mem_if;
   trk_state_e                    trk_state            [NUM_TRK];
   logic        [LINE_ADDR_W-1:0] trk_line             [NUM_TRK];
   bit                            trk_wr_poison        [NUM_TRK];
+  bit                            trk_wr_masked        [NUM_TRK];
   bit                            trk_aw_seen          [NUM_TRK];
   int unsigned                   trk_beats_written    [NUM_TRK];
   bit                            trk_read_poisoned    [NUM_TRK];
@@ -192,6 +200,7 @@ module tb_mem_if;
   int unsigned                   writes_done;
   int unsigned                   write_errors;
   int unsigned                   beats_checked;
+  int unsigned                   masked_beats;
   int unsigned                   slot_stalls;
   int unsigned                   most_reads_open;
   int unsigned                   interleaved_beats;
@@ -387,7 +396,7 @@ module tb_mem_if;
 
     if (wvalid && wready) begin
       w_beat_t beat;
-      if (wstrb != '1) fail("WSTRB not all ones");
+      beat.strb   = wstrb;
       beat.data   = wdata;
       beat.poison = wuser;
       beat.last   = wlast;
@@ -403,6 +412,11 @@ module tb_mem_if;
         fail($sformatf("W beat %0d of tracker %0d differs from its slot", index, trk));
       end
       if (beat.last != (index == BEATS - 1)) fail("WLAST misplaced");
+      if (beat.strb !== (trk_wr_masked[trk] ? slot_mask[trk][index] : '1)) begin
+        fail($sformatf("WSTRB %h on beat %0d of tracker %0d, masked %0d, mask %h", beat.strb, index, trk,
+                       trk_wr_masked[trk], slot_mask[trk][index]));
+      end
+      masked_beats += trk_wr_masked[trk];
       mem_writes[0].received.data[index]   = beat.data;
       mem_writes[0].received.poison[index] = beat.poison;
       mem_writes[0].beat++;
@@ -520,16 +534,22 @@ module tb_mem_if;
     trk_state[trk]     = TRK_WRITE;
     trk_line[trk]      = line;
     trk_wr_poison[trk] = ($urandom_range(9) == 0);
+    trk_wr_masked[trk] = ($urandom_range(2) == 0);
     trk_aw_seen[trk]   = 1'b0;
     for (int b = 0; b < BEATS; b++) begin
       slot_data[trk][b]   = {$urandom(), $urandom(), $urandom(), $urandom()};
       slot_poison[trk][b] = ($urandom_range(9) == 0);
+      case ($urandom_range(3))
+        0: slot_mask[trk][b] = '0;
+        1: slot_mask[trk][b] = '1;
+        default: slot_mask[trk][b] = STRB_W'($urandom());
+      endcase
     end
     req.wr_valid  <= 1'b1;
     req.wr_trk    <= TRK_W'(trk);
     req.wr_line   <= line;
     req.wr_poison <= trk_wr_poison[trk];
-    req.wr_masked <= 1'b0;
+    req.wr_masked <= trk_wr_masked[trk];
   endtask
 
   // a hang ends the run as a failure
@@ -614,12 +634,13 @@ module tb_mem_if;
     check_read_latency(30);
 
     $display(
-        "tb_mem_if: %0d reads (%0d poisoned), %0d writes (%0d error responses), %0d beats checked",
-        reads_done, reads_poisoned, writes_done, write_errors, beats_checked);
+        "tb_mem_if: %0d reads (%0d poisoned), %0d writes (%0d error responses), %0d beats checked, %0d masked",
+        reads_done, reads_poisoned, writes_done, write_errors, beats_checked, masked_beats);
     $display(
         "tb_mem_if: up to %0d reads open at the memory, %0d interleaved R beats, %0d slot read stalls",
         most_reads_open, interleaved_beats, slot_stalls);
     if (reads_done < 1000 || writes_done < 1000) fail("too little traffic");
+    if (masked_beats < 1000) fail("too few masked write beats");
     if (reads_poisoned < 50 || write_errors < 20) fail("too few poisoned reads or error responses");
     if (most_reads_open < 8 || interleaved_beats < 1000) fail("reads never overlapped");
     if (resets_done != 1) fail("the reset in mid-traffic did not run");
