@@ -49,6 +49,7 @@ module eh_io_rd
   typedef struct packed {
     logic                valid;
     logic                from_lb;
+    logic                reuse;    // the slot beat of the beat before, read once for both
     logic [AXI_ID_W-1:0] id;
     logic                last;
     logic                line_end;
@@ -172,17 +173,37 @@ module eh_io_rd
     end
   end
 
-  assign credit   = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH);
-  assign lb_valid = beat_pending && beat_legal && credit && use_valid && ready_q[use_slot];
-  assign lb_trk   = trk[use_slot];
-  assign lb_beat  = beat_idx;
-  assign err_beat = beat_pending && !beat_legal && credit;
-  assign beat_go  = (lb_valid && lb_grant) || err_beat;
+  // Narrow beats that stay in one slot beat take its data from the first one, so the shared line
+  // buffer port is read once per slot beat.
+  logic              last_valid_q;
+  logic [BEAT_W-1:0] last_idx_q;
+  logic              reuse;
+  logic              reuse_beat;
+
+  assign reuse      = last_valid_q && last_idx_q == beat_idx;
+  assign credit     = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH);
+  assign lb_valid   = beat_pending && beat_legal && !reuse && credit && use_valid && ready_q[use_slot];
+  assign lb_trk     = trk[use_slot];
+  assign lb_beat    = beat_idx;
+  assign err_beat   = beat_pending && !beat_legal && credit;
+  assign reuse_beat = beat_pending && beat_legal && reuse && credit;
+  assign beat_go    = (lb_valid && lb_grant) || err_beat || reuse_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_idx_q   <= '0;
+    end else if (beat_go) begin
+      last_valid_q <= beat_legal && !beat_end;
+      last_idx_q   <= beat_idx;
+    end
+  end
 
   always_comb begin
     tag_in          = '0;
     tag_in.valid    = beat_go;
-    tag_in.from_lb  = beat_legal;
+    tag_in.from_lb  = beat_legal && !reuse;
+    tag_in.reuse    = reuse_beat;
     tag_in.id       = beat_id;
     tag_in.last     = beat_last;
     tag_in.line_end = beat_legal && beat_end;
@@ -210,14 +231,37 @@ module eh_io_rd
   logic   rbuf_empty;
   logic   unused_rbuf_full;
 
-  assign tag_out          = tag_q[LB_RD_LAT-1];
-  assign rbuf_in.id       = tag_out.id;
+  logic [DATA_W-1:0] kept_data_q;
+  logic              kept_err_q;
+  logic              lb_err;
+
+  assign tag_out = tag_q[LB_RD_LAT-1];
   // A line buffer beat that does not come back in time is answered as poisoned rather than with stale data.
-  assign rbuf_in.err      = !tag_out.from_lb || !lb_rvalid || lb_rpoison;
-  assign rbuf_in.last     = tag_out.last;
-  assign rbuf_in.line_end = tag_out.line_end;
-  assign rbuf_in.trk      = tag_out.trk;
-  assign rbuf_in.data     = tag_out.from_lb ? lb_rdata : '0;
+  assign lb_err  = !lb_rvalid || lb_rpoison;
+
+  always_ff @(posedge clk) begin
+    if (tag_out.valid && tag_out.from_lb) begin
+      kept_data_q <= lb_rdata;
+      kept_err_q  <= lb_err;
+    end
+  end
+
+  always_comb begin
+    rbuf_in          = '0;
+    rbuf_in.id       = tag_out.id;
+    rbuf_in.last     = tag_out.last;
+    rbuf_in.line_end = tag_out.line_end;
+    rbuf_in.trk      = tag_out.trk;
+    if (tag_out.from_lb) begin
+      rbuf_in.err  = lb_err;
+      rbuf_in.data = lb_rdata;
+    end else if (tag_out.reuse) begin
+      rbuf_in.err  = kept_err_q;
+      rbuf_in.data = kept_data_q;
+    end else begin
+      rbuf_in.err = 1'b1;
+    end
+  end
 
   eh_fifo #(
       .WIDTH($bits(rbeat_t)),

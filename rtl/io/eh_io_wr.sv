@@ -278,9 +278,15 @@ module eh_io_wr
   logic [LB_RD_LAT-1:0] read_pipe_q;
   logic [STRB_W-1:0]    copy_mask;
   logic [DATA_W-1:0]    copy_data;
+  logic [DATA_W-1:0]    copy_bytes;
 
   assign copy_mask = stage_mask_q[copy_idx][copy_beat_q];
   assign copy_data = stage_data_q[copy_idx][copy_beat_q];
+  // Bytes the write did not strobe are sent as zero, so no stale staging byte reaches the slot's check bits.
+  for (genvar l = 0; l < STRB_W; l++) begin : g_bytes
+    assign copy_bytes[8*l+:8] = copy_mask[l] ? copy_data[8*l+:8] : 8'h00;
+  end
+
   assign copy_go   = use_valid && (full_q[use_slot] || ordered_q[use_slot]);
   assign merge     = !full_q[use_slot] && owner_q[use_slot] && copy_mask != '1;
 
@@ -321,7 +327,7 @@ module eh_io_wr
   assign beat_valid  = copy_go && (!merge || merged_q);
   assign beat_trk    = trk[use_slot];
   assign beat_idx    = copy_beat_q;
-  assign beat_data   = merge ? merged_data_q : copy_data;
+  assign beat_data   = merge ? merged_data_q : copy_bytes;
   assign beat_strb   = copy_mask;
   assign beat_poison = merge && merged_poison_q;
   assign beat_last   = copy_beat_q == LAST_BEAT;
