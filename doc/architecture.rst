@@ -43,8 +43,8 @@ Line buffer           ``eh_line_buffer``           data          One four-beat s
                                                                  SECDED and poison per beat
 Memory interface      ``eh_mem_if``                mem           AXI4 master, read queue, write queues, write
                                                                  data buffer, poison on RUSER and WUSER
-I/O bridge            ``eh_io_bridge``             io            AXI4 slave per port, line requests, per-ID
-                                                                 write order, R and B
+I/O bridge            ``eh_io_bridge``             io            AXI4 slave per port, burst split, write
+                                                                 staging and merge, per-ID write order, R and B
 Error manager         ``eh_err_mgr``               err           Error records and interrupt status
 Registers             ``eh_regs``                  regs          APB4 slave
 Far atomics           ``eh_atomic_unit``           not present   Add, swap, CAS, min and max on a slot beat
@@ -63,10 +63,11 @@ Interface           Between                                      Carries
 ``eh_f2_if``        filter, protocol engine                      Lookup result and the decision, same cycle
 ``eh_trk_ctl_if``   protocol engine, tracker table               Decided ways, parks, victims, closes, entries
 ``eh_snp_if``       protocol engine to snoop unit                Snoops with targets, pending answers
-``eh_upev_if``      router to engine and snoop unit              Accepted responses and data beat headers
+``eh_upev_if``      router to engine, snoop unit and bridge      Accepted responses and data beat headers
 ``eh_dnmsg_if``     engine and ingress to router                 Downstream descriptors, sent pulses
 ``eh_memreq_if``    protocol engine, memory interface            Reads, writes, completions
 ``eh_io_if``        bridge, ingress and engine                   Line requests, allocations, per-tracker events
+``eh_mask_if``      bridge to memory interface                   Byte mask of a slot beat, for WSTRB
 ``eh_lb_wr_if``     memory, router lanes, bridge to line buffer  Beat writes into slots
 ``eh_lb_rd_if``     router, memory, bridge to line buffer        Beat reads, data two cycles after the grant
 ``eh_err_if``       filter, line buffer, memory to error mgr     Error events
@@ -270,19 +271,37 @@ The read queue has one entry per tracker and never refuses. When it is empty the
 the AR register. R beats are registered, counted per ID and written into the slot of that tracker, with
 poison from RUSER or an error response. Writes go into an AW queue and a W queue of 8 each, in the same
 order. W beats are read from the slot into a 4-beat buffer, reading only while the buffer has room for the
-reads in flight.
+reads in flight. A masked write reads each beat's byte mask beside its slot read and sends it as WSTRB.
 
 I/O bridge
 ~~~~~~~~~~
 
-Each port has a write side and a read side with 4 command entries and 8 line entries each. A command is
-decoded into lines, and line requests enter one request register that takes reads and writes in turn while
-the port holds fewer than 8 lines. The ingress answers a port's requests in order, so a one-bit queue tells
-which side each tracker is for. A write line waits until every earlier write line of its ID has been
-ordered by the engine. R beats are read from the slot only while the R buffer has room for them, so the
-line buffer read never waits for RREADY. Both sides register the tracker allocation before it enters the
-line entry, and each read line entry registers its tracker's data-ready flag, so a read line starts a
-cycle after the engine reports its data.
+Each port has a write side and a read side, built on one shared address module, ``eh_io_cmd``. It keeps 4
+burst commands, splits the oldest one not yet split into line requests, holds a table of 8 line entries
+with their trackers, and walks the beats of the burst whose data moves next. The beat count of each line
+request comes from its address and AxSIZE by a shift, so a line request can leave every cycle. Line
+requests enter one request register that takes reads and writes in turn while the port holds fewer than 8
+lines. The ingress answers a port's requests in order, so a one-bit queue tells which side each tracker is
+for.
+
+The write side merges W beats byte by byte into one of two staging lines, each with its 64-bit byte mask.
+We request a line only once all its data is staged. A tracker therefore never waits on the AXI master, and
+the request already knows whether the line is whole.
+
+- A whole line goes into the slot as soon as its tracker is known.
+- A partial line waits for the engine's order pulse, which says that the lookup is done and every snoop
+  answered. The bridge watches the DAT up headers for the owner's last SnpRespData beat. If it came, each
+  partly written beat is read from the slot, merged and written back, else the beats are written as they
+  are.
+- Unstrobed bytes are written as zero, and the byte mask of every slot beat is kept per tracker in
+  ``eh_io_mask``, 2,048 flops that the memory write path reads for WSTRB.
+- A write line waits until every earlier write line of its ID has been ordered by the engine.
+
+The read side registers each line entry's data-ready flag, so a read line starts a cycle after the engine
+reports its data. R beats are read from the slot only while the R buffer has room for them, so the line
+buffer read never waits for RREADY. A narrow beat inside the slot beat of the beat before reuses that
+data, and the shared line buffer port is read once per slot beat. No lane shift is needed, because AXI
+carries each byte on the lane of its address, which is where the slot beat holds it.
 
 Errors and registers
 --------------------
@@ -309,7 +328,7 @@ Memory AW and W queues           8 each       AW handshakes, slot reads
 Memory write data buffer         4 beats      W handshakes
 I/O commands, per port and side  4            responses
 I/O lines, per port and side     8            R or B sent
-I/O W buffer, per port           2 beats      line buffer writes
+I/O write staging, per port      2 lines      slot writes
 I/O R buffer, per port           4 beats      R handshakes
 ===============================  ===========  ===================================
 
@@ -349,6 +368,4 @@ Not built yet
 - The far-atomics unit. Atomics are answered with an error.
 - ERR-way broadcast recovery, software clearing of ERR ways, the scrubber, agent timers, fencing, the sweep
   and re-admission.
-- I/O shapes other than whole-line INCR bursts, partial writes merged with snooped data, and masked memory
-  writes.
 - Error injection and event counters in the registers.

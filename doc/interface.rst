@@ -122,13 +122,13 @@ Port               Direction  Width    Meaning
 ``io_awlen``       in         M x 8    Beats less one
 ``io_awsize``      in         M x 3    Bytes per beat, log2
 ``io_awburst``     in         M x 2    Burst type
-``io_awlock``      in         M        Exclusive access, ignored
+``io_awlock``      in         M        Exclusive access, served as normal
 ``io_awcache``     in         M x 4    Ignored
 ``io_awprot``      in         M x 3    Ignored
 ``io_awvalid``     in         M
 ``io_awready``     out        M
 ``io_wdata``       in         M x 128
-``io_wstrb``       in         M x 16
+``io_wstrb``       in         M x 16   Ignored outside the beat's byte lanes
 ``io_wlast``       in         M        Ignored, the beat count follows from AWLEN
 ``io_wvalid``      in         M
 ``io_wready``      out        M
@@ -141,7 +141,7 @@ Port               Direction  Width    Meaning
 ``io_arlen``       in         M x 8
 ``io_arsize``      in         M x 3
 ``io_arburst``     in         M x 2
-``io_arlock``      in         M        Exclusive access, ignored
+``io_arlock``      in         M        Exclusive access, served as normal
 ``io_arcache``     in         M x 4    Ignored
 ``io_arprot``      in         M x 3    Ignored
 ``io_arvalid``     in         M
@@ -174,7 +174,7 @@ Port               Direction  Width  Meaning
 ``mem_awvalid``    out        1
 ``mem_awready``    in         1
 ``mem_wdata``      out        128
-``mem_wstrb``      out        16
+``mem_wstrb``      out        16     All ones but on masked writes
 ``mem_wlast``      out        1
 ``mem_wuser``      out        1      The beat is poisoned
 ``mem_wvalid``     out        1
@@ -581,6 +581,8 @@ Final state S {O}.
 
 I/O read, line I or S: the home reads memory and returns the line. The filter is unchanged.
 
+A line request writes a whole line when its burst strobed all 64 bytes, and part of a line otherwise.
+
 I/O write of a whole line:
 
 1. The home sends SnpInv to every holder. A dirty copy at a U owner is dropped, because the write replaces
@@ -593,14 +595,16 @@ Final state I.
 I/O write of part of a line, line U at O:
 
 1. The home sends SnpUnique to O.
-2. If O returns the line, the AXI bytes are merged over it and the whole line is written. If O answers
-   without data, only the written bytes go to memory (WSTRB from the byte mask).
+2. When O has answered, the written bytes are placed in the slot. If O returned the line, they are merged
+   over its data and the whole line is written to memory. If O answered without data, memory holds the
+   current line, and only the written bytes go to memory (WSTRB from the byte mask).
 
 Final state I.
 
-I/O write of part of a line, line I or S: SnpInv to every sharer, then a masked write. Final state I.
+I/O write of part of a line, line I or S: SnpInv to every sharer, then a masked write of the written bytes.
+Final state I.
 
-Not built yet. Partial-line writes are not served, see `I/O ports (AXI4 slave)`_.
+A merged beat keeps the owner's poison unless the write strobed all 16 of its bytes.
 
 Victims
 ~~~~~~~
@@ -680,8 +684,13 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
 - The next write line of an AXI ID is sent to the home only after the previous write line of that ID has
   been looked up and all its snoop answers have arrived. A cluster that caches the first line therefore
   never sees the second write first.
-- I/O reads and writes of one port are independent of each other, as AXI allows.
+- An I/O read and an I/O write of one line, from one port or from two, are served in allocation order like
+  any two requests of one line. Which of them is allocated first is free while neither has been answered,
+  so a read that overlaps a write without waiting for its B may return the old or the new bytes. A read
+  whose AR follows the B of a write returns the written bytes.
 - Two I/O writes, or an I/O write and a cluster request, to one line are served in allocation order.
+- The line requests of one WRAP burst may name one line twice, first and last. They are served in order,
+  like two requests of one line.
 - Memory reads and writes of one line never overlap, because a tracker holds its line until its write
   response and each tracker makes at most one read and one write.
 - Upstream messages of a tracker land only in its own state and slot, and a tracker closes only after
@@ -690,28 +699,44 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
 I/O ports (AXI4 slave)
 ----------------------
 
-Each port serves INCR, WRAP and FIXED bursts, narrow and unaligned transfers, and partial strobes. Bursts
-are split at line boundaries into line requests, and partial lines are merged with snooped data as in
-`I/O requests`_.
+Each port serves INCR, WRAP and FIXED bursts of every size from 1 to 16 bytes, at any address that the
+burst type allows, with any strobes. A burst is split into one line request for each run of consecutive
+beats in one line, and each line request is served as in `I/O requests`_.
 
-- Read data returns in order per ID. Order across IDs is free.
-- B responses return in order per ID. Order across IDs is free.
-- Exclusive accesses are served as normal accesses and answered OKAY, never EXOKAY.
+- Every byte travels on the lane of its address, as AXI4 defines. A narrow or unaligned read beat carries
+  its whole 16-byte slot beat, and the bytes outside the beat's lanes must be ignored.
+- Strobes outside a write beat's lanes are ignored. When beats of one burst write the same byte, as in a
+  FIXED burst, the later beat wins.
+- Read data returns in order per ID, and so do B responses. Each port answers its bursts in the order of
+  their addresses, and order across IDs is free.
+- Exclusive accesses (AxLOCK 1) are served as normal accesses and answered OKAY, never EXOKAY. AxCACHE and
+  AxPROT are ignored.
 - A poisoned read beat is answered SLVERR. A write answers SLVERR if any of its memory writes got an error
   response.
-- A port holds at most 8 trackers. Up to 4 read bursts and 4 write bursts are accepted before their
-  responses have been sent. ARREADY and AWREADY are low beyond that.
-- Write data is accepted only after its burst's AW, and for a line only once that line has a tracker.
+- A port holds at most 8 trackers. Up to 4 read bursts and 4 write bursts are open, each from its address
+  handshake to its last R beat or its B handshake. ARREADY and AWREADY are low beyond that.
+- Write data is accepted only after its burst's AW. The port keeps the data of two lines and requests a line
+  only when all its data is in, so WREADY is low while both are waiting for their trackers.
 - Writes of one ID are ordered as in `Requests that meet`_.
 - B for a burst is sent only after every line of it has its memory write response and all its snoop
   answers.
 
-Built now: INCR bursts with AxSIZE 4 (16 bytes), a line-aligned address and AxLEN + 1 a multiple of 4 (one
-to 64 lines). Any other shape is answered SLVERR without reaching the home. A write's data beats are taken
-and dropped and one B SLVERR is sent. A read returns AxLEN + 1 beats of zero data with SLVERR.
+A burst that breaks an AXI4 rule is answered SLVERR without reaching the home. Its data beats are taken and
+dropped and one B SLVERR is sent, or a read returns AxLEN + 1 beats of zero data with SLVERR and RLAST on
+the last beat. The rules checked are:
 
-Not built yet. WRAP, FIXED, narrow, unaligned and part-line bursts, and partial strobes. A beat of a served
-write with WSTRB not all ones is written to memory poisoned and the burst is answered SLVERR.
+==========================================  ============================================
+Rule break                                  Example
+==========================================  ============================================
+INCR that crosses a 4 KiB boundary          AxADDR 0x0FF0, AxSIZE 4, AxLEN 1
+WRAP with AxLEN other than 1, 3, 7 or 15    AxLEN 2
+WRAP address not aligned to AxSIZE          AxADDR 0x1002, AxSIZE 2
+FIXED longer than 16 beats                  AxLEN 16
+AxSIZE wider than the 16-byte data bus      AxSIZE 5
+Reserved burst type                         AxBURST 0b11
+==========================================  ============================================
+
+WLAST is not checked, because the beat count follows from AWLEN.
 
 
 Memory port (AXI4 master)
@@ -732,8 +757,9 @@ Memory port (AXI4 master)
 - A read and a write of the same line are never outstanding together.
 - A read that misses in the filter is issued from the lookup with no queue wait when no earlier read is
   waiting. ARVALID then rises in the fourth cycle after the REQ handshake.
-
-Not built yet. Masked writes for partial I/O writes. WSTRB is all ones.
+- WSTRB is all ones, except on the masked write of a partial I/O write that no owner returned data for.
+  Each beat's WSTRB then names the bytes the I/O write wrote, and may be zero. The memory must keep the
+  other bytes, and takes the beat's WUSER as its poison when any strobe is set.
 
 Errors
 ------
