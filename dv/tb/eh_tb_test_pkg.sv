@@ -38,6 +38,8 @@ package eh_tb_test_pkg;
         "wb_stale":       test_wb_stale();
         "lat_pair":       test_lat_pair();
         "scrub_rate":     test_scrub_rate();
+        "io_partial":     test_io_partial();
+        "io_bandwidth":   test_io_bandwidth();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1137,6 +1139,7 @@ package eh_tb_test_pkg;
     endtask
 
 `include "eh_tb_tests_scrub.sv"
+`include "eh_tb_tests_io.sv"
   endclass
 
   eh_tb_tests tests = new();
