@@ -30,9 +30,11 @@ Unit                  Module                       Directory     Job
 Request ingress       ``eh_req_ingress``           ingress       Agent queues, age order, tracker offers,
                                                                  retries, protocol credit grants, REQ credits
 Tracker table         ``eh_tracker_table``         tracker       32 entries, line CAM, same-line chains, busy
-                                                                 ways, parking, victim entries, re-issue
+                                                                 ways, parking, victim and reclaim entries,
+                                                                 re-issue
 Filter pipeline       ``eh_filter_pipe``           filter        Banked SECDED arrays, F0 to F3, PLRU, victim
-                                                                 choice, initialization
+                                                                 choice, initialization, walker (scrub, clear,
+                                                                 sweep), injection
 Protocol engine       ``eh_protocol_engine``       engine        F2 decision table, flow state per tracker,
                                                                  snoop, message and memory posts
 Snoop unit            ``eh_snoop_unit``            snoop         Per-cluster snoop queues and SNP credits,
@@ -43,8 +45,8 @@ Line buffer           ``eh_line_buffer``           data          One four-beat s
                                                                  SECDED and poison per beat
 Memory interface      ``eh_mem_if``                mem           AXI4 master, read queue, write queues, write
                                                                  data buffer, poison on RUSER and WUSER
-I/O bridge            ``eh_io_bridge``             io            AXI4 slave per port, line requests, per-ID
-                                                                 write order, R and B
+I/O bridge            ``eh_io_bridge``             io            AXI4 slave per port, burst split, write
+                                                                 staging and merge, per-ID write order, R and B
 Error manager         ``eh_err_mgr``               err           Error records and interrupt status
 Registers             ``eh_regs``                  regs          APB4 slave
 Far atomics           ``eh_atomic_unit``           not present   Add, swap, CAS, min and max on a slot beat
@@ -63,12 +65,15 @@ Interface           Between                                      Carries
 ``eh_f2_if``        filter, protocol engine                      Lookup result and the decision, same cycle
 ``eh_trk_ctl_if``   protocol engine, tracker table               Decided ways, parks, victims, closes, entries
 ``eh_snp_if``       protocol engine to snoop unit                Snoops with targets, pending answers
-``eh_upev_if``      router to engine and snoop unit              Accepted responses and data beat headers
+``eh_upev_if``      router to engine, snoop unit and bridge      Accepted responses and data beat headers
 ``eh_dnmsg_if``     engine and ingress to router                 Downstream descriptors, sent pulses
 ``eh_memreq_if``    protocol engine, memory interface            Reads, writes, completions
 ``eh_io_if``        bridge, ingress and engine                   Line requests, allocations, per-tracker events
+``eh_mask_if``      bridge to memory interface                   Byte mask of a slot beat, for WSTRB
 ``eh_lb_wr_if``     memory, router lanes, bridge to line buffer  Beat writes into slots
 ``eh_lb_rd_if``     router, memory, bridge to line buffer        Beat reads, data two cycles after the grant
+``eh_walk_trk_if``  filter walker, tracker table                 Busy ways of the walked set, reclaim opens,
+                                                                 clear-pass wakes, ERR parking
 ``eh_err_if``       filter, line buffer, memory to error mgr     Error events
 ``eh_csr_if``       error manager, registers                     Records, status, enables, clears
 ==================  ===========================================  ==============================================
@@ -147,7 +152,45 @@ Bank and set rules:
   bank, and an F0 read of that bank waits a cycle. Reads and writes of different banks go together.
 - The set interlock keeps a read of a set in F0 while an earlier read of the same set is in F1, F2 or F3.
   There is no forwarding, so back-to-back lookups of one set are four cycles apart.
-- The interlock is to cover scrub and sweep reads in both directions as well. Neither is built yet.
+- The interlock covers walk reads in both directions. A lookup of a set stays in F0 while a walk row of
+  that set is between its read and its write, and a walk read waits while a lookup of the set is in F1 to
+  F3 or another walk row of the set is in flight.
+
+Walker
+------
+
+``eh_filter_walk`` sits beside the lookup pipeline and shares the banks with it. It serves three kinds of
+rows: scrub rows on the scrub grid, and the rows of a clear pass or a sweep pass, which walk the sets in
+order. It has its own decoder and write encoders, so no lookup stage is lent to it.
+
+=====  ======================================================================================
+Stage  Work
+=====  ======================================================================================
+W0     Choice among the due scrub rows (one per bank) and the pass row, read enable
+W1     SRAM read. The set goes to the tracker table for its busy ways
+W2     Macro outputs and busy ways registered. Decode of 8 ways, corrections, ERR and clear
+       writes, presence clearing, reclaim choice, injection
+W3     Write of the changed ways and PLRU word, with new check bits. A reclaim opens here
+=====  ======================================================================================
+
+- A walk read goes only in a cycle in which F0 does not read its bank and F3 does not write it. F0's
+  choice arrives late in the cycle, so it only masks the walker's choice at the end, and every other
+  input of the choice is registered.
+- W1 cannot stall, so a read starts only when its row will find W2 free. W2 holds while a W3 write waits
+  for its bank. Rows without writes go two in three cycles, which is four rows in six cycles against a
+  shortest scrub period of 8.
+- A W3 write waits while F3 writes its bank, and a write with a reclaim also while a victim opens, because
+  the table enters one internal entry in the CAM a cycle. While a write waits, F0 reads nothing from its
+  bank, so it waits at most three cycles.
+- A walk read that has waited 16 cycles claims its bank in the same way. Without the claim, lookups of one
+  set every four cycles, or of one bank in every cycle, would starve it.
+- The grid counts a due row per bank every period into a small counter, so late rows do not move the
+  grid. SCRUB_ROW pulses when every bank has read one more row, and SCRUB_PASS when that count wraps.
+- A pass reads one set at a time and moves to the next set only when its row is done. A sweep row that
+  needs a second reclaim, a reclaim of a busy way, or a reclaim while no entry is reserved is read again.
+  After a refusal for want of an entry, the pass waits until the table reserves one again.
+- Injection is decided in F2 or W2, and the chosen word is flipped after the encoder in F3 or W3. The arm
+  is held as taken from then until the registers drop it, so one arm flips one word.
 
 Tracker table
 -------------
@@ -156,7 +199,7 @@ The table holds 32 entries. Each entry keeps the request record, open and waitin
 pointer, the way it holds busy, and parking state.
 
 - Agent requests hold at most 28 entries. The other 4 are kept for home-internal transactions. Victims may
-  use all four, and reclaims (not built yet) at most two.
+  use all four, and reclaims at most two.
 - The ingress is offered the lowest free entry and a victim gets the highest, so the two never meet.
 - At allocation the line is compared with every open entry that has no successor. A match makes the new
   entry that one's successor, and it waits. Closing an entry releases its successor into the re-issue
@@ -178,6 +221,15 @@ pointer, the way it holds busy, and parking state.
   never left unused while lookups wait for it.
 - Re-issues are chosen round-robin into an offer register, a cycle after the entry becomes ready. An
   offer that can enter F0 wins it over a new allocation, and an offer that cannot is held until F0 takes it.
+- A relook pulse from the engine queues a tracker for a second lookup after its broadcast, as a released
+  waiter is queued.
+- A lookup parked on an all-ERR set waits for a busy way of its set like any way park, and never for an
+  internal entry. Every such lookup is also re-issued when a clear pass ends.
+- While a sweep runs, the table keeps one internal entry reserved for the next reclaim. It is taken as a
+  victim's entry is, in a cycle without a victim, and counts as internal from then on. The walker opens it
+  in the W3 write of the reclaimed set, which puts the reclaim in the CAM ahead of the undecided head of its
+  line, as for a victim. Open reclaims and the reservation are at most two. The reservation is dropped when
+  the sweep ends.
 
 Request ingress
 ---------------
@@ -270,24 +322,43 @@ The read queue has one entry per tracker and never refuses. When it is empty the
 the AR register. R beats are registered, counted per ID and written into the slot of that tracker, with
 poison from RUSER or an error response. Writes go into an AW queue and a W queue of 8 each, in the same
 order. W beats are read from the slot into a 4-beat buffer, reading only while the buffer has room for the
-reads in flight.
+reads in flight. A masked write reads each beat's byte mask beside its slot read and sends it as WSTRB.
 
 I/O bridge
 ~~~~~~~~~~
 
-Each port has a write side and a read side with 4 command entries and 8 line entries each. A command is
-decoded into lines, and line requests enter one request register that takes reads and writes in turn while
-the port holds fewer than 8 lines. The ingress answers a port's requests in order, so a one-bit queue tells
-which side each tracker is for. A write line waits until every earlier write line of its ID has been
-ordered by the engine. R beats are read from the slot only while the R buffer has room for them, so the
-line buffer read never waits for RREADY. Both sides register the tracker allocation before it enters the
-line entry, and each read line entry registers its tracker's data-ready flag, so a read line starts a
-cycle after the engine reports its data.
+Each port has a write side and a read side, built on one shared address module, ``eh_io_cmd``. It keeps 4
+burst commands, splits the oldest one not yet split into line requests, holds a table of 8 line entries
+with their trackers, and walks the beats of the burst whose data moves next. The beat count of each line
+request comes from its address and AxSIZE by a shift, so a line request can leave every cycle. Line
+requests enter one request register that takes reads and writes in turn while the port holds fewer than 8
+lines. The ingress answers a port's requests in order, so a one-bit queue tells which side each tracker is
+for.
+
+The write side merges W beats byte by byte into one of two staging lines, each with its 64-bit byte mask.
+We request a line only once all its data is staged. A tracker therefore never waits on the AXI master, and
+the request already knows whether the line is whole.
+
+- A whole line goes into the slot as soon as its tracker is known.
+- A partial line waits for the engine's order pulse, which says that the lookup is done and every snoop
+  answered. The bridge watches the DAT up headers for the owner's last SnpRespData beat. If it came, each
+  partly written beat is read from the slot, merged and written back, else the beats are written as they
+  are.
+- Unstrobed bytes are written as zero, and the byte mask of every slot beat is kept per tracker in
+  ``eh_io_mask``, 2,048 flops that the memory write path reads for WSTRB.
+- A write line waits until every earlier write line of its ID has been ordered by the engine.
+
+The read side registers each line entry's data-ready flag, so a read line starts a cycle after the engine
+reports its data. R beats are read from the slot only while the R buffer has room for them, so the line
+buffer read never waits for RREADY. A narrow beat inside the slot beat of the beat before reuses that
+data, and the shared line buffer port is read once per slot beat. No lane shift is needed, because AXI
+carries each byte on the lane of its address, which is where the slot beat holds it.
 
 Errors and registers
 --------------------
 
-The filter reports correctable and uncorrectable way errors and PLRU parity errors. The line buffer
+The filter reports correctable and uncorrectable way errors and PLRU parity errors, those of lookups and
+those of walk rows apart. The line buffer
 reports uncorrectable errors and the memory interface poisoned beats. The error manager keeps one record
 per kind and the interrupt status. The register block is an APB4 slave without wait states.
 
@@ -309,7 +380,7 @@ Memory AW and W queues           8 each       AW handshakes, slot reads
 Memory write data buffer         4 beats      W handshakes
 I/O commands, per port and side  4            responses
 I/O lines, per port and side     8            R or B sent
-I/O W buffer, per port           2 beats      line buffer writes
+I/O write staging, per port      2 lines      slot writes
 I/O R buffer, per port           4 beats      R handshakes
 ===============================  ===========  ===================================
 
@@ -347,8 +418,4 @@ Not built yet
 -------------
 
 - The far-atomics unit. Atomics are answered with an error.
-- ERR-way broadcast recovery, software clearing of ERR ways, the scrubber, agent timers, fencing, the sweep
-  and re-admission.
-- I/O shapes other than whole-line INCR bursts, partial writes merged with snooped data, and masked memory
-  writes.
 - Error injection and event counters in the registers.

@@ -122,13 +122,13 @@ Port               Direction  Width    Meaning
 ``io_awlen``       in         M x 8    Beats less one
 ``io_awsize``      in         M x 3    Bytes per beat, log2
 ``io_awburst``     in         M x 2    Burst type
-``io_awlock``      in         M        Exclusive access, ignored
+``io_awlock``      in         M        Exclusive access, served as normal
 ``io_awcache``     in         M x 4    Ignored
 ``io_awprot``      in         M x 3    Ignored
 ``io_awvalid``     in         M
 ``io_awready``     out        M
 ``io_wdata``       in         M x 128
-``io_wstrb``       in         M x 16
+``io_wstrb``       in         M x 16   Ignored outside the beat's byte lanes
 ``io_wlast``       in         M        Ignored, the beat count follows from AWLEN
 ``io_wvalid``      in         M
 ``io_wready``      out        M
@@ -141,7 +141,7 @@ Port               Direction  Width    Meaning
 ``io_arlen``       in         M x 8
 ``io_arsize``      in         M x 3
 ``io_arburst``     in         M x 2
-``io_arlock``      in         M        Exclusive access, ignored
+``io_arlock``      in         M        Exclusive access, served as normal
 ``io_arcache``     in         M x 4    Ignored
 ``io_arprot``      in         M x 3    Ignored
 ``io_arvalid``     in         M
@@ -174,7 +174,7 @@ Port               Direction  Width  Meaning
 ``mem_awvalid``    out        1
 ``mem_awready``    in         1
 ``mem_wdata``      out        128
-``mem_wstrb``      out        16
+``mem_wstrb``      out        16     All ones but on masked writes
 ``mem_wlast``      out        1
 ``mem_wuser``      out        1      The beat is poisoned
 ``mem_wvalid``     out        1
@@ -579,6 +579,8 @@ Final state S {O}.
 
 I/O read, line I or S: the home reads memory and returns the line. The filter is unchanged.
 
+A line request writes a whole line when its burst strobed all 64 bytes, and part of a line otherwise.
+
 I/O write of a whole line:
 
 1. The home sends SnpInv to every holder. A dirty copy at a U owner is dropped, because the write replaces
@@ -591,14 +593,16 @@ Final state I.
 I/O write of part of a line, line U at O:
 
 1. The home sends SnpUnique to O.
-2. If O returns the line, the AXI bytes are merged over it and the whole line is written. If O answers
-   without data, only the written bytes go to memory (WSTRB from the byte mask).
+2. When O has answered, the written bytes are placed in the slot. If O returned the line, they are merged
+   over its data and the whole line is written to memory. If O answered without data, memory holds the
+   current line, and only the written bytes go to memory (WSTRB from the byte mask).
 
 Final state I.
 
-I/O write of part of a line, line I or S: SnpInv to every sharer, then a masked write. Final state I.
+I/O write of part of a line, line I or S: SnpInv to every sharer, then a masked write of the written bytes.
+Final state I.
 
-Not built yet. Partial-line writes are not served, see `I/O ports (AXI4 slave)`_.
+A merged beat keeps the owner's poison unless the write strobed all 16 of its bytes.
 
 Victims
 ~~~~~~~
@@ -645,7 +649,10 @@ taken in age order, the age of a request counting from the cycle it reached the 
 - Each RetryAck is answered by exactly one PCrdGrant. The grant follows its RetryAck on the same ordered
   path, at the earliest in the next cycle.
 
-Not built yet. Reservations of a fenced cluster are to be released when it is fenced.
+When a cluster is fenced, its reservations and its place in the owed order are released, and the trackers
+go to the next owed agents. An unused reservation, and a PCrdGrant that cannot leave because the cluster's
+RetryAck and PCrdGrant path stays full, run the agent timer of that cluster (see `Agent timeout and
+fencing`_). A cluster that stops after a grant is therefore fenced rather than holding a tracker for good.
 
 Requests that meet
 ------------------
@@ -678,8 +685,13 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
 - The next write line of an AXI ID is sent to the home only after the previous write line of that ID has
   been looked up and all its snoop answers have arrived. A cluster that caches the first line therefore
   never sees the second write first.
-- I/O reads and writes of one port are independent of each other, as AXI allows.
+- An I/O read and an I/O write of one line, from one port or from two, are served in allocation order like
+  any two requests of one line. Which of them is allocated first is free while neither has been answered,
+  so a read that overlaps a write without waiting for its B may return the old or the new bytes. A read
+  whose AR follows the B of a write returns the written bytes.
 - Two I/O writes, or an I/O write and a cluster request, to one line are served in allocation order.
+- The line requests of one WRAP burst may name one line twice, first and last. They are served in order,
+  like two requests of one line.
 - Memory reads and writes of one line never overlap, because a tracker holds its line until its write
   response and each tracker makes at most one read and one write.
 - Upstream messages of a tracker land only in its own state and slot, and a tracker closes only after
@@ -688,28 +700,44 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
 I/O ports (AXI4 slave)
 ----------------------
 
-Each port serves INCR, WRAP and FIXED bursts, narrow and unaligned transfers, and partial strobes. Bursts
-are split at line boundaries into line requests, and partial lines are merged with snooped data as in
-`I/O requests`_.
+Each port serves INCR, WRAP and FIXED bursts of every size from 1 to 16 bytes, at any address that the
+burst type allows, with any strobes. A burst is split into one line request for each run of consecutive
+beats in one line, and each line request is served as in `I/O requests`_.
 
-- Read data returns in order per ID. Order across IDs is free.
-- B responses return in order per ID. Order across IDs is free.
-- Exclusive accesses are served as normal accesses and answered OKAY, never EXOKAY.
+- Every byte travels on the lane of its address, as AXI4 defines. A narrow or unaligned read beat carries
+  its whole 16-byte slot beat, and the bytes outside the beat's lanes must be ignored.
+- Strobes outside a write beat's lanes are ignored. When beats of one burst write the same byte, as in a
+  FIXED burst, the later beat wins.
+- Read data returns in order per ID, and so do B responses. Each port answers its bursts in the order of
+  their addresses, and order across IDs is free.
+- Exclusive accesses (AxLOCK 1) are served as normal accesses and answered OKAY, never EXOKAY. AxCACHE and
+  AxPROT are ignored.
 - A poisoned read beat is answered SLVERR. A write answers SLVERR if any of its memory writes got an error
   response.
-- A port holds at most 8 trackers. Up to 4 read bursts and 4 write bursts are accepted before their
-  responses have been sent. ARREADY and AWREADY are low beyond that.
-- Write data is accepted only after its burst's AW, and for a line only once that line has a tracker.
+- A port holds at most 8 trackers. Up to 4 read bursts and 4 write bursts are open, each from its address
+  handshake to its last R beat or its B handshake. ARREADY and AWREADY are low beyond that.
+- Write data is accepted only after its burst's AW. The port keeps the data of two lines and requests a line
+  only when all its data is in, so WREADY is low while both are waiting for their trackers.
 - Writes of one ID are ordered as in `Requests that meet`_.
 - B for a burst is sent only after every line of it has its memory write response and all its snoop
   answers.
 
-Built now: INCR bursts with AxSIZE 4 (16 bytes), a line-aligned address and AxLEN + 1 a multiple of 4 (one
-to 64 lines). Any other shape is answered SLVERR without reaching the home. A write's data beats are taken
-and dropped and one B SLVERR is sent. A read returns AxLEN + 1 beats of zero data with SLVERR.
+A burst that breaks an AXI4 rule is answered SLVERR without reaching the home. Its data beats are taken and
+dropped and one B SLVERR is sent, or a read returns AxLEN + 1 beats of zero data with SLVERR and RLAST on
+the last beat. The rules checked are:
 
-Not built yet. WRAP, FIXED, narrow, unaligned and part-line bursts, and partial strobes. A beat of a served
-write with WSTRB not all ones is written to memory poisoned and the burst is answered SLVERR.
+==========================================  ============================================
+Rule break                                  Example
+==========================================  ============================================
+INCR that crosses a 4 KiB boundary          AxADDR 0x0FF0, AxSIZE 4, AxLEN 1
+WRAP with AxLEN other than 1, 3, 7 or 15    AxLEN 2
+WRAP address not aligned to AxSIZE          AxADDR 0x1002, AxSIZE 2
+FIXED longer than 16 beats                  AxLEN 16
+AxSIZE wider than the 16-byte data bus      AxSIZE 5
+Reserved burst type                         AxBURST 0b11
+==========================================  ============================================
+
+WLAST is not checked, because the beat count follows from AWLEN.
 
 
 Memory port (AXI4 master)
@@ -730,8 +758,9 @@ Memory port (AXI4 master)
 - A read and a write of the same line are never outstanding together.
 - A read that misses in the filter is issued from the lookup with no queue wait when no earlier read is
   waiting. ARVALID then rises in the fourth cycle after the REQ handshake.
-
-Not built yet. Masked writes for partial I/O writes. WSTRB is all ones.
+- WSTRB is all ones, except on the masked write of a partial I/O write that no owner returned data for.
+  Each beat's WSTRB then names the bytes the I/O write wrote, and may be zero. The memory must keep the
+  other bytes, and takes the beat's WUSER as its poison when any strobe is set.
 
 Errors
 ------
@@ -757,70 +786,149 @@ A read-type request, an Atomic or an I/O request whose line misses the valid way
 ERR way is served in two passes.
 
 1. The first lookup only decides a broadcast and writes nothing. The home sends SnpUnique to every
-   unfenced cluster other than R. For CleanUnique and Atomic, R is included.
-2. Dirty data returned is written to memory and serves the request.
-3. When every answer is in, the tracker is looked up again. If an answer (SnpResp, SnpRespData or InvAck)
-   said held 1, the line was one of the lost ones. One ERR way then becomes the line's entry, or returns to
-   I for a request that does not allocate. Otherwise the line allocates as a normal miss.
+   unfenced cluster other than R. For CleanUnique and Atomic, R is included. An I/O write of a whole line
+   sends SnpInv instead, because the write replaces whatever a cluster held.
+2. Dirty data returned is written to memory and kept in the slot, where it serves the request. For an
+   I/O write it is merged under the written bytes and reaches memory with them.
+3. When every answer is in and that write has its response, the tracker is looked up again. If an answer
+   (SnpResp, SnpRespData or InvAck) said held 1, the line was one of the lost ones. One ERR way then
+   becomes the line's entry, or returns to I for a request that does not allocate. Otherwise the line
+   allocates as a normal miss.
 
 Rules for the corner cases:
 
-- Only a snoop answer counts as held. A CleanUnique in such a set is answered with CompData as a
-  ReadUnique, because R may have lost its copy while its request was on the way, and the ERR way may stand
-  for another line.
-- A miss whose only ways not busy are ERR, and whose broadcast found no holder, waits and raises
-  IRQ_STATUS.UE. It goes on once software has cleared the ERR ways or a way of the set frees.
+- Only a whole snoop answer counts as held. Part of a SnpRespData from a cluster fenced in mid-message
+  does not. A CleanUnique in such a set is answered with CompData as a ReadUnique, because R may have lost
+  its copy while its request was on the way, and the ERR way may stand for another line.
+- The last ERR way of a set is never taken. While it stands, every miss in the set broadcasts, so a line
+  whose entry was lost is still found however many of the set's ERR ways have become entries. A held
+  answer in a set with one ERR way allocates as a normal miss.
+- A miss that finds no I way and no victim takes an ERR way when the set has two or more.
+- A miss whose only way not busy is the last ERR way of its set, and whose broadcast found no holder,
+  waits and raises IRQ_STATUS.UE, with ERR_WAY_STATUS.PARKED set. Every other way of the set is then held
+  by a decided tracker, so the miss goes on when one of them closes, or when software clears the ERR ways.
 - A WriteBack that misses in a set with an ERR way writes data that is still valid, and releases no ERR
   way.
-- Software clears the ERR ways after a flush of every cluster's cache, through a register in the range
-  kept for it.
+- Software clears the ERR ways after a flush of every cluster's cache, by writing ERR_WAY_CLEAR.START.
+  A clear pass then reads every set in order, inside the set interlock, and writes each ERR way as I.
+  ERR_WAY_STATUS.BUSY reads 1 from the write until the pass ends. A START written during a pass starts
+  another pass after it.
+- ERR_WAY_STATUS.PARKED reads 1 while a lookup waits on a set whose ways not busy are all ERR. Such a
+  lookup is looked up again when a tracker of its set closes or when a clear pass ends.
 
-Not built yet. A miss in a set with an ERR way is served as a normal miss, without the broadcast.
+Software clears the ERR ways with this sequence:
+
+1. Flush every cluster's cache. Each cluster writes back or evicts every line it holds and waits for the
+   home's answers.
+2. Write ERR_WAY_CLEAR.START and wait until ERR_WAY_STATUS.BUSY reads 0.
+3. If the FILT_UE count changed after the flush began, repeat from step 1, because the new ERR way may
+   stand for a line that the flush did not cover.
+
+The sequence always completes. No lookup waits for the clear itself, only for trackers of its set that
+are already decided, so no tracker is held for good, and the flush's WriteBack, Evict and CleanUnique
+requests always find one. This settles the open issue of the model check, where lookups parked on a set
+of ERR ways kept their trackers until the clear and could hold up the flush.
 
 Agent timeout and fencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every wait of a tracker on a cluster runs a timer, by default 1,024 cycles and set by a register. When a
-timer expires, that cluster is fenced and IRQ_STATUS.FENCE is set. Timers are kept so that a hung cluster
-never gets a healthy one fenced:
+Every wait of a tracker on a cluster runs a timer, by default 1,024 cycles and set by the TIMEOUT register.
+When a timer expires, that cluster is fenced and IRQ_STATUS.FENCE is set. Timers are kept so that a hung
+cluster never gets a healthy one fenced:
 
 - Each cluster's snoop answer has its own timer, started when the snoop is sent on that cluster's link.
+- A snoop, RSP down or DAT down message that waits for a credit of its cluster is timed from the cycle it
+  reaches the head of that cluster's queue, and again after each flit of it that goes out.
 - R's CompAck timer starts only when the home has sent R the CompData or Comp and the last relayed InvAck.
   A hung sharer or a hung owner of a forward therefore runs out first.
 - The WriteData of a WriteBack and the operand of an Atomic are timed from the DBIDResp.
-- A downstream message that waits for a credit of its cluster is timed from the cycle it is ready.
+- An unused reservation and a blocked PCrdGrant are timed as in `Retries and protocol credits`_. Using a
+  reservation starts the timer again.
+
+The timers count a shared tick that comes every quarter of the limit, rounded up, so a timer expires after
+at least the limit and at most 1.25 times the limit plus 16 cycles. The cluster is fenced in the cycle
+after the expiry. At most one cluster is fenced per cycle, and others wait a cycle each. A timeout of a
+cluster that is already fenced is ignored.
+
+The FENCE record holds the cluster, the cause and the line of the overdue wait:
+
+=====  ===========================================================  ======================================
+Cause  Expired wait                                                 Line
+=====  ===========================================================  ======================================
+0      A snoop answer                                               The snooping tracker's line
+1      CompAck, WriteData or an atomic operand, or a reservation    The tracker's line, 0 for a reservation
+2      A snoop or downstream message waiting for a link credit      The tracker's line
+3      FENCE_FORCE                                                  0
+=====  ===========================================================  ======================================
+
+The CompAck, WriteData and operand timers share a tick of a quarter of the limit, rounded up. Each runs
+out between limit + 1 and 1.25 x limit + 7 cycles after its wait starts. Timers that run out on the same
+tick are reported one a cycle.
 
 When cluster F is fenced:
 
 - Its links are isolated. Upstream flits from F are dropped, nothing is sent to F, no credit is returned
-  to F, and F's reservations and owed place are released.
+  to F, and F's reservations and owed place are released. Flits of F still buffered in the home are
+  discarded. A snoop, RSP down or DAT down flit chosen in the cycle before the fence still leaves in the
+  first fenced cycle, and nothing follows it. Credit pulses from F are ignored until it is re-admitted.
+- Downstream messages for F are discarded as they are issued, and those queued for F are discarded within
+  a few cycles, so no tracker waits on F's link.
 - Every snoop pending at F is answered on its behalf at once, with InvAck relayed to the requester where
-  one is due, and SnpResp held 0 at the home.
+  one is due, and SnpResp held 0 at the home. A new snoop that names F is taken without sending to F and
+  answered the same way. A tracker gets at most one such answer per cycle, so one that waits on k fenced
+  clusters has its last answer at most k cycles after the last of those fences.
 - A forward to F, or a snoop to F as the U owner, completes with poisoned data to the requester (beats not
-  received are poisoned) and a poisoned memory write, and the line is logged.
+  received are poisoned) and a poisoned memory write, and the line is logged. A forward whose line is
+  already all in the slot is served as it is. For ReadShared that line is also written to memory, because
+  the SnpResp that would have said whether it was dirty never comes.
 - Trackers of F's own requests close without their remaining messages. A WriteBack whose data did not come
   writes poison if the lookup found F the U owner, or missed in a set with an ERR way, and writes nothing
-  otherwise.
+  otherwise. A request of F looked up after the fence gets no answer, and only writes poison where the
+  WriteBack rule or a lost line asks for it.
 - From then on the lookup ignores F's presence bits. A line F held in U is treated as lost. Its next access
-  gets poisoned data, writes poison to memory and is logged.
+  gets poisoned data, writes poison to memory and is logged. An I/O read of a lost line writes the poison
+  first and then reads the line, so AXI R returns SLVERR. A whole-line I/O write of a lost line is written
+  as it is, because it replaces the line.
 - Every ERR way counts as possibly a dirty line of F. Until software clears the ERR ways, a miss in such a
-  set whose broadcast finds no live holder returns poisoned data, writes poison and is logged.
+  set whose broadcast finds no live holder returns poisoned data, writes poison and is logged. This holds
+  after F is re-admitted too, and ends with the first ERR-way clear started while no cluster is fenced.
+  A whole-line I/O write is again written as it is.
 - F's pending snoops are answered at once and its open trackers all close within 2,000 cycles of the
   timeout.
 
-Not built yet. There is no timer, fencing or isolation. A hung cluster holds the trackers that wait on it.
+Not built yet. The CompAck, WriteData and operand timers, and the engine's part of the fence: relayed
+InvAcks for answers given on F's behalf, poisoned completions and writes, closes of F's trackers and the
+lookup rules. Fence records and IRQ_STATUS.FENCE wait for the error manager.
 
 Sweep and re-admission
 ~~~~~~~~~~~~~~~~~~~~~~
 
-After fencing, the filter is walked in banks that no lookup uses in that cycle. F's presence bits are
-cleared, and each line F held in U gets a reclaim transaction that writes poison to memory, logs the line
-and sets the entry to I. Reclaims use at most two of the four internal trackers, and a sweep read that
-finds none is repeated later. The sweep is not part of the 2,000-cycle bound. Software re-admits F after
-the sweep. F's caches must be empty by then, and the home then returns F's full link credits as after
-reset.
+After fencing, the filter is swept for F. A sweep pass reads every set in order, in cycles in which no
+lookup uses the set's bank, and stays inside the set interlock like the scrubber.
 
-Not built yet.
+- F's presence bits are cleared. An S entry left without presence becomes I.
+- Each line F held in U gets a reclaim transaction. Its entry is written I in the cycle the reclaim opens on
+  an internal tracker and enters the line CAM, so a later request of the line waits for the reclaim. The
+  reclaim writes poison to memory, logs the line and closes.
+- ERR ways are left alone.
+- Reclaims use at most two of the four internal trackers. A set is read again later when its reclaim finds
+  no tracker, when the U way is held by an open tracker, or when the set holds a second such line. Lookups
+  are never held for it.
+- A cluster fenced while a pass runs gets a whole pass of its own after it. FENCE_STATUS.SWEEP_BUSY reads
+  1 while a pass runs or waits, and a cluster's SWEPT bit is set once a whole pass has run for it.
+
+A pass reads at most one set every three cycles, so it takes at least 12,288 cycles, plus the time its
+reclaims wait for trackers. The sweep is not part of the 2,000-cycle bound.
+
+Software re-admits F through READMIT after the sweep. The write is ignored unless F is fenced, its sweep
+has completed since the fence, and no request of F's own is still open. F's caches must be empty by then,
+and F must come back as after its own reset, holding no credit. On re-admission:
+
+- The home returns 4 REQ, 4 RSP up and 8 DAT up credits to F, one pulse a cycle on each channel. Taking
+  the first cycle in which F is no longer fenced as cycle 0, REQ credits start in cycle 1 and RSP up and
+  DAT up credits in cycle 2, as after reset.
+- The home holds no SNP, RSP down or DAT down credit for F. F returns its full counts, one pulse a cycle,
+  once it has seen its first credit from the home.
 
 Poison
 ~~~~~~
@@ -835,12 +943,37 @@ Poison
 Scrubber
 ~~~~~~~~
 
-A background scrubber reads one row per bank every 36 cycles (a register), in banks that no lookup uses in
-that cycle, so a pass over the filter takes 36,864 cycles. It corrects single-bit errors in place and
-writes uncorrectable ways as ERR, with the records and interrupts above. It takes a lookup slot only for a
-write.
+A background scrubber reads the filter one row of one bank at a time, with its own decoder. While
+SCRUB_CTRL.EN is 1, a row of every bank falls due every SCRUB_PERIOD cycles (reset 36, values below 8 act
+as 8), counted from the end of the initialization. A pass over the 1,024 rows therefore takes 1,024
+periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes completed.
 
-Not built yet.
+- A row is read in a cycle in which no lookup reads or writes its bank. A row that cannot go at its due
+  time goes in the next free cycle, and the rows after it keep their due times.
+- A single-bit error is corrected and the way written back. A double-bit error writes the way as ERR, and a
+  PLRU parity error resets the set's PLRU bits. Each is counted in the same record as a lookup's error
+  and sets the same interrupt, one event of each kind per row, naming the lowest way.
+- A scrub read of a set holds every lookup of that set out of F0 until its write, and it does not start
+  while a lookup of the set is in F1 to F3.
+- A write takes its bank for one cycle, which is the only lookup slot the scrubber takes in normal
+  operation. A write that waits for its bank, and a read that has waited 16 cycles, keep lookups out of
+  that bank until they go, so a set or bank that lookups use in every cycle cannot starve the scrubber.
+
+Filter error injection
+~~~~~~~~~~~~~~~~~~~~~~
+
+Software flips one or two bits of a chosen way's stored 32-bit word (INJ_FILT_TARGET, INJ_FILT_BITS) at
+the next write of a chosen set, or of any set with ANY_SET, after setting INJ_CTRL.FILT_ARM. Bits 23:0
+of the word are the entry, 29:24 the check bits and 31:30 are spare.
+
+- The write is a lookup's write of the set's ways, or a scrub, clear or sweep write of the set. A write of
+  the PLRU bits alone does not count.
+- With ANY_SET, a lookup's write goes first. A scrub, clear or sweep write takes the arm only in a cycle
+  in which no lookup is in F2.
+- If that write leaves the chosen way unchanged, the way is written with its current entry.
+- FILT_ARM reads 1 until the flipped word has been written, then the arm falls.
+- One flipped bit in the entry or check bits is a correctable error at the next read of the way, two are
+  an uncorrectable one. A flipped spare bit is never reported.
 
 Reset
 -----
@@ -859,11 +992,13 @@ in 1,024 cycles.
   access phase in cycle 2. STATUS.INIT_DONE reads 0 until the initialization is over.
 - After reset every line misses in the filter, every error record and interrupt is clear, and every
   register has its reset value.
+- The scrubber starts when the initialization ends, and its first rows fall due one scrub period later.
+  A clear pass or sweep requested by then starts at the same time.
 - A reset in mid-traffic discards every transaction without a response. The clusters, the I/O masters and
   the memory must be reset with the home, and the clusters must come out of it with empty caches. A memory
   write that had all its beats accepted may or may not have been done.
 
-A cluster reset on its own is seen by the home as a hung cluster, which is fenced and later re-admitted.
-Until fencing is built, a cluster must not be reset without the home.
+A cluster reset on its own is seen by the home as a hung cluster, which is fenced and later re-admitted as
+described in `Sweep and re-admission`_.
 
 .. include:: registers.rst

@@ -37,6 +37,9 @@ package eh_tb_test_pkg;
         "relay_stall":    test_relay_stall();
         "wb_stale":       test_wb_stale();
         "lat_pair":       test_lat_pair();
+        "scrub_rate":     test_scrub_rate();
+        "io_partial":     test_io_partial();
+        "io_bandwidth":   test_io_bandwidth();
         "err_ce":         test_err_ce();
         "err_ue":         test_err_ue();
         "err_corner":     test_err_corner();
@@ -48,7 +51,6 @@ package eh_tb_test_pkg;
         "fence_random":   test_fence_random();
         "fence_err":      test_fence_err();
         "fence_bound":    test_fence_bound();
-        "scrub_pass":     test_scrub_pass();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -659,11 +661,11 @@ package eh_tb_test_pkg;
 
         op(observer, REQ_READ_SHARED, d, request);
         if (chained) begin
-          clusters[holder].ack_delay = 1500;
+          clusters[holder].ack_delay = 800;
           op(holder, REQ_READ_SHARED, d, request);
           clusters[holder].ack_delay = 0;
         end else begin
-          clusters[observer].snoop_wait = 1500;
+          clusters[observer].snoop_wait = 800;
         end
         @(negedge ctl.clk);
         first  = masters[port].start_write(d, id);
@@ -1147,6 +1149,8 @@ package eh_tb_test_pkg;
       final_check();
     endtask
 
+`include "eh_tb_tests_scrub.sv"
+`include "eh_tb_tests_io.sv"
 `include "eh_tb_tests_err.sv"
   endclass
 
