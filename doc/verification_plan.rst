@@ -123,7 +123,6 @@ Test                  Purpose
 ``fence_err``         A dirty line lost with its way whose owner is then fenced, and a line never cached
                       in that set, both served poisoned until software clears the ERR ways
 ``fence_bound``       Fenced work and sweep time, see `Measurements`_
-``scrub_pass``        Scrub pass time, see `Measurements`_
 ====================  ==============================================================================
 
 Three runs start every register and array of the home node from random values (``START=random`` in
@@ -428,9 +427,10 @@ R channel at least     Every cluster reads distinct random lines   ``make top-te
                        most 4 lines, evicting the rest. After
                        3,000 cycles of warm-up we count the
                        cycles with RVALID over 20,000 cycles
-Scrub pass within      SCRUB_STATUS.PASSES is read every 256       ``make top-test TEST=scrub_pass CFG=payload`` and
-40,000 cycles          cycles and one whole pass is timed, idle    ``CFG=datahandling``
-                       and then under the occupancy read load
+Scrub pass within      The testbench records the end of each       ``make top-test TEST=scrub_rate CFG=payload`` and
+40,000 cycles, at      scrub pass and each lookup slot the         ``CFG=datahandling``
+most 3 % of slots      walker takes or holds, idle and then under
+                       the occupancy read load
 Fenced work done       Every agent tracker waits for the InvAck    ``make top-test TEST=fence_bound CFG=payload`` and
 within 2,000 cycles    of a hung sharer. We time from the fence    ``CFG=datahandling``
                        (IRQ_STATUS.FENCE polled, less 4 cycles)
@@ -439,8 +439,7 @@ within 2,000 cycles    of a hung sharer. We time from the fence    ``CFG=datahan
                        the fence to FENCE_STATUS.SWEPT
 =====================  ==========================================  ===================================================
 
-The scrubber's share of lookup slots shows at no port, so the top-level tests do not measure it. The
-under-load miss latency is reported as minimum, mean and maximum only. A histogram is not printed yet.
+The under-load miss latency is reported as minimum, mean and maximum only. A histogram is not printed yet.
 The occupancy requirement names eight clusters, so the payload run measures it. The test applies the same
 limit to the data-handling build with its four clusters.
 
