@@ -105,8 +105,9 @@ Test                  Purpose
 ``err_corner``        CleanUnique of a lost line answered with CompData, a WriteBack into an ERR set
                       written to memory, and a broadcast meeting an Evict whose Comp the cluster sees
                       400 cycles late. Fails if the broadcast misses the eviction buffer
-``err_allway``        Every way of a set ERR and three lookups parked, ERR_WAY_STATUS.PARKED and
-                      IRQ_STATUS.UE, then the software clear sequence releases them
+``err_allway``        Seven ways of a set held by long reads and the last ERR way free, two misses parked
+                      with ERR_WAY_STATUS.PARKED and IRQ_STATUS.UE, then released by the software clear
+                      sequence before any held read returns
 ``err_random``        Random traffic of all clusters and I/O ports on eight sets, with single and double
                       flips injected every 200 to 600 cycles and the ERR ways cleared after each burst
 ``victim_dirty``      A miss whose victim is dirty at an owner that answers 300 cycles late must finish

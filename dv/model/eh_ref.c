@@ -900,9 +900,10 @@ void eh_ref_readmit(int cluster) {
 
 void eh_ref_err_set(int set) { err_set[set & (NUM_SETS - 1)] = 1; }
 
+/* the ERR ways stop counting as a fenced cluster's lines only at a clear started while none is fenced */
 void eh_ref_err_clear(void) {
   memset(err_set, 0, sizeof err_set);
-  err_fenced = 0;
+  if (!hung_mask) err_fenced = 0;
 }
 
 static int begin_call(void) {

@@ -129,6 +129,7 @@ package eh_tb_cluster_pkg;
     int unsigned last_down_cycle;  // last flit the home sent on this link
     int unsigned down_after_hang;  // flits the home sent after the hang
     int unsigned fence_seen;  // cycle the test saw the fence in FENCE_STATUS
+    bit awaiting_home;  // re-admitted, no credit from the home yet
     bit lost_lines[line_t];  // unique copies lost with the hang, all beats
     bit maybe_lost[line_t];  // may or may not have become lost, depending on the home's order
     logic [3:0] lost_beats[line_t];  // copies cut in mid-message: beats never sent
@@ -668,6 +669,7 @@ package eh_tb_cluster_pkg;
         return;
       end
       if (vif.snp_valid || vif.rspd_valid || vif.datd_valid) last_down_cycle = cycle;
+      release_credits();
 
       // credits from the home
       if (vif.req_credit) req_credits++;
@@ -946,9 +948,9 @@ package eh_tb_cluster_pkg;
     endfunction
 
     // RE-ADMISSION
-    // The cluster comes back with an empty cache. Its downstream credits go out from a few cycles
-    // later, so none is lost while the home is still fenced.
-    function void readmit(int unsigned credit_wait = 16);
+    // The cluster comes back as after its own reset, with an empty cache, and returns its downstream
+    // credits only once the home's first credit shows that the fence has fallen.
+    function void readmit();
       hung       = 0;
       hang_at    = HANG_NONE;
       fence_seen = 0;
@@ -956,10 +958,19 @@ package eh_tb_cluster_pkg;
       lost_beats.delete();
       maybe_lost.delete();
       reset();
-      foreach (snp_due[i]) snp_due[i] = cycle + credit_wait;
-      foreach (rspd_due[i]) rspd_due[i] = cycle + credit_wait;
-      foreach (datd_due[i]) datd_due[i] = cycle + credit_wait;
+      foreach (snp_due[i]) snp_due[i] = '1;
+      foreach (rspd_due[i]) rspd_due[i] = '1;
+      foreach (datd_due[i]) datd_due[i] = '1;
+      awaiting_home = 1;
       eh_ref_readmit(id);
+    endfunction
+
+    function void release_credits();
+      if (!awaiting_home || !(vif.req_credit || vif.rspu_credit || vif.datu_credit)) return;
+      awaiting_home = 0;
+      foreach (snp_due[i]) snp_due[i] = cycle;
+      foreach (rspd_due[i]) rspd_due[i] = cycle;
+      foreach (datd_due[i]) datd_due[i] = cycle;
     endfunction
 
     // Credits the home holds for this cluster's buffers and credits this cluster holds for the home's.

@@ -160,11 +160,19 @@
       foreach (requests[i]) wait_done(requests[i], "flush before the ERR clear");
     endtask
 
+    // A new uncorrectable error during the flush may stand for a line the flush missed, so the
+    // sequence is repeated until FILT_UE stays still.
     task automatic clear_err_ways();
-      flush_caches();
-      csr_write(REG_ERR_WAY_CLEAR, 32'd1);
-      wait_cycles(4);
-      wait_csr("ERR-way clear pass", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 60000);
+      logic [31:0] count_before, count_after;
+      for (int round = 0; round < 4; round++) begin
+        csr_read(REG_FILT_UE_COUNT, count_before);
+        flush_caches();
+        csr_write(REG_ERR_WAY_CLEAR, 32'd1);
+        wait_cycles(4);
+        wait_csr("ERR-way clear pass", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 60000);
+        csr_read(REG_FILT_UE_COUNT, count_after);
+        if (count_after == count_before) break;
+      end
       eh_ref_err_clear();
     endtask
 
@@ -361,54 +369,49 @@
       final_check();
     endtask
 
-    // EVERY WAY OF A SET ERR
-    // One cluster bounces a line in and out of the set while every way is flipped in turn, so the
-    // last read of the line finds only ERR ways and parks. Two more misses park behind it.
+    // EVERY FREE WAY OF A SET ERR
+    // Seven misses hold seven ways of a set with ERR ways behind 30,000-cycle memory reads, so the
+    // last ERR way is the only way not busy. Two more misses broadcast, find no holder and park
+    // until the software clear sequence frees them, long before the held reads return.
     task automatic test_err_allway();
       eh_tb_cl_req request;
-      eh_tb_cl_req parked[$];
+      eh_tb_cl_req holding[$], parked[$];
       int unsigned set = 12'h5e3;
-      line_t bounce = line_in_set(set, 1);
+      line_t kick_line = line_in_set(set, 1);
       logic [31:0] value;
+      quiet_limit = 40000;
       start_up();
       csr_write(REG_IRQ_ENABLE, 32'h7);
-      op(0, REQ_READ_SHARED, bounce, request);
+      op(0, REQ_READ_SHARED, kick_line, request);
+      flip_every_way(set, kick_line, 0, 1);
       clear_records();
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        bit applied;
-        arm_filter(set, way, 1);
-        op(0, REQ_EVICT, bounce, request);
-        arm_applied(applied);
-        if (!applied) fail($sformatf("injection into way %0d was not applied by the Evict", way));
-        eh_ref_err_set(set);
-        request = clusters[0].start(REQ_READ_SHARED, bounce);
-        wait_cycles(400);
-        if (!request.done) begin
-          parked.push_back(request);
-          if (way != NUM_WAYS - 1)
-            fail($sformatf("the read parked with only %0d ways flipped", way + 1));
-          break;
-        end
+      for (int i = 0; i < NUM_WAYS - 1; i++) begin
+        line_t line = line_in_set(set, 10 + i);
+        memory.latency_of[line] = 30000;
+        holding.push_back(clusters[(2 + i) % num_clusters].start(REQ_READ_UNIQUE, line));
+        wait_cycles(60);
       end
-      if (parked.size() == 0) fail("no lookup parked after every way was flipped");
-      for (int c = 1; c < 3; c++) parked.push_back(clusters[c].start(REQ_READ_UNIQUE, line_in_set(
-                                                   set, 1 + c)));
-      wait_cycles(400);
-      foreach (parked[i])
-        if (parked[i].done) fail("a miss into the all-ERR set completed before the clear");
+      for (int i = 0; i < 2; i++)
+        parked.push_back(clusters[i].start(REQ_READ_SHARED, line_in_set(set, 20 + i)));
+      wait_cycles(600);
+      foreach (parked[i]) if (parked[i].done) fail("a miss completed with only the last ERR way free");
       expect_csr("ERR_WAY_STATUS.PARKED", REG_ERR_WAY_STATUS, 32'h2, 32'h2);
       expect_csr("IRQ_STATUS.UE", REG_IRQ_STATUS, 32'h2, 32'h2);
-      expect_csr("FILT_UE record", REG_FILT_UE_FIRST, 32'h8000_0FFF, 32'h8000_0000 | 32'(set));
 
-      // the documented sequence: flush, clear, wait for the pass
+      // the documented sequence: flush, clear, wait for the pass, repeat while FILT_UE moves
       clear_err_ways();
-      foreach (parked[i]) wait_done(parked[i], "lookup parked on an all-ERR set");
+      foreach (parked[i]) wait_done(parked[i], "lookup parked on the last ERR way");
+      foreach (holding[i])
+        if (holding[i].done) fail("the parked misses went on only after a held read closed");
       csr_read(REG_ERR_WAY_STATUS, value);
       if (value[1]) fail("ERR_WAY_STATUS.PARKED still set after the clear");
-      void'(clusters[0].load(bounce));
-      for (int c = 1; c < 3; c++)
-        if (clusters[c].state_of(line_in_set(set, 1 + c)) == CST_UC)
-          clusters[c].store(line_in_set(set, 1 + c), c);
+      foreach (parked[i]) void'(clusters[i].load(line_in_set(set, 20 + i)));
+      foreach (holding[i]) wait_done(holding[i], "read held behind a long memory access");
+      for (int i = 0; i < NUM_WAYS - 1; i++) begin
+        line_t line = line_in_set(set, 10 + i);
+        memory.latency_of.delete(line);
+        clusters[(2 + i) % num_clusters].store(line, i % BEATS);
+      end
       final_check();
     endtask
 
