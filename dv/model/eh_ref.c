@@ -1042,7 +1042,7 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
     default:
       break;
   }
-  if ((opcode == SNP_FWD_SHARED || opcode == SNP_FWD_UNIQUE) && t->snp_was[cluster] != ST_U)
+  if ((opcode == SNP_FWD_SHARED || opcode == SNP_FWD_UNIQUE) && t->snp_was[cluster] != ST_U && !is_hung(cluster))
     ERR_LINE(cluster, line, "htid %d %s to a cluster that does not own the line (held %s)", htid,
              snp_name[opcode], st_name[t->snp_was[cluster]]);
   if (opcode == SNP_INV || opcode == SNP_UNIQUE)
@@ -1784,6 +1784,8 @@ static void memory_write_done(const mem_aw_t *aw) {
   io_write_t *cand[16];
   line_value_t expected;
   int i, matched = 0, holder;
+  /* the data of a lost beat written poisoned carries no meaning, and memory holds it from now on */
+  uint64_t meaningless = beat_bytes((uint8_t)((l->lost | l->poison_any) & write_poison & write_beats_seen));
 
   if (t->open && t->kind == TK_CLUSTER && t->req_op == REQ_ATOMIC) {
     atomic_try_apply(aw->htid, t);
@@ -1835,7 +1837,7 @@ static void memory_write_done(const mem_aw_t *aw) {
       ERR_LINE(l->owner, l->line, "memory write by htid %d while the latest data is still at an owner", aw->htid);
     } else {
       for (i = 0; i < LINE_BYTES; i++) {
-        if (!(write_mask & (1ull << i)) || !(l->val.known & (1ull << i))) continue;
+        if (!(write_mask & (1ull << i)) || !(l->val.known & (1ull << i)) || (meaningless & (1ull << i))) continue;
         if (l->val.byte[i] != write_byte[i]) {
           ERR_LINE(-1, l->line, "memory write by htid %d byte %d is 0x%02x, expected 0x%02x", aw->htid, i,
                    write_byte[i], l->val.byte[i]);
@@ -1862,7 +1864,7 @@ static void memory_write_done(const mem_aw_t *aw) {
     if (!(write_mask & (1ull << i))) continue;
     l->mem.byte[i] = write_byte[i];
     l->mem.known |= 1ull << i;
-    if (value_known(l) && !(l->val.known & (1ull << i))) {
+    if (value_known(l) && (!(l->val.known & (1ull << i)) || (meaningless & (1ull << i)))) {
       l->val.byte[i] = write_byte[i];
       l->val.known |= 1ull << i;
     }

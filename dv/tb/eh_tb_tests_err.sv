@@ -405,7 +405,9 @@
         if (holding[i].done) fail("the parked misses went on only after a held read closed");
       csr_read(REG_ERR_WAY_STATUS, value);
       if (value[1]) fail("ERR_WAY_STATUS.PARKED still set after the clear");
-      foreach (parked[i]) void'(clusters[i].load(line_in_set(set, 20 + i)));
+      foreach (parked[i])
+        if (clusters[i].state_of(line_in_set(set, 20 + i)) != CST_I)
+          void'(clusters[i].load(line_in_set(set, 20 + i)));
       foreach (holding[i]) wait_done(holding[i], "read held behind a long memory access");
       for (int i = 0; i < NUM_WAYS - 1; i++) begin
         line_t line = line_in_set(set, 10 + i);
