@@ -487,6 +487,7 @@ static int atomic_waits_for_line(uint32_t line);
 static int others_hold(const line_t *l, int requester, int unique_only);
 static void proxy_answer(int htid, trk_t *t, int cluster);
 static void broadcast_settle(trk_t *t);
+static int unsent_to_hung(const trk_t *t);
 
 /*
  * A transaction of unknown kind that only invalidated (SnpInv, SnpUnique) and read no memory is a victim or an
@@ -609,7 +610,7 @@ static void check_flow(int htid, trk_t *t) {
                req_name[t->req_op]);
   }
   if (t->req_op == REQ_READ_UNIQUE || t->req_op == REQ_CLEAN_UNIQUE) {
-    if (t->ack_count != t->inv_sent)
+    if (t->ack_count < t->inv_sent || t->ack_count > t->inv_sent + unsent_to_hung(t))
       ERR_LINE(requester, t->line, "htid %d ack_count %d but %d SnpInv were sent to other clusters", htid,
                t->ack_count, t->inv_sent);
   }
@@ -642,6 +643,14 @@ static const char *trk_kind_name(const trk_t *t) {
   }
 }
 
+/* a snoop to a fenced cluster queued for its link is answered on its behalf without ever being sent */
+static int unsent_to_hung(const trk_t *t) {
+  int c, n = 0;
+  for (c = 0; c < num_clusters; c++)
+    if (is_hung(c) && c != t->req_cluster && t->snp_op[c] < 0) n++;
+  return n;
+}
+
 static void trk_close(int htid, const char *why) {
   trk_t *t = &trk[htid];
   char missing[256];
@@ -672,6 +681,8 @@ static void trk_retire_if_done(int htid) {
 static trk_t *trk_for_output(int htid, int has_line, uint32_t line, int cluster, int txn) {
   trk_t *t = &trk[htid];
   int conflict = 0;
+  /* a fenced requester's tracker ends without a message, so the next use of its htid shows it closed */
+  if (t->open && t->requester_fenced && trk_done(t)) trk_close(htid, "closed by the fence");
   if (t->open) {
     if (has_line && t->line_known && t->line != line) conflict = 1;
     if (cluster >= 0 && t->kind == TK_CLUSTER && (t->req_cluster != cluster || t->req_txn != txn)) conflict = 1;
@@ -1380,7 +1391,7 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
       if (t->req_op != REQ_READ_UNIQUE && t->req_op != REQ_CLEAN_UNIQUE)
         ERR_LINE(cluster, t->line, "InvAck relayed for a %s", req_name[t->req_op]);
       t->invack_relayed++;
-      if (t->invack_relayed > t->invack_received)
+      if (t->invack_relayed > t->invack_received + unsent_to_hung(t))
         ERR_LINE(cluster, t->line, "htid %d relayed %d InvAcks but received %d from sharers", htid, t->invack_relayed,
                  t->invack_received);
       if (t->comp_count && t->invack_relayed > t->ack_count)
