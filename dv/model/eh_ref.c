@@ -1862,10 +1862,7 @@ static void memory_write_done(const mem_aw_t *aw) {
   for (i = 0; i < BEATS; i++) {
     int expected_poison;
     if (!((write_beats_seen >> i) & 1)) continue;
-    if ((l->lost >> i) & 1) {
-      l->val.poison |= (uint8_t)(1u << i);
-      l->lost &= (uint8_t)~(1u << i);
-    }
+    if ((l->lost >> i) & 1) l->val.poison |= (uint8_t)(1u << i);
     expected_poison = poison_expected(l, i, (l->val.poison >> i) & 1, (write_poison >> i) & 1);
     if (((write_poison >> i) & 1) != expected_poison)
       ERR_LINE(-1, l->line, "memory write by htid %d beat %d WUSER %d, expected %d", aw->htid, i,

@@ -997,7 +997,7 @@
       expect_fence_record("fence_bound", hung, -1);
 
       foreach (waiting[i]) wait_done(waiting[i], "request waiting on the hung sharer");
-      wait_quiet();
+      wait_healthy_quiet(hung);
       foreach (waiting[i])
         if (waiting[i].resend_cycle == 0 && waiting[i].done_cycle > last_done)
           last_done = waiting[i].done_cycle;
