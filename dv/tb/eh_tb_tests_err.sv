@@ -963,7 +963,7 @@
       eh_tb_cl_req request;
       int hung = num_clusters - 1;
       int per_cluster = 32 / (num_clusters - 1) + 1;
-      int unsigned fenced_at, swept, last_done, hang_at, quiet_at, polled;
+      int unsigned fenced_at, swept, last_done, hang_at, quiet_at, polled, held_up;
       logic [31:0] value;
       for (int c = 0; c < num_clusters; c++) clusters[c].max_outstanding = 32;
       start_up();
@@ -999,14 +999,16 @@
       foreach (waiting[i]) wait_done(waiting[i], "request waiting on the hung sharer");
       wait_healthy_quiet(hung);
       foreach (waiting[i])
-        if (waiting[i].resend_cycle == 0 && waiting[i].done_cycle > last_done)
-          last_done = waiting[i].done_cycle;
+        if (waiting[i].resend_cycle == 0) begin
+          held_up++;
+          if (waiting[i].done_cycle > last_done) last_done = waiting[i].done_cycle;
+        end
       quiet_at = clusters[hung].last_down_cycle + 1;
       readmit_cluster(hung, swept);
       $display("MEASURE fence_bound: hang %0d, fence seen %0d, last flit to the cluster %0d, last waiting request done %0d",
                hang_at, fenced_at, quiet_at - 1, last_done);
-      $display("MEASURE fence_bound: %0d cycles from the fence to the last waiting request (requirement 2000)",
-               last_done - (fenced_at - 4));
+      $display("MEASURE fence_bound: %0d cycles from the fence to the last of %0d waiting requests (requirement 2000)",
+               last_done - (fenced_at - 4), held_up);
       $display("MEASURE fence_sweep: %0d cycles from the fence to the end of the sweep", swept - fenced_at);
       if (last_done - (fenced_at - 4) > 2000) fail("the fenced cluster's work took more than 2,000 cycles");
       readmitted_traffic(hung);
