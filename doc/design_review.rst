@@ -80,7 +80,7 @@ so.
      - Silent data loss
      - Every WriteBack gets DBIDResp, its data carries still_valid, and memory is written only with valid
        data.
-     - Stale WriteBacks: top ``wb_stale``, ``fwd_wb_cross``. ERR ways are not built, not yet covered
+     - Stale WriteBacks: top ``wb_stale``, ``fwd_wb_cross``. WriteBack into an ERR set: top ``err_corner``
    * - DR-09
      - A scrub slot of four sets loses bank conflicts to F3 writes and costs 1.6 to 3 slots at 85 % load,
        4 to 8 % of all slots. Restarting its interval pushes a pass past 40,000 cycles.
@@ -133,7 +133,7 @@ so.
      - Data corruption
      - CleanUnique includes the requester in the broadcast and returns data as ReadUnique. An ERR way is
        released only when a snoop answer says the line was held.
-     - Not yet covered. Not built. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_CU_ERR``
+     - Top ``err_corner``, where the requester is in the broadcast and gets CompData. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_CU_ERR``
    * - DR-16
      - A poisoned line is forwarded from one cluster to another, or written back. Without poison on DAT
        up, the poison is dropped and the bad data is used as good.
@@ -156,4 +156,4 @@ so.
      - When a cluster is fenced, every ERR way counts as possibly its dirty line. Until software clears the
        ERR ways, a miss in such a set that no live cluster holds returns poison, writes poison and is
        logged.
-     - Not yet covered. Not built. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_FENCE_ERR``
+     - Top ``fence_err``. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_FENCE_ERR``
