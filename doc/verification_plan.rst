@@ -199,11 +199,11 @@ Corner cases
 ID       Point                                                     Status
 =======  ========================================================  ==========================================
 CP-C01   Owner's WriteBack crossing a forwarded snoop              ``fwd_wb_cross``
-CP-C02   Back-invalidation of a dirty line while a read to the     reached by ``same_set``, not required
+CP-C02   Back-invalidation of a dirty line while a read to the     ``victim_dirty``
          same set waits
 CP-C03   RetryAck and PCrdGrant to one cluster in flight together  not required in simulation
 CP-C04   Far atomic on a line dirty in another cluster             not yet covered
-CP-C05   Uncorrectable filter error on a dirty line                not yet covered
+CP-C05   Uncorrectable filter error on a dirty line                ``err_ue``, ``fence_err``
 CP-C06   FwdData before SnpResp and after it                       ``fwd_order``
 CP-C07   InvAcks before and after the CompData                     reached by ``flows``, not required
 CP-C08   Victim entered ahead of a waiting chain and of a          ``tracker_table``
@@ -546,7 +546,9 @@ Not covered yet
 ---------------
 
 - Atomics. The atomics unit is not built and the cluster models send none.
-- ERR-way recovery, agent timers, fencing, the sweep, re-admission, the scrubber and error injection.
+- A hung cluster withholding an atomic operand. The hang point exists, but no test of ours sends an
+  Atomic.
+- Line buffer error injection at the top level.
 - I/O bursts other than whole-line INCR, partial strobes, and masked memory writes.
 - Covergroups for the cover points of the flows, corner cases and review findings. Each point is
   reached only through the test named beside it.
