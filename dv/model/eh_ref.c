@@ -1087,6 +1087,10 @@ static void owner_answered(trk_t *t, int cluster, const line_value_t *data) {
     l->lost = 0;
     l->poison_any = 0;
   }
+
+  /* a fenced cluster's ReadUnique or CleanUnique may leave it the owner, and then the line is lost */
+  if (t->requester_fenced && (t->req_op == REQ_READ_UNIQUE || t->req_op == REQ_CLEAN_UNIQUE))
+    line_maybe_lost(l, 0xf);
 }
 
 /* a fenced cluster's pending snoop is answered on its behalf, and beats its owner never sent are lost */
@@ -1845,7 +1849,9 @@ static void memory_write_done(const mem_aw_t *aw) {
     ERR_LINE(-1, l->line, "memory write by htid %d, whose transaction had closed or never needed one", aw->htid);
   if (!matched) {
     if (!value_known(l)) {
-      ERR_LINE(l->owner, l->line, "memory write by htid %d while the latest data is still at an owner", aw->htid);
+      /* the poisoned write of a line lost with a fenced owner may follow the new owner's grant */
+      if ((write_mask & ~meaningless) != 0)
+        ERR_LINE(l->owner, l->line, "memory write by htid %d while the latest data is still at an owner", aw->htid);
     } else {
       for (i = 0; i < LINE_BYTES; i++) {
         if (!(write_mask & (1ull << i)) || !(l->val.known & (1ull << i)) || (meaningless & (1ull << i))) continue;
