@@ -101,12 +101,12 @@ module eh_snp_collect
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0][AGE_W-1:0] age_q;
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0]            overdue;
 
+  // The ages are not reset, to keep the reset fan-out off the slot read path. An age counts only while
+  // its outstanding bit is set, and that bit is reset.
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_TRK; t++) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        if (!rst_n) begin
-          age_q[t][c] <= '0;
-        end else if (!outstanding[t][c] || clear[t][c] || proxy_pick[t][c]) begin
+        if (!outstanding[t][c] || clear[t][c] || proxy_pick[t][c]) begin
           age_q[t][c] <= '0;
         end else if (sent[c] && (sent_trk[c] == TRK_W'(t))) begin
           age_q[t][c] <= AGE_SENT;
@@ -120,7 +120,7 @@ module eh_snp_collect
   always_comb begin
     for (int t = 0; t < NUM_TRK; t++) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        overdue[t][c] = age_q[t][c] == AGE_OVERDUE;
+        overdue[t][c] = outstanding[t][c] && (age_q[t][c] == AGE_OVERDUE);
       end
     end
   end
