@@ -54,7 +54,7 @@ module eh_filter_walk
   localparam int unsigned COUNT_W = 3;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [SCRUB_PERIOD_W-1:0] PERIOD_MIN = SCRUB_PERIOD_W'(8);
-  localparam int unsigned STARVE_W = 4;  // a read waits this many cycles, then claims its bank
+  localparam int unsigned STARVE_W = 4;  // wait counter of a walk read before it claims its bank
 
   // ---------------------------------------------------------------------------
   // PIPELINE REGISTERS
@@ -62,6 +62,7 @@ module eh_filter_walk
   logic                               w1_valid;
   logic          [       SET_W-1:0]   w1_set;
   logic                               w1_pass;
+  logic                               w1_scrub;
   logic                               w2_valid;
   logic          [       SET_W-1:0]   w2_set;
   logic                               w2_pass;
@@ -153,7 +154,7 @@ module eh_filter_walk
   logic [CANDIDATES-1:0]            cand_ready;  // registered state only
   logic [CANDIDATES-1:0]            cand_go;
   logic [CANDIDATES-1:0]            pick;
-  logic [ NUM_BANKS-1:0]            scrub_read;
+  logic [ NUM_BANKS-1:0]            scrub_read;  // a scrub row entered W1
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_scrub_cand
     assign cand_set[b]  = {row_q[b], BANK_W'(b)};
@@ -208,13 +209,19 @@ module eh_filter_walk
     end
   end
 
-  assign rd_valid   = |pick;
-  assign scrub_read = pick[NUM_BANKS-1:0];
+  assign rd_valid = |pick;
+
+  // The late F0 banks reach only the read enable, the address and W1. Counters move from W1, and the
+  // interlock keeps the row in W1 from being chosen again meanwhile.
+  always_comb begin
+    scrub_read = '0;
+    scrub_read[bank_of(w1_set)] = w1_valid && w1_scrub;
+  end
 
   // BANK CLAIM
   // Lookups of one set every four cycles, or of one bank every cycle, would starve a walk read that
-  // yields to them. A read that has waited 2^STARVE_W - 1 cycles keeps lookups out of its bank until
-  // it goes, and so does a write waiting for its bank.
+  // yields to them. A read that has waited 16 cycles keeps lookups out of its bank until it goes, and so
+  // does a write waiting for its bank.
   logic [STARVE_W-1:0] starve_q;
   logic                claim_q;
   logic [  BANK_W-1:0] claim_bank_q;
@@ -230,7 +237,7 @@ module eh_filter_walk
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || rd_valid || cand_want == '0) begin
+    if (!rst_n || w1_valid || cand_want == '0) begin
       starve_q <= '0;
       claim_q  <= 1'b0;
     end else if (starve_q != '1) begin
@@ -310,8 +317,9 @@ module eh_filter_walk
 
   always_ff @(posedge clk) begin
     if (rd_valid) begin
-      w1_set  <= {rd_row, rd_bank};
-      w1_pass <= pick[PASS_SLOT];
+      w1_set   <= {rd_row, rd_bank};
+      w1_pass  <= pick[PASS_SLOT];
+      w1_scrub <= !pick[PASS_SLOT];
     end
   end
 
@@ -520,7 +528,7 @@ module eh_filter_walk
         pass_inflight_q <= 1'b0;
         pass_wait_q     <= 1'b0;
       end else begin
-        if (pick[PASS_SLOT]) begin
+        if (w1_valid && w1_pass) begin
           pass_inflight_q <= 1'b1;
         end else if (w2_advance && w2_pass) begin
           pass_inflight_q <= 1'b0;
