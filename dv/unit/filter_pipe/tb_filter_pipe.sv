@@ -1282,6 +1282,15 @@ module tb_filter_pipe;
     if (n >= limit) fail($sformatf("injection %s was never written", what));
   endtask
 
+  task automatic lookups_until_written(input logic [SET_W-1:0] set, input string what);
+    int unsigned fire_cycle;
+    for (int i = 0; i < 20 && (inject_if.filt_arm || inj_request); i++) begin
+      lookup(set, absent_tag(set), fire_cycle);
+      repeat (4) @(negedge clk);
+    end
+    wait_injected(what, 50);
+  endtask
+
   task automatic wait_pass_end(input string what, input int unsigned limit);
     int unsigned n;
     n = 0;
@@ -1360,7 +1369,7 @@ module tb_filter_pipe;
       @(negedge clk);
       // an unserved head is usually offered again
       if (last_fire || !alloc_if.valid || $urandom_range(0, 9) >= 7) begin
-        if ($urandom_range(0, 99) < alloc_pct || init_cycles < INIT_CYCLES) begin
+        if ($urandom_range(0, 99) < alloc_pct || init_cycles <= INIT_CYCLES) begin
           offer_alloc(pick_set(), pick_tag());
         end else begin
           alloc_if.valid = 1'b0;
@@ -1438,18 +1447,16 @@ module tb_filter_pipe;
     // INJECTION
     // At F3 writes: one bit, two bits and one in a spare bit, then any set. By the walker: a set whose
     // scrub finds a correctable error is written with the injected flip.
+    // A lookup parked on busy ways writes nothing, so misses are looked up until the arm is taken.
     set_a = hot_set[4];
     arm_injection(1'b0, set_a, 3, 7, 0, 1'b0);
-    lookup(set_a, absent_tag(set_a), t0);
-    wait_injected("one bit at F3", 50);
+    lookups_until_written(set_a, "one bit at F3");
     lookup(set_a, hot_tag[0], t0);
     arm_injection(1'b0, set_a, 5, 1, 22, 1'b1);
-    lookup(set_a, absent_tag(set_a), t0);
-    wait_injected("two bits at F3", 50);
+    lookups_until_written(set_a, "two bits at F3");
     lookup(set_a, hot_tag[0], t0);
     arm_injection(1'b0, set_a, 0, 31, 0, 1'b0);
-    lookup(set_a, absent_tag(set_a), t0);
-    wait_injected("spare bit at F3", 50);
+    lookups_until_written(set_a, "spare bit at F3");
     lookup(set_a, hot_tag[0], t0);
     arm_injection(1'b1, '0, 2, 4, 9, 1'b1);
     fork
@@ -1800,7 +1807,8 @@ module tb_filter_pipe;
         n_lookups, n_hits, n_victims, n_no_victim, n_reissues);
     $display("tb_filter_pipe: %0d interlock stalls, %0d bank stalls, %0d CANCEL, %0d PARK",
              n_lock_stalls, n_bank_stalls, n_cancel, n_park);
-    $display("tb_filter_pipe: %0d allocations beside a held re-issue", n_alloc_past_reissue);
+    $display("tb_filter_pipe: %0d allocations beside a held re-issue, %0d of %0d initializations met by a lookup",
+             n_alloc_past_reissue, first_cycle_lookups, inits_completed);
     $display(
         "tb_filter_pipe: %0d CE (%0d with several ways), %0d UE, %0d PLRU errors, %0d resets, %0d audits",
         n_ce, n_multi_ce, n_ue, n_plru_err, resets, n_audits);
