@@ -13,6 +13,7 @@ module eh_trk_reissue_arb
   logic [NUM_TRK-1:0] after_q;  // entries above the last one taken
   logic               offer_q;
   logic [NUM_TRK-1:0] offer_pick_q;
+  logic [NUM_TRK-1:0] offer_after_q;  // entries above the one on offer
   logic [  TRK_W-1:0] offer_trk_q;
   logic [NUM_TRK-1:0] open;
   logic [NUM_TRK-1:0] upper;
@@ -48,24 +49,28 @@ module eh_trk_reissue_arb
   end
 
   // OFFER
+  // The entries above the offer are registered with it, because take comes late from F0 and reset, and
+  // a spread behind it would be a long chain.
   assign valid = offer_q && ((offer_pick_q & ready) != '0);
   assign trk   = offer_trk_q;
   assign load  = !valid || take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      after_q      <= '0;
-      offer_q      <= 1'b0;
-      offer_pick_q <= '0;
-      offer_trk_q  <= '0;
+      after_q       <= '0;
+      offer_q       <= 1'b0;
+      offer_pick_q  <= '0;
+      offer_after_q <= '0;
+      offer_trk_q   <= '0;
     end else begin
       if (valid && take) begin
-        after_q <= spread_up(offer_pick_q << 1);
+        after_q <= offer_after_q;
       end
       if (load) begin
-        offer_q      <= open != '0;
-        offer_pick_q <= pick;
-        offer_trk_q  <= pick_trk;
+        offer_q       <= open != '0;
+        offer_pick_q  <= pick;
+        offer_after_q <= spread_up(pick << 1);
+        offer_trk_q   <= pick_trk;
       end
     end
   end
