@@ -132,6 +132,8 @@ module eh_pe_decide
   logic use_victim;
   logic use_err;
   logic free_err;
+  logic held_err;
+  logic no_way;
   logic cancel;
   logic park;
   logic proceed;
@@ -140,18 +142,21 @@ module eh_pe_decide
                      (lk.req.op == TOP_CLEAN_UNIQUE);
   assign need_way = read_type && !hit && !bcast && !req_fenced;
 
-  // A held answer puts the line into an ERR way. Without one an ERR way is taken only when nothing else is left.
-  assign use_err = need_way && err_spare && (held_any && second_pass || !lk.free_valid && !(lk.victim_valid && int_free_valid));
-  assign use_free = need_way && !use_err && lk.free_valid;
-  assign use_victim = need_way && !use_err && !lk.free_valid && lk.victim_valid && int_free_valid;
-  assign free_err = !read_type && !hit && second_pass && held_any && err_spare && !req_fenced;
+  // A held answer puts the line into an ERR way. Without one an ERR way is taken only when nothing else is
+  // left. The terms are kept flat, because the free way and the victim arrive late from the decoders.
+  assign held_err   = second_pass && held_any && err_spare;
+  assign no_way     = !lk.free_valid && !(lk.victim_valid && int_free_valid);
+  assign use_err    = need_way && err_spare && (held_err || no_way);
+  assign use_free   = need_way && !held_err && lk.free_valid;
+  assign use_victim = need_way && !held_err && !lk.free_valid && lk.victim_valid && int_free_valid;
+  assign free_err   = !read_type && !hit && held_err && !req_fenced;
 
-  assign cancel = waiting[lk.trk];
-  assign park = !cancel && need_way && !use_free && !use_victim && !use_err;
+  assign cancel  = waiting[lk.trk];
+  assign park    = !cancel && need_way && no_way && !err_spare;
   assign proceed = f2_valid && !cancel && !park;
 
   always_comb begin
-    if (hit || lost) begin
+    if (hit) begin
       wr_way = lk.hit_way;
     end else if (use_err || free_err) begin
       wr_way = err_way;
