@@ -130,8 +130,10 @@ module eh_pe_issue
   // ---------------------------------------------------------------------------
   // A message is chosen into an offer register and goes out in the next cycle if its cluster still
   // has room. An offer that finds no room is dropped and the choice is made again, so a full queue
-  // never holds up the other clusters. Only a posted tracker is kept out of the next choice, because
-  // its request still shows the message just sent.
+  // never holds up the other clusters. The choice reads the room of the cycle before and always leaves
+  // out the tracker on offer, so the router's queue counts reach neither the pick nor its pointer. A
+  // dropped offer therefore waits one extra cycle before it is chosen again.
+  logic         [MAX_CLUSTERS-1:0] dn_room_q;
   logic         [  NUM_TRK-1:0] dn_ready;
   logic         [  NUM_TRK-1:0] dn_open;
   logic         [  NUM_TRK-1:0] dn_after_q;
@@ -151,11 +153,11 @@ module eh_pe_issue
   logic                         dn_post;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_dn_ready
-    assign dn_ready[t] = dn_req[t] && dn.room[entry[t].agent[2:0]];
+    assign dn_ready[t] = dn_req[t] && dn_room_q[entry[t].agent[2:0]];
   end
 
   assign dn_post = dn_offer_q && dn.room[dn_offer_cluster_q];
-  assign dn_open = dn_ready & ~(dn_post ? dn_offer_pick_q : '0);
+  assign dn_open = dn_ready & ~(dn_offer_q ? dn_offer_pick_q : '0);
   assign dn_any  = dn_open != '0;
   assign dn_pick = rr_pick(dn_open, dn_after_q);
 
@@ -184,7 +186,9 @@ module eh_pe_issue
       dn_offer_cluster_q <= '0;
       dn_offer_msg_q     <= '0;
       dn_after_q         <= '0;
+      dn_room_q          <= '0;
     end else begin
+      dn_room_q                <= dn.room;
       dn_offer_q               <= dn_any;
       dn_offer_pick_q          <= dn_pick;
       dn_offer_main_q          <= dn_main_sel;
