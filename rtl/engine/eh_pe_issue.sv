@@ -132,7 +132,8 @@ module eh_pe_issue
   // has room. An offer that finds no room is dropped and the choice is made again, so a full queue
   // never holds up the other clusters. The choice reads the room of the cycle before and always leaves
   // out the tracker on offer, so the router's queue counts reach neither the pick nor its pointer. A
-  // dropped offer therefore waits one extra cycle before it is chosen again.
+  // dropped offer therefore waits one extra cycle before it is chosen again. The pointer moves past the
+  // tracker on offer, a cycle after the choice, to keep the pick off its own feedback path.
   logic         [MAX_CLUSTERS-1:0] dn_room_q;
   logic         [  NUM_TRK-1:0] dn_ready;
   logic         [  NUM_TRK-1:0] dn_open;
@@ -201,8 +202,8 @@ module eh_pe_issue
       dn_offer_msg_q.state     <= dn_state_sel;
       dn_offer_msg_q.err       <= dn_kind_sel == DN_ATOMIC_DATA;
       dn_offer_msg_q.poison_beats <= (dn_kind_sel == DN_COMP_DATA) ? dn_poison_sel : '0;
-      if (dn_any) begin
-        dn_after_q <= spread_up(dn_pick << 1);
+      if (dn_offer_q) begin
+        dn_after_q <= spread_up(dn_offer_pick_q << 1);
       end
     end
   end
