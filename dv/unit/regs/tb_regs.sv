@@ -611,7 +611,10 @@ module tb_regs;
     return $countones(slots & agents);
   endfunction
 
+  bit model_running;  // the model has seen a clock edge out of reset
+
   always @(posedge clk) begin
+    model_running = rst_n;
     for (int b = 0; b < BUILDS; b++) begin
       if (!rst_n) begin
         model_status[b]  = 0;
@@ -797,10 +800,10 @@ module tb_regs;
   endfunction
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (rst_n && model_running) begin
       for (int b = 0; b < BUILDS; b++) begin
-        int unsigned timeout = rw_field(b, timeout_reg, "TIMEOUT_CYCLES");
-        int unsigned period = rw_field(b, scrub_period_reg, "SCRUB_PERIOD_CYCLES");
+        automatic int unsigned timeout = rw_field(b, timeout_reg, "TIMEOUT_CYCLES");
+        automatic int unsigned period = rw_field(b, scrub_period_reg, "SCRUB_PERIOD_CYCLES");
         checks++;
         if (irq[b] !== model_irq[b]) begin
           failures++;
