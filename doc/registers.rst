@@ -581,8 +581,8 @@ Counting follows these rules:
   FREEZE is 0.
 - A write to CNT_CTRL, CNTn_SEL or CNT_CLEAR applies to the events of its own access cycle and later. After
   a clear the counter holds exactly the events from the clear's access cycle on.
-- A read whose setup phase is in cycle n+3 or later includes the events of cycle n. FREEZE therefore gives
-  stable values to reads whose setup phase is at least two cycles after the access phase of its write.
+- A read whose setup phase is in cycle n+4 or later includes the events of cycle n. FREEZE therefore gives
+  stable values to reads whose setup phase is at least three cycles after the access phase of its write.
 - A counter that passes 2^48 - 1 wraps to the remainder and sets its CNT_OVERFLOW bit. A wrap in the cycle
   of a write that clears the bit leaves it set.
 

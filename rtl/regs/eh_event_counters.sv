@@ -23,6 +23,7 @@ module eh_event_counters
 );
 
   localparam int unsigned INC_W = $clog2(EVENT_SLOTS + 1);
+  localparam int unsigned HALF_W = COUNTER_W / 2;
 
   typedef logic [EVENT_SLOTS-1:0] slots_t;
 
@@ -133,13 +134,19 @@ module eh_event_counters
 
   // COUNTERS
   // A clear also drops the increment in flight, so a clear keeps exactly the events of its own cycle on.
+  // The 48-bit sum is split in two halves with a registered carry, because one carry chain misses the
+  // clock. The low half seen by the registers is delayed by a cycle to stay in step with the high half.
   for (genvar n = 0; n < NUM_COUNTERS; n++) begin : g_counter
     slots_t                 chosen;
     logic   [    INC_W-1:0] hits;
     logic   [    INC_W-1:0] inc_q;
-    logic   [COUNTER_W-1:0] value_q;
+    logic   [   HALF_W-1:0] low_q;
+    logic   [   HALF_W-1:0] low_seen_q;
+    logic   [   HALF_W-1:0] high_q;
+    logic                   carry_q;
     logic                   overflow_q;
-    logic   [  COUNTER_W:0] sum;
+    logic   [     HALF_W:0] low_sum;
+    logic   [     HALF_W:0] high_sum;
 
     assign chosen = events_q[csr.cnt_event[n]] & (AGENT_EVENTS[csr.cnt_event[n]] ? csr.cnt_agents[n] : '1);
 
@@ -148,26 +155,36 @@ module eh_event_counters
       for (int s = 0; s < EVENT_SLOTS; s++) hits += INC_W'(chosen[s]);
     end
 
-    assign sum = {1'b0, value_q} + (COUNTER_W + 1)'(inc_q);
+    assign low_sum  = {1'b0, low_q} + (HALF_W + 1)'(inc_q);
+    assign high_sum = {1'b0, high_q} + (HALF_W + 1)'(carry_q);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         inc_q      <= '0;
-        value_q    <= '0;
+        low_q      <= '0;
+        low_seen_q <= '0;
+        high_q     <= '0;
+        carry_q    <= 1'b0;
         overflow_q <= 1'b0;
       end else begin
         inc_q <= (csr.cnt_enable[n] && !csr.cnt_freeze && !csr.cnt_clear[n]) ? hits : '0;
         if (csr.cnt_clear[n]) begin
-          value_q    <= '0;
+          low_q      <= '0;
+          low_seen_q <= '0;
+          high_q     <= '0;
+          carry_q    <= 1'b0;
           overflow_q <= 1'b0;
         end else begin
-          value_q    <= sum[COUNTER_W-1:0];
-          overflow_q <= (overflow_q && !csr.cnt_overflow_clear[n]) || sum[COUNTER_W];
+          low_q      <= low_sum[HALF_W-1:0];
+          carry_q    <= low_sum[HALF_W];
+          low_seen_q <= low_q;
+          high_q     <= high_sum[HALF_W-1:0];
+          overflow_q <= (overflow_q && !csr.cnt_overflow_clear[n]) || high_sum[HALF_W];
         end
       end
     end
 
-    assign csr.cnt_value[n]    = value_q;
+    assign csr.cnt_value[n]    = {high_q, low_seen_q};
     assign csr.cnt_overflow[n] = overflow_q;
   end
 

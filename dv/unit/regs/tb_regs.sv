@@ -453,7 +453,7 @@ module tb_regs;
   // REFERENCE MODEL
   // Written from the register map. Records take an event one cycle after it is reported, together with
   // any clear of that cycle. A counter takes the events of cycle n under the registers as written by the
-  // end of cycle n, and a read whose setup phase is in cycle n+3 sees them.
+  // end of cycle n, and a read whose setup phase is in cycle n+4 sees them.
   typedef struct {
     bit          valid;
     bit          overflow;
@@ -480,6 +480,7 @@ module tb_regs;
   longint unsigned total         [BUILDS][COUNTERS];
   int unsigned     pending1      [BUILDS][COUNTERS];
   int unsigned     pending2      [BUILDS][COUNTERS];
+  int unsigned     pending3      [BUILDS][COUNTERS];
   bit              overflow      [BUILDS][COUNTERS];
   int unsigned     held_high     [BUILDS][COUNTERS];
   int unsigned     expect_rdata  [BUILDS];
@@ -637,6 +638,7 @@ module tb_regs;
           total[b][n]     = 0;
           pending1[b][n]  = 0;
           pending2[b][n]  = 0;
+          pending3[b][n]  = 0;
           overflow[b][n]  = 1'b0;
           held_high[b][n] = 0;
         end
@@ -733,11 +735,13 @@ module tb_regs;
             total[b][n]    = 0;
             overflow[b][n] = 1'b0;
             pending1[b][n] = 0;
+            pending2[b][n] = 0;
           end else begin
-            total[b][n] += pending2[b][n];
+            total[b][n] += pending3[b][n];
             overflow[b][n] = (overflow[b][n] && ((clear_ovf >> n) & 1) == 0) || total[b][n] >= COUNT_LIMIT;
             total[b][n] %= COUNT_LIMIT;
           end
+          pending3[b][n] = pending2[b][n];
           pending2[b][n] = pending1[b][n];
           pending1[b][n] = counted;
         end
@@ -1274,32 +1278,59 @@ module tb_regs;
     read_counters(b);
   endtask
 
+  // counter state forced for one clock edge, so a counter can be brought close to 2^48
+  task automatic deposit(input int n, input logic [23:0] high, input logic [23:0] low);
+    case (n)
+      0: begin
+        force g_dut[0].u_counters.g_counter[0].high_q = high;
+        force g_dut[0].u_counters.g_counter[0].low_q = low;
+        force g_dut[0].u_counters.g_counter[0].low_seen_q = low;
+      end
+      1: begin
+        force g_dut[0].u_counters.g_counter[1].high_q = high;
+        force g_dut[0].u_counters.g_counter[1].low_q = low;
+        force g_dut[0].u_counters.g_counter[1].low_seen_q = low;
+      end
+      default: begin
+        force g_dut[0].u_counters.g_counter[2].high_q = high;
+        force g_dut[0].u_counters.g_counter[2].low_q = low;
+        force g_dut[0].u_counters.g_counter[2].low_seen_q = low;
+      end
+    endcase
+  endtask
+
+  task automatic release_deposit(input int n);
+    case (n)
+      0: begin
+        release g_dut[0].u_counters.g_counter[0].high_q;
+        release g_dut[0].u_counters.g_counter[0].low_q;
+        release g_dut[0].u_counters.g_counter[0].low_seen_q;
+      end
+      1: begin
+        release g_dut[0].u_counters.g_counter[1].high_q;
+        release g_dut[0].u_counters.g_counter[1].low_q;
+        release g_dut[0].u_counters.g_counter[1].low_seen_q;
+      end
+      default: begin
+        release g_dut[0].u_counters.g_counter[2].high_q;
+        release g_dut[0].u_counters.g_counter[2].low_q;
+        release g_dut[0].u_counters.g_counter[2].low_seen_q;
+      end
+    endcase
+  endtask
+
   // a counter set close to 2^48 by hand wraps, and the wrap meets a clear of its overflow bit
   task automatic counter_wrap(input int b);
-    for (int lead = 0; lead < 8; lead++) begin
-      int n = lead % 6;
+    for (int lead = 0; lead < 9; lead++) begin
+      int n = lead % 3;
       write_reg(b, reg_offset[cnt_ctrl_reg], 0);
       write_reg(b, reg_offset[cnt_overflow_reg], '1);
       select(b, n, "CYCLES");
       repeat (3) @(negedge clk);
-      case (n)
-        0: force g_dut[0].u_counters.g_counter[0].value_q = '1 - 48'd12;
-        1: force g_dut[0].u_counters.g_counter[1].value_q = '1 - 48'd12;
-        2: force g_dut[0].u_counters.g_counter[2].value_q = '1 - 48'd12;
-        3: force g_dut[0].u_counters.g_counter[3].value_q = '1 - 48'd12;
-        4: force g_dut[0].u_counters.g_counter[4].value_q = '1 - 48'd12;
-        default: force g_dut[0].u_counters.g_counter[5].value_q = '1 - 48'd12;
-      endcase
+      deposit(n, '1, '1 - 24'd12);
       @(posedge clk);
       #1;
-      case (n)
-        0: release g_dut[0].u_counters.g_counter[0].value_q;
-        1: release g_dut[0].u_counters.g_counter[1].value_q;
-        2: release g_dut[0].u_counters.g_counter[2].value_q;
-        3: release g_dut[0].u_counters.g_counter[3].value_q;
-        4: release g_dut[0].u_counters.g_counter[4].value_q;
-        default: release g_dut[0].u_counters.g_counter[5].value_q;
-      endcase
+      release_deposit(n);
       @(negedge clk);
       total[b][n] = COUNT_LIMIT - 13;
       write_reg(b, reg_offset[cnt_ctrl_reg], place("CNT_CTRL_ENABLE", 1 << n));
