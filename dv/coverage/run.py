@@ -10,419 +10,195 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD = os.environ.get("BUILD", "build")
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from suite import BUILD, JOBS, log_path, rows, run  # noqa: E402
+
 OUT = os.path.join(ROOT, BUILD, "coverage")
-JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
 BUILD_LIMIT_S = int(os.environ.get("COVERAGE_BUILD_LIMIT_S", "900"))
 RUN_LIMIT_S = int(os.environ.get("COVERAGE_RUN_LIMIT_S", "600"))
 TARGET_PERCENT = 90.0
-EXCLUSIONS = os.path.join(ROOT, "dv/coverage/exclusions.txt")
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}  # arms of if, case and ?:
 
-VERILATOR = [
-    "verilator", "--cc", "--exe", "--main", "--timing", "--assert",
-    "--coverage-line", "--coverage-user",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    # Unrolled loops of the testbench models inline a function call per pass, and tb_tracker_table
-    # grew past 500 MB of C++ without this limit
-    "--unroll-count", "4",
-    "dv/coverage/coverage.vlt",
-]
+# Unrolled loops of the testbench models inline a function call per pass, and tb_tracker_table grew past
+# 500 MB of C++ without the unroll limit.
+VERILATOR = ["verilator", "--cc", "--exe", "--main", "--build", "-j", "2", "--timing", "--assert",
+             "--coverage-line", "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+             "--unroll-count", "4", "dv/coverage/coverage.vlt"]
 
-# Arms of if, case and ?:, as Verilator names them
-BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+FAILURE = re.compile(r"^%(Error|Fatal)|Assertion failed|\bFAIL\b|watchdog|\b[1-9][0-9]* failed\b", re.M)
 
 
-# SUITE
-def rows(path):
-    with open(os.path.join(ROOT, path)) as handle:
-        for line in handle:
-            line = line.split("#", 1)[0].strip()
-            if line:
-                yield line.split()
+def files_of(*lists):
+    return [name for path in lists for fields in rows(path) for name in fields]
 
 
-def read_list(path):
-    files = []
-    for fields in rows(path):
-        files.extend(fields)
-    return files
+def testbenches():
+    """Top, files and defines of each testbench, and its runs as name, testbench, seed, plusargs, PASS line."""
+    benches = {f"top-{cfg}": ("tb_eh", files_of(f"rtl/eh_{cfg}.f", "dv/sva/top.f", f"dv/tb/files_{cfg}.f"), defines)
+               for cfg, defines in (("payload", []), ("datahandling", ["+define+EH_BUILD_DH"]))}
+    runs = []
+    for unit, seed, *_ in rows("dv/tests/unit_tests.txt"):
+        benches[f"unit-{unit}"] = (f"tb_{unit}", files_of(f"dv/unit/{unit}/files.f"), [])
+        runs.append((f"unit:{unit}:{seed}", f"unit-{unit}", seed, [], re.compile(r"\bPASS\b|\b0 failed\b")))
+    for test, cfg, seed, *extra in rows("dv/tests/top_tests.txt"):
+        # Verilator randomizes every variable for START=random, the testbench included.
+        args = [f"+test={test}"] + ["+verilator+rand+reset+2" if field == "START=random" else field
+                                    for field in extra if field == "START=random" or not field.startswith("START=")]
+        name = f"top:{cfg}:{test}:{seed}" + "".join(":" + f.lower() for f in extra if f.startswith("START="))
+        runs.append((name, f"top-{cfg}", seed, args, re.compile(re.escape(f"TEST {test} PASS"))))
+    return benches, runs
 
 
-def builds():
-    result = {}
-    for cfg, defines in (("payload", []), ("datahandling", ["+define+EH_BUILD_DH"])):
-        files = read_list(f"rtl/eh_{cfg}.f") + read_list("dv/sva/top.f") + read_list(f"dv/tb/files_{cfg}.f")
-        result[f"top-{cfg}"] = ("tb_eh", files, defines)
-    for fields in rows("dv/tests/unit_tests.txt"):
-        unit = fields[0]
-        result[f"unit-{unit}"] = (f"tb_{unit}", read_list(f"dv/unit/{unit}/files.f"), [])
-    return result
-
-
-def runs():
-    result = []
-    for fields in rows("dv/tests/unit_tests.txt"):
-        unit, seed = fields[0], fields[1]
-        result.append((f"unit:{unit}:{seed}", f"unit-{unit}", seed, [], None))
-    for fields in rows("dv/tests/top_tests.txt"):
-        test, cfg, seed = fields[0], fields[1], fields[2]
-        extra = fields[3:]
-        args = [f"+test={test}"]
-        name = f"top:{cfg}:{test}:{seed}"
-        for field in extra:
-            if field == "START=random":
-                # Verilator randomizes every variable, the testbench included
-                args.append("+verilator+rand+reset+2")
-                name += ":start=random"
-            elif field.startswith("START="):
-                name += ":" + field.lower()
-            else:
-                args.append(field)
-        result.append((name, f"top-{cfg}", seed, args, f"TEST {test} PASS"))
-    return result
-
-
-# BUILD AND RUN
-def log_name(name):
-    return os.path.join(OUT, "logs", re.sub(r"[^A-Za-z0-9_.-]", "_", name) + ".log")
-
-
-def verilate(name, spec):
+def build(name, spec):
     top, files, defines = spec
-    folder = os.path.join(OUT, name)
-    shutil.rmtree(folder, ignore_errors=True)
-    os.makedirs(folder)
-    command = VERILATOR + defines + [
-        "--top-module", top, "--Mdir", os.path.join(folder, "obj"), "-o", "sim",
-    ] + files
-    with open(log_name("verilate:" + name), "w") as handle:
-        handle.write(" ".join(command) + "\n")
-        handle.flush()
-        try:
-            return subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=BUILD_LIMIT_S).returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"\nwall-clock limit of {BUILD_LIMIT_S} s reached\n")
-            return -1
+    shutil.rmtree(os.path.join(OUT, name), ignore_errors=True)
+    command = VERILATOR + defines + ["--top-module", top, "--Mdir", os.path.join(OUT, name), "-o", "sim"] + files
+    return run(command, log_path(os.path.join(OUT, "logs"), "build:" + name), BUILD_LIMIT_S) == 0
 
 
-def compile_all(names, all_builds):
-    """One make shares its job slots among the C++ builds of every testbench."""
-    makefile = os.path.join(OUT, "compile.mk")
-    with open(makefile, "w") as handle:
-        handle.write(".PHONY: all " + " ".join(names) + "\n")
-        handle.write("all: " + " ".join(names) + "\n")
-        for name in names:
-            top = all_builds[name][0]
-            handle.write(f"{name}:\n\t+$(MAKE) -C {name}/obj -f V{top}.mk > {log_name('compile:' + name)} 2>&1\n")
-    try:
-        subprocess.run(["make", "-k", "-j", str(JOBS), "-f", makefile], cwd=OUT, stdout=subprocess.DEVNULL,
-                       stderr=subprocess.DEVNULL, timeout=BUILD_LIMIT_S)
-    except subprocess.TimeoutExpired:
-        print(f"compile: wall-clock limit of {BUILD_LIMIT_S} s reached")
-    return [name for name in names if os.path.exists(os.path.join(OUT, name, "obj", "sim"))]
-
-
-ERROR_LINE = re.compile(r"^%(Error|Fatal)|Assertion failed|\bFAIL\b|watchdog", re.MULTILINE)
-FAILED_COUNT = re.compile(r"\b[1-9][0-9]* failed\b")
-UNIT_PASS = re.compile(r"\bPASS\b|\b0 failed\b")
-
-
-def run(test):
-    name, build_name, seed, args, pass_line = test
+def simulate(test):
+    name, bench, seed, args, pass_line = test
     data = os.path.join(OUT, "data", re.sub(r"[^A-Za-z0-9_.-]", "_", name) + ".dat")
-    command = [os.path.join(OUT, build_name, "obj", "sim"), f"+verilator+seed+{seed}",
-               f"+verilator+coverage+file+{data}"] + args
-    log = log_name(name)
+    log = log_path(os.path.join(OUT, "logs"), name)
     start = time.time()
-    with open(log, "w") as handle:
-        handle.write(" ".join(command) + "\n")
-        handle.flush()
-        try:
-            status = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=RUN_LIMIT_S).returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"\nwall-clock limit of {RUN_LIMIT_S} s reached\n")
-            status = -1
+    status = run([os.path.join(OUT, bench, "sim"), f"+verilator+seed+{seed}",
+                  f"+verilator+coverage+file+{data}"] + args, log, RUN_LIMIT_S)
     with open(log, errors="replace") as handle:
         text = handle.read()
-    reason = ""
-    if status != 0:
-        reason = "time-out" if status == -1 else f"exit {status}"
-    elif ERROR_LINE.search(text) or FAILED_COUNT.search(text):
-        reason = "error in log"
-    elif pass_line and pass_line not in text:
-        reason = "no PASS line"
-    elif not pass_line and not UNIT_PASS.search(text):
-        reason = "no PASS line"
-    elif not os.path.exists(data):
-        reason = "no coverage data"
+    reason = ("time-out" if status is None else f"exit {status}" if status else "error in log" if FAILURE.search(text)
+              else "no PASS line" if not pass_line.search(text) else "" if os.path.exists(data) else "no coverage data")
     return name, reason, time.time() - start, log, data
 
 
-def build_and_run(all_builds, all_runs):
-    shutil.rmtree(os.path.join(OUT, "data"), ignore_errors=True)
-    os.makedirs(os.path.join(OUT, "logs"), exist_ok=True)
-    os.makedirs(os.path.join(OUT, "data"))
-    results = []
-
-    # Top builds first, because they take longest
-    names = sorted(all_builds, key=lambda name: (not name.startswith("top-"), name))
-    start = time.time()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
-        status = dict(zip(names, pool.map(lambda name: verilate(name, all_builds[name]), names)))
-    verilated = [name for name in names if status[name] == 0]
-    built = compile_all(verilated, all_builds)
-    for name in names:
-        if name in built:
+def exclusions(problems):
+    """Excluded lines of each file: first-last line or /regex/, each with its reason."""
+    rules = collections.defaultdict(set)
+    for number, text in enumerate(open(os.path.join(ROOT, "dv/coverage/exclusions.txt")), 1):
+        fields = [field.strip() for field in text.split("\t") if field.strip()]
+        if not fields or fields[0].startswith("#"):
             continue
-        stage = "compile" if name in verilated else "verilate"
-        print(f"BUILD FAIL  {name}  see {os.path.relpath(log_name(stage + ':' + name), ROOT)}", flush=True)
-    print(f"{len(built)} of {len(names)} testbenches built, {time.time() - start:.0f} s", flush=True)
-
-    ready = [test for test in all_runs if test[1] in built]
-    for test in all_runs:
-        if test[1] not in built:
-            results.append((test[0], "build failed", 0.0, log_name("verilate:" + test[1]), None))
-    ready.sort(key=lambda test: not test[1].startswith("top-"))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
-        results.extend(pool.map(run, ready))
-    return results
-
-
-# COVERAGE DATA
-FIELD = re.compile("\x01([a-zA-Z]+)\x02([^\x01]*)")
-
-
-def merge(data_files, merged):
-    command = ["verilator_coverage", "--write", merged] + data_files
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    if result.returncode != 0:
-        print(result.stdout + result.stderr)
-        return False
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(OUT, "annotated"), "--annotate-min", "1",
-                    merged], cwd=ROOT, capture_output=True, text=True)
-    return True
-
-
-def points(merged):
-    """Points of one source location summed over instances, builds and runs."""
-    counts = collections.Counter()
-    lines = {}
-    unparsed = 0
-    with open(merged) as handle:
-        for text in handle:
-            if text.startswith("#"):
-                continue
-            match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
-            if not match:
-                unparsed += 1
-                continue
-            fields = dict(FIELD.findall("\x01" + match.group(1).lstrip("\x01")))
-            if "f" not in fields or "l" not in fields or "t" not in fields:
-                unparsed += 1
-                continue
-            kind = fields["t"]
-            if kind == "user":
-                key = (fields["f"], int(fields["l"]), kind, fields.get("o", ""),
-                       re.sub(r"\.[^.]*$", "", fields.get("h", "")))
-            else:
-                key = (fields["f"], int(fields["l"]), kind, fields.get("o", ""), fields.get("n", ""))
-            counts[key] += int(match.group(2))
-            lines[key] = span(fields.get("S", ""))
-    return counts, lines, unparsed
-
-
-def span(text):
-    result = set()
-    for part in text.split(","):
-        if "-" in part:
-            low, high = part.split("-")
-            result.update(range(int(low), int(high) + 1))
-        elif part:
-            result.add(int(part))
-    return result
-
-
-def exclusions():
-    result = []
-    problems = []
-    if not os.path.exists(EXCLUSIONS):
-        return result, problems
-    for number, text in enumerate(open(EXCLUSIONS), 1):
-        text = text.rstrip("\n")
-        if not text.strip() or text.lstrip().startswith("#"):
+        if len(fields) != 3 or not os.path.exists(os.path.join(ROOT, fields[0])):
+            problems.append(f"exclusions.txt:{number}: want an existing file, lines or /pattern/, and a reason")
             continue
-        fields = text.split("\t")
-        fields = [field.strip() for field in fields if field.strip()]
-        if len(fields) != 3:
-            problems.append(f"exclusions.txt:{number}: want file, lines or /pattern/, reason")
-            continue
-        path, where, reason = fields
-        full = os.path.join(ROOT, path)
-        if not os.path.exists(full):
-            problems.append(f"exclusions.txt:{number}: {path} not found")
-            continue
-        source = open(full).read().splitlines()
+        source = open(os.path.join(ROOT, fields[0])).read().splitlines()
+        where = fields[1]
         if where.startswith("/") and where.endswith("/"):
-            pattern = re.compile(where[1:-1])
-            chosen = {index + 1 for index, line in enumerate(source) if pattern.search(line)}
+            chosen = {i + 1 for i, line in enumerate(source) if re.search(where[1:-1], line)}
         else:
             low, _, high = where.partition("-")
             chosen = set(range(int(low), int(high or low) + 1))
         if not chosen:
-            problems.append(f"exclusions.txt:{number}: {where} matches no line of {path}")
-            continue
-        result.append((path, chosen, reason))
-    return result, problems
+            problems.append(f"exclusions.txt:{number}: {where} matches no line of {fields[0]}")
+        rules[fields[0]] |= chosen
+    return rules
 
 
-def excluded(key, covered_lines, rules):
-    for path, chosen, _ in rules:
-        if key[0] == path and (key[1] in chosen or (covered_lines and covered_lines <= chosen)):
-            return True
-    return False
-
-
-# FIGURES
-def unit_of(path):
-    return path.split("/")[1]
+def figures(info, rules):
+    """Lines, branches and cover properties from the merged coverage in lcov form."""
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(list)
+    covers = {}
+    path = None
+    for text in open(info):
+        kind, _, value = text.strip().partition(":")
+        fields = value.split(",")
+        if kind == "SF":
+            path = os.path.relpath(os.path.join(ROOT, value), ROOT)
+        elif kind == "DA" and path.startswith("dv/"):
+            covers[(path, int(fields[0]))] = covers.get((path, int(fields[0])), 0) + int(fields[1])
+        elif kind == "DA" and path.startswith("rtl/") and int(fields[0]) not in rules[path]:
+            lines[path][int(fields[0])] = lines[path].get(int(fields[0]), 0) + int(fields[1])
+        elif kind == "BRDA" and path.startswith("rtl/") and int(fields[0]) not in rules[path] \
+                and fields[2] in BRANCH_KINDS:
+            branches[path].append(fields[3] not in ("0", "-"))
+    return {path: (sum(count > 0 for count in lines[path].values()), len(lines[path]), sum(branches[path]),
+                   len(branches[path])) for path in sorted(set(lines) | set(branches))}, covers
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def figures(counts, lines, rules):
-    line_hits = collections.defaultdict(dict)
-    branch = collections.defaultdict(lambda: [0, 0])
-    dropped = 0
-    for key, count in counts.items():
-        path, _, kind, comment, _ = key
-        if not path.startswith("rtl/") or kind == "user":
-            continue
-        if excluded(key, lines[key], rules):
-            dropped += 1
-            continue
-        for line in lines[key]:
-            line_hits[path][line] = line_hits[path].get(line, True) and count > 0
-        if comment in BRANCH_KINDS:
-            branch[path][1] += 1
-            branch[path][0] += count > 0
-    per_file = {}
-    for path in sorted(set(line_hits) | set(branch)):
-        hit_lines = sum(line_hits[path].values())
-        per_file[path] = (hit_lines, len(line_hits[path]), branch[path][0], branch[path][1])
-    return per_file, dropped
-
-
-def table(per_file, path):
+def report(per_file, covers):
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
-    for file, values in per_file.items():
-        for index, value in enumerate(values):
-            units[unit_of(file)][index] += value
-    total = [sum(values[index] for values in per_file.values()) for index in range(4)]
-    header = f"{'unit':<44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}"
+    for path, values in per_file.items():
+        units[path.split("/")[1]] = [a + b for a, b in zip(units[path.split("/")[1]], values)]
+    total = [sum(values[i] for values in per_file.values()) for i in range(4)]
 
-    def row(name, values):
-        return (f"{name:<44} {values[0]:>6}/{values[1]:<6} {percent(values[0], values[1]):6.1f} "
-                f"{values[2]:>6}/{values[3]:<6} {percent(values[2], values[3]):6.1f}")
+    def row(name, v):
+        return (f"{name:<44} {v[0]:>6}/{v[1]:<6} {percent(v[0], v[1]):6.1f} "
+                f"{v[2]:>6}/{v[3]:<6} {percent(v[2], v[3]):6.1f}")
 
-    text = [header]
-    for unit in sorted(units):
-        text.append(row(unit, units[unit]))
-    text.append(row("total", total))
-    text.append("")
-    text.append(header.replace("unit", "file", 1))
-    for file in sorted(per_file):
-        text.append(row(file, per_file[file]))
-    with open(path, "w") as handle:
-        handle.write("\n".join(text) + "\n")
-    return units, total
-
-
-def cover_properties(counts, path):
-    """Each cover property with its count per testbench scope; hit when any scope reached it."""
-    grouped = collections.defaultdict(list)
-    for key in sorted(key for key in counts if key[2] == "user"):
-        file, line, _, name, scope = key
-        grouped[(file, line, name)].append((scope, counts[key]))
-    text = []
-    hit = 0
-    for (file, line, name), scopes in sorted(grouped.items()):
-        reached = any(count for _, count in scopes)
-        hit += reached
-        text.append(f"{'hit' if reached else 'MISSED':<7} {name:<28} {file}:{line}")
-        for scope, count in scopes:
-            text.append(f"        {count:>9}  {scope}")
-    with open(path, "w") as handle:
-        handle.write("\n".join(text) + "\n")
-    return hit, len(grouped)
+    head = f"{'unit':<44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}"
+    summary = [head] + [row(unit, units[unit]) for unit in sorted(units)] + [row("total", total)]
+    with open(os.path.join(OUT, "summary.txt"), "w") as handle:
+        handle.write("\n".join(summary + ["", head.replace("unit", "file", 1)] +
+                               [row(path, per_file[path]) for path in per_file]) + "\n")
+    with open(os.path.join(OUT, "cover_properties.txt"), "w") as handle:
+        for (path, line), count in sorted(covers.items()):
+            source = open(os.path.join(ROOT, path)).read().splitlines()
+            label = source[line - 2].strip().rstrip(" :") if source[line - 2].strip().endswith(":") else ""
+            handle.write(f"{'hit' if count else 'MISSED':<7} {count:>9}  {path}:{line}  {label}\n")
+    print("\n".join(summary))
+    return total
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--report-only", action="store_true", help="recompute the figures from merged.dat")
+    parser.add_argument("--report-only", action="store_true", help="recompute the figures from merged.info")
     options = parser.parse_args()
-    os.chdir(ROOT)
-    for tool in ("verilator", "verilator_coverage"):
-        if shutil.which(tool) is None:
-            print(f"missing tool: {tool}")
-            print("COVERAGE FAIL")
-            return 1
-    rules, problems = exclusions()
-    for problem in problems:
-        print(problem)
+    missing = [tool for tool in ("verilator", "verilator_coverage") if shutil.which(tool) is None]
+    if missing:
+        print(f"missing tool: {' '.join(missing)}\nCOVERAGE FAIL")
+        return 1
+    problems, failed = [], []
+    rules = exclusions(problems)
+    info = os.path.join(OUT, "merged.info")
 
-    start = time.time()
-    results = [] if options.report_only else build_and_run(builds(), runs())
-    failed = []
-    for name, reason, seconds, log, _ in sorted(results):
-        if reason:
-            failed.append(name)
-            print(f"FAIL  {name}  {seconds:6.1f} s  {reason}, see {os.path.relpath(log, ROOT)}", flush=True)
     if not options.report_only:
+        start = time.time()
+        benches, runs = testbenches()
+        shutil.rmtree(os.path.join(OUT, "data"), ignore_errors=True)
+        for folder in ("logs", "data"):
+            os.makedirs(os.path.join(OUT, folder), exist_ok=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as pool:
+            built = dict(zip(benches, pool.map(lambda name: build(name, benches[name]), benches)))
+        print(f"{sum(built.values())} of {len(built)} testbenches built, {time.time() - start:.0f} s", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
+            results = list(pool.map(simulate, [test for test in runs if built[test[1]]]))
+        results += [(test[0], "build failed", 0.0, log_path(os.path.join(OUT, "logs"), "build:" + test[1]), None)
+                    for test in runs if not built[test[1]]]
+        for name, reason, seconds, log, _ in sorted(results):
+            if reason:
+                failed.append(name)
+                print(f"FAIL  {name}  {seconds:6.1f} s  {reason}, see {os.path.relpath(log, ROOT)}", flush=True)
         print(f"{len(results) - len(failed)} runs passed, {len(failed)} failed, {time.time() - start:.0f} s")
 
-    # Coverage of a failed run still counts, because the code it ran was run
-    data_files = sorted(data for *_, data in results if data and os.path.exists(data))
-    merged = os.path.join(OUT, "merged.dat")
-    if options.report_only:
-        if not os.path.exists(merged):
-            print("no merged.dat, run without --report-only first")
-            print("COVERAGE FAIL")
+        # Coverage of a failed run still counts, because the code it ran was run.
+        data = sorted(d for *_, d in results if d and os.path.exists(d))
+        merged = subprocess.run(["verilator_coverage", "--write-info", info] + data, cwd=ROOT,
+                                capture_output=True, text=True) if data else None
+        if not merged or merged.returncode:
+            print((merged.stdout + merged.stderr if merged else "") + "no coverage data merged\nCOVERAGE FAIL")
             return 1
-    elif not data_files or not merge(data_files, merged):
-        print("no coverage data merged")
-        print("COVERAGE FAIL")
+    elif not os.path.exists(info):
+        print("no merged.info, run without --report-only first\nCOVERAGE FAIL")
         return 1
-    counts, lines, unparsed = points(merged)
-    if unparsed:
-        problems.append(f"{unparsed} lines of merged.dat not parsed")
-    per_file, dropped = figures(counts, lines, rules)
-    units, total = table(per_file, os.path.join(OUT, "summary.txt"))
-    covers_hit, covers = cover_properties(counts, os.path.join(OUT, "cover_properties.txt"))
 
-    print(open(os.path.join(OUT, "summary.txt")).read().split("\n\n")[0])
-    print(f"{dropped} points excluded by {len(rules)} rules of dv/coverage/exclusions.txt")
-    print(f"cover properties: {covers_hit} of {covers} hit"
-          f", see {os.path.relpath(os.path.join(OUT, 'cover_properties.txt'), ROOT)}")
-    line_percent = percent(total[0], total[1])
-    branch_percent = percent(total[2], total[3])
-    reasons = []
-    if line_percent < TARGET_PERCENT:
-        reasons.append(f"lines {line_percent:.1f} % under {TARGET_PERCENT:.0f} %")
-    if branch_percent < TARGET_PERCENT:
-        reasons.append(f"branches {branch_percent:.1f} % under {TARGET_PERCENT:.0f} %")
-    if failed:
-        reasons.append(f"{len(failed)} runs failed")
-    if options.report_only:
-        reasons.append("figures recomputed from an earlier run")
-    reasons.extend(problems)
-    if reasons:
-        print("COVERAGE FAIL: " + "; ".join(reasons))
+    per_file, covers = figures(info, rules)
+    total = report(per_file, covers)
+    print(f"{sum(len(lines) for lines in rules.values())} lines excluded by dv/coverage/exclusions.txt")
+    print(f"cover properties: {sum(count > 0 for count in covers.values())} of {len(covers)} hit, "
+          f"see {os.path.relpath(os.path.join(OUT, 'cover_properties.txt'), ROOT)}")
+    reasons = [f"{kind} {percent(hit, all_):.1f} % under {TARGET_PERCENT:.0f} %"
+               for kind, hit, all_ in (("lines", total[0], total[1]), ("branches", total[2], total[3]))
+               if percent(hit, all_) < TARGET_PERCENT]
+    reasons += [f"{len(failed)} runs failed"] if failed else []
+    reasons += ["figures recomputed from an earlier run"] if options.report_only else []
+    if reasons + problems:
+        print("COVERAGE FAIL: " + "; ".join(reasons + problems))
         return 1
-    print(f"COVERAGE PASS: lines {line_percent:.1f} %, branches {branch_percent:.1f} %")
+    print(f"COVERAGE PASS: lines {percent(total[0], total[1]):.1f} %, branches {percent(total[2], total[3]):.1f} %")
     return 0
 
 
