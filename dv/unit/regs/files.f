@@ -16,5 +16,6 @@ rtl/regs/eh_regs.sv
 rtl/regs/eh_event_counters.sv
 dv/sva/eh_err_mgr_sva.sv
 dv/sva/eh_regs_sva.sv
+dv/sva/eh_event_counters_sva.sv
 dv/unit/regs/tb_regs.sv
 dv/unit/regs/tb_regs_map.c

@@ -1327,17 +1327,39 @@ module tb_regs;
       write_reg(b, reg_offset[cnt_overflow_reg], '1);
       select(b, n, "CYCLES");
       repeat (3) @(negedge clk);
+      // the jump breaks the bounded-step check, which is off for the two edges it spans
+      $assertoff(0, g_dut[0].u_counters.u_event_counters_sva);
       deposit(n, '1, '1 - 24'd12);
       @(posedge clk);
       #1;
       release_deposit(n);
       @(negedge clk);
+      @(negedge clk);
+      $asserton(0, g_dut[0].u_counters.u_event_counters_sva);
       total[b][n] = COUNT_LIMIT - 13;
       write_reg(b, reg_offset[cnt_ctrl_reg], place("CNT_CTRL_ENABLE", 1 << n));
       repeat (10 + lead - 3) @(negedge clk);
       write_reg(b, reg_offset[cnt_overflow_reg], 1 << n);
       repeat (4) @(negedge clk);
       read_model(b, reg_offset[cnt_overflow_reg]);
+      read_model(b, reg_offset[lo_reg[n]]);
+      read_model(b, reg_offset[hi_reg[n]]);
+
+      // a clear empties both halves
+      write_reg(b, reg_offset[cnt_ctrl_reg], 0);
+      repeat (4) @(negedge clk);
+      $assertoff(0, g_dut[0].u_counters.u_event_counters_sva);
+      deposit(n, 24'h5A5A5A + lead, 24'hA5A5A5);
+      @(posedge clk);
+      #1;
+      release_deposit(n);
+      @(negedge clk);
+      @(negedge clk);
+      $asserton(0, g_dut[0].u_counters.u_event_counters_sva);
+      total[b][n] = {24'h5A5A5A + 24'(lead), 24'hA5A5A5};
+      read_model(b, reg_offset[lo_reg[n]]);
+      read_model(b, reg_offset[hi_reg[n]]);
+      write_reg(b, reg_offset[cnt_clear_reg], 1 << n);
       read_model(b, reg_offset[lo_reg[n]]);
       read_model(b, reg_offset[hi_reg[n]]);
     end
@@ -1523,6 +1545,8 @@ module tb_regs;
 
     failures += g_dut[0].u_regs.u_regs_sva.failures + g_dut[0].u_err_mgr.u_err_mgr_sva.failures;
     failures += g_dut[1].u_regs.u_regs_sva.failures + g_dut[1].u_err_mgr.u_err_mgr_sva.failures;
+    failures += g_dut[0].u_counters.u_event_counters_sva.failures;
+    failures += g_dut[1].u_counters.u_event_counters_sva.failures;
     if (failures == 0) $display("PASS: tb_regs, %0d checks", checks);
     else $display("FAIL: tb_regs, %0d of %0d checks failed", failures, checks);
     $finish;
