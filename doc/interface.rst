@@ -832,7 +832,7 @@ Poison
 - Poison travels per beat in the slot. It goes out on CompData, AtomicData, AXI R (as SLVERR) and memory
   writes (WUSER), and it survives forwards and WriteBacks through the clusters.
 - An uncorrectable error found in a line slot poisons that beat and is counted in the LB_UE record.
-  Correctable slot errors are corrected without a record.
+  A correctable slot error is corrected on the read and counted in the LB_CE record.
 
 Scrubber
 ~~~~~~~~
