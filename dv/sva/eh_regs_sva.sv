@@ -12,7 +12,10 @@ module eh_regs_sva
     input logic [           3:0] apb_pstrb,
     input logic [APB_DATA_W-1:0] apb_prdata,
     input logic                  apb_pready,
-    input logic                  apb_pslverr
+    input logic                  apb_pslverr,
+          eh_walk_if.regs        walk,
+          eh_fence_if.regs       fence,
+          eh_inject_if.regs      inject
 );
 
   // failures are counted so that a testbench can fold them into its verdict
@@ -80,6 +83,31 @@ module eh_regs_sva
   ))
 
   else failed("a_known_response");
+
+  // UNIT CONTROLS
+  // An APB write takes two cycles, so a pulse to a unit never lasts two.
+  a_pulses_single :
+  assert property (@(posedge clk) disable iff (!rst_n) walk.clear_start || fence.force_fence != '0 ||
+                   fence.readmit_req != '0 |=> !walk.clear_start && fence.force_fence == '0 &&
+                   fence.readmit_req == '0)
+  else failed("a_pulses_single");
+
+  a_readmit_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n) (fence.readmit_req & ~$past(fence.fenced, 2)) == '0)
+  else failed("a_readmit_fenced");
+
+  a_filt_arm_held :
+  assert property (@(posedge clk) disable iff (!rst_n) inject.filt_arm && !inject.filt_done |=> inject.filt_arm)
+  else failed("a_filt_arm_held");
+
+  a_lb_arm_held :
+  assert property (@(posedge clk) disable iff (!rst_n) inject.lb_arm && !inject.lb_done |=> inject.lb_arm)
+  else failed("a_lb_arm_held");
+
+  a_limits :
+  assert property (@(posedge clk) disable iff (!rst_n) fence.limit >= TIMEOUT_W'(16) &&
+                   walk.scrub_period >= SCRUB_PERIOD_W'(8))
+  else failed("a_limits");
 
   c_error_response :
   cover property (@(posedge clk) disable iff (!rst_n) access && apb_pready && apb_pslverr);
