@@ -202,8 +202,8 @@ module eh_io_bridge
   );
 
   // OWNER DATA
-  // The last SnpRespData beat of a partial write's owner is in the slot. The pulse is registered, and so
-  // is the engine's order pulse that it comes with, so a line sees both in the same cycle.
+  // The owner's last SnpRespData beat is in the slot. Registering the pulse lines it up with the engine's
+  // order pulse, which follows the beat by a cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owner_data_q <= '0;

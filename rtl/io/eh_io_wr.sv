@@ -266,7 +266,7 @@ module eh_io_wr
 
   // SLOT WRITES
   // A whole line goes to the slot as soon as it has its tracker. A partial line waits until its snoops
-  // are answered, because a dirty owner's line lands in the same slot; its beats are then merged over
+  // are answered, because a dirty owner's line lands in the same slot. Its beats are then merged over
   // the owner's data by a read of the slot beat.
   logic [BEAT_W-1:0]    copy_beat_q;
   logic                 copy_go;
