@@ -31,8 +31,11 @@ module eh_io_burst
     cmd.id    = id;
     cmd.addr  = addr;
     cmd.len   = len;
+    cmd.count = COUNT_W'(len) + 1'b1;
     cmd.size  = size;
     cmd.burst = burst;
+    cmd.wrap_mask = (PAGE_W'(cmd.count) << size) - 1'b1;
+    cmd.one_span  = burst == AXI_BURST_FIXED || (burst == AXI_BURST_WRAP && cmd.wrap_mask < PAGE_W'(1 << OFFSET_W));
     case (burst)
       AXI_BURST_INCR:  cmd.legal = size_ok && incr_ok;
       AXI_BURST_WRAP:  cmd.legal = size_ok && wrap_ok;

@@ -123,7 +123,7 @@ module eh_io_cmd
   assign issue_pending = cmd_issue_q != cmd_put_q;
   assign issue_skip    = issue_pending && !issue_cmd.legal;
   assign issue_addr    = issue_first_q ? issue_cmd.addr[PAGE_W-1:0] : issue_addr_q;
-  assign issue_left    = issue_first_q ? COUNT_W'(issue_cmd.len) + 1'b1 : issue_left_q;
+  assign issue_left    = issue_first_q ? issue_cmd.count : issue_left_q;
   assign issue_span    = span_beats(issue_cmd, issue_addr);
   assign issue_beats   = (issue_span < issue_left) ? issue_span : issue_left;
   assign issue_done    = issue_beats == issue_left;

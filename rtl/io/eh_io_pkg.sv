@@ -31,24 +31,23 @@ package eh_io_pkg;
   localparam int unsigned STAGE_PTR_W = 2;  // one wrap bit
 
   // one AXI address command after decoding
+  // The split fields are worked out at the address handshake, to keep them off the split's own path.
   typedef struct packed {
     logic [AXI_ID_W-1:0]    id;
-    logic                   legal;  // a shape the bridge serves, else answered SLVERR
+    logic                   legal;      // a shape the bridge serves, else answered SLVERR
     logic [ADDR_W-1:0]      addr;
-    logic [AXI_LEN_W-1:0]   len;    // beats less one
+    logic [AXI_LEN_W-1:0]   len;        // beats less one
+    logic [COUNT_W-1:0]     count;      // beats
     logic [AXI_SIZE_W-1:0]  size;
     logic [AXI_BURST_W-1:0] burst;
+    logic [PAGE_W-1:0]      wrap_mask;  // bytes spanned by a WRAP burst, less one
+    logic                   one_span;   // the whole burst is one line request
   } io_cmd_t;
 
   // HELPERS
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PAGE_W-1:0] size_mask(input logic [AXI_SIZE_W-1:0] size);
     return PAGE_W'((1 << size) - 1);
-  endfunction
-
-  // bytes spanned by a WRAP burst, less one
-  function automatic logic [PAGE_W-1:0] wrap_mask(input io_cmd_t cmd);
-    return PAGE_W'(((int'(cmd.len) + 1) << cmd.size) - 1);
   endfunction
 
   // address of the beat after the one at addr
@@ -59,7 +58,7 @@ package eh_io_pkg;
     step    = aligned + (PAGE_W'(1) << cmd.size);
     case (cmd.burst)
       AXI_BURST_FIXED: return addr;
-      AXI_BURST_WRAP:  return (addr & ~wrap_mask(cmd)) | (step & wrap_mask(cmd));
+      AXI_BURST_WRAP:  return (addr & ~cmd.wrap_mask) | (step & cmd.wrap_mask);
       default:         return step;
     endcase
   endfunction
@@ -69,10 +68,7 @@ package eh_io_pkg;
   function automatic logic [COUNT_W-1:0] span_beats(input io_cmd_t cmd, input logic [PAGE_W-1:0] addr);
     logic [OFFSET_W:0] room;
     room = (OFFSET_W + 1)'(1 << OFFSET_W) - (OFFSET_W + 1)'(addr[OFFSET_W-1:0] & ~size_mask(cmd.size));
-    if (cmd.burst == AXI_BURST_FIXED || (cmd.burst == AXI_BURST_WRAP && wrap_mask(cmd) < PAGE_W'(1 << OFFSET_W))) begin
-      return COUNT_W'(cmd.len) + 1'b1;
-    end
-    return COUNT_W'(room >> cmd.size);
+    return cmd.one_span ? cmd.count : COUNT_W'(room >> cmd.size);
   endfunction
 
   // first byte of the next line request after the one that starts at addr
@@ -80,7 +76,7 @@ package eh_io_pkg;
     logic [PAGE_W-1:0] line_end;
     line_end = {addr[PAGE_W-1:OFFSET_W], OFFSET_W'(0)} + PAGE_W'(1 << OFFSET_W);
     if (cmd.burst == AXI_BURST_WRAP) begin
-      return (addr & ~wrap_mask(cmd)) | (line_end & wrap_mask(cmd));
+      return (addr & ~cmd.wrap_mask) | (line_end & cmd.wrap_mask);
     end
     return line_end;
   endfunction
