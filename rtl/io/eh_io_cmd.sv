@@ -45,6 +45,7 @@ module eh_io_cmd
     output logic                  beat_legal,
     output logic [  AXI_ID_W-1:0] beat_id,
     output logic [    BEAT_W-1:0] beat_idx,
+    output logic [    BEAT_W-1:0] beat_next_idx,  // slot beat of the beat after this one
     output logic [    STRB_W-1:0] beat_lanes,
     output logic                  beat_last,   // last beat of the burst
     output logic                  beat_end,    // last beat of its line request
@@ -164,6 +165,7 @@ module eh_io_cmd
   assign beat_legal = walk_cmd.legal;
   assign beat_id    = walk_cmd.id;
   assign beat_idx   = walk_addr[OFFSET_W-1:LANE_W];
+  assign beat_next_idx = walk_next[OFFSET_W-1:LANE_W];
   assign beat_lanes = lanes_of(walk_cmd, walk_addr);
   assign beat_last  = walk_left == '0;
   assign beat_end   = beat_last || walk_next[PAGE_W-1:OFFSET_W] != walk_addr[PAGE_W-1:OFFSET_W];

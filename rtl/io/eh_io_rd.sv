@@ -82,6 +82,7 @@ module eh_io_rd
   logic                                 beat_legal;
   logic [   AXI_ID_W-1:0]               beat_id;
   logic [     BEAT_W-1:0]               beat_idx;
+  logic [     BEAT_W-1:0]               beat_next_idx;
   logic [     STRB_W-1:0]               unused_lanes;
   logic                                 beat_last;
   logic                                 beat_end;
@@ -128,6 +129,7 @@ module eh_io_rd
       .beat_legal     (beat_legal),
       .beat_id        (beat_id),
       .beat_idx       (beat_idx),
+      .beat_next_idx  (beat_next_idx),
       .beat_lanes     (unused_lanes),
       .beat_last      (beat_last),
       .beat_end       (beat_end),
@@ -175,12 +177,11 @@ module eh_io_rd
 
   // Narrow beats that stay in one slot beat take its data from the first one, so the shared line
   // buffer port is read once per slot beat.
-  logic              last_valid_q;
-  logic [BEAT_W-1:0] last_idx_q;
+  logic              reuse_q;
   logic              reuse;
   logic              reuse_beat;
 
-  assign reuse      = last_valid_q && last_idx_q == beat_idx;
+  assign reuse      = reuse_q;
   assign credit     = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH);
   assign lb_valid   = beat_pending && beat_legal && !reuse && credit && use_valid && ready_q[use_slot];
   assign lb_trk     = trk[use_slot];
@@ -191,11 +192,9 @@ module eh_io_rd
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_valid_q <= 1'b0;
-      last_idx_q   <= '0;
+      reuse_q <= 1'b0;
     end else if (beat_go) begin
-      last_valid_q <= beat_legal && !beat_end;
-      last_idx_q   <= beat_idx;
+      reuse_q <= beat_legal && !beat_end && beat_next_idx == beat_idx;
     end
   end
 

@@ -80,6 +80,7 @@ module eh_io_wr
   logic                                 w_legal;
   logic [   AXI_ID_W-1:0]               unused_w_id;
   logic [     BEAT_W-1:0]               w_beat;
+  logic [     BEAT_W-1:0]               unused_w_next;
   logic [     STRB_W-1:0]               w_lanes;
   logic                                 unused_w_last;
   logic                                 w_end;
@@ -126,6 +127,7 @@ module eh_io_wr
       .beat_legal     (w_legal),
       .beat_id        (unused_w_id),
       .beat_idx       (w_beat),
+      .beat_next_idx  (unused_w_next),
       .beat_lanes     (w_lanes),
       .beat_last      (unused_w_last),
       .beat_end       (w_end),
@@ -290,9 +292,29 @@ module eh_io_wr
   assign copy_go   = use_valid && (full_q[use_slot] || ordered_q[use_slot]);
   assign merge     = !full_q[use_slot] && owner_q[use_slot] && copy_mask != '1;
 
-  assign rd_valid  = copy_go && merge && !merged_q && !read_busy_q;
-  assign rd_trk    = trk[use_slot];
-  assign rd_beat   = copy_beat_q;
+  // The merge read request leaves from flops, because the line buffer's read choice and its poison
+  // flops follow it in the same cycle.
+  logic              rd_valid_q;
+  logic [ TRK_W-1:0] rd_trk_q;
+  logic [BEAT_W-1:0] rd_beat_q;
+
+  assign rd_valid = rd_valid_q;
+  assign rd_trk   = rd_trk_q;
+  assign rd_beat  = rd_beat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      rd_trk_q   <= '0;
+      rd_beat_q  <= '0;
+    end else if (rd_valid_q) begin
+      rd_valid_q <= !rd_grant;
+    end else if (copy_go && merge && !merged_q && !read_busy_q) begin
+      rd_valid_q <= 1'b1;
+      rd_trk_q   <= trk[use_slot];
+      rd_beat_q  <= copy_beat_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
