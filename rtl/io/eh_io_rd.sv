@@ -158,18 +158,22 @@ module eh_io_rd
   end
 
   // BEAT ISSUE
-  // A beat is started only while the R buffer has room for it and every beat still in flight, so the
-  // line buffer read never has to wait for RREADY. SLVERR beats take the same path to keep R in order.
+  // Each beat is first loaded into an offer register, and the line buffer is asked from there, because
+  // its read choice and poison flops follow the request in the same cycle. A beat is loaded only while
+  // the R buffer has room for it and every beat still in flight, so the line buffer read never has to
+  // wait for RREADY. SLVERR beats take the same path to keep R in order.
   rtag_t                  tag_q    [LB_RD_LAT];
   rtag_t                  tag_in;
   rtag_t                  tag_out;
+  rtag_t                  offer_q;
+  logic [BEAT_W-1:0]      offer_beat_q;
+  logic                   offer_done;
   logic [RBUF_CNT_W-1:0]  in_flight;
   logic [RBUF_CNT_W-1:0]  rbuf_count;
   logic                   credit;
-  logic                   err_beat;
 
   always_comb begin
-    in_flight = '0;
+    in_flight = RBUF_CNT_W'(offer_q.valid);
     for (int s = 0; s < LB_RD_LAT; s++) begin
       in_flight = in_flight + RBUF_CNT_W'(tag_q[s].valid);
     end
@@ -177,18 +181,12 @@ module eh_io_rd
 
   // Narrow beats that stay in one slot beat take its data from the first one, so the shared line
   // buffer port is read once per slot beat.
-  logic              reuse_q;
-  logic              reuse;
-  logic              reuse_beat;
+  logic reuse_q;
 
-  assign reuse      = reuse_q;
-  assign credit     = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH);
-  assign lb_valid   = beat_pending && beat_legal && !reuse && credit && use_valid && ready_q[use_slot];
-  assign lb_trk     = trk[use_slot];
-  assign lb_beat    = beat_idx;
-  assign err_beat   = beat_pending && !beat_legal && credit;
-  assign reuse_beat = beat_pending && beat_legal && reuse && credit;
-  assign beat_go    = (lb_valid && lb_grant) || err_beat || reuse_beat;
+  assign credit     = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH) + RBUF_CNT_W'(r_fire);
+  assign offer_done = offer_q.valid && (!offer_q.from_lb || lb_grant);
+  assign beat_go    = (!offer_q.valid || offer_done) && beat_pending && credit
+                      && (!beat_legal || reuse_q || (use_valid && ready_q[use_slot]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -198,15 +196,31 @@ module eh_io_rd
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_q      <= '0;
+      offer_beat_q <= '0;
+    end else if (beat_go) begin
+      offer_q.valid    <= 1'b1;
+      offer_q.from_lb  <= beat_legal && !reuse_q;
+      offer_q.reuse    <= beat_legal && reuse_q;
+      offer_q.id       <= beat_id;
+      offer_q.last     <= beat_last;
+      offer_q.line_end <= beat_legal && beat_end;
+      offer_q.trk      <= trk[use_slot];
+      offer_beat_q     <= beat_idx;
+    end else if (offer_done) begin
+      offer_q.valid <= 1'b0;
+    end
+  end
+
+  assign lb_valid = offer_q.valid && offer_q.from_lb;
+  assign lb_trk   = offer_q.trk;
+  assign lb_beat  = offer_beat_q;
+
   always_comb begin
-    tag_in          = '0;
-    tag_in.valid    = beat_go;
-    tag_in.from_lb  = beat_legal && !reuse;
-    tag_in.reuse    = reuse_beat;
-    tag_in.id       = beat_id;
-    tag_in.last     = beat_last;
-    tag_in.line_end = beat_legal && beat_end;
-    tag_in.trk      = trk[use_slot];
+    tag_in       = offer_q;
+    tag_in.valid = offer_done;
   end
 
   always_ff @(posedge clk) begin

@@ -282,6 +282,19 @@ module eh_io_wr
   logic [DATA_W-1:0]    copy_data;
   logic [DATA_W-1:0]    copy_bytes;
 
+  typedef struct packed {
+    logic              valid;
+    logic [TRK_W-1:0]  trk;
+    logic [BEAT_W-1:0] idx;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              poison;
+    logic              last;
+  } offer_t;
+
+  offer_t offer_q;
+  logic   offer_load;
+
   assign copy_mask = stage_mask_q[copy_idx][copy_beat_q];
   assign copy_data = stage_data_q[copy_idx][copy_beat_q];
   // Bytes the write did not strobe are sent as zero, so no stale staging byte reaches the slot's check bits.
@@ -330,7 +343,7 @@ module eh_io_wr
       end
       if (read_pipe_q[LB_RD_LAT-1]) begin
         merged_q <= 1'b1;
-      end else if (beat_valid && beat_ready) begin
+      end else if (offer_load) begin
         merged_q <= 1'b0;
       end
     end
@@ -346,20 +359,44 @@ module eh_io_wr
     end
   end
 
-  assign beat_valid  = copy_go && (!merge || merged_q);
-  assign beat_trk    = trk[use_slot];
-  assign beat_idx    = copy_beat_q;
-  assign beat_data   = merge ? merged_data_q : copy_bytes;
-  assign beat_strb   = copy_mask;
-  assign beat_poison = merge && merged_poison_q;
-  assign beat_last   = copy_beat_q == LAST_BEAT;
-  assign copy_done   = beat_valid && beat_ready && beat_last;
-  assign use_step    = copy_done;
+  // Slot beats leave from an offer register, for the same reason as the merge read.
+  assign offer_load = (!offer_q.valid || beat_ready) && copy_go && (!merge || merged_q);
+  assign copy_done  = offer_load && copy_beat_q == LAST_BEAT;
+  assign use_step   = copy_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_q.valid <= 1'b0;
+    end else if (offer_load) begin
+      offer_q.valid <= 1'b1;
+    end else if (beat_ready) begin
+      offer_q.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_load) begin
+      offer_q.trk    <= trk[use_slot];
+      offer_q.idx    <= copy_beat_q;
+      offer_q.data   <= merge ? merged_data_q : copy_bytes;
+      offer_q.strb   <= copy_mask;
+      offer_q.poison <= merge && merged_poison_q;
+      offer_q.last   <= copy_beat_q == LAST_BEAT;
+    end
+  end
+
+  assign beat_valid  = offer_q.valid;
+  assign beat_trk    = offer_q.trk;
+  assign beat_idx    = offer_q.idx;
+  assign beat_data   = offer_q.data;
+  assign beat_strb   = offer_q.strb;
+  assign beat_poison = offer_q.poison;
+  assign beat_last   = offer_q.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       copy_beat_q <= '0;
-    end else if (beat_valid && beat_ready) begin
+    end else if (offer_load) begin
       copy_beat_q <= copy_beat_q + 1'b1;
     end
   end
