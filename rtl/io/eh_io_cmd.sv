@@ -45,6 +45,7 @@ module eh_io_cmd
     output logic                  beat_legal,
     output logic [  AXI_ID_W-1:0] beat_id,
     output logic [    BEAT_W-1:0] beat_idx,
+    output logic [    BEAT_W-1:0] beat_next_idx,  // slot beat of the beat after this one
     output logic [    STRB_W-1:0] beat_lanes,
     output logic                  beat_last,   // last beat of the burst
     output logic                  beat_end,    // last beat of its line request
@@ -123,7 +124,7 @@ module eh_io_cmd
   assign issue_pending = cmd_issue_q != cmd_put_q;
   assign issue_skip    = issue_pending && !issue_cmd.legal;
   assign issue_addr    = issue_first_q ? issue_cmd.addr[PAGE_W-1:0] : issue_addr_q;
-  assign issue_left    = issue_first_q ? COUNT_W'(issue_cmd.len) + 1'b1 : issue_left_q;
+  assign issue_left    = issue_first_q ? issue_cmd.count : issue_left_q;
   assign issue_span    = span_beats(issue_cmd, issue_addr);
   assign issue_beats   = (issue_span < issue_left) ? issue_span : issue_left;
   assign issue_done    = issue_beats == issue_left;
@@ -164,6 +165,7 @@ module eh_io_cmd
   assign beat_legal = walk_cmd.legal;
   assign beat_id    = walk_cmd.id;
   assign beat_idx   = walk_addr[OFFSET_W-1:LANE_W];
+  assign beat_next_idx = walk_next[OFFSET_W-1:LANE_W];
   assign beat_lanes = lanes_of(walk_cmd, walk_addr);
   assign beat_last  = walk_left == '0;
   assign beat_end   = beat_last || walk_next[PAGE_W-1:OFFSET_W] != walk_addr[PAGE_W-1:OFFSET_W];
