@@ -116,8 +116,8 @@ Test                  Purpose
                       CompAck, a requester hung with full RSP down buffers, a WriteBack without data and
                       a retried requester hung on its unused credit. Only the hung cluster is fenced, with
                       its cause, nothing reaches it once FENCE_STATUS shows it, every healthy request
-                      completes, and the cluster is re-admitted. The suite runs each case on its
-                      own with ``+fence_case=n``
+                      completes, and the cluster is re-admitted. The suite runs case n on its own
+                      with ``+fence_case=n`` and seed n + 1
 ``fence_dirty``       A fenced owner of 14 unique lines. Each of them reads poisoned afterwards, by access
                       or after the sweep's reclaim, ERR_LOST counts 14, and every other line reads clean
 ``fence_random``      Random traffic with one cluster hanging at a random point, then the fence, the
