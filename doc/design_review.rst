@@ -64,7 +64,8 @@ so.
        come do the same.
      - Hang of healthy agents
      - Every wait on a cluster's message runs the agent timer, and expiry fences that cluster.
-     - Not yet covered. The agent timer and fencing are not built
+     - CompAck withheld: top ``fence_hang`` case 2. WriteData withheld (case 4) still fails, and no test
+       withholds an atomic operand yet
    * - DR-07
      - Requester R hangs with its RSP down buffers full. A sharer's InvAck to R cannot move, blocks that
        sharer's RSP up, and the timeout fences the healthy sharer. An owner fenced after two of four
@@ -72,7 +73,8 @@ so.
      - Wrong cluster fenced, hang
      - Every upstream message is accepted into tracker state or the slot. Forwarded lines are relayed whole
        from the slot and InvAcks from a count. Missing beats of a fenced owner are poisoned.
-     - Relay to a stalled requester: top ``relay_stall``. Fencing is not built, not yet covered
+     - Relay to a stalled requester: top ``relay_stall``. Requester hung with full RSP down buffers: top
+       ``fence_hang`` case 3. An owner fenced after two beats (case 1) still fails
    * - DR-08
      - O holds a line dirty and its way becomes ERR. O's WriteBack misses and is answered as stale, so the
        dirty data is lost. A stale WriteBack, whose data a forward took earlier, could instead overwrite
@@ -116,7 +118,7 @@ so.
      - Wrong cluster fenced
      - Each cluster's snoop answer is timed from its own snoop. R's CompAck timer starts only after the
        home has sent the data or Comp and the last relayed InvAck.
-     - Not yet covered. Not built. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_TIMER``
+     - Top ``fence_hang`` case 0. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_TIMER``
    * - DR-14
      - I/O write W1 (line A) waits behind C1's open ReadShared of A. W2 of the same ID (line B) is looked
        up, invalidates and closes. C0 reads the new B while it still holds the old A, because W1's SnpInv
