@@ -959,6 +959,7 @@
     // snoops and every tracker that waited on it must be done within 2,000 cycles.
     task automatic test_fence_bound();
       eh_tb_cl_req waiting[$];
+      eh_tb_io_txn writes[$];
       line_t lines[$];
       eh_tb_cl_req request;
       int hung = num_clusters - 1;
@@ -980,7 +981,7 @@
           waiting.push_back(clusters[c].start(REQ_READ_UNIQUE, lines[c * per_cluster + i]));
       for (int p = 0; p < num_io; p++)
         for (int i = 0; i < 2; i++)
-          void'(masters[p].start_write(lines[(num_clusters - 1) * per_cluster + p * 2 + i], i));
+          writes.push_back(masters[p].start_write(lines[(num_clusters - 1) * per_cluster + p * 2 + i], i));
       while (!clusters[hung].hung && !waiting[0].done) @(negedge ctl.clk);
       if (!clusters[hung].hung) fail("the sharer was never snooped, so it never hung");
       hang_at = clusters[hung].hang_cycle;
@@ -997,7 +998,12 @@
       expect_fence_record("fence_bound", hung, -1);
 
       foreach (waiting[i]) wait_done(waiting[i], "request waiting on the hung sharer");
+      foreach (writes[i]) wait_io(writes[i], "I/O write waiting on the hung sharer");
       wait_healthy_quiet(hung);
+      foreach (writes[i]) begin
+        held_up++;
+        if (writes[i].done_cycle > last_done) last_done = writes[i].done_cycle;
+      end
       foreach (waiting[i])
         if (waiting[i].resend_cycle == 0) begin
           held_up++;
