@@ -23,12 +23,19 @@ module eh_lb_bank
     input  logic [READERS-1:0][BEAT_W-1:0] rd_beat,
     output logic [READERS-1:0]             rd_grant,
 
+    // INJECTION, bits flipped in the stored word at the next write of one row
+    input  logic                             inj_valid,
+    input  logic [         TRK_W+BEAT_W-2:0] inj_row,
+    input  logic [2*(DATA_W/2+LB_ECC_W)-1:0] inj_flip,
+    output logic                             inj_hit,
+
     // DECODED READ, one cycle after the grant
     output logic                out_valid,
     output logic [READER_W-1:0] out_reader,
     output logic [   TRK_W-2:0] out_slot,
     output logic [  DATA_W-1:0] out_data,
     output logic                out_poison,
+    output logic                out_ce,
     output logic                out_ue
 );
 
@@ -50,6 +57,7 @@ module eh_lb_bank
   logic [    DATA_W-1:0] wr_sel_data;
   logic                  wr_sel_poison;
   logic [    WORD_W-1:0] wr_word;
+  logic [    WORD_W-1:0] wr_stored;
 
   /* verilator lint_off PINCONNECTEMPTY */
   eh_rr_arb #(
@@ -96,6 +104,9 @@ module eh_lb_bank
     assign wr_word[h*CODE_W+:CODE_W] = {ecc, wr_sel_data[h*HALF_W+:HALF_W]};
   end
 
+  assign inj_hit   = wr_en && inj_valid && (wr_addr == inj_row);
+  assign wr_stored = wr_word ^ (inj_hit ? inj_flip : '0);
+
   // ---------------------------------------------------------------------------
   // READ ARBITRATION
   // ---------------------------------------------------------------------------
@@ -136,7 +147,7 @@ module eh_lb_bank
       .clk    (clk),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
-      .wr_data(wr_word),
+      .wr_data(wr_stored),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_word)
@@ -178,11 +189,11 @@ module eh_lb_bank
   // ---------------------------------------------------------------------------
   // DECODE AND CORRECT
   // ---------------------------------------------------------------------------
+  logic [1:0] half_ce;
   logic [1:0] half_ue;
 
-  // correctable errors are fixed on the way out and not reported, the slot is rewritten on next use
+  // correctable errors are fixed on the way out and stay in the RAM until the beat is written again
   for (genvar h = 0; h < 2; h++) begin : g_dec
-    /* verilator lint_off PINCONNECTEMPTY */
     eh_secded_dec #(
         .DATA_W(HALF_W),
         .ECC_W (LB_ECC_W)
@@ -190,16 +201,16 @@ module eh_lb_bank
         .data    (rd_word[h*CODE_W+:HALF_W]),
         .ecc     (rd_word[h*CODE_W+HALF_W+:LB_ECC_W]),
         .data_out(out_data[h*HALF_W+:HALF_W]),
-        .ce      (),
+        .ce      (half_ce[h]),
         .ue      (half_ue[h])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   assign out_valid  = s1_valid_q;
   assign out_reader = s1_reader_q;
   assign out_slot   = s1_slot_q;
   assign out_ue     = s1_valid_q && (half_ue != '0);
+  assign out_ce     = s1_valid_q && (half_ce != '0) && (half_ue == '0);
   assign out_poison = s1_poison_q || (half_ue != '0);
 
 endmodule

@@ -8,17 +8,23 @@ module eh_line_buffer
           eh_lb_wr_if.buffer wr_up0,
           eh_lb_wr_if.buffer wr_up1,
           eh_lb_wr_if.buffer wr_io,
+          eh_lb_wr_if.buffer wr_atomic,
           eh_lb_rd_if.buffer rd_dn,
           eh_lb_rd_if.buffer rd_mem,
           eh_lb_rd_if.buffer rd_io,
+          eh_lb_rd_if.buffer rd_atomic,
+          eh_inject_if.lbuf  inj,
           eh_err_if.lbuf     err
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned WRITERS = 4;
-  localparam int unsigned READERS = 3;
+  localparam int unsigned WRITERS = 5;
+  localparam int unsigned READERS = 4;
   localparam int unsigned READER_W = 2;
   localparam int unsigned SLOT_W = TRK_W - 1;
+  localparam int unsigned HALF_W = DATA_W / 2;
+  localparam int unsigned CODE_W = HALF_W + LB_ECC_W;
+  localparam int unsigned WORD_W = 2 * CODE_W;
 
   // ---------------------------------------------------------------------------
   // PORT GATHERING, writer 0 is memory read data
@@ -35,25 +41,61 @@ module eh_line_buffer
   logic [READERS-1:0][BEAT_W-1:0] rd_beat;
   logic [READERS-1:0]             rd_ready;
 
-  assign wr_valid  = {wr_io.valid, wr_up1.valid, wr_up0.valid, wr_mem.valid};
-  assign wr_trk    = {wr_io.trk, wr_up1.trk, wr_up0.trk, wr_mem.trk};
-  assign wr_beat   = {wr_io.beat, wr_up1.beat, wr_up0.beat, wr_mem.beat};
-  assign wr_data   = {wr_io.data, wr_up1.data, wr_up0.data, wr_mem.data};
-  assign wr_poison = {wr_io.poison, wr_up1.poison, wr_up0.poison, wr_mem.poison};
+  assign wr_valid  = {wr_atomic.valid, wr_io.valid, wr_up1.valid, wr_up0.valid, wr_mem.valid};
+  assign wr_trk    = {wr_atomic.trk, wr_io.trk, wr_up1.trk, wr_up0.trk, wr_mem.trk};
+  assign wr_beat   = {wr_atomic.beat, wr_io.beat, wr_up1.beat, wr_up0.beat, wr_mem.beat};
+  assign wr_data   = {wr_atomic.data, wr_io.data, wr_up1.data, wr_up0.data, wr_mem.data};
+  assign wr_poison = {wr_atomic.poison, wr_io.poison, wr_up1.poison, wr_up0.poison, wr_mem.poison};
 
   // memory read data is never stalled, it wins its bank outright
   assign wr_mem.ready = rst_n;
   assign wr_up0.ready = wr_ready[1];
   assign wr_up1.ready = wr_ready[2];
   assign wr_io.ready  = wr_ready[3];
+  assign wr_atomic.ready = wr_ready[4];
 
-  assign rd_valid = {rd_io.valid, rd_mem.valid, rd_dn.valid};
-  assign rd_trk   = {rd_io.trk, rd_mem.trk, rd_dn.trk};
-  assign rd_beat  = {rd_io.beat, rd_mem.beat, rd_dn.beat};
+  assign rd_valid = {rd_atomic.valid, rd_io.valid, rd_mem.valid, rd_dn.valid};
+  assign rd_trk   = {rd_atomic.trk, rd_io.trk, rd_mem.trk, rd_dn.trk};
+  assign rd_beat  = {rd_atomic.beat, rd_io.beat, rd_mem.beat, rd_dn.beat};
 
-  assign rd_dn.ready  = rd_ready[0];
-  assign rd_mem.ready = rd_ready[1];
-  assign rd_io.ready  = rd_ready[2];
+  assign rd_dn.ready   = rd_ready[0];
+  assign rd_mem.ready  = rd_ready[1];
+  assign rd_io.ready   = rd_ready[2];
+  assign rd_atomic.ready = rd_ready[3];
+
+  // ---------------------------------------------------------------------------
+  // ERROR INJECTION
+  // ---------------------------------------------------------------------------
+  // Bits 0-127 name data bits and 128-143 the check bits, low half first. The arm is ignored after
+  // its flip until it drops, so a late drop by the registers cannot flip a second write.
+  function automatic logic [WORD_W-1:0] flip_of(input logic [LB_BIT_W-1:0] index);
+    logic [WORD_W-1:0] flip;
+    logic [       3:0] check;
+    flip  = '0;
+    check = index[3:0];
+    if (index < LB_BIT_W'(DATA_W)) begin
+      flip[int'(index[6])*CODE_W+int'(index[5:0])] = 1'b1;
+    end else if (index < LB_BIT_W'(DATA_W + 2 * LB_ECC_W)) begin
+      flip[int'(check[3])*CODE_W+HALF_W+int'(check[2:0])] = 1'b1;
+    end
+    return flip;
+  endfunction
+
+  logic [ BANKS-1:0] inj_hit;
+  logic              inj_used_q;
+  logic [WORD_W-1:0] inj_flip;
+
+  assign inj_flip = flip_of(inj.lb_bit0) | (inj.lb_two ? flip_of(inj.lb_bit1) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inj_used_q  <= 1'b0;
+      inj.lb_done <= 1'b0;
+    end else begin
+      inj_used_q  <= inj.lb_arm && (inj_used_q || (inj_hit != '0));
+      inj.lb_done <= inj_hit != '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // BANKS ON TRK[0]
@@ -65,6 +107,7 @@ module eh_line_buffer
   logic [BANKS-1:0][  SLOT_W-1:0] out_slot;
   logic [BANKS-1:0][  DATA_W-1:0] out_data;
   logic [BANKS-1:0]               out_poison;
+  logic [BANKS-1:0]               out_ce;
   logic [BANKS-1:0]               out_ue;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -100,11 +143,16 @@ module eh_line_buffer
         .rd_slot   (rd_slot),
         .rd_beat   (rd_beat),
         .rd_grant  (bank_rd_grant[b]),
+        .inj_valid (inj.lb_arm && !inj_used_q && (inj.lb_trk[0] == 1'(b))),
+        .inj_row   ({inj.lb_trk[TRK_W-1:1], inj.lb_beat}),
+        .inj_flip  (inj_flip),
+        .inj_hit   (inj_hit[b]),
         .out_valid (out_valid[b]),
         .out_reader(out_reader[b]),
         .out_slot  (out_slot[b]),
         .out_data  (out_data[b]),
         .out_poison(out_poison[b]),
+        .out_ce    (out_ce[b]),
         .out_ue    (out_ue[b])
     );
   end
@@ -154,49 +202,62 @@ module eh_line_buffer
   assign rd_io.rvalid   = rvalid_q[2];
   assign rd_io.rdata    = rdata_q[2];
   assign rd_io.rpoison  = rpoison_q[2];
+  assign rd_atomic.rvalid  = rvalid_q[3];
+  assign rd_atomic.rdata   = rdata_q[3];
+  assign rd_atomic.rpoison = rpoison_q[3];
 
   // ---------------------------------------------------------------------------
-  // UNCORRECTABLE ERROR REPORT
+  // ERROR REPORTS
   // ---------------------------------------------------------------------------
   // Both banks can fail in one cycle: bank 1 then waits one cycle in a holding register. A third
   // failure before it is reported overwrites it, so a log entry can be lost, never the poison.
-  logic [BANKS-1:0][TRK_W-1:0] ue_trk;
-  logic                        ue_q;
-  logic [TRK_W-1:0]            ue_trk_q;
-  logic                        held_q;
-  logic [TRK_W-1:0]            held_trk_q;
+  localparam int unsigned KINDS = 2;  // uncorrectable, correctable
 
-  assign ue_trk[0] = {out_slot[0], 1'b0};
-  assign ue_trk[1] = {out_slot[1], 1'b1};
+  logic [KINDS-1:0][BANKS-1:0] bank_event;
+  logic [BANKS-1:0][TRK_W-1:0] event_trk;
+  logic [KINDS-1:0]            report_q;
+  logic [KINDS-1:0][TRK_W-1:0] report_trk_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ue_q   <= 1'b0;
-      held_q <= 1'b0;
-    end else begin
-      ue_q <= (out_ue != '0) || held_q;
-      if (out_ue == 2'b11) begin
-        held_q <= 1'b1;
-      end else if (out_ue == '0) begin
-        held_q <= 1'b0;
+  assign bank_event[0] = out_ue;
+  assign bank_event[1] = out_ce;
+  assign event_trk[0]  = {out_slot[0], 1'b0};
+  assign event_trk[1]  = {out_slot[1], 1'b1};
+
+  for (genvar k = 0; k < KINDS; k++) begin : g_report
+    logic             held_q;
+    logic [TRK_W-1:0] held_trk_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        report_q[k] <= 1'b0;
+        held_q      <= 1'b0;
+      end else begin
+        report_q[k] <= (bank_event[k] != '0) || held_q;
+        if (bank_event[k] == 2'b11) begin
+          held_q <= 1'b1;
+        end else if (bank_event[k] == '0) begin
+          held_q <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_event[k][0]) begin
+        report_trk_q[k] <= event_trk[0];
+      end else if (bank_event[k][1]) begin
+        report_trk_q[k] <= event_trk[1];
+      end else begin
+        report_trk_q[k] <= held_trk_q;
+      end
+      if (bank_event[k] == 2'b11) begin
+        held_trk_q <= event_trk[1];
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (out_ue[0]) begin
-      ue_trk_q <= ue_trk[0];
-    end else if (out_ue[1]) begin
-      ue_trk_q <= ue_trk[1];
-    end else begin
-      ue_trk_q <= held_trk_q;
-    end
-    if (out_ue == 2'b11) begin
-      held_trk_q <= ue_trk[1];
-    end
-  end
-
-  assign err.lb_ue     = ue_q;
-  assign err.lb_ue_trk = ue_trk_q;
+  assign err.lb_ue     = report_q[0];
+  assign err.lb_ue_trk = report_trk_q[0];
+  assign err.lb_ce     = report_q[1];
+  assign err.lb_ce_trk = report_trk_q[1];
 
 endmodule

@@ -3,6 +3,7 @@ rtl/common/eh_secded_pkg.sv
 rtl/common/eh_lb_wr_if.sv
 rtl/common/eh_lb_rd_if.sv
 rtl/common/eh_err_if.sv
+rtl/common/eh_inject_if.sv
 rtl/common/eh_sram_2p.sv
 rtl/common/eh_secded_enc.sv
 rtl/common/eh_secded_dec.sv

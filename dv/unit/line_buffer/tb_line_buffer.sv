@@ -3,13 +3,13 @@
 module tb_line_buffer;
   import eh_pkg::*;
 
-  localparam int unsigned WRITERS = 4;
-  localparam int unsigned READERS = 3;
+  localparam int unsigned WRITERS = 5;
+  localparam int unsigned READERS = 4;
   localparam int unsigned HALF_W = DATA_W / 2;
   localparam int unsigned CODE_W = HALF_W + LB_ECC_W;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned RESET_AT = 9000;
-  localparam int unsigned MAX_OTHERS = 2;  // round robin among three
+  localparam int unsigned MAX_OTHERS = 3;  // round robin among four
 
   typedef enum int {
     MODE_QUIET,
@@ -48,19 +48,33 @@ module tb_line_buffer;
   eh_lb_wr_if wr_if[WRITERS] ();
   eh_lb_rd_if rd_if[READERS] ();
   eh_err_if err_if ();
+  eh_inject_if inj_if ();
 
   eh_line_buffer dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .wr_mem(wr_if[0].buffer),
-      .wr_up0(wr_if[1].buffer),
-      .wr_up1(wr_if[2].buffer),
-      .wr_io (wr_if[3].buffer),
-      .rd_dn (rd_if[0].buffer),
-      .rd_mem(rd_if[1].buffer),
-      .rd_io (rd_if[2].buffer),
-      .err   (err_if.lbuf)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_mem   (wr_if[0].buffer),
+      .wr_up0   (wr_if[1].buffer),
+      .wr_up1   (wr_if[2].buffer),
+      .wr_io    (wr_if[3].buffer),
+      .wr_atomic(wr_if[4].buffer),
+      .rd_dn    (rd_if[0].buffer),
+      .rd_mem   (rd_if[1].buffer),
+      .rd_io    (rd_if[2].buffer),
+      .rd_atomic(rd_if[3].buffer),
+      .inj      (inj_if.lbuf),
+      .err      (err_if.lbuf)
   );
+
+  // the filter side of the injection interface is not part of this unit
+  assign inj_if.filt_arm     = 1'b0;
+  assign inj_if.filt_any_set = 1'b0;
+  assign inj_if.filt_set     = '0;
+  assign inj_if.filt_way     = '0;
+  assign inj_if.filt_bit0    = '0;
+  assign inj_if.filt_bit1    = '0;
+  assign inj_if.filt_two     = 1'b0;
+  assign inj_if.filt_done    = 1'b0;
 
   logic [WRITERS-1:0]             wv;
   logic [WRITERS-1:0][ TRK_W-1:0] wtrk;
@@ -101,6 +115,16 @@ module tb_line_buffer;
   slot_beat_t  model               [NUM_TRK] [BEATS];
   expect_t     pending             [READERS] [    $];
   ue_expect_t  ue_pending          [      $];
+  ue_expect_t  ce_pending          [      $];
+  int unsigned ce_reports;
+  int unsigned ce_expected;
+  int unsigned ce_exact_checks;
+  int unsigned inj_flips_written;
+  int unsigned inj_done_due;
+  bit          inj_done_expected;
+  bit          inj_used;
+  int unsigned inj_disarm_cycle;
+  bit          ce_exact;  // directed part: every correctable read is reported exactly
   mode_e       mode;
   int unsigned cycle;
   int unsigned errors;
@@ -175,6 +199,28 @@ module tb_line_buffer;
     return (model[trk][beat].flips[0] >= 2) || (model[trk][beat].flips[1] >= 2);
   endfunction
 
+  // bit index of the injection interface: 0-127 data, 128-143 check bits, low half first
+  function automatic void bit_place(input int index, output int half, output int position);
+    if (index < DATA_W) begin
+      half     = index / HALF_W;
+      position = index % HALF_W;
+    end else begin
+      half     = (index - DATA_W) / LB_ECC_W;
+      position = HALF_W + (index - DATA_W) % LB_ECC_W;
+    end
+  endfunction
+
+  task automatic arm_injection(input logic [TRK_W-1:0] trk, input logic [BEAT_W-1:0] beat,
+                               input int bit0, input int bit1, input bit two);
+    inj_if.lb_arm  = 1'b1;
+    inj_if.lb_trk  = trk;
+    inj_if.lb_beat = beat;
+    inj_if.lb_bit0 = LB_BIT_W'(bit0);
+    inj_if.lb_bit1 = LB_BIT_W'(bit1);
+    inj_if.lb_two  = two;
+    inj_used       = 1'b0;
+  endtask
+
   function automatic int doubles_outstanding();
     int count = 0;
     for (int t = 0; t < NUM_TRK; t++) begin
@@ -202,6 +248,9 @@ module tb_line_buffer;
       end
       ue_dropped += ue_pending.size();
       ue_pending.delete();
+      ce_pending.delete();
+      inj_if.lb_arm = 1'b0;
+      inj_done_expected = 1'b0;
       // the RAM keeps its words through reset, the poison flops are cleared
       for (int t = 0; t < NUM_TRK; t++) begin
         for (int b = 0; b < BEATS; b++) begin
@@ -272,6 +321,43 @@ module tb_line_buffer;
         ue_pending.delete(i);
       end
     end
+
+    // Under random load a report can be lost to the holding register, never invented. In the
+    // directed part every report is checked to arrive.
+    if ($isunknown(err_if.lb_ce)) begin
+      fail("lb_ce unknown");
+    end else if (err_if.lb_ce) begin
+      int found = -1;
+      foreach (ce_pending[i]) begin
+        if (found < 0 && ce_pending[i].trk == err_if.lb_ce_trk && ce_pending[i].due <= cycle &&
+            cycle <= ce_pending[i].due + 2) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("unexpected lb_ce for tracker %0d", err_if.lb_ce_trk));
+      end else begin
+        ce_pending.delete(found);
+        ce_reports++;
+      end
+    end
+    for (int i = ce_pending.size() - 1; i >= 0; i--) begin
+      if (ce_pending[i].due + 2 < cycle) begin
+        if (ce_exact) fail($sformatf("lb_ce for tracker %0d missing", ce_pending[i].trk));
+        ce_pending.delete(i);
+      end
+    end
+
+    if ($isunknown(inj_if.lb_done)) begin
+      fail("lb_done unknown");
+    end else if (inj_if.lb_done != (inj_done_expected && inj_done_due == cycle)) begin
+      fail($sformatf("lb_done %b, expected %b", inj_if.lb_done, inj_done_expected && inj_done_due == cycle));
+    end
+    if (inj_if.lb_done) begin
+      inj_done_expected = 1'b0;
+      inj_disarm_cycle  = cycle;
+      inj_if.lb_arm <= 1'b0;
+    end
   endtask
 
   task automatic take_reads();
@@ -300,6 +386,13 @@ module tb_line_buffer;
           ue.due = cycle + LB_RD_LAT;
           ue.trk = rtrk[r];
           ue_pending.push_back(ue);
+        end else if (sb.flips[0] + sb.flips[1] != 0) begin
+          ue_expect_t ce;
+          ce.due = cycle + LB_RD_LAT;
+          ce.trk = rtrk[r];
+          ce_pending.push_back(ce);
+          ce_expected++;
+          ce_exact_checks += ce_exact;
         end
         for (int o = 0; o < READERS; o++) begin
           if (o != r && rv[o] && !rready[o] && rtrk[o][0] == rtrk[r][0]) begin
@@ -340,6 +433,20 @@ module tb_line_buffer;
         model[wtrk[w]][wbeat[w]].flips[0] = 0;
         model[wtrk[w]][wbeat[w]].flips[1] = 0;
         writes_done++;
+        if (inj_if.lb_arm && !inj_used && wtrk[w] == inj_if.lb_trk && wbeat[w] == inj_if.lb_beat) begin
+          int half;
+          int position;
+          inj_used = 1'b1;
+          bit_place(int'(inj_if.lb_bit0), half, position);
+          model[wtrk[w]][wbeat[w]].flips[half]++;
+          if (inj_if.lb_two && inj_if.lb_bit1 != inj_if.lb_bit0) begin
+            bit_place(int'(inj_if.lb_bit1), half, position);
+            model[wtrk[w]][wbeat[w]].flips[half]++;
+          end
+          inj_flips_written++;
+          inj_done_expected = 1'b1;
+          inj_done_due      = cycle + 1;
+        end
         if (w > 0) begin
           for (int o = 1; o < WRITERS; o++) begin
             if (o != w && wv[o] && !wready[o] && wtrk[o][0] == wtrk[w][0]) begin
@@ -418,10 +525,16 @@ module tb_line_buffer;
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
+  function automatic int pending_reads();
+    int count = 0;
+    for (int r = 0; r < READERS; r++) count += pending[r].size();
+    return count;
+  endfunction
+
   task automatic wait_quiet();
     mode = MODE_QUIET;
     repeat (8) @(posedge clk);
-    while (wv != '0 || rv != '0 || pending[0].size() + pending[1].size() + pending[2].size() != 0) begin
+    while (wv != '0 || rv != '0 || pending_reads() != 0) begin
       @(posedge clk);
     end
     repeat (2) @(posedge clk);
@@ -488,7 +601,81 @@ module tb_line_buffer;
     wait_quiet();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // INJECTION THROUGH THE REGISTER INTERFACE
+  // ---------------------------------------------------------------------------
+  task automatic write_one(input int w, input logic [TRK_W-1:0] trk, input logic [BEAT_W-1:0] beat);
+    @(negedge clk);
+    wv[w]      = 1'b1;
+    wtrk[w]    = trk;
+    wbeat[w]   = beat;
+    wdata[w]   = random_data();
+    wpoison[w] = 1'b0;
+    wait_quiet();
+  endtask
+
+  task automatic read_one(input int r, input logic [TRK_W-1:0] trk, input logic [BEAT_W-1:0] beat);
+    @(negedge clk);
+    read_at(r, trk, beat);
+    wait_quiet();
+  endtask
+
+  task automatic directed_injection();
+    int unsigned ce_before = ce_reports;
+    int unsigned ue_before = ue_reports;
+    ce_exact = 1'b1;
+
+    // another beat of the slot leaves the arm alone, the chosen beat takes one data bit
+    @(negedge clk);
+    arm_injection(5'd9, 2'd2, 77, 0, 1'b0);
+    write_one(1, 5'd9, 2'd1);
+    if (!inj_if.lb_arm || inj_used) fail("injection fired on another beat");
+    write_one(4, 5'd9, 2'd2);
+    read_one(3, 5'd9, 2'd2);
+
+    // one check bit of the high half
+    @(negedge clk);
+    arm_injection(5'd10, 2'd1, 140, 0, 1'b0);
+    write_one(2, 5'd10, 2'd1);
+    read_one(0, 5'd10, 2'd1);
+
+    // two bits in different halves are both corrected
+    @(negedge clk);
+    arm_injection(5'd7, 2'd0, 5, 100, 1'b1);
+    write_one(3, 5'd7, 2'd0);
+    read_one(1, 5'd7, 2'd0);
+
+    // two bits in one half poison the beat
+    @(negedge clk);
+    arm_injection(5'd4, 2'd3, 3, 60, 1'b1);
+    write_one(0, 5'd4, 2'd3);
+    read_one(2, 5'd4, 2'd3);
+
+    // the next write of the beat clears it
+    write_one(4, 5'd4, 2'd3);
+    read_one(3, 5'd4, 2'd3);
+
+    if (ce_reports != ce_before + 3) fail($sformatf("%0d lb_ce reports, expected 3", ce_reports - ce_before));
+    if (ue_reports != ue_before + 1) fail($sformatf("%0d lb_ue reports, expected 1", ue_reports - ue_before));
+    if (inj_flips_written != 4) fail($sformatf("%0d injected writes, expected 4", inj_flips_written));
+    ce_exact = 1'b0;
+  endtask
+
+  // one bit in each half at most, so random injection never makes a beat uncorrectable
+  task automatic random_injection();
+    int bit0 = $urandom_range(1) ? $urandom_range(63) : 128 + $urandom_range(7);
+    int bit1 = $urandom_range(1) ? 64 + $urandom_range(63) : 136 + $urandom_range(7);
+    arm_injection(TRK_W'($urandom()), BEAT_W'($urandom()), bit0, bit1, 1'($urandom_range(1)));
+  endtask
+
   initial begin
+    inj_if.lb_arm  = 1'b0;
+    inj_if.lb_trk  = '0;
+    inj_if.lb_beat = '0;
+    inj_if.lb_bit0 = '0;
+    inj_if.lb_bit1 = '0;
+    inj_if.lb_two  = 1'b0;
+    ce_exact       = 1'b1;
     mode   = MODE_QUIET;
     rst_n  = 1'b0;
     cycle  = 0;
@@ -519,6 +706,7 @@ module tb_line_buffer;
     wait_quiet();
 
     directed_ecc();
+    directed_injection();
 
     // random traffic with error injection and one reset in the middle
     mode = MODE_RANDOM;
@@ -533,6 +721,11 @@ module tb_line_buffer;
         if (model[trk][beat].flips[0] + model[trk][beat].flips[1] == 0) begin
           inject(trk, beat, kind);
         end
+      end
+      // the arm stays low for a cycle at least between two injections, as the registers keep it
+      if (i % 53 == 7 && !inj_if.lb_arm && cycle > inj_disarm_cycle + 2 &&
+          (i + 200 < RESET_AT || i > RESET_AT + 10)) begin
+        random_injection();
       end
       if (i == RESET_AT) begin
         rst_n <= 1'b0;
@@ -564,7 +757,11 @@ module tb_line_buffer;
     $display(
         "tb_line_buffer: %0d lb_ue reports, %0d write and %0d read bank conflicts, longest waits %0d/%0d",
         ue_reports, write_conflicts, read_conflicts, max_write_wait, max_read_wait);
+    $display("tb_line_buffer: %0d lb_ce reports of %0d correctable reads, %0d injected writes",
+             ce_reports, ce_expected, inj_flips_written);
     if (ue_pending.size() != 0) fail("lb_ue reports missing at the end");
+    if (inj_flips_written < 100) fail("too few injected writes");
+    if (ce_reports * 2 < ce_expected) fail("fewer than half the correctable reads reported");
     if (reads_corrected < 20) fail("too few corrected reads");
     if (reads_uncorrectable < 10) fail("too few uncorrectable reads");
     // reports of reads still in the pipeline at the reset are lost with it
