@@ -1,0 +1,259 @@
+// Far-atomics unit: read-modify-write of one beat in a tracker's slot, one operation a cycle.
+module eh_atomic_unit
+  import eh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+          eh_atomic_if.unit               atom,
+    input trk_req_t         [NUM_TRK-1:0] entry,
+
+    // OPERANDS AS THE ROUTER LANES WRITE THEM
+    eh_upev_if.sink     up,
+    eh_lb_wr_if.monitor lane0,
+    eh_lb_wr_if.monitor lane1,
+
+    // SLOT ACCESS
+    eh_lb_rd_if.reader lbr,
+    eh_lb_wr_if.writer lbw
+);
+
+  localparam int unsigned LANES = 2;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned SLOT_W = TRK_W - 1;
+  localparam int unsigned VALUE_W = 64;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    logic [TRK_W-1:0]  trk;
+    logic [BEAT_W-1:0] beat;
+    logic [1:0]        word;
+    atomic_op_e        op;
+    logic              wide;
+  } atom_ctx_t;
+
+  typedef struct packed {
+    logic [TRK_W-1:0]   trk;
+    logic [BEAT_W-1:0]  beat;
+    logic [DATA_W-1:0]  data;
+    logic               poison;
+    logic [VALUE_W-1:0] old_value;
+  } atom_result_t;
+
+  // ---------------------------------------------------------------------------
+  // OPERAND STORE
+  // ---------------------------------------------------------------------------
+  // The operand is copied from the router lane as it is written into beat 0 of the slot. The line
+  // read into the slot later overwrites that beat, so the operation takes its operand from here.
+  logic [ LANES-1:0][DATA_W-1:0] lane_data;
+  logic [ BANKS-1:0]             opd_rd_en;
+  logic [SLOT_W-1:0]             opd_rd_slot;
+  logic [ BANKS-1:0][DATA_W-1:0] opd_rd_data;
+
+  assign lane_data[0] = lane0.data;
+  assign lane_data[1] = lane1.data;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_operand
+    logic              wr_en;
+    logic [SLOT_W-1:0] wr_slot;
+    logic [DATA_W-1:0] wr_data;
+
+    always_comb begin
+      wr_en   = 1'b0;
+      wr_slot = '0;
+      wr_data = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_ATOMIC_DATA) &&
+            (up.dat_hdr[l].htid[0] == 1'(b))) begin
+          wr_en   = 1'b1;
+          wr_slot = up.dat_hdr[l].htid[TRK_W-1:1];
+          wr_data = lane_data[l];
+        end
+      end
+    end
+
+    eh_sram_2p #(
+        .DEPTH(1 << SLOT_W),
+        .WIDTH(DATA_W)
+    ) u_store (
+        .clk    (clk),
+        .wr_en  (wr_en),
+        .wr_addr(wr_slot),
+        .wr_data(wr_data),
+        .rd_en  (opd_rd_en[b]),
+        .rd_addr(opd_rd_slot),
+        .rd_data(opd_rd_data[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // PICK
+  // ---------------------------------------------------------------------------
+  logic      [ NUM_TRK-1:0] pick_grant;
+  logic      [   TRK_W-1:0] pick_index;
+  logic                     pick_any;
+  logic                     pick_load;
+  logic      [OFFSET_W-1:2] pick_offset;
+
+  atom_ctx_t                rq_q;
+  logic                     rq_valid_q;
+  logic                     rd_fire;
+  logic                     room;
+
+  eh_rr_arb #(
+      .N(NUM_TRK)
+  ) u_pick (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (atom.req),
+      .accept(pick_load),
+      .any   (pick_any),
+      .grant (pick_grant),
+      .index (pick_index)
+  );
+
+  assign pick_load   = pick_any && (!rq_valid_q || rd_fire);
+  assign pick_offset = entry[pick_index].addr[OFFSET_W-1:2];
+  assign atom.take   = pick_load ? pick_grant : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_valid_q <= 1'b0;
+    end else if (pick_load) begin
+      rq_valid_q <= 1'b1;
+    end else if (rd_fire) begin
+      rq_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_load) begin
+      rq_q.trk  <= pick_index;
+      rq_q.beat <= pick_offset[OFFSET_W-1:4];
+      rq_q.word <= pick_offset[3:2];
+      rq_q.op   <= entry[pick_index].atomic_op;
+      rq_q.wide <= entry[pick_index].atomic_size;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SLOT READ
+  // ---------------------------------------------------------------------------
+  // Read data cannot be held back, so a read is asked for only while the result FIFO has room for
+  // it and for every read still on its way.
+  logic [LB_RD_LAT-1:0] ctx_valid_q;
+  atom_ctx_t [LB_RD_LAT-1:0] ctx_q;
+  logic [COUNT_W-1:0] fifo_count;
+  logic [COUNT_W-1:0] reads_out;
+
+  always_comb begin
+    reads_out = '0;
+    for (int s = 0; s < LB_RD_LAT; s++) begin
+      reads_out = reads_out + COUNT_W'(ctx_valid_q[s]);
+    end
+  end
+
+  assign room      = (fifo_count + reads_out) < COUNT_W'(FIFO_DEPTH);
+  assign lbr.valid = rq_valid_q && room;
+  assign lbr.trk   = rq_q.trk;
+  assign lbr.beat  = rq_q.beat;
+  assign rd_fire   = lbr.valid && lbr.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_valid_q <= '0;
+    end else begin
+      ctx_valid_q <= {ctx_valid_q[LB_RD_LAT-2:0], rd_fire};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctx_q <= {ctx_q[LB_RD_LAT-2:0], rq_q};
+  end
+
+  // the operand is read one cycle ahead of the slot data, the store's own latency
+  for (genvar b = 0; b < BANKS; b++) begin : g_operand_read
+    assign opd_rd_en[b] = ctx_valid_q[LB_RD_LAT-2] && (ctx_q[LB_RD_LAT-2].trk[0] == 1'(b));
+  end
+  assign opd_rd_slot = ctx_q[LB_RD_LAT-2].trk[TRK_W-1:1];
+
+  // ---------------------------------------------------------------------------
+  // OPERATION
+  // ---------------------------------------------------------------------------
+  atom_ctx_t                  op_ctx;
+  logic         [ DATA_W-1:0] operand;
+  logic         [VALUE_W-1:0] old_value;
+  logic         [ DATA_W-1:0] new_beat;
+  atom_result_t               result;
+
+  assign op_ctx  = ctx_q[LB_RD_LAT-1];
+  assign operand = opd_rd_data[op_ctx.trk[0]];
+
+  eh_atomic_alu u_alu (
+      .op       (op_ctx.op),
+      .wide     (op_ctx.wide),
+      .word     (op_ctx.word),
+      .beat     (lbr.rdata),
+      .operand  (operand),
+      .old_value(old_value),
+      .new_beat (new_beat)
+  );
+
+  // a poisoned beat is written back poisoned, whatever the operation made of it
+  assign result.trk       = op_ctx.trk;
+  assign result.beat      = op_ctx.beat;
+  assign result.data      = new_beat;
+  assign result.poison    = lbr.rpoison;
+  assign result.old_value = old_value;
+
+  // ---------------------------------------------------------------------------
+  // SLOT WRITE
+  // ---------------------------------------------------------------------------
+  atom_result_t head;
+  logic         fifo_empty;
+  logic         wr_fire;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  eh_fifo #(
+      .WIDTH($bits(atom_result_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_results (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (lbr.rvalid),
+      .wdata(result),
+      .pop  (wr_fire),
+      .rdata(head),
+      .empty(fifo_empty),
+      .full (),
+      .count(fifo_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign lbw.valid  = !fifo_empty;
+  assign lbw.trk    = head.trk;
+  assign lbw.beat   = head.beat;
+  assign lbw.data   = head.data;
+  assign lbw.poison = head.poison;
+  assign wr_fire    = lbw.valid && lbw.ready;
+
+  // ---------------------------------------------------------------------------
+  // OLD VALUES AND DONE
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      atom.done <= '0;
+    end else begin
+      atom.done <= wr_fire ? (NUM_TRK'(1) << head.trk) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_fire) begin
+      atom.old_value[head.trk]  <= head.old_value;
+      atom.old_poison[head.trk] <= head.poison;
+    end
+  end
+
+endmodule
