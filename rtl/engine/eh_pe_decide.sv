@@ -70,6 +70,11 @@ module eh_pe_decide
   assign owned_elsewhere = is_unique && (others != '0);
   assign req_present = (presence & req_bit) != '0;
 
+  // ATOMIC ALIGNMENT
+  logic aligned;
+
+  assign aligned = lk.req.atomic_size ? (lk.req.addr[2:0] == '0) : (lk.req.addr[1:0] == '0);
+
   // ---------------------------------------------------------------------------
   // WAY CHOICE
   // ---------------------------------------------------------------------------
@@ -180,11 +185,20 @@ module eh_pe_decide
         end
       end
 
-      // Atomics are taken and answered with an error until the atomics unit is in place.
+      // The operand lands in beat 0 of the slot, so the snoops and the memory read that bring the
+      // line in are posted only after it. A misaligned atomic is answered with an error and
+      // changes nothing.
       TOP_ATOMIC: begin
         launch.dn_now  = 1'b1;
         launch.dn_kind = DN_DBID_RESP;
         launch.operand = 1'b1;
+        if (aligned) begin
+          write_entry        = hit;
+          launch.atomic      = 1'b1;
+          launch.atomic_rd   = !is_unique;
+          launch.snp_op      = is_unique ? SNP_UNIQUE : SNP_INV;
+          launch.snp_targets = presence;
+        end
       end
 
       TOP_IO_READ: begin

@@ -23,6 +23,8 @@ package eh_pe_pkg;
     logic                    io_read;
     logic                    io_write;
     logic                    io_partial;
+    logic                    atomic;       // aligned atomic: snoops and memory read follow the operand
+    logic                    atomic_rd;    // the atomic's line is read from memory, no owner to snoop
   } pe_launch_t;
 
   // ---------------------------------------------------------------------------
