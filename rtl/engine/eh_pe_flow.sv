@@ -35,6 +35,11 @@ module eh_pe_flow
     input logic [NUM_TRK-1:0] rd_grant,
     input logic [NUM_TRK-1:0] wr_grant,
 
+    // FAR ATOMICS
+    input  logic [NUM_TRK-1:0] atomic_take,
+    input  logic [NUM_TRK-1:0] atomic_done,
+    output logic [NUM_TRK-1:0] atomic_req,
+
     // POSTS
     output logic         [NUM_TRK-1:0]                   snp_req,
     output snp_op_e      [NUM_TRK-1:0]                   snp_op,
@@ -44,6 +49,7 @@ module eh_pe_flow
     output dn_kind_e     [NUM_TRK-1:0]                   dn_kind,
     output cache_state_e [NUM_TRK-1:0]                   dn_state,
     output logic         [NUM_TRK-1:0][   ACK_CNT_W-1:0] dn_ack,
+    output logic         [NUM_TRK-1:0]                   dn_err,
     output logic         [NUM_TRK-1:0]                   rd_req,
     output logic         [NUM_TRK-1:0]                   wr_req,
     output logic         [NUM_TRK-1:0]                   wr_masked,
@@ -113,6 +119,9 @@ module eh_pe_flow
         .dn_grant_main  (dn_grant_main[t]),
         .rd_grant       (rd_grant[t]),
         .wr_grant       (wr_grant[t]),
+        .atomic_take    (atomic_take[t]),
+        .atomic_done    (atomic_done[t]),
+        .atomic_req     (atomic_req[t]),
         .snp_req        (snp_req[t]),
         .snp_op         (snp_op[t]),
         .snp_targets    (snp_targets[t]),
@@ -121,6 +130,7 @@ module eh_pe_flow
         .dn_kind        (dn_kind[t]),
         .dn_state       (dn_state[t]),
         .dn_ack         (dn_ack[t]),
+        .dn_err         (dn_err[t]),
         .rd_req         (rd_req[t]),
         .wr_req         (wr_req[t]),
         .wr_masked      (wr_masked[t]),

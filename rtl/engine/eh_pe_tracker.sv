@@ -38,6 +38,11 @@ module eh_pe_tracker
     input logic rd_grant,
     input logic wr_grant,
 
+    // FAR ATOMIC
+    input  logic atomic_take,
+    input  logic atomic_done,
+    output logic atomic_req,
+
     // POSTS
     output logic                            snp_req,
     output snp_op_e                         snp_op,
@@ -47,6 +52,7 @@ module eh_pe_tracker
     output dn_kind_e                        dn_kind,
     output cache_state_e                    dn_state,
     output logic         [   ACK_CNT_W-1:0] dn_ack,
+    output logic                            dn_err,
     output logic                            rd_req,
     output logic                            wr_req,
     output logic                            wr_masked,
@@ -132,6 +138,64 @@ module eh_pe_tracker
   assign inv_post = dn_grant && !dn_grant_main;
 
   // ---------------------------------------------------------------------------
+  // FAR ATOMIC
+  // ---------------------------------------------------------------------------
+  logic atomic_flow;  // aligned atomic
+  logic atomic_rd;  // line from memory after the operand
+  logic atomic_resolve;  // owner snooped, memory read if it returned no line
+  logic atomic_line;  // line in the slot, operation not posted yet
+  logic atomic_todo;
+  logic atomic_wait;
+  logic ev_atomic_operand;
+  logic atomic_read_now;
+
+  assign ev_atomic_operand = ev_operand && atomic_flow;
+  assign atomic_read_now   = (ev_atomic_operand && atomic_rd) ||
+                             (atomic_resolve && snoops_done && !snp_data);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      atomic_flow    <= 1'b0;
+      atomic_rd      <= 1'b0;
+      atomic_resolve <= 1'b0;
+      atomic_line    <= 1'b0;
+      atomic_todo    <= 1'b0;
+      atomic_wait    <= 1'b0;
+    end else if (load) begin
+      atomic_flow    <= launch.atomic;
+      atomic_rd      <= launch.atomic_rd;
+      atomic_resolve <= 1'b0;
+      atomic_line    <= 1'b0;
+      atomic_todo    <= 1'b0;
+      atomic_wait    <= 1'b0;
+    end else begin
+      if (ev_atomic_operand && !atomic_rd) begin
+        atomic_resolve <= 1'b1;
+      end else if (snoops_done) begin
+        atomic_resolve <= 1'b0;
+      end
+
+      // every snoop answered before the operation, so no cluster keeps a copy of the old value
+      if (atomic_flow && ((rd_done && rd_wait) || ev_snp_data)) begin
+        atomic_line <= 1'b1;
+      end else if (atomic_line && snoops_done) begin
+        atomic_line <= 1'b0;
+      end
+      if (atomic_line && snoops_done) begin
+        atomic_todo <= 1'b1;
+      end else if (atomic_take) begin
+        atomic_todo <= 1'b0;
+      end
+
+      if (atomic_take) begin
+        atomic_wait <= 1'b1;
+      end else if (atomic_done) begin
+        atomic_wait <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SNOOP AND FORWARD
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -154,6 +218,9 @@ module eh_pe_tracker
     end else begin
       if (snp_grant) begin
         snp_todo <= 1'b0;
+      end
+      if (ev_atomic_operand && (snp_targets != '0)) begin
+        snp_todo <= 1'b1;
       end
       if (ev_fwd_resp) begin
         fwd_resp_wait <= 1'b0;
@@ -198,7 +265,7 @@ module eh_pe_tracker
         dn_state_q <= dat_state;
       end
 
-      if (ev_operand) begin
+      if ((ev_operand && !atomic_flow) || atomic_done) begin
         dn_todo    <= 1'b1;
         dn_kind_q  <= DN_ATOMIC_DATA;
         dn_state_q <= CST_I;
@@ -252,7 +319,7 @@ module eh_pe_tracker
       io_write_arm  <= launch.io_write;
     end else begin
       // owner answered without the line: memory is current
-      if ((ev_fwd_resp && !(rsp_held && rsp_fwd)) || io_read_mem) begin
+      if ((ev_fwd_resp && !(rsp_held && rsp_fwd)) || io_read_mem || atomic_read_now) begin
         rd_todo <= 1'b1;
       end else if (rd_grant) begin
         rd_todo <= 1'b0;
@@ -273,7 +340,7 @@ module eh_pe_tracker
         io_write_arm <= 1'b0;
       end
 
-      if ((fwd_write_now || snp_write_now || wb_write_now || io_write_now) && !wr_todo) begin
+      if ((fwd_write_now || snp_write_now || wb_write_now || io_write_now || atomic_done) && !wr_todo) begin
         wr_todo   <= 1'b1;
         wr_masked <= io_write_now && io_partial && !snp_data;
       end else if (wr_grant) begin
@@ -392,11 +459,11 @@ module eh_pe_tracker
   logic posts_clear;
 
   assign posts_clear = !snp_todo && !rd_todo && !dn_todo && (inv_count == '0) && !wr_todo && !ordered_todo &&
-                       !resp_todo;
+                       !resp_todo && !atomic_todo;
   assign waits_clear = !snp_pending && !fwd_resp_wait && !fwd_write_arm &&
                        !(fwd_held && (fwd_beats != ALL_BEATS)) && !rd_wait && !dn_on_data && !dn_wait &&
                        !wr_wait && !ack_wait && !wb_wait && !op_wait && !io_resolve && !rdata_ready &&
-                       !io_write_arm;
+                       !io_write_arm && !atomic_resolve && !atomic_line && !atomic_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -419,6 +486,8 @@ module eh_pe_tracker
   assign dn_kind = dn_todo ? dn_kind_q : DN_INV_ACK;
   assign dn_state = dn_todo ? dn_state_q : CST_I;
   assign dn_ack = dn_todo ? dn_ack_q : '0;
+  assign dn_err = !atomic_flow;
+  assign atomic_req = active && atomic_todo;
   assign rd_req = active && rd_todo;
   assign wr_req = active && wr_todo;
 
