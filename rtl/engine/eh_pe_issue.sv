@@ -19,6 +19,9 @@ module eh_pe_issue
     input  dn_kind_e     [NUM_TRK-1:0]                dn_kind,
     input  cache_state_e [NUM_TRK-1:0]                dn_state,
     input  logic         [NUM_TRK-1:0][ACK_CNT_W-1:0] dn_ack,
+    input  logic         [NUM_TRK-1:0]                dn_err,     // AtomicData: misaligned
+    input  logic         [NUM_TRK-1:0][         63:0] dn_value,   // AtomicData: old value
+    input  logic         [NUM_TRK-1:0]                dn_poison,  // AtomicData: old value poisoned
     output logic         [NUM_TRK-1:0]                dn_grant,
     output logic         [NUM_TRK-1:0]                dn_grant_main,
 
@@ -133,6 +136,9 @@ module eh_pe_issue
   dn_kind_e                     dn_kind_sel;
   cache_state_e                 dn_state_sel;
   logic         [ACK_CNT_W-1:0] dn_ack_sel;
+  logic                         dn_err_sel;
+  logic         [         63:0] dn_value_sel;
+  logic                         dn_poison_sel;
   trk_req_t                     dn_entry;
   logic                         dn_offer_q;
   logic         [  NUM_TRK-1:0] dn_offer_pick_q;
@@ -151,16 +157,22 @@ module eh_pe_issue
   assign dn_pick = rr_pick(dn_open, dn_after_q);
 
   always_comb begin
-    dn_main_sel  = 1'b0;
-    dn_kind_sel  = dn_kind_e'('0);
-    dn_state_sel = cache_state_e'('0);
-    dn_ack_sel   = '0;
-    dn_entry     = '0;
+    dn_main_sel   = 1'b0;
+    dn_kind_sel   = dn_kind_e'('0);
+    dn_state_sel  = cache_state_e'('0);
+    dn_ack_sel    = '0;
+    dn_err_sel    = 1'b0;
+    dn_value_sel  = '0;
+    dn_poison_sel = 1'b0;
+    dn_entry      = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
       dn_main_sel = dn_main_sel | (dn_pick[t] && dn_main[t]);
       dn_kind_sel = dn_kind_e'(dn_kind_sel | (dn_pick[t] ? dn_kind[t] : dn_kind_e'('0)));
       dn_state_sel = cache_state_e'(dn_state_sel | (dn_pick[t] ? dn_state[t] : cache_state_e'('0)));
       dn_ack_sel = dn_ack_sel | (dn_pick[t] ? dn_ack[t] : '0);
+      dn_err_sel = dn_err_sel | (dn_pick[t] && dn_err[t]);
+      dn_value_sel = dn_value_sel | (dn_pick[t] ? dn_value[t] : '0);
+      dn_poison_sel = dn_poison_sel | (dn_pick[t] && dn_poison[t]);
       dn_entry = dn_entry | (dn_pick[t] ? entry[t] : '0);
     end
   end
@@ -184,7 +196,10 @@ module eh_pe_issue
       dn_offer_msg_q.trk       <= index_of(dn_pick);
       dn_offer_msg_q.ack_count <= dn_ack_sel;
       dn_offer_msg_q.state     <= dn_state_sel;
-      dn_offer_msg_q.err       <= dn_kind_sel == DN_ATOMIC_DATA;
+      // the old value of a misaligned atomic is stale, from an earlier atomic of the tracker
+      dn_offer_msg_q.err       <= (dn_kind_sel == DN_ATOMIC_DATA) && dn_err_sel;
+      dn_offer_msg_q.value     <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel ? dn_value_sel : '0;
+      dn_offer_msg_q.poison    <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel && dn_poison_sel;
       if (dn_any) begin
         dn_after_q <= spread_up(dn_pick << 1);
       end

@@ -18,7 +18,8 @@ module eh_protocol_engine
           eh_upev_if.sink      up,
           eh_dnmsg_if.source   dn,
           eh_memreq_if.engine  mem,
-          eh_io_if.engine      io
+          eh_io_if.engine      io,
+          eh_atomic_if.engine  atomic
 );
 
   // ---------------------------------------------------------------------------
@@ -99,6 +100,7 @@ module eh_protocol_engine
   dn_kind_e     [NUM_TRK-1:0]                   dn_kind;
   cache_state_e [NUM_TRK-1:0]                   dn_state;
   logic         [NUM_TRK-1:0][   ACK_CNT_W-1:0] dn_ack;
+  logic         [NUM_TRK-1:0]                   dn_err;
   logic         [NUM_TRK-1:0]                   dn_grant;
   logic         [NUM_TRK-1:0]                   dn_grant_main;
   logic         [NUM_TRK-1:0]                   rd_req;
@@ -133,6 +135,9 @@ module eh_protocol_engine
       .dn_grant_main(dn_grant_main),
       .rd_grant     (rd_grant),
       .wr_grant     (wr_grant),
+      .atomic_take  (atomic.take),
+      .atomic_done  (atomic.done),
+      .atomic_req   (atomic.req),
       .snp_req      (snp_req),
       .snp_op       (snp_op),
       .snp_targets  (snp_targets),
@@ -141,6 +146,7 @@ module eh_protocol_engine
       .dn_kind      (dn_kind),
       .dn_state     (dn_state),
       .dn_ack       (dn_ack),
+      .dn_err       (dn_err),
       .rd_req       (rd_req),
       .wr_req       (wr_req),
       .wr_masked    (wr_masked),
@@ -167,6 +173,9 @@ module eh_protocol_engine
       .dn_kind      (dn_kind),
       .dn_state     (dn_state),
       .dn_ack       (dn_ack),
+      .dn_err       (dn_err),
+      .dn_value     (atomic.old_value),
+      .dn_poison    (atomic.old_poison),
       .dn_grant     (dn_grant),
       .dn_grant_main(dn_grant_main),
       .f2_rd_valid  (mem_rd_valid),
