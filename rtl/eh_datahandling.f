@@ -5,6 +5,7 @@ rtl/filter/eh_filter_pkg.sv
 rtl/engine/eh_pe_pkg.sv
 rtl/io/eh_io_pkg.sv
 rtl/common/eh_alloc_if.sv
+rtl/common/eh_atomic_if.sv
 rtl/common/eh_busy_if.sv
 rtl/common/eh_csr_if.sv
 rtl/common/eh_dnmsg_if.sv
@@ -52,6 +53,8 @@ rtl/data/eh_line_buffer.sv
 rtl/data/eh_router_dn.sv
 rtl/data/eh_router_up.sv
 rtl/data/eh_rsp_router.sv
+rtl/atomic/eh_atomic_alu.sv
+rtl/atomic/eh_atomic_unit.sv
 rtl/mem/eh_mem_if.sv
 rtl/mem/eh_mem_rd.sv
 rtl/mem/eh_mem_wr.sv

@@ -242,9 +242,12 @@ module eh_home_node
   eh_lb_wr_if lbw_up0_if ();
   eh_lb_wr_if lbw_up1_if ();
   eh_lb_wr_if lbw_io_if ();
+  eh_lb_wr_if lbw_atomic_if ();
   eh_lb_rd_if lbr_dn_if ();
   eh_lb_rd_if lbr_mem_if ();
   eh_lb_rd_if lbr_io_if ();
+  eh_lb_rd_if lbr_atomic_if ();
+  eh_atomic_if atomic_if ();
   eh_err_if err_if ();
   eh_csr_if csr_if ();
   eh_fence_if fence_if ();
@@ -304,7 +307,8 @@ module eh_home_node
       .up   (up_if.sink),
       .dn   (dn_if.source),
       .mem  (mem_if.engine),
-      .io   (io_if.engine)
+      .io   (io_if.engine),
+      .atomic(atomic_if.engine)
   );
 
   eh_snoop_unit #(
@@ -349,16 +353,31 @@ module eh_home_node
   );
 
   eh_line_buffer u_line_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_mem   (lbw_mem_if.buffer),
+      .wr_up0   (lbw_up0_if.buffer),
+      .wr_up1   (lbw_up1_if.buffer),
+      .wr_io    (lbw_io_if.buffer),
+      .wr_atomic(lbw_atomic_if.buffer),
+      .rd_dn    (lbr_dn_if.buffer),
+      .rd_mem   (lbr_mem_if.buffer),
+      .rd_io    (lbr_io_if.buffer),
+      .rd_atomic(lbr_atomic_if.buffer),
+      .inj      (inject_if.lbuf),
+      .err      (err_if.lbuf)
+  );
+
+  eh_atomic_unit u_atomic_unit (
       .clk   (clk),
       .rst_n (rst_n),
-      .wr_mem(lbw_mem_if.buffer),
-      .wr_up0(lbw_up0_if.buffer),
-      .wr_up1(lbw_up1_if.buffer),
-      .wr_io (lbw_io_if.buffer),
-      .rd_dn (lbr_dn_if.buffer),
-      .rd_mem(lbr_mem_if.buffer),
-      .rd_io (lbr_io_if.buffer),
-      .err   (err_if.lbuf)
+      .atomic(atomic_if.unit),
+      .entry (trk_if.entry),
+      .up    (up_if.sink),
+      .lane0 (lbw_up0_if.monitor),
+      .lane1 (lbw_up1_if.monitor),
+      .lbr   (lbr_atomic_if.reader),
+      .lbw   (lbw_atomic_if.writer)
   );
 
   eh_mem_if u_mem_if (
@@ -473,8 +492,6 @@ module eh_home_node
   assign err_if.scrub_ue_way        = '0;
   assign err_if.scrub_plru_err      = 1'b0;
   assign err_if.scrub_plru_err_set  = '0;
-  assign err_if.lb_ce               = 1'b0;
-  assign err_if.lb_ce_trk           = '0;
   assign err_if.lost                = 1'b0;
   assign err_if.lost_line           = '0;
   assign err_if.broadcast           = 1'b0;
@@ -521,7 +538,6 @@ module eh_home_node
   assign inject_if.lb_bit0          = '0;
   assign inject_if.lb_bit1          = '0;
   assign inject_if.lb_two           = 1'b0;
-  assign inject_if.lb_done          = 1'b0;
 
   logic unused_features;
   assign unused_features = ^{
@@ -536,9 +552,7 @@ module eh_home_node
     walk_if.scrub_en, walk_if.scrub_period, walk_if.scrub_row, walk_if.scrub_pass, walk_if.clear_start,
     walk_if.clear_busy, walk_if.err_parked, walk_if.sweep_req, walk_if.sweep_busy, walk_if.sweep_done,
     inject_if.filt_arm, inject_if.filt_any_set, inject_if.filt_set, inject_if.filt_way,
-    inject_if.filt_bit0, inject_if.filt_bit1, inject_if.filt_two, inject_if.filt_done, inject_if.lb_arm,
-    inject_if.lb_trk, inject_if.lb_beat, inject_if.lb_bit0, inject_if.lb_bit1, inject_if.lb_two,
-    inject_if.lb_done
+    inject_if.filt_bit0, inject_if.filt_bit1, inject_if.filt_two, inject_if.filt_done, inject_if.lb_done
   };
 
   // ---------------------------------------------------------------------------
