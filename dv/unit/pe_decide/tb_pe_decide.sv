@@ -318,10 +318,27 @@ module tb_pe_decide;
     check("no snoop, no entry",
           !launch.snp && !wr_valid && !decided_valid && outcome == F2_PROCEED);
 
-    name = "atomic";
+    name = "atomic on a line shared by 2 and the requester";
+    lookup(TOP_ATOMIC, 3, 1'b1, 2, entry(FST_S, 8'h0c));
+    check_proceed_entry(2, FST_I, 8'h00);
+    check("snoops and read wait for the operand", !mem_rd_valid && !launch.snp && launch.atomic && launch.atomic_rd);
+    check("requester invalidated too", launch.snp_op == SNP_INV && launch.snp_targets == 8'h0c);
+    check_message(1'b1, 1'b0, DN_DBID_RESP, CST_I, 0);
+    check("operand", launch.operand);
+
+    name = "atomic on a line owned by 6";
+    lookup(TOP_ATOMIC, 3, 1'b1, 2, entry(FST_U, 8'h40));
+    check_proceed_entry(2, FST_I, 8'h00);
+    check("owner snooped after the operand",
+          launch.atomic && !launch.atomic_rd && !mem_rd_valid && launch.snp_op == SNP_UNIQUE &&
+          launch.snp_targets == 8'h40);
+
+    name = "misaligned atomic";
     lookup(TOP_ATOMIC, 3, 1'b1, 2, entry(FST_S, 8'h08));
+    lk.req.atomic_size = 1'b1;
+    lk.req.addr[2:0]   = 3'd4;
     #1;
-    check("filter untouched", !wr_valid && !mem_rd_valid && !launch.snp);
+    check("filter untouched", !wr_valid && !mem_rd_valid && !launch.snp && !launch.atomic);
     check_message(1'b1, 1'b0, DN_DBID_RESP, CST_I, 0);
     check("operand", launch.operand);
 
