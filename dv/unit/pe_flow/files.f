@@ -7,6 +7,7 @@ rtl/common/eh_upev_if.sv
 rtl/common/eh_dnmsg_if.sv
 rtl/common/eh_memreq_if.sv
 rtl/common/eh_io_if.sv
+rtl/common/eh_atomic_if.sv
 rtl/common/eh_fifo.sv
 rtl/engine/eh_pe_pkg.sv
 rtl/engine/eh_pe_decide.sv

@@ -35,6 +35,7 @@ module tb_pe_flow;
   eh_dnmsg_if dn_if ();
   eh_memreq_if mem_if ();
   eh_io_if #(.NUM_IO_PORTS(NUM_IO_PORTS)) io_if ();
+  eh_atomic_if atomic_if ();
 
   logic [NUM_CLUSTERS-1:0] cl_snp_valid;
   snp_flit_t [NUM_CLUSTERS-1:0] cl_snp_flit;
@@ -53,7 +54,8 @@ module tb_pe_flow;
       .up   (up_if.sink),
       .dn   (dn_if.source),
       .mem  (mem_if.engine),
-      .io   (io_if.engine)
+      .io   (io_if.engine),
+      .atomic(atomic_if.engine)
   );
 
   eh_snoop_unit #(
@@ -273,6 +275,8 @@ module tb_pe_flow;
     int unsigned  dbids;
     int unsigned  atomics;
     logic         atomic_err;
+    logic [63:0]  atomic_value;
+    int unsigned  atomic_ops;
     logic         ack_sent;
     int unsigned  reads;
     int unsigned  writes;
@@ -316,6 +320,7 @@ module tb_pe_flow;
       DN_ATOMIC_DATA: begin
         trk_log[t].atomics++;
         trk_log[t].atomic_err = m.err;
+        trk_log[t].atomic_value = m.value;
       end
       default: begin
         check("known downstream message", 1'b0);
@@ -343,6 +348,34 @@ module tb_pe_flow;
         automatic dn_msg_t     mm = dn_if.msg;
         deliver(cc, mm);
       join_none
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FAR-ATOMICS UNIT, one operation taken a cycle, done a few cycles later
+  // ---------------------------------------------------------------------------
+  int unsigned atomic_left[NUM_TRK];
+
+  always @(posedge clk) begin
+    automatic bit taken = 1'b0;
+    atomic_if.take <= '0;
+    atomic_if.done <= '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!rst_n) begin
+        atomic_left[t] = 0;
+      end else if (atomic_left[t] != 0) begin
+        atomic_left[t]--;
+        if (atomic_left[t] == 0) begin
+          atomic_if.done[t]       <= 1'b1;
+          atomic_if.old_value[t]  <= {32'h0A70_0000, 32'(t)};
+          atomic_if.old_poison[t] <= 1'b0;
+        end
+      end else if (atomic_if.req[t] && !taken) begin
+        taken = 1'b1;
+        atomic_left[t] = 3 + $urandom_range(4);
+        atomic_if.take[t] <= 1'b1;
+        trk_log[t].atomic_ops++;
+      end
     end
   end
 
@@ -458,7 +491,8 @@ module tb_pe_flow;
 
   task automatic request(input int unsigned t, input trk_op_e op, input int unsigned agent,
                          input logic [LINE_ADDR_W-1:0] line, input f2_lookup_t lk,
-                         input logic io_full = 1'b1, input logic still_valid = 1'b1);
+                         input logic io_full = 1'b1, input logic still_valid = 1'b1,
+                         input logic [OFFSET_W-1:0] offset = '0, input logic atomic_size = 1'b0);
     int unsigned waited;
     trk_log[t]             = '{default: '0, grant_kind: DN_COMP, grant_state: CST_I};
     trk_log[t].still_valid = still_valid;
@@ -472,7 +506,8 @@ module tb_pe_flow;
     trk_if.entry[t].op      = op;
     trk_if.entry[t].agent   = AGENT_W'(agent);
     trk_if.entry[t].txn_id  = TXN_W'(t);
-    trk_if.entry[t].addr    = {line, 6'd0};
+    trk_if.entry[t].addr    = {line, offset};
+    trk_if.entry[t].atomic_size = atomic_size;
     trk_if.entry[t].io_full = io_full;
     trk_if.open[t]          = 1'b1;
     alloc_if.valid          = 1'b1;
@@ -628,11 +663,36 @@ module tb_pe_flow;
           trk_log[10].grants == 1 && trk_log[10].grant_kind == DN_COMP &&
           trk_log[10].grant_state == CST_I && trk_log[10].writes == 0 && trk_log[10].reads == 0);
 
-    test = "atomic";
-    request(11, TOP_ATOMIC, 3, 26'h10a, miss_lookup());
-    check("DBIDResp then AtomicData with error",
-          trk_log[11].dbids == 1 && trk_log[11].atomics == 1 &&
-          trk_log[11].atomic_err && trk_log[11].writes == 0);
+    test = "atomic miss";
+    request(11, TOP_ATOMIC, 3, 26'h10a, miss_lookup(), 1'b1, 1'b1, 6'h28, 1'b1);
+    check("DBIDResp, read, operation, AtomicData with the old value, write",
+          trk_log[11].dbids == 1 && trk_log[11].reads == 1 && trk_log[11].atomic_ops == 1 &&
+          trk_log[11].atomics == 1 && !trk_log[11].atomic_err &&
+          trk_log[11].atomic_value == 64'h0A70_0000_0000_000b && trk_log[11].writes == 1);
+
+    test = "atomic on a line dirty in 5";
+    cache[key(26'h10c, 5)] = CST_UD;
+    request(13, TOP_ATOMIC, 3, 26'h10c, hit_lookup(FST_U, 8'h20), 1'b1, 1'b1, 6'h04);
+    check("SnpUnique to the owner, no read, one operation and write",
+          snoops_seen[13][5] == 1 && snoop_op[13][5] == SNP_UNIQUE && trk_log[13].reads == 0 &&
+          trk_log[13].atomic_ops == 1 && trk_log[13].atomics == 1 && !trk_log[13].atomic_err &&
+          trk_log[13].writes == 1 && state_of(26'h10c, 5) == CST_I);
+
+    test = "atomic on a line shared by the requester and 1";
+    cache[key(26'h10d, 1)] = CST_SC;
+    cache[key(26'h10d, 3)] = CST_SC;
+    request(14, TOP_ATOMIC, 3, 26'h10d, hit_lookup(FST_S, 8'h0a), 1'b1, 1'b1, 6'h10);
+    check("SnpInv to both, read, one operation and write",
+          snoops_seen[14][1] == 1 && snoops_seen[14][3] == 1 && snoop_op[14][3] == SNP_INV &&
+          trk_log[14].reads == 1 && trk_log[14].atomic_ops == 1 && trk_log[14].writes == 1 &&
+          !trk_log[14].atomic_err);
+
+    test = "misaligned atomic";
+    request(15, TOP_ATOMIC, 3, 26'h10e, hit_lookup(FST_S, 8'h02), 1'b1, 1'b1, 6'h04, 1'b1);
+    check("DBIDResp then AtomicData with error, nothing else",
+          trk_log[15].dbids == 1 && trk_log[15].atomics == 1 && trk_log[15].atomic_err &&
+          trk_log[15].writes == 0 && trk_log[15].reads == 0 && trk_log[15].atomic_ops == 0 &&
+          total_snoops(15) == 0 && trk_log[15].atomic_value == '0);
 
     test                              = "read miss evicting a dirty line";
     cache[key(26'h7_7000|26'h10b, 4)] = CST_UD;
