@@ -1,4 +1,5 @@
 dv/sva/eh_apb_sva.sv
+dv/sva/eh_atomic_unit_sva.sv
 dv/sva/eh_axi_sva.sv
 dv/sva/eh_err_mgr_sva.sv
 dv/sva/eh_fifo_sva.sv
