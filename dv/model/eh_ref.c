@@ -511,6 +511,8 @@ static void check_flow(int htid, trk_t *t) {
         if (t->snap[c] == ST_S) want = SNP_INV;
         break;
       case REQ_ATOMIC:
+        /* a misaligned atomic is answered with an error and snoops nobody */
+        if (t->req_addr & (uint32_t)(t->atomic_size ? 7 : 3)) break;
         if (t->snap[c] == ST_U) want = SNP_UNIQUE;
         if (t->snap[c] == ST_S) want = SNP_INV;
         break;
