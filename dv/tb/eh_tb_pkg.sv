@@ -123,6 +123,40 @@ package eh_tb_pkg;
       end
     endfunction
 
+    // A far atomic on the line as it is now. The old value comes back zero-extended with its beat's
+    // poison, and the new value is written over it. A poisoned beat stays poisoned.
+    function void apply_atomic(line_t line, int unsigned offset, atomic_op_e op, bit wide,
+                               logic [DATA_W-1:0] operand, output logic [63:0] old_value,
+                               output bit old_poison);
+      line_data_t  current = get(line);
+      logic [3:0]  bits = get_poison(line);
+      int unsigned bytes = wide ? 8 : 4;
+      logic [63:0] mask = wide ? '1 : 64'hffff_ffff;
+      logic [63:0] old = '0;
+      logic [63:0] arg = operand[63:0] & mask;
+      logic [63:0] swap = operand[127:64] & mask;
+      logic [63:0] result;
+      longint      signed_old;
+      longint      signed_arg;
+      for (int i = 0; i < bytes; i++) old[i*8+:8] = current[(offset+i)*8+:8];
+      signed_old = wide ? longint'(old) : longint'(int'(old[31:0]));
+      signed_arg = wide ? longint'(arg) : longint'(int'(arg[31:0]));
+      case (op)
+        ATOM_ADD:  result = (old + arg) & mask;
+        ATOM_SWAP: result = arg;
+        ATOM_CAS:  result = (old == arg) ? swap : old;
+        ATOM_SMIN: result = (signed_arg < signed_old) ? arg : old;
+        ATOM_SMAX: result = (signed_arg > signed_old) ? arg : old;
+        ATOM_UMIN: result = (arg < old) ? arg : old;
+        ATOM_UMAX: result = (arg > old) ? arg : old;
+        default:   result = old;
+      endcase
+      for (int i = 0; i < bytes; i++) current[(offset+i)*8+:8] = result[i*8+:8];
+      old_value  = old;
+      old_poison = bits[offset/16];
+      set_line(line, current, bits);
+    endfunction
+
     // A coherent copy must equal the line now, or an I/O write that the home has already
     // ordered but whose B has not come back. Seeing such a write orders it, so it is applied.
     function bit check_line(line_t line, line_data_t value, logic [3:0] poison_bits, string who);
