@@ -28,6 +28,19 @@ package eh_tb_cluster_pkg;
     bit                 sent_with_credit;
   endclass
 
+  // OWN ATOMIC: one operand beat up, one AtomicData beat down
+  class eh_tb_cl_atomic extends eh_tb_cl_req;
+    int unsigned       offset;  // byte in the line
+    atomic_op_e        atomic_op;
+    bit                wide;  // 64 bit
+    logic [DATA_W-1:0] operand;
+    bit                answered;
+    bit                err;
+    bit                old_poison;
+    logic [63:0]       old_value;
+    int unsigned       latency;  // operand at the home to AtomicData at the cluster
+  endclass
+
   // RECEIVED SNOOP
   class eh_tb_cl_snoop;
     snp_op_e     op;
@@ -51,6 +64,7 @@ package eh_tb_cluster_pkg;
     line_data_t         data;
     logic         [3:0] poison;
     int                 next_beat;
+    int                 beats = BEATS;  // one for AtomicData
     eh_tb_up_rsp        then_rsp;  // sent once the last beat is out
     eh_tb_cl_req        finishes;  // WriteBack that completes with the last beat
   endclass
@@ -114,6 +128,7 @@ package eh_tb_cluster_pkg;
     int unsigned longest_retry_wait;  // last RetryAck to completion
     int unsigned answer_sent[line_t];  // cycle the last snoop answer of a line reached the home
     eh_tb_cl_snoop snoop_log[$];
+    int unsigned operand_cycle[int];  // by htid: cycle the operand flit reached the home
 
     // LINK STATE
     int req_credits;
@@ -371,6 +386,10 @@ package eh_tb_cluster_pkg;
         RSPD_DBID_RESP: begin
           request = own(txn, "DBIDResp");
           if (request == null) return;
+          if (request.op == REQ_ATOMIC) begin
+            send_operand(request, htid);
+            return;
+          end
           if (request.op != REQ_WRITE_BACK) begin
             fail($sformatf("%s: DBIDResp for %s txn %0d", name(), request.op.name(), txn));
             return;
@@ -409,6 +428,12 @@ package eh_tb_cluster_pkg;
     function void on_datd(dat_dn_op_e op, int txn, int htid, int beat, cache_state_e st,
                           int ack_count, bit err, bit poisoned, logic [DATA_W-1:0] value);
       eh_tb_cl_req request;
+      if (op == DATD_ATOMIC_DATA) begin
+        if (datd_open) fail($sformatf("%s: AtomicData inside the CompData of txn %0d", name(), datd_txn));
+        if (beat != 0) fail($sformatf("%s: AtomicData with beat %0d", name(), beat));
+        on_atomic_data(txn, htid, err, poisoned, value);
+        return;
+      end
       if (datd_open && (txn != datd_txn || beat != datd_next_beat))
         fail($sformatf(
              "%s: DAT down beat %0d of txn %0d inside the message of txn %0d",
@@ -684,6 +709,7 @@ package eh_tb_cluster_pkg;
         vif.req_allow_retry <= request.allow_retry;
         vif.req_atomic_op   <= '0;
         vif.req_atomic_size <= 1'b0;
+        drive_atomic_fields(request);
         if (request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
           req_sent_cycle[request.line] = cycle + 1;
       end
@@ -728,7 +754,8 @@ package eh_tb_cluster_pkg;
         vif.datu_poison      <= message.poison[message.next_beat];
         vif.datu_data        <= beat_of(message.data, message.next_beat);
         message.next_beat++;
-        if (message.next_beat == BEATS) begin
+        if (message.op == DATU_ATOMIC_DATA) operand_cycle[message.htid] = cycle + 1;
+        if (message.next_beat == message.beats) begin
           data_queue.delete(pick);
           if (message.op != DATU_WRITE_DATA) answer_sent[message.line] = cycle + 1;
           if (message.then_rsp != null) begin
@@ -749,6 +776,89 @@ package eh_tb_cluster_pkg;
       vif.snp_credit  <= snp_pulse;
       vif.rspd_credit <= rspd_pulse;
       vif.datd_credit <= datd_pulse;
+    endfunction
+
+    // FAR ATOMICS
+    // The golden memory applies the operation when AtomicData arrives. Atomics of one line are
+    // serialized at the home, and each one's AtomicData leaves before the next one starts.
+    function eh_tb_cl_atomic start_atomic(line_t line, int unsigned offset, atomic_op_e atomic_op,
+                                          bit wide, logic [DATA_W-1:0] operand);
+      eh_tb_cl_atomic request = new();
+      if (busy(line) || by_txn.num() >= 32) begin
+        fail($sformatf("%s: atomic on line 0x%07h cannot start", name(), line));
+        return null;
+      end
+      request.op          = REQ_ATOMIC;
+      request.line        = line;
+      request.offset      = offset;
+      request.atomic_op   = atomic_op;
+      request.wide        = wide;
+      request.operand     = operand;
+      request.start_cycle = cycle;
+      for (int txn = 0; txn < 32; txn++)
+      if (!by_txn.exists(txn) && !acking(txn)) begin
+        request.txn = txn;
+        break;
+      end
+      by_txn[request.txn] = request;
+      by_line[line] = request;
+      send_queue.push_back(request);
+      return request;
+    endfunction
+
+    function void drive_atomic_fields(eh_tb_cl_req request);
+      eh_tb_cl_atomic atomic;
+      if (!$cast(atomic, request)) return;
+      vif.req_addr        <= {request.line, 6'(atomic.offset)};
+      vif.req_atomic_op   <= atomic.atomic_op;
+      vif.req_atomic_size <= atomic.wide;
+    endfunction
+
+    function void send_operand(eh_tb_cl_req request, int htid);
+      eh_tb_up_data   message = new();
+      eh_tb_cl_atomic atomic;
+      if (!$cast(atomic, request)) return;
+      message.op               = DATU_ATOMIC_DATA;
+      message.htid             = htid;
+      message.line             = request.line;
+      message.beats            = 1;
+      message.data             = '0;
+      message.data[DATA_W-1:0] = atomic.operand;
+      message.poison           = '0;
+      data_queue.push_back(message);
+    endfunction
+
+    function void on_atomic_data(int txn, int htid, bit err, bit poisoned, logic [DATA_W-1:0] value);
+      eh_tb_cl_req    request = own(txn, "AtomicData");
+      eh_tb_cl_atomic atomic;
+      bit             misaligned;
+      logic [63:0]    expected;
+      bit             expected_poison;
+      if (request == null) return;
+      if (!$cast(atomic, request) || atomic.answered) begin
+        fail($sformatf("%s: AtomicData for %s txn %0d", name(), request.op.name(), txn));
+        return;
+      end
+      atomic.answered   = 1;
+      atomic.err        = err;
+      atomic.old_poison = poisoned;
+      atomic.old_value  = value[63:0];
+      atomic.latency    = operand_cycle.exists(htid) ? cycle - operand_cycle[htid] : 0;
+      misaligned = (atomic.offset % (atomic.wide ? 8 : 4)) != 0;
+      if (err != misaligned)
+        fail($sformatf("%s: AtomicData err %0d for offset %0d size %0d", name(), err, atomic.offset,
+                       atomic.wide ? 8 : 4));
+      if (!misaligned) begin
+        golden.apply_atomic(atomic.line, atomic.offset, atomic.atomic_op, atomic.wide, atomic.operand,
+                            expected, expected_poison);
+        if (poisoned != expected_poison)
+          fail($sformatf("%s: AtomicData poison %0d, expected %0d", name(), poisoned, expected_poison));
+        if (!expected_poison && (atomic.wide ? value[63:0] : 64'(value[31:0])) !== expected)
+          fail($sformatf("%s: atomic %s on line 0x%07h offset %0d: old value %h, expected %h", name(),
+                         atomic.atomic_op.name(), atomic.line, atomic.offset,
+                         atomic.wide ? value[63:0] : 64'(value[31:0]), expected));
+      end
+      finish(request);
     endfunction
 
     // Credits the home holds for this cluster's buffers and credits this cluster holds for the home's.
