@@ -553,16 +553,33 @@ Atomic
 4. The home sends SnpUnique to the U owner, or SnpInv to every sharer, R included in both cases. Answers
    go to the home only.
 5. The line comes into the tracker's slot from SnpRespData, or else from memory.
-6. The home performs the operation on the addressed 32 or 64 bits and sends one AtomicData beat to R with
-   the old value, err 0.
+6. When every snoop is answered and the line is in, the home performs the operation on the addressed 32
+   or 64 bits and sends one AtomicData beat to R with the old value, err 0.
 7. The home writes the line to memory. No CompAck follows.
 
-Final state I. A misaligned atomic is answered AtomicData err 1 after the operand, with no snoop, no memory
-access and no change to the filter. If the addressed beat is poisoned, the old value is returned with
-poison 1 and the beat stays poisoned in memory.
+Final state I. The filter entry is written I at the lookup. Atomics to one line are served in allocation
+order through the line chains, like any other request.
 
-Not built yet. Every atomic is answered DBIDResp, then AtomicData err 1 after the operand, and changes
-nothing.
+The operand is written into beat 0 of the tracker's slot, and the line read into the slot replaces it.
+The home therefore posts the snoops and the memory read only after the operand has arrived, and keeps its
+own copy of the operand from that moment. The memory read goes out with the SnpInv to sharers, or after
+the owner's answer when the owner returned no data. The home never reads the operand back from the slot.
+
+The old value is zero-extended to 64 bits in the data field. Results follow the usual rules:
+
+- ADD wraps at the operand size.
+- SWAP writes the operand.
+- CAS writes the swap value if the old value equals the compare value, and leaves the line unchanged
+  otherwise. The old value is returned in both cases.
+- SMIN and SMAX compare as two's complement numbers of the operand size, UMIN and UMAX as unsigned ones.
+
+A misaligned atomic, whose address is not a multiple of its operand size, is answered AtomicData err 1
+after the operand, with data 0, no snoop, no memory access and no change to the filter. If the addressed
+beat is poisoned, the operation is still applied to the stored bits, the old value is returned with
+poison 1 and the beat stays poisoned in memory. The other beats keep their own poison.
+
+Not built yet. The ERR-way broadcast, the operand timer and fencing do not cover atomics, see
+`Broadcast recovery`_ and `Agent timeout and fencing`_.
 
 I/O requests
 ~~~~~~~~~~~~
@@ -832,7 +849,12 @@ Poison
 - Poison travels per beat in the slot. It goes out on CompData, AtomicData, AXI R (as SLVERR) and memory
   writes (WUSER), and it survives forwards and WriteBacks through the clusters.
 - An uncorrectable error found in a line slot poisons that beat and is counted in the LB_UE record.
-  Correctable slot errors are corrected without a record.
+  A correctable slot error is corrected on the read and counted in the LB_CE record with its tracker.
+  Reads of both banks in one cycle can report two events, and a third event within the next cycle may
+  drop one of them from the count.
+- For tests, INJ_LB_TARGET and INJ_LB_BITS choose a tracker's beat and one or two stored bits (0 to 127
+  data, 128 to 143 check bits, low half first), and INJ_CTRL.LB_ARM flips them at the next write of that
+  beat. The arm falls when the flipped beat has been written, and each arming flips one write only.
 
 Scrubber
 ~~~~~~~~
