@@ -47,7 +47,8 @@ I/O bridge            ``eh_io_bridge``             io            AXI4 slave per 
                                                                  write order, R and B
 Error manager         ``eh_err_mgr``               err           Error records and interrupt status
 Registers             ``eh_regs``                  regs          APB4 slave
-Far atomics           ``eh_atomic_unit``           not present   Add, swap, CAS, min and max on a slot beat
+Far atomics           ``eh_atomic_unit``           atomic        Add, swap, CAS, min and max on a slot beat,
+                                                                 operand store, old values
 ====================  ===========================  ============  ================================================
 
 Shared building blocks sit in ``rtl/common``: the flop FIFO ``eh_fifo``, the SECDED coder
@@ -69,6 +70,7 @@ Interface           Between                                      Carries
 ``eh_io_if``        bridge, ingress and engine                   Line requests, allocations, per-tracker events
 ``eh_lb_wr_if``     memory, router lanes, bridge to line buffer  Beat writes into slots
 ``eh_lb_rd_if``     router, memory, bridge to line buffer        Beat reads, data two cycles after the grant
+``eh_atomic_if``   protocol engine, far-atomics unit            Operations to run, takes, dones, old values
 ``eh_err_if``       filter, line buffer, memory to error mgr     Error events
 ``eh_csr_if``       error manager, registers                     Records, status, enables, clears
 ==================  ===========================================  ==============================================
@@ -257,11 +259,13 @@ Line buffer
 The line buffer has one slot of four beats per tracker, in two banks on ``trk[0]``. A bank is a 2-port RAM
 of 64 words, each beat stored as two 64-bit halves with 8 check bits each, and a poison flop per beat.
 
-- Writers are memory read data, the two router lanes and the I/O bridge. Memory read data always wins its
-  bank, because RREADY is always high. The others take turns.
-- Readers are DAT down, memory write data and AXI R. They take turns.
-- Read data follows the grant by two cycles. A correctable error is corrected on the way out. An
-  uncorrectable one poisons the beat and is reported with the tracker.
+- Writers are memory read data, the two router lanes, the I/O bridge and the far-atomics unit. Memory read
+  data always wins its bank, because RREADY is always high. The others take turns.
+- Readers are DAT down, memory write data, AXI R and the far-atomics unit. They take turns.
+- Read data follows the grant by two cycles. A correctable error is corrected on the way out and reported
+  with the tracker. An uncorrectable one poisons the beat and is reported the same way.
+- An armed injection flips its bits in the encoded word of the next write of its row, after the check
+  bits are made. The arm is then ignored until the registers drop it, so one arming flips one write.
 
 Memory interface
 ~~~~~~~~~~~~~~~~
@@ -284,12 +288,53 @@ line buffer read never waits for RREADY. Both sides register the tracker allocat
 line entry, and each read line entry registers its tracker's data-ready flag, so a read line starts a
 cycle after the engine reports its data.
 
+Far atomics
+-----------
+
+We run the operation at the home on the tracker's slot. The engine brings the line in as for any other
+flow and then hands the tracker to ``eh_atomic_unit``, which reads the addressed beat, applies the
+operation and writes the beat back. The memory write then takes the whole line from the slot, and the
+old value waits in the unit for the AtomicData message.
+
+The operand is the hazard. The router writes it into beat 0 of the slot, where the line will land later.
+The unit copies it from the router lane in the same cycle into an operand store of one 128-bit entry per
+tracker, two 16-entry RAMs by ``trk[0]`` like the lanes. The engine posts the snoops and the memory read
+only after the operand, so the line always overwrites it and the operation never looks for it in the slot.
+
+=====  ==============================================================================================
+Cycle  Work
+=====  ==============================================================================================
+0      One requesting tracker picked round robin into the request register, take pulse to the engine
+1      Slot read on the unit's own port, asked only while the result FIFO has room for it and for
+       every read in flight, because read data cannot wait
+2      RAM read in the bank, operand store read
+3      Corrected beat and operand registered, operation, new beat and old value into a 4-entry FIFO
+4      Slot write on the unit's own writer port, waiting its turn in the bank
+5      Done to the engine, old value and poison in the tracker's flops
+=====  ==============================================================================================
+
+A burst of atomics on different trackers is done at one a cycle. Done is registered after the slot
+write, so the memory write of the tracker can never read the beat before the new value is in.
+
+- In the engine, the decision writes the entry I and records whether the line comes from memory (I or S)
+  or from the owner. The tracker posts the snoops and, for I or S, the memory read when the operand
+  arrives. For an owner, memory is read only if its answer brought no data.
+- The tracker asks the unit when the line is in and every snoop is answered. On done it posts AtomicData
+  and the memory write together.
+- The ALU extracts the 32-bit word or 64-bit half, compares and adds in 64 bits and merges the result
+  back. Signed order uses the same comparator as unsigned, with the sign bits inverted.
+- A poisoned beat is written back poisoned, and its poison goes out with the old value.
+- A misaligned atomic never reaches the unit. Its AtomicData carries err 1 and data 0.
+
+The operand store and the old values take about 6,200 flops without check bits. They hold a value for the life
+of one atomic, as the tracker flow flops hold their state.
+
 Errors and registers
 --------------------
 
 The filter reports correctable and uncorrectable way errors and PLRU parity errors. The line buffer
-reports uncorrectable errors and the memory interface poisoned beats. The error manager keeps one record
-per kind and the interrupt status. The register block is an APB4 slave without wait states.
+reports correctable and uncorrectable errors, and the memory interface poisoned beats. The error manager
+keeps one record per kind and the interrupt status. The register block is an APB4 slave without wait states.
 
 Flow control
 ------------
@@ -346,7 +391,8 @@ traffic to the lines it is involved in.
 Not built yet
 -------------
 
-- The far-atomics unit. Atomics are answered with an error.
+- Atomics in the ERR-way broadcast (R included), the operand timer, and the rules for a fenced owner of
+  an atomic's line.
 - ERR-way broadcast recovery, software clearing of ERR ways, the scrubber, agent timers, fencing, the sweep
   and re-admission.
 - I/O shapes other than whole-line INCR bursts, partial writes merged with snooped data, and masked memory
