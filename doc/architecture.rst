@@ -308,13 +308,15 @@ Cycle  Work
 1      Slot read on the unit's own port, asked only while the result FIFO has room for it and for
        every read in flight, because read data cannot wait
 2      RAM read in the bank, operand store read
-3      Corrected beat and operand registered, operation, new beat and old value into a 4-entry FIFO
-4      Slot write on the unit's own writer port, waiting its turn in the bank
-5      Done to the engine, old value and poison in the tracker's flops
+3      Corrected beat and operand registered, word selected, add and compare
+4      Result chosen and merged into the beat, new beat and old value into an 8-entry FIFO
+5      Slot write on the unit's own writer port, waiting its turn in the bank
+6      Done to the engine, old value and poison in the tracker's flops
 =====  ==============================================================================================
 
-A burst of atomics on different trackers is done at one a cycle. Done is registered after the slot
-write, so the memory write of the tracker can never read the beat before the new value is in.
+A burst of 16 atomics on different trackers is done at 0.94 a cycle in the unit testbench. Done is
+registered after the slot write, so the memory write of the tracker can never read the beat before the
+new value is in.
 
 - In the engine, the decision writes the entry I and records whether the line comes from memory (I or S)
   or from the owner. The tracker posts the snoops and, for I or S, the memory read when the operand
@@ -322,7 +324,8 @@ write, so the memory write of the tracker can never read the beat before the new
 - The tracker asks the unit when the line is in and every snoop is answered. On done it posts AtomicData
   and the memory write together.
 - The ALU extracts the 32-bit word or 64-bit half, compares and adds in 64 bits and merges the result
-  back. Signed order uses the same comparator as unsigned, with the sign bits inverted.
+  back. Signed order uses the same comparator as unsigned, with the sign bits inverted. The add and the
+  compare take a whole cycle at the slow corner, so the result is chosen in the next one.
 - A poisoned beat is written back poisoned, and its poison goes out with the old value.
 - A misaligned atomic never reaches the unit. Its AtomicData carries err 1 and data 0.
 

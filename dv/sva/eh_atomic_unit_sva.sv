@@ -1,13 +1,15 @@
 // Assertions on the far-atomics unit's handshakes with the engine and its result queue.
 module eh_atomic_unit_sva
   import eh_pkg::*;
-(
-    input logic                   clk,
-    input logic                   rst_n,
-          eh_atomic_if.unit       atom,
-    input logic                   result_push,
-    input logic                   result_pop,
-    input logic             [2:0] result_count
+#(
+    parameter int unsigned DEPTH = 8
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+          eh_atomic_if.unit                       atomic,
+    input logic                                   result_push,
+    input logic                                   result_pop,
+    input logic             [$clog2(DEPTH+1)-1:0] result_count
 );
 
   // failures are counted so that a testbench can fold them into its verdict
@@ -24,46 +26,48 @@ module eh_atomic_unit_sva
     if (!rst_n) begin
       taken_q <= '0;
     end else begin
-      taken_q <= (taken_q | atom.take) & ~atom.done;
+      taken_q <= (taken_q | atomic.take) & ~atomic.done;
     end
   end
 
   // TAKE AND DONE
   a_take_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(atom.take))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(atomic.take))
   else failed("a_take_one");
   a_take_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (atom.take & ~atom.req) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (atomic.take & ~atomic.req) == '0)
   else failed("a_take_requested");
   a_take_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (atom.take & taken_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (atomic.take & taken_q) == '0)
   else failed("a_take_once");
   a_done_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(atom.done))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(atomic.done))
   else failed("a_done_one");
   a_done_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) (atom.done & ~taken_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (atomic.done & ~taken_q) == '0)
   else failed("a_done_taken");
 
   // RESULT QUEUE
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) result_push && !result_pop |-> result_count < 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n) result_push && !result_pop |-> result_count < DEPTH)
   else failed("a_no_overflow");
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) result_pop |-> result_count != '0)
   else failed("a_no_underflow");
 
   a_known_control :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({atom.take, atom.done, result_count}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({atomic.take, atomic.done, result_count}))
   else failed("a_known_control");
 
 endmodule
 
-bind eh_atomic_unit eh_atomic_unit_sva u_sva (
+bind eh_atomic_unit eh_atomic_unit_sva #(
+    .DEPTH(FIFO_DEPTH)
+) u_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .atom        (atom),
-    .result_push (lbr.rvalid),
+    .atomic      (atomic),
+    .result_push (alu_valid_q),
     .result_pop  (wr_fire),
     .result_count(fifo_count)
 );

@@ -1,13 +1,14 @@
-// Far-atomic operation on the addressed 32 or 64 bits of one line buffer beat.
+// Far-atomic operation on the addressed 32 or 64 bits of one line buffer beat, in two stages.
 module eh_atomic_alu
   import eh_pkg::*;
 (
+    input  logic                    clk,
     input  atomic_op_e              op,
     input  logic                    wide,       // 64-bit operand
     input  logic       [       1:0] word,       // 32-bit word of the beat, bit 1 picks the 64-bit half
     input  logic       [DATA_W-1:0] beat,
     input  logic       [DATA_W-1:0] operand,    // AtomicData beat as received
-    output logic       [      63:0] old_value,
+    output logic       [      63:0] old_value,  // one cycle after the inputs
     output logic       [DATA_W-1:0] new_beat
 );
 
@@ -60,30 +61,61 @@ module eh_atomic_alu
   assign sum     = old + arg;
 
   // ---------------------------------------------------------------------------
+  // STAGE REGISTER
+  // ---------------------------------------------------------------------------
+  // The add and the compare fill the first cycle at the slow corner, so the choice of the result and
+  // its merge into the beat go into the second.
+  atomic_op_e              op_q;
+  logic                    wide_q;
+  logic       [       1:0] word_q;
+  logic       [DATA_W-1:0] beat_q;
+  logic       [      63:0] old_q;
+  logic       [      63:0] arg_q;
+  logic       [      63:0] swap_q;
+  logic       [      63:0] sum_q;
+  logic                    less_q;
+  logic                    greater_q;
+  logic                    equal_q;
+
+  always_ff @(posedge clk) begin
+    op_q      <= op;
+    wide_q    <= wide;
+    word_q    <= word;
+    beat_q    <= beat;
+    old_q     <= old;
+    arg_q     <= arg;
+    swap_q    <= swap;
+    sum_q     <= sum;
+    less_q    <= less;
+    greater_q <= greater;
+    equal_q   <= old == arg;
+  end
+
+  // ---------------------------------------------------------------------------
   // RESULT
   // ---------------------------------------------------------------------------
   logic [63:0] result;
 
   always_comb begin
-    case (op)
-      ATOM_ADD:             result = wide ? sum : {32'b0, sum[31:0]};
-      ATOM_SWAP:            result = arg;
-      ATOM_CAS:             result = (old == arg) ? swap : old;
-      ATOM_SMIN, ATOM_UMIN: result = less ? arg : old;
-      ATOM_SMAX, ATOM_UMAX: result = greater ? arg : old;
-      default:              result = old;
+    case (op_q)
+      ATOM_ADD:             result = wide_q ? sum_q : {32'b0, sum_q[31:0]};
+      ATOM_SWAP:            result = arg_q;
+      ATOM_CAS:             result = equal_q ? swap_q : old_q;
+      ATOM_SMIN, ATOM_UMIN: result = less_q ? arg_q : old_q;
+      ATOM_SMAX, ATOM_UMAX: result = greater_q ? arg_q : old_q;
+      default:              result = old_q;
     endcase
   end
 
   always_comb begin
-    new_beat = beat;
-    if (wide) begin
-      new_beat[word[1]*HALF_W+:HALF_W] = result;
+    new_beat = beat_q;
+    if (wide_q) begin
+      new_beat[word_q[1]*HALF_W+:HALF_W] = result;
     end else begin
-      new_beat[word*32+:32] = result[31:0];
+      new_beat[word_q*32+:32] = result[31:0];
     end
   end
 
-  assign old_value = old;
+  assign old_value = old_q;
 
 endmodule

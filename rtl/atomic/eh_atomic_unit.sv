@@ -5,7 +5,7 @@ module eh_atomic_unit
     input logic clk,
     input logic rst_n,
 
-          eh_atomic_if.unit               atom,
+          eh_atomic_if.unit               atomic,
     input trk_req_t         [NUM_TRK-1:0] entry,
 
     // OPERANDS AS THE ROUTER LANES WRITE THEM
@@ -22,7 +22,7 @@ module eh_atomic_unit
   localparam int unsigned BANKS = 2;
   localparam int unsigned SLOT_W = TRK_W - 1;
   localparam int unsigned VALUE_W = 64;
-  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
 
   typedef struct packed {
@@ -31,7 +31,7 @@ module eh_atomic_unit
     logic [1:0]        word;
     atomic_op_e        op;
     logic              wide;
-  } atom_ctx_t;
+  } atomic_job_t;
 
   typedef struct packed {
     logic [TRK_W-1:0]   trk;
@@ -39,7 +39,7 @@ module eh_atomic_unit
     logic [DATA_W-1:0]  data;
     logic               poison;
     logic [VALUE_W-1:0] old_value;
-  } atom_result_t;
+  } atomic_result_t;
 
   // ---------------------------------------------------------------------------
   // OPERAND STORE
@@ -47,9 +47,9 @@ module eh_atomic_unit
   // The operand is copied from the router lane as it is written into beat 0 of the slot. The line
   // read into the slot later overwrites that beat, so the operation takes its operand from here.
   logic [ LANES-1:0][DATA_W-1:0] lane_data;
-  logic [ BANKS-1:0]             opd_rd_en;
-  logic [SLOT_W-1:0]             opd_rd_slot;
-  logic [ BANKS-1:0][DATA_W-1:0] opd_rd_data;
+  logic [ BANKS-1:0]             store_rd_en;
+  logic [SLOT_W-1:0]             store_rd_slot;
+  logic [ BANKS-1:0][DATA_W-1:0] store_rd_data;
 
   assign lane_data[0] = lane0.data;
   assign lane_data[1] = lane1.data;
@@ -81,59 +81,59 @@ module eh_atomic_unit
         .wr_en  (wr_en),
         .wr_addr(wr_slot),
         .wr_data(wr_data),
-        .rd_en  (opd_rd_en[b]),
-        .rd_addr(opd_rd_slot),
-        .rd_data(opd_rd_data[b])
+        .rd_en  (store_rd_en[b]),
+        .rd_addr(store_rd_slot),
+        .rd_data(store_rd_data[b])
     );
   end
 
   // ---------------------------------------------------------------------------
   // PICK
   // ---------------------------------------------------------------------------
-  logic      [ NUM_TRK-1:0] pick_grant;
-  logic      [   TRK_W-1:0] pick_index;
-  logic                     pick_any;
-  logic                     pick_load;
-  logic      [OFFSET_W-1:2] pick_offset;
+  logic        [ NUM_TRK-1:0] pick_grant;
+  logic        [   TRK_W-1:0] pick_index;
+  logic                       pick_any;
+  logic                       pick_load;
+  logic        [OFFSET_W-1:2] pick_offset;
 
-  atom_ctx_t                rq_q;
-  logic                     rq_valid_q;
-  logic                     rd_fire;
-  logic                     room;
+  atomic_job_t                request_q;
+  logic                       request_valid_q;
+  logic                       rd_fire;
+  logic                       room;
 
   eh_rr_arb #(
       .N(NUM_TRK)
   ) u_pick (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (atom.req),
+      .req   (atomic.req),
       .accept(pick_load),
       .any   (pick_any),
       .grant (pick_grant),
       .index (pick_index)
   );
 
-  assign pick_load   = pick_any && (!rq_valid_q || rd_fire);
+  assign pick_load   = pick_any && (!request_valid_q || rd_fire);
   assign pick_offset = entry[pick_index].addr[OFFSET_W-1:2];
-  assign atom.take   = pick_load ? pick_grant : '0;
+  assign atomic.take = pick_load ? pick_grant : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rq_valid_q <= 1'b0;
+      request_valid_q <= 1'b0;
     end else if (pick_load) begin
-      rq_valid_q <= 1'b1;
+      request_valid_q <= 1'b1;
     end else if (rd_fire) begin
-      rq_valid_q <= 1'b0;
+      request_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick_load) begin
-      rq_q.trk  <= pick_index;
-      rq_q.beat <= pick_offset[OFFSET_W-1:4];
-      rq_q.word <= pick_offset[3:2];
-      rq_q.op   <= entry[pick_index].atomic_op;
-      rq_q.wide <= entry[pick_index].atomic_size;
+      request_q.trk  <= pick_index;
+      request_q.beat <= pick_offset[OFFSET_W-1:4];
+      request_q.word <= pick_offset[3:2];
+      request_q.op   <= entry[pick_index].atomic_op;
+      request_q.wide <= entry[pick_index].atomic_size;
     end
   end
 
@@ -142,58 +142,64 @@ module eh_atomic_unit
   // ---------------------------------------------------------------------------
   // Read data cannot be held back, so a read is asked for only while the result FIFO has room for
   // it and for every read still on its way.
-  logic [LB_RD_LAT-1:0] ctx_valid_q;
-  atom_ctx_t [LB_RD_LAT-1:0] ctx_q;
-  logic [COUNT_W-1:0] fifo_count;
-  logic [COUNT_W-1:0] reads_out;
+  logic        [LB_RD_LAT-1:0] job_valid_q;
+  atomic_job_t [LB_RD_LAT-1:0] job_q;
+  logic        [  COUNT_W-1:0] fifo_count;
+  logic        [  COUNT_W-1:0] reads_out;
+  logic                        alu_valid_q;
 
   always_comb begin
     reads_out = '0;
     for (int s = 0; s < LB_RD_LAT; s++) begin
-      reads_out = reads_out + COUNT_W'(ctx_valid_q[s]);
+      reads_out = reads_out + COUNT_W'(job_valid_q[s]);
     end
+    reads_out = reads_out + COUNT_W'(alu_valid_q);
   end
 
   assign room      = (fifo_count + reads_out) < COUNT_W'(FIFO_DEPTH);
-  assign lbr.valid = rq_valid_q && room;
-  assign lbr.trk   = rq_q.trk;
-  assign lbr.beat  = rq_q.beat;
+  assign lbr.valid = request_valid_q && room;
+  assign lbr.trk   = request_q.trk;
+  assign lbr.beat  = request_q.beat;
   assign rd_fire   = lbr.valid && lbr.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctx_valid_q <= '0;
+      job_valid_q <= '0;
     end else begin
-      ctx_valid_q <= {ctx_valid_q[LB_RD_LAT-2:0], rd_fire};
+      job_valid_q <= {job_valid_q[LB_RD_LAT-2:0], rd_fire};
     end
   end
 
   always_ff @(posedge clk) begin
-    ctx_q <= {ctx_q[LB_RD_LAT-2:0], rq_q};
+    job_q <= {job_q[LB_RD_LAT-2:0], request_q};
   end
 
   // the operand is read one cycle ahead of the slot data, the store's own latency
   for (genvar b = 0; b < BANKS; b++) begin : g_operand_read
-    assign opd_rd_en[b] = ctx_valid_q[LB_RD_LAT-2] && (ctx_q[LB_RD_LAT-2].trk[0] == 1'(b));
+    assign store_rd_en[b] = job_valid_q[LB_RD_LAT-2] && (job_q[LB_RD_LAT-2].trk[0] == 1'(b));
   end
-  assign opd_rd_slot = ctx_q[LB_RD_LAT-2].trk[TRK_W-1:1];
+  assign store_rd_slot = job_q[LB_RD_LAT-2].trk[TRK_W-1:1];
 
   // ---------------------------------------------------------------------------
   // OPERATION
   // ---------------------------------------------------------------------------
-  atom_ctx_t                  op_ctx;
-  logic         [ DATA_W-1:0] operand;
-  logic         [VALUE_W-1:0] old_value;
-  logic         [ DATA_W-1:0] new_beat;
-  atom_result_t               result;
+  atomic_job_t                  job;
+  logic           [ DATA_W-1:0] operand;
+  logic           [VALUE_W-1:0] old_value;
+  logic           [ DATA_W-1:0] new_beat;
+  atomic_result_t               result;
+  logic           [  TRK_W-1:0] alu_trk_q;
+  logic           [ BEAT_W-1:0] alu_beat_q;
+  logic                         alu_poison_q;
 
-  assign op_ctx  = ctx_q[LB_RD_LAT-1];
-  assign operand = opd_rd_data[op_ctx.trk[0]];
+  assign job = job_q[LB_RD_LAT-1];
+  assign operand = store_rd_data[job.trk[0]];
 
   eh_atomic_alu u_alu (
-      .op       (op_ctx.op),
-      .wide     (op_ctx.wide),
-      .word     (op_ctx.word),
+      .clk      (clk),
+      .op       (job.op),
+      .wide     (job.wide),
+      .word     (job.word),
       .beat     (lbr.rdata),
       .operand  (operand),
       .old_value(old_value),
@@ -201,27 +207,42 @@ module eh_atomic_unit
   );
 
   // a poisoned beat is written back poisoned, whatever the operation made of it
-  assign result.trk       = op_ctx.trk;
-  assign result.beat      = op_ctx.beat;
+  // job and poison wait beside the ALU's second stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alu_valid_q <= 1'b0;
+    end else begin
+      alu_valid_q <= lbr.rvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alu_trk_q    <= job.trk;
+    alu_beat_q   <= job.beat;
+    alu_poison_q <= lbr.rpoison;
+  end
+
+  assign result.trk       = alu_trk_q;
+  assign result.beat      = alu_beat_q;
   assign result.data      = new_beat;
-  assign result.poison    = lbr.rpoison;
+  assign result.poison    = alu_poison_q;
   assign result.old_value = old_value;
 
   // ---------------------------------------------------------------------------
   // SLOT WRITE
   // ---------------------------------------------------------------------------
-  atom_result_t head;
-  logic         fifo_empty;
-  logic         wr_fire;
+  atomic_result_t head;
+  logic           fifo_empty;
+  logic           wr_fire;
 
   /* verilator lint_off PINCONNECTEMPTY */
   eh_fifo #(
-      .WIDTH($bits(atom_result_t)),
+      .WIDTH($bits(atomic_result_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_results (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (lbr.rvalid),
+      .push (alu_valid_q),
       .wdata(result),
       .pop  (wr_fire),
       .rdata(head),
@@ -243,16 +264,16 @@ module eh_atomic_unit
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      atom.done <= '0;
+      atomic.done <= '0;
     end else begin
-      atom.done <= wr_fire ? (NUM_TRK'(1) << head.trk) : '0;
+      atomic.done <= wr_fire ? (NUM_TRK'(1) << head.trk) : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (wr_fire) begin
-      atom.old_value[head.trk]  <= head.old_value;
-      atom.old_poison[head.trk] <= head.poison;
+      atomic.old_value[head.trk]  <= head.old_value;
+      atomic.old_poison[head.trk] <= head.poison;
     end
   end
 

@@ -31,48 +31,48 @@ module tb_atomic;
   // ---------------------------------------------------------------------------
   // DUT AND LINE BUFFER
   // ---------------------------------------------------------------------------
-  eh_atomic_if atom_if ();
+  eh_atomic_if atomic_if ();
   eh_upev_if up_if ();
   eh_lb_wr_if wr_mem_if ();
   eh_lb_wr_if lane0_if ();
   eh_lb_wr_if lane1_if ();
   eh_lb_wr_if wr_io_if ();
-  eh_lb_wr_if wr_atom_if ();
+  eh_lb_wr_if wr_atomic_if ();
   eh_lb_rd_if rd_dn_if ();
   eh_lb_rd_if rd_mem_if ();
   eh_lb_rd_if rd_io_if ();
-  eh_lb_rd_if rd_atom_if ();
+  eh_lb_rd_if rd_atomic_if ();
   eh_inject_if inj_if ();
   eh_err_if err_if ();
 
   trk_req_t [NUM_TRK-1:0] entry;
 
   eh_line_buffer u_line_buffer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_mem (wr_mem_if.buffer),
-      .wr_up0 (lane0_if.buffer),
-      .wr_up1 (lane1_if.buffer),
-      .wr_io  (wr_io_if.buffer),
-      .wr_atom(wr_atom_if.buffer),
-      .rd_dn  (rd_dn_if.buffer),
-      .rd_mem (rd_mem_if.buffer),
-      .rd_io  (rd_io_if.buffer),
-      .rd_atom(rd_atom_if.buffer),
-      .inj    (inj_if.lbuf),
-      .err    (err_if.lbuf)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_mem   (wr_mem_if.buffer),
+      .wr_up0   (lane0_if.buffer),
+      .wr_up1   (lane1_if.buffer),
+      .wr_io    (wr_io_if.buffer),
+      .wr_atomic(wr_atomic_if.buffer),
+      .rd_dn    (rd_dn_if.buffer),
+      .rd_mem   (rd_mem_if.buffer),
+      .rd_io    (rd_io_if.buffer),
+      .rd_atomic(rd_atomic_if.buffer),
+      .inj      (inj_if.lbuf),
+      .err      (err_if.lbuf)
   );
 
   eh_atomic_unit dut (
       .clk  (clk),
       .rst_n(rst_n),
-      .atom (atom_if.unit),
+      .atomic (atomic_if.unit),
       .entry(entry),
       .up   (up_if.sink),
       .lane0(lane0_if.monitor),
       .lane1(lane1_if.monitor),
-      .lbr  (rd_atom_if.reader),
-      .lbw  (wr_atom_if.writer)
+      .lbr  (rd_atomic_if.reader),
+      .lbw  (wr_atomic_if.writer)
   );
 
   assign inj_if.lb_arm  = 1'b0;
@@ -201,17 +201,17 @@ module tb_atomic;
   bit                 taken[NUM_TRK];
   bit                 finished[NUM_TRK];
 
-  assign atom_if.req = asked;
+  assign atomic_if.req = asked;
 
   always @(posedge clk) begin
     for (int t = 0; t < NUM_TRK; t++) begin
-      if (rst_n && atom_if.take[t]) begin
+      if (rst_n && atomic_if.take[t]) begin
         if (!asked[t] || taken[t]) fail($sformatf("take of tracker %0d, which did not ask", t));
         taken[t]      = 1'b1;
         take_cycle[t] = cycle;
         asked[t]      = 1'b0;
       end
-      if (rst_n && atom_if.done[t]) begin
+      if (rst_n && atomic_if.done[t]) begin
         if (!taken[t] || finished[t]) fail($sformatf("done of tracker %0d, which was not taken", t));
         finished[t]   = 1'b1;
         done_cycle[t] = cycle;
@@ -329,11 +329,11 @@ module tb_atomic;
 
     // old value and poison, then the whole beat in the slot
     @(negedge clk);
-    if (atom_if.old_value[t] !== 64'(old_ref))
+    if (atomic_if.old_value[t] !== 64'(old_ref))
       fail($sformatf("tracker %0d op %0d size %0d offset %0d: old value %h, expected %h", t, op, bytes,
-                     offset, atom_if.old_value[t], old_ref));
-    if (atom_if.old_poison[t] !== line_poison[beat])
-      fail($sformatf("tracker %0d: old value poison %b, expected %b", t, atom_if.old_poison[t],
+                     offset, atomic_if.old_value[t], old_ref));
+    if (atomic_if.old_poison[t] !== line_poison[beat])
+      fail($sformatf("tracker %0d: old value poison %b, expected %b", t, atomic_if.old_poison[t],
                      line_poison[beat]));
     read_beat(TRK_W'(t), BEAT_W'(beat), got, got_poison);
     if (got !== {64'(new_hi), 64'(new_lo)})
