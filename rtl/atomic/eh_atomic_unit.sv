@@ -1,6 +1,9 @@
 // Far-atomics unit: read-modify-write of one beat in a tracker's slot, one operation a cycle.
 module eh_atomic_unit
   import eh_pkg::*;
+  import eh_pe_pkg::rr_pick;
+  import eh_pe_pkg::spread_up;
+  import eh_pe_pkg::index_of;
 (
     input logic clk,
     input logic rst_n,
@@ -101,20 +104,36 @@ module eh_atomic_unit
   logic                       rd_fire;
   logic                       room;
 
-  eh_rr_arb #(
-      .N(NUM_TRK)
-  ) u_pick (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (atomic.req),
-      .accept(pick_load),
-      .any   (pick_any),
-      .grant (pick_grant),
-      .index (pick_index)
-  );
+  // The pick is a prefix OR and the fields are taken with the one-hot grant, which keeps the path from
+  // the trackers' flops to the request register short enough for the slow corner.
+  logic        [ NUM_TRK-1:0] after_q;  // requesters past the last one taken
+  atomic_op_e                 pick_op;
+  logic                       pick_wide;
 
-  assign pick_load   = pick_any && (!request_valid_q || rd_fire);
-  assign pick_offset = entry[pick_index].addr[OFFSET_W-1:2];
+  assign pick_grant = rr_pick(atomic.req, after_q);
+  assign pick_any   = atomic.req != '0;
+  assign pick_index = index_of(pick_grant);
+  assign pick_load  = pick_any && (!request_valid_q || rd_fire);
+
+  always_comb begin
+    pick_offset = '0;
+    pick_op     = atomic_op_e'('0);
+    pick_wide   = 1'b0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      pick_offset = pick_offset | (pick_grant[t] ? entry[t].addr[OFFSET_W-1:2] : '0);
+      pick_op     = atomic_op_e'(pick_op | (pick_grant[t] ? entry[t].atomic_op : atomic_op_e'('0)));
+      pick_wide   = pick_wide | (pick_grant[t] && entry[t].atomic_size);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_q <= '0;
+    end else if (pick_load) begin
+      after_q <= spread_up(pick_grant << 1);
+    end
+  end
+
   assign atomic.take = pick_load ? pick_grant : '0;
 
   always_ff @(posedge clk) begin
@@ -132,8 +151,8 @@ module eh_atomic_unit
       request_q.trk  <= pick_index;
       request_q.beat <= pick_offset[OFFSET_W-1:4];
       request_q.word <= pick_offset[3:2];
-      request_q.op   <= entry[pick_index].atomic_op;
-      request_q.wide <= entry[pick_index].atomic_size;
+      request_q.op   <= pick_op;
+      request_q.wide <= pick_wide;
     end
   end
 

@@ -11,6 +11,7 @@ rtl/common/eh_secded_enc.sv
 rtl/common/eh_secded_dec.sv
 rtl/common/eh_rr_arb.sv
 rtl/common/eh_fifo.sv
+rtl/engine/eh_pe_pkg.sv
 rtl/data/eh_lb_bank.sv
 rtl/data/eh_line_buffer.sv
 rtl/atomic/eh_atomic_alu.sv
