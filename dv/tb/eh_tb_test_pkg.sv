@@ -40,6 +40,7 @@ package eh_tb_test_pkg;
         "scrub_rate":     test_scrub_rate();
         "io_partial":     test_io_partial();
         "io_bandwidth":   test_io_bandwidth();
+        "atomic_basic":   test_atomic_basic();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1140,6 +1141,7 @@ package eh_tb_test_pkg;
 
 `include "eh_tb_tests_scrub.sv"
 `include "eh_tb_tests_io.sv"
+`include "eh_tb_tests_atomic.sv"
   endclass
 
   eh_tb_tests tests = new();

@@ -19,7 +19,10 @@ module eh_pe_issue
     input  dn_kind_e     [NUM_TRK-1:0]                dn_kind,
     input  cache_state_e [NUM_TRK-1:0]                dn_state,
     input  logic         [NUM_TRK-1:0][ACK_CNT_W-1:0] dn_ack,
-    input  logic         [NUM_TRK-1:0][    BEATS-1:0] dn_poison,
+    input  logic         [NUM_TRK-1:0][    BEATS-1:0] dn_poison,      // CompData: beats sent poisoned
+    input  logic         [NUM_TRK-1:0]                dn_err,         // AtomicData: misaligned
+    input  logic         [NUM_TRK-1:0][         63:0] dn_value,       // AtomicData: old value
+    input  logic         [NUM_TRK-1:0]                dn_old_poison,  // AtomicData: old value poisoned
     output logic         [NUM_TRK-1:0]                dn_grant,
     output logic         [NUM_TRK-1:0]                dn_grant_main,
 
@@ -145,6 +148,9 @@ module eh_pe_issue
   cache_state_e                 dn_state_sel;
   logic         [ACK_CNT_W-1:0] dn_ack_sel;
   logic         [    BEATS-1:0] dn_poison_sel;
+  logic                         dn_err_sel;
+  logic         [         63:0] dn_value_sel;
+  logic                         dn_old_poison_sel;
   trk_req_t                     dn_entry;
   logic                         dn_offer_q;
   logic         [  NUM_TRK-1:0] dn_offer_pick_q;
@@ -163,18 +169,24 @@ module eh_pe_issue
   assign dn_pick = rr_pick(dn_open, dn_after_q);
 
   always_comb begin
-    dn_main_sel  = 1'b0;
-    dn_kind_sel  = dn_kind_e'('0);
-    dn_state_sel = cache_state_e'('0);
-    dn_ack_sel   = '0;
-    dn_poison_sel = '0;
-    dn_entry     = '0;
+    dn_main_sel       = 1'b0;
+    dn_kind_sel       = dn_kind_e'('0);
+    dn_state_sel      = cache_state_e'('0);
+    dn_ack_sel        = '0;
+    dn_poison_sel     = '0;
+    dn_err_sel        = 1'b0;
+    dn_value_sel      = '0;
+    dn_old_poison_sel = 1'b0;
+    dn_entry          = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
       dn_main_sel = dn_main_sel | (dn_pick[t] && dn_main[t]);
       dn_kind_sel = dn_kind_e'(dn_kind_sel | (dn_pick[t] ? dn_kind[t] : dn_kind_e'('0)));
       dn_state_sel = cache_state_e'(dn_state_sel | (dn_pick[t] ? dn_state[t] : cache_state_e'('0)));
       dn_ack_sel = dn_ack_sel | (dn_pick[t] ? dn_ack[t] : '0);
       dn_poison_sel = dn_poison_sel | (dn_pick[t] ? dn_poison[t] : '0);
+      dn_err_sel = dn_err_sel | (dn_pick[t] && dn_err[t]);
+      dn_value_sel = dn_value_sel | (dn_pick[t] ? dn_value[t] : '0);
+      dn_old_poison_sel = dn_old_poison_sel | (dn_pick[t] && dn_old_poison[t]);
       dn_entry = dn_entry | (dn_pick[t] ? entry[t] : '0);
     end
   end
@@ -200,8 +212,11 @@ module eh_pe_issue
       dn_offer_msg_q.trk       <= index_of(dn_pick);
       dn_offer_msg_q.ack_count <= dn_ack_sel;
       dn_offer_msg_q.state     <= dn_state_sel;
-      dn_offer_msg_q.err       <= dn_kind_sel == DN_ATOMIC_DATA;
       dn_offer_msg_q.poison_beats <= (dn_kind_sel == DN_COMP_DATA) ? dn_poison_sel : '0;
+      // the old value of a misaligned atomic is stale, from an earlier atomic of the tracker
+      dn_offer_msg_q.err       <= (dn_kind_sel == DN_ATOMIC_DATA) && dn_err_sel;
+      dn_offer_msg_q.value     <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel ? dn_value_sel : '0;
+      dn_offer_msg_q.poison    <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel && dn_old_poison_sel;
       if (dn_offer_q) begin
         dn_after_q <= spread_up(dn_offer_pick_q << 1);
       end
