@@ -390,7 +390,7 @@ module eh_pe_decide
   assign decided_valid = proceed && (hit || use_free || use_victim || use_err);
   assign plru_valid    = decided_valid && (read_type || (lk.req.op == TOP_IO_READ));
   assign park_valid    = f2_valid && park;
-  assign park_err      = park_valid && err_set && !lk.free_valid && !lk.victim_valid;
+  assign park_err      = park_valid && err_set && !held_any && !lk.free_valid && !lk.victim_valid;
   assign victim_valid  = proceed && use_victim;
   assign mem_rd_valid  = proceed && launch.mem_rd && !launch.lost;
   assign launch_valid  = proceed;

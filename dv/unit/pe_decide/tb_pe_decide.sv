@@ -491,6 +491,13 @@ module tb_pe_decide;
     check("parked for the ERR ways", outcome == F2_PARK && park_valid && park_err);
     check("nothing issued", !wr_valid && !mem_rd_valid && !decided_valid && !launch_valid);
 
+    name = "second lookup, held, only the last ERR way not busy";
+    err_lookup(TOP_READ_UNIQUE, 2, 8'h08, 1'b0, 1'b0);
+    second[9] = 1'b1;
+    held[9]   = 1'b1;
+    #1;
+    check("parked as a normal miss", outcome == F2_PARK && park_valid && !park_err);
+
     name = "second lookup, last ERR way and a victim without an internal tracker";
     err_lookup(TOP_READ_UNIQUE, 2, 8'h08, 1'b0, 1'b1);
     second[9]      = 1'b1;
@@ -821,7 +828,7 @@ module tb_pe_decide;
         check("park only for a read without a way",
               (op inside {TOP_READ_SHARED, TOP_READ_UNIQUE, TOP_CLEAN_UNIQUE}) && !live && !expect_bcast && !req_out);
         check("ERR park only with the last ERR way left",
-              park_err == ((lk.err_ways != '0) && !lk.free_valid && !lk.victim_valid));
+              park_err == ((lk.err_ways != '0) && !held[lk.trk] && !lk.free_valid && !lk.victim_valid));
         check("ERR park with one ERR way", !park_err || $onehot(lk.err_ways));
         continue;
       end
