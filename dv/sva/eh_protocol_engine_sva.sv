@@ -118,7 +118,7 @@ module eh_protocol_engine_sva
         rd_seen[t]       <= 1'b0;
         wb_seen[t]       <= 1'b0;
         taken_seen[t]    <= 1'b0;
-        operand_seen[t]  <= 1'b0;
+        operand_seen[t]  <= relook_seen[t] && operand_seen[t];
         snp_data_seen[t] <= relook_seen[t] && snp_data_seen[t];
         fwd_beats[t]     <= '0;
         grants[t]        <= '0;
@@ -250,6 +250,10 @@ module eh_protocol_engine_sva
     a_close_atomic :
     assert property (@(posedge clk) disable iff (!rst_n)
       trk.close[t] && (flow_op[t] == TOP_ATOMIC) |-> operand_seen[t] || req_fenced[t]);
+
+    a_atomic_snoop_after_operand :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      snp_post && (snp.trk == TRK_W'(t)) && (flow_op[t] == TOP_ATOMIC) |-> operand_seen[t]);
 
     a_close_relook :
     assert property (@(posedge clk) disable iff (!rst_n) trk.close[t] |-> !relook_seen[t]);

@@ -120,7 +120,7 @@ module eh_pe_decide
   assign data_in     = line_in[lk.trk];
 
   assign bcast_op = (lk.req.op == TOP_READ_SHARED) || (lk.req.op == TOP_READ_UNIQUE) ||
-                    (lk.req.op == TOP_CLEAN_UNIQUE) || (lk.req.op == TOP_ATOMIC) ||
+                    (lk.req.op == TOP_CLEAN_UNIQUE) || ((lk.req.op == TOP_ATOMIC) && aligned) ||
                     (lk.req.op == TOP_IO_READ) || (lk.req.op == TOP_IO_WRITE);
   assign bcast = bcast_op && !hit && err_set && !second_pass && !req_fenced;
 
@@ -253,17 +253,18 @@ module eh_pe_decide
 
       // The operand lands in beat 0 of the slot, so the snoops and the memory read that bring the
       // line in are posted only after it. A misaligned atomic is answered with an error and
-      // changes nothing.
+      // changes nothing. After a broadcast the operand is already in and every cluster snooped.
       TOP_ATOMIC: begin
-        launch.dn_now  = 1'b1;
+        launch.dn_now  = !second_pass;
         launch.dn_kind = DN_DBID_RESP;
-        launch.operand = 1'b1;
+        launch.operand = !second_pass;
         if (aligned) begin
           write_entry        = hit;
           launch.atomic      = 1'b1;
-          launch.atomic_rd   = !is_unique;
+          launch.atomic_rd   = !is_unique && !second_pass;
+          launch.mem_rd      = second_pass;
           launch.snp_op      = is_unique ? SNP_UNIQUE : SNP_INV;
-          launch.snp_targets = presence;
+          launch.snp_targets = second_pass ? '0 : presence;
         end
       end
 
@@ -295,7 +296,7 @@ module eh_pe_decide
     endcase
 
     // SNOOPS THAT CAN LOSE THE LINE
-    launch.snp_owner = is_unique && launch.snp && !launch.fwd && (launch.snp_op != SNP_INV);
+    launch.snp_owner = is_unique && (launch.snp || launch.atomic) && !launch.fwd && (launch.snp_op != SNP_INV);
     launch.wb_lost = (lk.req.op == TOP_WRITE_BACK) && ((is_unique && req_present) || (!hit && err_set));
 
     // ERR WAYS AND LOST LINES
@@ -314,6 +315,10 @@ module eh_pe_decide
         launch.dn_on_data = 1'b0;
         launch.dn_now     = 1'b1;
         launch.dn_kind    = DN_COMP_DATA;
+      end
+      if (launch.atomic) begin
+        launch.mem_rd    = 1'b0;
+        launch.atomic_rd = 1'b0;
       end
     end
 
@@ -334,6 +339,14 @@ module eh_pe_decide
       launch.snp_targets = live_clusters &
           (((lk.req.op == TOP_CLEAN_UNIQUE) || (lk.req.op == TOP_ATOMIC)) ? '1 : ~req_bit);
       launch.snp         = launch.snp_targets != '0;
+
+      // An atomic broadcasts only once its operand is in, so that the line lands over the operand.
+      if (lk.req.op == TOP_ATOMIC) begin
+        launch.snp     = 1'b0;
+        launch.dn_now  = 1'b1;
+        launch.dn_kind = DN_DBID_RESP;
+        launch.operand = 1'b1;
+      end
     end
 
     // A fenced requester is answered nothing, its lookup only settles the filter and the memory.

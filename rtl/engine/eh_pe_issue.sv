@@ -19,7 +19,7 @@ module eh_pe_issue
     input  dn_kind_e     [NUM_TRK-1:0]                dn_kind,
     input  cache_state_e [NUM_TRK-1:0]                dn_state,
     input  logic         [NUM_TRK-1:0][ACK_CNT_W-1:0] dn_ack,
-    input  logic         [NUM_TRK-1:0][    BEATS-1:0] dn_poison,      // CompData: beats sent poisoned
+    input  logic         [NUM_TRK-1:0][    BEATS-1:0] dn_poison,      // beats sent poisoned, any for AtomicData
     input  logic         [NUM_TRK-1:0]                dn_err,         // AtomicData: misaligned
     input  logic         [NUM_TRK-1:0][         63:0] dn_value,       // AtomicData: old value
     input  logic         [NUM_TRK-1:0]                dn_old_poison,  // AtomicData: old value poisoned
@@ -213,10 +213,12 @@ module eh_pe_issue
       dn_offer_msg_q.ack_count <= dn_ack_sel;
       dn_offer_msg_q.state     <= dn_state_sel;
       dn_offer_msg_q.poison_beats <= (dn_kind_sel == DN_COMP_DATA) ? dn_poison_sel : '0;
-      // the old value of a misaligned atomic is stale, from an earlier atomic of the tracker
+      // The unit's old value is stale for a misaligned atomic and for a lost line, so it is sent as 0.
       dn_offer_msg_q.err       <= (dn_kind_sel == DN_ATOMIC_DATA) && dn_err_sel;
-      dn_offer_msg_q.value     <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel ? dn_value_sel : '0;
-      dn_offer_msg_q.poison    <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel && dn_old_poison_sel;
+      dn_offer_msg_q.value     <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel && (dn_poison_sel == '0) ?
+                                  dn_value_sel : '0;
+      dn_offer_msg_q.poison    <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel &&
+                                  (dn_old_poison_sel || (dn_poison_sel != '0));
       if (dn_offer_q) begin
         dn_after_q <= spread_up(dn_offer_pick_q << 1);
       end

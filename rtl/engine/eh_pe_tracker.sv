@@ -198,12 +198,15 @@ module eh_pe_tracker
   logic atomic_line;  // line in the slot, operation not posted yet
   logic atomic_todo;
   logic atomic_wait;
+  logic atomic_lost;  // line lost: poisoned AtomicData, no operation
+  logic atomic_lost_post;
   logic ev_atomic_operand;
   logic atomic_read_now;
 
   assign ev_atomic_operand = ev_operand && atomic_flow;
+  assign atomic_lost_post  = active && atomic_lost && !op_wait && snoops_done && !req_fenced;
   assign atomic_read_now   = (ev_atomic_operand && atomic_rd) ||
-                             (atomic_resolve && snoops_done && !snp_data);
+                             (atomic_resolve && snoops_done && !snp_data && !atomic_lost && !owner_lost);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,22 +216,31 @@ module eh_pe_tracker
       atomic_line    <= 1'b0;
       atomic_todo    <= 1'b0;
       atomic_wait    <= 1'b0;
+      atomic_lost    <= 1'b0;
     end else if (load) begin
       atomic_flow    <= launch.atomic;
       atomic_rd      <= launch.atomic_rd;
       atomic_resolve <= 1'b0;
-      atomic_line    <= 1'b0;
+      atomic_line    <= launch.atomic && !launch.lost && second_q && snp_data;
       atomic_todo    <= 1'b0;
       atomic_wait    <= 1'b0;
+      atomic_lost    <= launch.atomic && launch.lost;
     end else begin
-      if (ev_atomic_operand && !atomic_rd) begin
+      if (ev_atomic_operand && !atomic_rd && !atomic_lost) begin
         atomic_resolve <= 1'b1;
       end else if (snoops_done) begin
         atomic_resolve <= 1'b0;
       end
 
+      // A fenced owner's line is lost, so memory is stale and is not read.
+      if (owner_lost && atomic_flow) begin
+        atomic_lost <= 1'b1;
+      end else if (atomic_lost_post || req_fenced) begin
+        atomic_lost <= 1'b0;
+      end
+
       // every snoop answered before the operation, so no cluster keeps a copy of the old value
-      if (atomic_flow && ((rd_done && rd_wait) || ev_snp_data)) begin
+      if (atomic_flow && !atomic_lost && ((rd_done && rd_wait) || ev_snp_data)) begin
         atomic_line <= 1'b1;
       end else if (atomic_line && snoops_done) begin
         atomic_line <= 1'b0;
@@ -273,7 +285,7 @@ module eh_pe_tracker
       if (snp_grant) begin
         snp_todo <= 1'b0;
       end
-      if (ev_atomic_operand && (snp_targets != '0)) begin
+      if (ev_operand && (snp_targets != '0)) begin
         snp_todo <= 1'b1;
       end
       if (fwd_cut) begin
@@ -300,7 +312,7 @@ module eh_pe_tracker
   // with no memory access outstanding.
   logic bcast_done;
 
-  assign bcast_done = active && bcast && snoops_done && !wr_todo && !wr_wait;
+  assign bcast_done = active && bcast && snoops_done && !wr_todo && !wr_wait && !op_wait && !dn_todo && !dn_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -367,8 +379,11 @@ module eh_pe_tracker
       if (fwd_cut) begin
         dn_poison <= ~fwd_beats_next;
       end
+      if (owner_lost && atomic_flow) begin
+        dn_poison <= ALL_BEATS;
+      end
 
-      if ((ev_operand && !atomic_flow) || atomic_done) begin
+      if ((ev_operand && !atomic_flow && !bcast) || atomic_done || atomic_lost_post) begin
         dn_todo    <= 1'b1;
         dn_kind_q  <= DN_ATOMIC_DATA;
         dn_state_q <= CST_I;
@@ -624,7 +639,7 @@ module eh_pe_tracker
   logic posts_clear;
 
   assign posts_clear = !snp_todo && !rd_todo && !dn_todo && (inv_count == '0) && !wr_todo && !ordered_todo &&
-                       !resp_todo && !lost_todo && !relook && !atomic_todo;
+                       !resp_todo && !lost_todo && !relook && !atomic_todo && !atomic_lost;
   assign waits_clear = !snp_pending && !fwd_resp_wait && !fwd_write_arm &&
                        !(fwd_held && (fwd_beats != ALL_BEATS)) && !rd_wait && !rd_after_wr && !dn_on_data &&
                        !dn_wait && !wr_wait && !ack_wait && !wb_wait && !op_wait && !io_resolve &&

@@ -402,7 +402,21 @@ module tb_pe_decide;
 
     name = "atomic miss in an ERR set includes the requester";
     err_lookup(TOP_ATOMIC, 6, 8'h40);
-    check_broadcast(SNP_UNIQUE, 8'hff);
+    #1;
+    check("proceeds", outcome == F2_PROCEED && launch_valid && launch.bcast);
+    check("writes nothing", !wr_valid && !decided_valid && !plru_valid && !victim_valid && !park_valid);
+    check("broadcast after the operand",
+          !mem_rd_valid && !launch.snp && launch.snp_op == SNP_UNIQUE && launch.snp_targets == 8'hff &&
+          launch.operand && !launch.atomic);
+    check_message(1'b1, 1'b0, DN_DBID_RESP, CST_I, 0);
+
+    name = "misaligned atomic miss in an ERR set";
+    err_lookup(TOP_ATOMIC, 6, 8'h40);
+    lk.req.atomic_size = 1'b1;
+    lk.req.addr[2:0]   = 3'd4;
+    #1;
+    check("no broadcast, error only",
+          !launch.bcast && !launch.snp && !launch.atomic && launch.operand && !wr_valid && !mem_rd_valid);
 
     name = "I/O read miss in an ERR set";
     err_lookup(TOP_IO_READ, NUM_CLUSTERS, 8'h40);
@@ -558,6 +572,45 @@ module tb_pe_decide;
     fenced_err = 1'b1;
     #1;
     check("not poisoned", !launch.lost && launch.io_write && !launch.bcast);
+
+    name = "atomic second lookup, held, line in the slot";
+    err_lookup(TOP_ATOMIC, 3, 8'h0c);
+    second[9]  = 1'b1;
+    held[9]    = 1'b1;
+    line_in[9] = 1'b1;
+    #1;
+    check("ERR way 2 written I", wr_valid && wr_way == 3'd2 && wr_entry.state == FST_I && !decided_valid);
+    check("operation at once, no read, no snoop",
+          launch.atomic && !launch.atomic_rd && !launch.mem_rd && !mem_rd_valid && !launch.snp &&
+          launch.snp_targets == '0 && !launch.lost && !launch.bcast);
+    check("no second DBIDResp", !launch.dn_now && !launch.operand);
+
+    name = "atomic second lookup, no holder";
+    err_lookup(TOP_ATOMIC, 3, 8'h04);
+    second[9] = 1'b1;
+    #1;
+    check("memory read at F2, nothing written", mem_rd_valid && launch.atomic && !wr_valid && !launch.lost);
+    check("no snoop, no DBIDResp", launch.snp_targets == '0 && !launch.dn_now && !launch.operand);
+
+    name = "atomic second lookup after a fence, no holder";
+    err_lookup(TOP_ATOMIC, 3, 8'h04);
+    second[9]  = 1'b1;
+    fenced_err = 1'b1;
+    #1;
+    check("lost, no read", launch.lost && launch.atomic && !launch.mem_rd && !mem_rd_valid && !launch.atomic_rd);
+
+    name = "atomic on a line owned by a fenced cluster";
+    lookup(TOP_ATOMIC, 3, 1'b1, 2, entry(FST_U, 8'h40));
+    fenced = 8'h40;
+    check_proceed_entry(2, FST_I, 8'h00);
+    check("lost, no snoop, no read",
+          launch.lost && launch.atomic && !launch.atomic_rd && !mem_rd_valid && launch.snp_targets == '0);
+    check_message(1'b1, 1'b0, DN_DBID_RESP, CST_I, 0);
+
+    name = "atomic snoop to the owner can lose the line";
+    lookup(TOP_ATOMIC, 3, 1'b1, 2, entry(FST_U, 8'h40));
+    #1;
+    check("owner snoop", launch.snp_owner && !launch.lost);
 
     name = "fenced sharer ignored";
     lookup(TOP_READ_UNIQUE, 1, 1'b1, 3, entry(FST_S, 8'h51));
@@ -818,8 +871,8 @@ module tb_pe_decide;
       owner_lost = live && (lk.hit_entry.state == FST_U) && ((lk.hit_entry.presence & fenced) != '0);
       req_out    = (req_bit & fenced) != '0;
       full_write = (op == TOP_IO_WRITE) && lk.req.io_full;
-      bcast_op   = op inside {TOP_READ_SHARED, TOP_READ_UNIQUE, TOP_CLEAN_UNIQUE, TOP_ATOMIC, TOP_IO_READ,
-                              TOP_IO_WRITE};
+      bcast_op   = (op inside {TOP_READ_SHARED, TOP_READ_UNIQUE, TOP_CLEAN_UNIQUE, TOP_IO_READ, TOP_IO_WRITE}) ||
+                   ((op == TOP_ATOMIC) && (lk.req.atomic_size ? lk.req.addr[2:0] == '0 : lk.req.addr[1:0] == '0));
       expect_bcast = bcast_op && !live && (lk.err_ways != '0) && !second[lk.trk] && !req_out;
       expect_lost = (owner_lost && !full_write) ||
           (second[lk.trk] && !live && (lk.err_ways != '0) && fenced_err && !held[lk.trk] && !full_write);

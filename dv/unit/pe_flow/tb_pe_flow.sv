@@ -220,6 +220,9 @@ module tb_pe_flow;
         up_if.dat_valid[l]   = 1'b1;
         up_if.dat_hdr[l]     = d.hdr;
         up_if.dat_cluster[l] = d.cluster;
+        if (d.hdr.opcode == DATU_ATOMIC_DATA) begin
+          trk_log[d.hdr.htid].operand_cycle = cycle;
+        end
       end
       up_snp_if.dat_valid[l]   = up_if.dat_valid[l];
       up_snp_if.dat_hdr[l]     = up_if.dat_hdr[l];
@@ -327,6 +330,9 @@ module tb_pe_flow;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       if (rst_n && cl_snp_valid[c]) begin
         snoops_seen[cl_snp_flit[c].htid][c]++;
+        if (trk_log[cl_snp_flit[c].htid].first_snoop_cycle == 0) begin
+          trk_log[cl_snp_flit[c].htid].first_snoop_cycle = cycle;
+        end
         snoop_op[cl_snp_flit[c].htid][c] = cl_snp_flit[c].opcode;
         fork
           automatic int unsigned cc = c;
@@ -361,7 +367,10 @@ module tb_pe_flow;
     int unsigned  atomics;
     logic         atomic_err;
     logic [63:0]  atomic_value;
+    logic         atomic_poison;
     int unsigned  atomic_ops;
+    int unsigned  operand_cycle;
+    int unsigned  first_snoop_cycle;
     logic         ack_sent;
     int unsigned  reads;
     int unsigned  writes;
@@ -425,6 +434,7 @@ module tb_pe_flow;
         trk_log[t].atomics++;
         trk_log[t].atomic_err = m.err;
         trk_log[t].atomic_value = m.value;
+        trk_log[t].atomic_poison = m.poison;
       end
       default: begin
         check("known downstream message", 1'b0);
@@ -1473,6 +1483,124 @@ module tb_pe_flow;
           lost_count(26'h40c) == 1 && total_snoops(29) == 0 && trk_log[29].grants == 0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // ATOMICS AND PARTIAL WRITES IN RECOVERY AND FENCING
+  // ---------------------------------------------------------------------------
+  task automatic clear_err_ways();
+    @(negedge clk);
+    walk_if.clear_start = 1'b1;
+    @(negedge clk);
+    walk_if.clear_start = 1'b0;
+  endtask
+
+  task automatic atomic_recovery();
+    int unsigned broadcasts_before;
+    int unsigned timeouts_before;
+
+    clear_err_ways();
+
+    test = "atomic broadcast finds a dirty holder";
+    cache[key(26'h420, 5)] = CST_UD;
+    broadcasts_before = broadcasts;
+    second_lk[17] = err_lookup(8'h06);
+    request(17, TOP_ATOMIC, 3, 26'h420, err_lookup(8'h06), 1'b1, 1'b1, 6'h08, 1'b1);
+    check("SnpUnique to every cluster, the requester included, after the operand",
+          snooped(17, SNP_UNIQUE) == 8'hff && total_snoops(17) == 8 &&
+          trk_log[17].first_snoop_cycle > trk_log[17].operand_cycle && trk_log[17].operand_cycle != 0);
+    check("one DBIDResp, one broadcast, one relook",
+          trk_log[17].dbids == 1 && broadcasts == broadcasts_before + 1 && trk_log[17].relooks == 1);
+    check("ERR way 1 back to I", last_wr_valid && last_wr_way == 1 && last_wr_entry.state == FST_I);
+    check("dirty line written, operation on the slot line, no read",
+          trk_log[17].reads == 0 && trk_log[17].atomic_ops == 1 && trk_log[17].writes == 2 &&
+          trk_log[17].poisoned_writes == 0);
+    check("AtomicData with the old value",
+          trk_log[17].atomics == 1 && !trk_log[17].atomic_err && !trk_log[17].atomic_poison &&
+          trk_log[17].atomic_value == 64'h0A70_0000_0000_0011);
+
+    test = "atomic broadcast finds no holder";
+    second_lk[18] = err_lookup(8'h04);
+    request(18, TOP_ATOMIC, 3, 26'h421, err_lookup(8'h04), 1'b1, 1'b1, 6'h10);
+    check("broadcast, then a memory read and one write",
+          snooped(18, SNP_UNIQUE) == 8'hff && trk_log[18].relooks == 1 && trk_log[18].reads == 1 &&
+          trk_log[18].writes == 1 && trk_log[18].atomic_ops == 1 && trk_log[18].dbids == 1);
+    check("ERR way kept", !last_wr_valid);
+    check("AtomicData not poisoned", trk_log[18].atomics == 1 && !trk_log[18].atomic_poison &&
+          !trk_log[18].atomic_err && lost_count(26'h421) == 0);
+
+    test = "misaligned atomic in an ERR set";
+    broadcasts_before = broadcasts;
+    request(19, TOP_ATOMIC, 3, 26'h422, err_lookup(8'h04), 1'b1, 1'b1, 6'h04, 1'b1);
+    check("error only", trk_log[19].atomics == 1 && trk_log[19].atomic_err && total_snoops(19) == 0 &&
+          trk_log[19].reads == 0 && trk_log[19].writes == 0 && broadcasts == broadcasts_before);
+
+    test = "atomic broadcast after a fence, no holder";
+    fence(6);
+    second_lk[20] = err_lookup(8'h04);
+    request(20, TOP_ATOMIC, 3, 26'h423, err_lookup(8'h04), 1'b1, 1'b1, 6'h00);
+    check("broadcast leaves out the fenced cluster only", snooped(20, SNP_UNIQUE) == 8'hbf);
+    check("poisoned AtomicData, no operation, no read",
+          trk_log[20].atomics == 1 && trk_log[20].atomic_poison && !trk_log[20].atomic_err &&
+          trk_log[20].atomic_value == '0 && trk_log[20].atomic_ops == 0 && trk_log[20].reads == 0);
+    check("poisoned write, logged",
+          trk_log[20].writes == 1 && trk_log[20].poisoned_writes == 1 && lost_count(26'h423) == 1);
+    readmit_all();
+    clear_err_ways();
+
+    test = "atomic on a lost line";
+    fence(4);
+    request(21, TOP_ATOMIC, 3, 26'h424, hit_lookup(FST_U, 8'h10), 1'b1, 1'b1, 6'h20, 1'b1);
+    check("no snoop, no read, no operation",
+          total_snoops(21) == 0 && trk_log[21].reads == 0 && !last_read_at_f2 && trk_log[21].atomic_ops == 0);
+    check("poisoned AtomicData after the operand",
+          trk_log[21].dbids == 1 && trk_log[21].atomics == 1 && trk_log[21].atomic_poison &&
+          trk_log[21].atomic_value == '0 && !trk_log[21].atomic_err);
+    check("poisoned write, logged, entry I",
+          trk_log[21].writes == 1 && trk_log[21].poisoned_writes == 1 && lost_count(26'h424) == 1 &&
+          last_wr_valid && last_wr_entry.state == FST_I);
+    readmit_all();
+    clear_err_ways();
+
+    test = "atomic owner fenced while snooped";
+    cache[key(26'h425, 4)] = CST_UD;
+    hang_snoop[4] = 1'b1;
+    fork
+      request(22, TOP_ATOMIC, 3, 26'h425, hit_lookup(FST_U, 8'h10), 1'b1, 1'b1, 6'h18, 1'b1);
+    join_none
+    wait (snoops_seen[22][4] != 0);
+    repeat (30) @(posedge clk);
+    check("waits for the owner", !trk_log[22].closed && trk_log[22].atomics == 0);
+    fence(4);
+    wait fork;
+    check("poisoned AtomicData, no read, no operation",
+          trk_log[22].atomics == 1 && trk_log[22].atomic_poison && trk_log[22].atomic_value == '0 &&
+          trk_log[22].reads == 0 && trk_log[22].atomic_ops == 0);
+    check("one poisoned write, logged",
+          trk_log[22].writes == 1 && trk_log[22].poisoned_writes == 1 && lost_count(26'h425) == 1);
+    readmit_all();
+    clear_err_ways();
+
+    test = "atomic broadcast operand withheld";
+    fence_if.limit = TIMEOUT_W'(64);
+    hang_data[3] = 1'b1;
+    timeout_cycle[3] = 0;
+    timeouts_before = timeouts[3];
+    second_lk[23] = err_lookup(8'h04);
+    fork
+      request(23, TOP_ATOMIC, 3, 26'h426, err_lookup(8'h04));
+    join_none
+    @(posedge clk);
+    wait (timeouts[3] != timeouts_before || cycle > sent_cycle[23] + 400 && trk_log[23].dbids != 0);
+    check("timed from the DBIDResp, nothing snooped", timeouts[3] == timeouts_before + 1 &&
+          in_timer_window(sent_cycle[23], timeout_cycle[3], 64) && total_snoops(23) == 0);
+    fence(3);
+    wait fork;
+    check("closed, nothing written", trk_log[23].writes == 0 && trk_log[23].atomics == 0 &&
+          total_snoops(23) == 0);
+    readmit_all();
+    fence_if.limit = TIMEOUT_W'(1024);
+    clear_err_ways();
+  endtask
+
   initial begin
     passed              = 0;
     failed              = 0;
@@ -1521,6 +1649,7 @@ module tb_pe_flow;
     end
     directed();
     recovery();
+    atomic_recovery();
     races();
     load();
     repeat (20) @(posedge clk);
