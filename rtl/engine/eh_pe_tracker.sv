@@ -490,7 +490,7 @@ module eh_pe_tracker
       if ((fwd_write_now || snp_write_now || wb_write_now || io_write_now || lost_write ||
            atomic_done) && !wr_todo) begin
         wr_todo   <= 1'b1;
-        wr_masked <= io_write_now && io_partial && !snp_data;
+        wr_masked <= io_write_now && io_partial && !snp_data && !wr_poison && !owner_lost;
       end else if (wr_grant) begin
         wr_todo <= 1'b0;
       end

@@ -1599,6 +1599,48 @@ module tb_pe_flow;
     readmit_all();
     fence_if.limit = TIMEOUT_W'(1024);
     clear_err_ways();
+
+    test = "partial I/O write of a lost line";
+    fence(3);
+    request(24, TOP_IO_WRITE, NUM_CLUSTERS, 26'h427, hit_lookup(FST_U, 8'h08), 1'b0);
+    check("whole line written poisoned, logged",
+          trk_log[24].writes == 1 && trk_log[24].poisoned_writes == 1 && !trk_log[24].masked &&
+          lost_count(26'h427) == 1 && trk_log[24].wr_resps == 1);
+    readmit_all();
+    clear_err_ways();
+
+    test = "partial I/O write, owner fenced while snooped";
+    cache[key(26'h428, 2)] = CST_UD;
+    hang_snoop[2] = 1'b1;
+    fork
+      request(25, TOP_IO_WRITE, NUM_CLUSTERS + 1, 26'h428, hit_lookup(FST_U, 8'h04), 1'b0);
+    join_none
+    wait (snoops_seen[25][2] != 0);
+    repeat (30) @(posedge clk);
+    fence(2);
+    wait fork;
+    check("whole line written poisoned once, logged",
+          trk_log[25].writes == 1 && trk_log[25].poisoned_writes == 1 && !trk_log[25].masked &&
+          lost_count(26'h428) == 1 && trk_log[25].reads == 0);
+    readmit_all();
+    clear_err_ways();
+
+    test = "partial I/O write in an ERR set after a fence, no holder";
+    fence(5);
+    second_lk[26] = err_lookup(8'h04);
+    request(26, TOP_IO_WRITE, NUM_CLUSTERS, 26'h429, err_lookup(8'h04), 1'b0);
+    check("whole line written poisoned, logged",
+          trk_log[26].writes == 1 && trk_log[26].poisoned_writes == 1 && !trk_log[26].masked &&
+          lost_count(26'h429) == 1);
+    readmit_all();
+    clear_err_ways();
+
+    test = "partial I/O write in an ERR set, no fence";
+    second_lk[27] = err_lookup(8'h04);
+    request(27, TOP_IO_WRITE, NUM_CLUSTERS, 26'h42a, err_lookup(8'h04), 1'b0);
+    check("masked write, not poisoned",
+          trk_log[27].writes == 1 && trk_log[27].poisoned_writes == 0 && trk_log[27].masked &&
+          lost_count(26'h42a) == 0);
   endtask
 
   initial begin
