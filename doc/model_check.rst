@@ -174,16 +174,22 @@ The model needed these rules, which the interface specification must state:
 - The I/O bridge sends the next write of an AXI ID only after the previous one is looked up and every
   snoop answer is in (``ordered`` on the bridge interface).
 
-Open issue
-~~~~~~~~~~
+Parking on ERR ways
+~~~~~~~~~~~~~~~~~~~
 
-Lookups parked on a set whose ways are all ERR still hold their agent trackers. A cluster whose
-CleanUnique waits for a tracker cannot finish its part of the flush, so with every agent tracker parked
-this way nothing moves until software clears the ERR ways, and software waits for the flush. With one
-agent tracker the model reaches this state, so protocol-err runs with two agent trackers and one read per
-cluster, where it cannot happen. At full size it needs all 28 agent trackers parked on such sets. The
-specification must either let software clear ERR ways while requests are outstanding or have a parked
-lookup of this kind give its tracker back until the clear.
+The earlier rule let lookups parked on a set whose ways were all ERR keep their agent trackers until
+software cleared the ERR ways. The flush that software needs before the clear could then wait behind
+them. The specification now settles this as follows.
+
+- The last ERR way of a set is kept until software clears it, so every miss in the set goes on
+  broadcasting.
+- A lookup parks with park_err only when the last ERR way is its only way not busy and its broadcast
+  found no holder. Every other way of the set is then held by a decided tracker.
+- Such a lookup is woken by a close in its set, as well as by the end of a clear pass.
+
+A parked lookup therefore waits only for decided trackers, which never wait for the clear, and the
+flush's requests always find a tracker. The message and pipeline models are being updated to this rule,
+and their results will be given here when the runs are complete.
 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
