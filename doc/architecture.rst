@@ -398,6 +398,12 @@ new value is in.
   compare take a whole cycle at the slow corner, so the result is chosen in the next one.
 - A poisoned beat is written back poisoned, and its poison goes out with the old value.
 - A misaligned atomic never reaches the unit. Its AtomicData carries err 1 and data 0.
+- In a set with an ERR way, the first lookup posts DBIDResp and holds the broadcast until the operand is
+  in. The second lookup loads the flow with the operand already taken, and either the broadcast's line in
+  the slot or a memory read issued at F2.
+- A lost line never reaches the unit either. The tracker sets its CompData poison mask for the line, and
+  the issue stage sends AtomicData with data 0 and poison 1 whenever that mask is set, so the unit's
+  stale old value is never used. The poisoned memory write is the lost-line write of the tracker.
 
 The operand store and the old values take about 6,200 flops without check bits. They hold a value for the life
 of one atomic, as the tracker flow flops hold their state.
@@ -459,12 +465,9 @@ We order the waits so that no cycle can close.
 - The memory read queue has room for every tracker, and memory read data is never stalled.
 
 The remaining dependence is on the clusters themselves. A hung cluster holds every tracker that waits on
-it. The agent timeout and fencing break that wait. They are not built yet, so for now a hung cluster stops
-traffic to the lines it is involved in.
+it. The agent timeout and fencing break that wait.
 
 Not built yet
 -------------
 
-- Atomics in the ERR-way broadcast (R included), the operand timer, and the rules for a fenced owner of
-  an atomic's line.
 - Error injection and event counters in the registers.

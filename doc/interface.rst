@@ -578,8 +578,16 @@ after the operand, with data 0, no snoop, no memory access and no change to the 
 beat is poisoned, the operation is still applied to the stored bits, the old value is returned with
 poison 1 and the beat stays poisoned in memory. The other beats keep their own poison.
 
-Not built yet. The ERR-way broadcast, the operand timer and fencing do not cover atomics, see
-`Broadcast recovery`_ and `Agent timeout and fencing`_.
+An aligned atomic that misses in a set with an ERR way is served in two passes, as in `Broadcast
+recovery`_. DBIDResp goes out on the first lookup, and the broadcast is sent only once the operand has
+arrived, so that a returned line lands over the operand. The second lookup sends no second DBIDResp. It
+takes the line from the slot when the broadcast brought it dirty, and reads memory otherwise. A dirty line
+is written to memory during the broadcast, and the result is written again after the operation.
+
+The line of an atomic is lost when its U owner was fenced before the lookup, when the owner's SnpUnique
+is answered on its behalf, or when the second lookup after a fence finds no holder (see `Agent timeout
+and fencing`_). The home then neither reads memory nor performs the operation. After the operand it
+sends AtomicData with data 0 and poison 1, writes the whole line poisoned and logs it in the LOST record.
 
 I/O requests
 ~~~~~~~~~~~~
@@ -806,7 +814,8 @@ ERR way is served in two passes.
 
 1. The first lookup only decides a broadcast and writes nothing. The home sends SnpUnique to every
    unfenced cluster other than R. For CleanUnique and Atomic, R is included. An I/O write of a whole line
-   sends SnpInv instead, because the write replaces whatever a cluster held.
+   sends SnpInv instead, because the write replaces whatever a cluster held. An Atomic broadcasts only
+   after its operand, and a misaligned one never does.
 2. Dirty data returned is written to memory and kept in the slot, where it serves the request. For an
    I/O write it is merged under the written bytes and reaches memory with them.
 3. When every answer is in and that write has its response, the tracker is looked up again. If an answer
@@ -907,17 +916,15 @@ When cluster F is fenced:
 - From then on the lookup ignores F's presence bits. A line F held in U is treated as lost. Its next access
   gets poisoned data, writes poison to memory and is logged. An I/O read of a lost line writes the poison
   first and then reads the line, so AXI R returns SLVERR. A whole-line I/O write of a lost line is written
-  as it is, because it replaces the line.
+  as it is, because it replaces the line. A partial I/O write of a lost line writes the whole line
+  poisoned, its own bytes included. The same holds when the U owner's snoop for a partial I/O write is
+  answered on its behalf, and for a partial I/O write in an ERR set whose broadcast finds no holder.
 - Every ERR way counts as possibly a dirty line of F. Until software clears the ERR ways, a miss in such a
   set whose broadcast finds no live holder returns poisoned data, writes poison and is logged. This holds
   after F is re-admitted too, and ends with the first ERR-way clear started while no cluster is fenced.
   A whole-line I/O write is again written as it is.
 - F's pending snoops are answered at once and its open trackers all close within 2,000 cycles of the
   timeout.
-
-Not built yet. The CompAck, WriteData and operand timers, and the engine's part of the fence: relayed
-InvAcks for answers given on F's behalf, poisoned completions and writes, closes of F's trackers and the
-lookup rules. Fence records and IRQ_STATUS.FENCE wait for the error manager.
 
 Sweep and re-admission
 ~~~~~~~~~~~~~~~~~~~~~~
