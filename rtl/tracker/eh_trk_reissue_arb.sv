@@ -17,6 +17,8 @@ module eh_trk_reissue_arb
   logic [  TRK_W-1:0] offer_trk_q;
   logic [NUM_TRK-1:0] open;
   logic [NUM_TRK-1:0] upper;
+  logic [NUM_TRK-1:0] choice;
+  logic [NUM_TRK-1:0] above;  // entries above the pick
   logic [NUM_TRK-1:0] pick;
   logic [  TRK_W-1:0] pick_trk;
   logic               load;
@@ -30,16 +32,14 @@ module eh_trk_reissue_arb
     return spread;
   endfunction
 
-  function automatic logic [NUM_TRK-1:0] lowest_one(input logic [NUM_TRK-1:0] bits);
-    return bits & ~spread_up(bits << 1);
-  endfunction
-
   // ROUND ROBIN
   // The choice is made a cycle ahead into an offer register, so F0 sees the entry from flops. The entry
   // on offer is left out of the next choice, because its ready bit is still set in the cycle it is taken.
-  assign open  = ready & ~offer_pick_q;
-  assign upper = open & after_q;
-  assign pick  = (upper != '0) ? lowest_one(upper) : lowest_one(open);
+  assign open   = ready & ~offer_pick_q;
+  assign upper  = open & after_q;
+  assign choice = (upper != '0) ? upper : open;
+  assign above  = spread_up(choice << 1);
+  assign pick   = choice & ~above;
 
   always_comb begin
     pick_trk = '0;
@@ -69,7 +69,7 @@ module eh_trk_reissue_arb
       if (load) begin
         offer_q       <= open != '0;
         offer_pick_q  <= pick;
-        offer_after_q <= spread_up(pick << 1);
+        offer_after_q <= above;
         offer_trk_q   <= pick_trk;
       end
     end
