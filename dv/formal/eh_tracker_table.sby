@@ -1,17 +1,20 @@
 [tasks]
 safety
 progress
+reclaim
 
 [options]
 mode bmc
-depth 16
+~reclaim: depth 16
+reclaim: depth 12
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-safety: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props
-progress: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props -G F0_ACCEPTS=1 -G REISSUE_BOUND=6
+safety: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_walk_trk_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props
+progress: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_walk_trk_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props -G F0_ACCEPTS=1 -G REISSUE_BOUND=6
+reclaim: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_walk_trk_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props -G RECLAIMS=1
 prep -top eh_tracker_table_props
 
 [files]
@@ -20,6 +23,7 @@ prep -top eh_tracker_table_props
 ../../rtl/common/eh_reissue_if.sv
 ../../rtl/common/eh_busy_if.sv
 ../../rtl/common/eh_trk_ctl_if.sv
+../../rtl/filter/eh_walk_trk_if.sv
 ../../rtl/tracker/eh_trk_reissue_arb.sv
 ../../rtl/tracker/eh_tracker_table.sv
 eh_tracker_table_props.sv

@@ -3,7 +3,8 @@ module eh_tracker_table_props
   import eh_pkg::*;
 #(
     parameter bit F0_ACCEPTS = 1'b0,  // F0 takes every re-issue the set interlock allows
-    parameter int unsigned REISSUE_BOUND = 6
+    parameter int unsigned REISSUE_BOUND = 6,
+    parameter bit RECLAIMS = 1'b0  // the walker reserves and opens reclaims
 ) (
     input logic               clk,
     input logic               offer,         // ingress offers a head
@@ -15,7 +16,10 @@ module eh_tracker_table_props
     input logic [  WAY_W-1:0] way,
     input logic               victim,
     input logic               victim_tag,
-    input logic [NUM_TRK-1:0] close_pick
+    input logic [NUM_TRK-1:0] close_pick,
+    input logic               sweeping,       // walker keeps a reclaim entry reserved
+    input logic               reclaim,        // walker opens a reclaim when it may
+    input logic [        1:0] reclaim_pick    // line of the reclaim
 );
 
   // Lines are drawn from two sets with two tags each. The table only compares lines and sets, so four
@@ -53,6 +57,7 @@ module eh_tracker_table_props
   eh_reissue_if reissue ();
   eh_busy_if busy ();
   eh_trk_ctl_if ctl ();
+  eh_walk_trk_if walk ();
 
   eh_tracker_table u_dut (
       .clk    (clk),
@@ -60,7 +65,8 @@ module eh_tracker_table_props
       .alloc  (alloc.tracker),
       .reissue(reissue.tracker),
       .busy   (busy.tracker),
-      .ctl    (ctl.tracker)
+      .ctl    (ctl.tracker),
+      .walk   (walk.tracker)
   );
 
   logic [NUM_TRK-1:0][LINE_ADDR_W-1:0] line;
@@ -96,6 +102,34 @@ module eh_tracker_table_props
   logic [      TRK_W-1:0] f0_trk;
   logic [LINE_ADDR_W-1:0] f0_line;
 
+  logic [NUM_TRK-1:0] flow_q;  // proceeded or opened as a victim or reclaim, may close
+
+  // WALKER
+  // A reclaim opens on the reserved entry in a cycle without a victim, for a line that no entry holds a
+  // way of, and the walker holds its set from F0 meanwhile.
+  logic [LINE_ADDR_W-1:0] reclaim_line;
+  logic                   reclaim_clash;
+  logic                   reclaim_open;
+
+  assign reclaim_line = line_from(reclaim_pick[1], reclaim_pick[0]);
+
+  always_comb begin
+    reclaim_clash = interlocked(reclaim_line, stage_valid_q, stage_line_q);
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (ctl.open[i] && (flow_q[i] || u_dut.internal_q[i]) && line[i] == reclaim_line) begin
+        reclaim_clash = 1'b1;
+      end
+    end
+  end
+
+  assign reclaim_open   = RECLAIMS && reclaim && walk.free_valid && !walk.victim_open && !reclaim_clash;
+  assign walk.set_valid = 1'b0;
+  assign walk.set       = '0;
+  assign walk.sweeping  = RECLAIMS && sweeping;
+  assign walk.open      = reclaim_open;
+  assign walk.line      = reclaim_line;
+  assign walk.clear_end = 1'b0;
+
   assign offer_line   = line_from(alloc_pick[1], alloc_pick[0]);
   assign reissue_line = line_of(reissue.req.addr);
 
@@ -106,7 +140,7 @@ module eh_tracker_table_props
     reissue.ready = (F0_ACCEPTS || reissue_free) &&
         !interlocked(reissue_line, stage_valid_q, stage_line_q);
     alloc.f0_ready = f0_free && !interlocked(offer_line, stage_valid_q, stage_line_q) &&
-        !(reissue.valid && reissue.ready);
+        !(reissue.valid && reissue.ready) && !(reclaim_open && set_of(reclaim_line) == set_of(offer_line));
   end
 
   assign reissue_take = reissue.valid && reissue.ready;
@@ -133,7 +167,6 @@ module eh_tracker_table_props
   // A lookup that finds its entry waiting in F2 is cancelled. Otherwise it parks or proceeds, and a
   // proceeding read may take a victim of another line of its set. An entry closes only after it has
   // proceeded, and a victim after it is opened.
-  logic [    NUM_TRK-1:0] flow_q;  // proceeded or opened as a victim, may close
   logic                   f2_live;
   logic                   proceed;
   logic [LINE_ADDR_W-1:0] victim_line;
@@ -165,6 +198,8 @@ module eh_tracker_table_props
     ctl.victim_line   = victim_line;
     ctl.victim_way    = way;
     ctl.close         = close_pick & ctl.open & flow_q;
+    ctl.relook        = '0;
+    ctl.park_err      = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -177,7 +212,8 @@ module eh_tracker_table_props
         if (ctl.close[i]) begin
           flow_q[i] <= 1'b0;
         end else if ((proceed && stage_trk_q[2] == TRK_W'(i)) ||
-                     (victim_q && victim_trk_q == TRK_W'(i))) begin
+                     (victim_q && victim_trk_q == TRK_W'(i)) ||
+                     (reclaim_open && ctl.reclaim_trk == TRK_W'(i))) begin
           flow_q[i] <= 1'b1;
         end
       end
@@ -246,6 +282,10 @@ module eh_tracker_table_props
       alloc_unique : assert (!alloc.fire || !ctl.open[alloc.trk]);
       victim_unique : assert (!victim_q || !ctl.open[victim_trk_q]);
       victim_apart : assert (!(victim_q && alloc.fire) || alloc.trk != victim_trk_q);
+      reclaim_unique : assert (!reclaim_open || !ctl.open[ctl.reclaim_trk]);
+      reclaim_apart : assert (!(reclaim_open && alloc.fire) || alloc.trk != ctl.reclaim_trk);
+      reclaim_limit : assert ($countones(ctl.open & u_dut.reclaim_q) <= 2);
+      internal_limit : assert ($countones(ctl.open & u_dut.internal_q) <= INTERNAL_TRK);
 
       // same-line order
       alloc_order : assert (!ahead || ctl.waiting[second_trk]);
