@@ -101,8 +101,17 @@ module eh_io_port
   logic                                          kind_write;
   logic     [              3:0]                  unused_kind_count;
 
-  // No READY is high in reset or before the filter is initialized.
-  assign accept = rst_n && init_done;
+  // No READY is high in reset or before the filter is initialized. Reset gates only the READY outputs:
+  // a handshake seen inside during the first reset cycle meets flops that are being reset, and rst_n,
+  // which arrives late in the cycle, stays off the W staging and the beat walk.
+  logic awready_int;
+  logic wready_int;
+  logic arready_int;
+
+  assign accept  = init_done;
+  assign awready = rst_n && awready_int;
+  assign wready  = rst_n && wready_int;
+  assign arready = rst_n && arready_int;
 
   // WRITE AND READ SIDES
   eh_io_wr u_wr (
@@ -115,11 +124,11 @@ module eh_io_port
       .awsize     (awsize),
       .awburst    (awburst),
       .awvalid    (awvalid),
-      .awready    (awready),
+      .awready    (awready_int),
       .wdata      (wdata),
       .wstrb      (wstrb),
       .wvalid     (wvalid),
-      .wready     (wready),
+      .wready     (wready_int),
       .bid        (bid),
       .bresp      (bresp),
       .bvalid     (bvalid),
@@ -163,7 +172,7 @@ module eh_io_port
       .arsize     (arsize),
       .arburst    (arburst),
       .arvalid    (arvalid),
-      .arready    (arready),
+      .arready    (arready_int),
       .rid        (rid),
       .rdata      (rdata),
       .rresp      (rresp),

@@ -158,22 +158,29 @@ module eh_io_rd
   end
 
   // BEAT ISSUE
-  // Each beat is first loaded into an offer register, and the line buffer is asked from there, because
-  // its read choice and poison flops follow the request in the same cycle. A beat is loaded only while
-  // the R buffer has room for it and every beat still in flight, so the line buffer read never has to
-  // wait for RREADY. SLVERR beats take the same path to keep R in order.
+  // Beats wait in a two-entry offer queue, and the line buffer is asked from its head, because the
+  // buffer's read choice and poison flops follow the request in the same cycle and its grant must not
+  // reach the beat walk. A beat is queued only while the R buffer has room for it and every beat ahead
+  // of it, so the line buffer read never has to wait for RREADY. SLVERR beats take the same path to
+  // keep R in order.
+  localparam int unsigned OFFER_DEPTH = 2;
+
   rtag_t                  tag_q    [LB_RD_LAT];
   rtag_t                  tag_in;
   rtag_t                  tag_out;
-  rtag_t                  offer_q;
-  logic [BEAT_W-1:0]      offer_beat_q;
-  logic                   offer_done;
+  rtag_t                  offer_in;
+  rtag_t                  offer_head;
+  logic [BEAT_W-1:0]      offer_beat;
+  logic                   offer_empty;
+  logic                   offer_full;
+  logic [1:0]             offer_count;
+  logic                   offer_pop;
   logic [RBUF_CNT_W-1:0]  in_flight;
   logic [RBUF_CNT_W-1:0]  rbuf_count;
   logic                   credit;
 
   always_comb begin
-    in_flight = RBUF_CNT_W'(offer_q.valid);
+    in_flight = RBUF_CNT_W'(offer_count);
     for (int s = 0; s < LB_RD_LAT; s++) begin
       in_flight = in_flight + RBUF_CNT_W'(tag_q[s].valid);
     end
@@ -183,10 +190,9 @@ module eh_io_rd
   // buffer port is read once per slot beat.
   logic reuse_q;
 
-  assign credit     = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH) + RBUF_CNT_W'(r_fire);
-  assign offer_done = offer_q.valid && (!offer_q.from_lb || lb_grant);
-  assign beat_go    = (!offer_q.valid || offer_done) && beat_pending && credit
-                      && (!beat_legal || reuse_q || (use_valid && ready_q[use_slot]));
+  assign credit  = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH) + RBUF_CNT_W'(r_fire);
+  assign beat_go = !offer_full && beat_pending && credit
+                   && (!beat_legal || reuse_q || (use_valid && ready_q[use_slot]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -196,31 +202,40 @@ module eh_io_rd
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      offer_q      <= '0;
-      offer_beat_q <= '0;
-    end else if (beat_go) begin
-      offer_q.valid    <= 1'b1;
-      offer_q.from_lb  <= beat_legal && !reuse_q;
-      offer_q.reuse    <= beat_legal && reuse_q;
-      offer_q.id       <= beat_id;
-      offer_q.last     <= beat_last;
-      offer_q.line_end <= beat_legal && beat_end;
-      offer_q.trk      <= trk[use_slot];
-      offer_beat_q     <= beat_idx;
-    end else if (offer_done) begin
-      offer_q.valid <= 1'b0;
-    end
+  always_comb begin
+    offer_in          = '0;
+    offer_in.valid    = 1'b1;
+    offer_in.from_lb  = beat_legal && !reuse_q;
+    offer_in.reuse    = beat_legal && reuse_q;
+    offer_in.id       = beat_id;
+    offer_in.last     = beat_last;
+    offer_in.line_end = beat_legal && beat_end;
+    offer_in.trk      = trk[use_slot];
   end
 
-  assign lb_valid = offer_q.valid && offer_q.from_lb;
-  assign lb_trk   = offer_q.trk;
-  assign lb_beat  = offer_beat_q;
+  eh_fifo #(
+      .WIDTH($bits(rtag_t) + BEAT_W),
+      .DEPTH(OFFER_DEPTH)
+  ) u_offer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (beat_go),
+      .wdata({offer_in, beat_idx}),
+      .pop  (offer_pop),
+      .rdata({offer_head, offer_beat}),
+      .empty(offer_empty),
+      .full (offer_full),
+      .count(offer_count)
+  );
+
+  assign offer_pop = !offer_empty && (!offer_head.from_lb || lb_grant);
+  assign lb_valid  = !offer_empty && offer_head.from_lb;
+  assign lb_trk    = offer_head.trk;
+  assign lb_beat   = offer_beat;
 
   always_comb begin
-    tag_in       = offer_q;
-    tag_in.valid = offer_done;
+    tag_in       = offer_head;
+    tag_in.valid = offer_pop;
   end
 
   always_ff @(posedge clk) begin

@@ -283,7 +283,6 @@ module eh_io_wr
   logic [DATA_W-1:0]    copy_bytes;
 
   typedef struct packed {
-    logic              valid;
     logic [TRK_W-1:0]  trk;
     logic [BEAT_W-1:0] idx;
     logic [DATA_W-1:0] data;
@@ -292,8 +291,12 @@ module eh_io_wr
     logic              last;
   } offer_t;
 
-  offer_t offer_q;
-  logic   offer_load;
+  offer_t     offer_in;
+  offer_t     offer_head;
+  logic       offer_load;
+  logic       offer_empty;
+  logic       offer_full;
+  logic [1:0] unused_offer_count;
 
   assign copy_mask = stage_mask_q[copy_idx][copy_beat_q];
   assign copy_data = stage_data_q[copy_idx][copy_beat_q];
@@ -359,39 +362,43 @@ module eh_io_wr
     end
   end
 
-  // Slot beats leave from an offer register, for the same reason as the merge read.
-  assign offer_load = (!offer_q.valid || beat_ready) && copy_go && (!merge || merged_q);
+  // Slot beats leave from a two-entry offer queue, for the same reason as the merge read, and so
+  // that the line buffer's grant does not reach the copy state.
+  assign offer_load = !offer_full && copy_go && (!merge || merged_q);
   assign copy_done  = offer_load && copy_beat_q == LAST_BEAT;
   assign use_step   = copy_done;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      offer_q.valid <= 1'b0;
-    end else if (offer_load) begin
-      offer_q.valid <= 1'b1;
-    end else if (beat_ready) begin
-      offer_q.valid <= 1'b0;
-    end
+  always_comb begin
+    offer_in.trk    = trk[use_slot];
+    offer_in.idx    = copy_beat_q;
+    offer_in.data   = merge ? merged_data_q : copy_bytes;
+    offer_in.strb   = copy_mask;
+    offer_in.poison = merge && merged_poison_q;
+    offer_in.last   = copy_beat_q == LAST_BEAT;
   end
 
-  always_ff @(posedge clk) begin
-    if (offer_load) begin
-      offer_q.trk    <= trk[use_slot];
-      offer_q.idx    <= copy_beat_q;
-      offer_q.data   <= merge ? merged_data_q : copy_bytes;
-      offer_q.strb   <= copy_mask;
-      offer_q.poison <= merge && merged_poison_q;
-      offer_q.last   <= copy_beat_q == LAST_BEAT;
-    end
-  end
+  eh_fifo #(
+      .WIDTH($bits(offer_t)),
+      .DEPTH(2)
+  ) u_offer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (offer_load),
+      .wdata(offer_in),
+      .pop  (beat_valid && beat_ready),
+      .rdata(offer_head),
+      .empty(offer_empty),
+      .full (offer_full),
+      .count(unused_offer_count)
+  );
 
-  assign beat_valid  = offer_q.valid;
-  assign beat_trk    = offer_q.trk;
-  assign beat_idx    = offer_q.idx;
-  assign beat_data   = offer_q.data;
-  assign beat_strb   = offer_q.strb;
-  assign beat_poison = offer_q.poison;
-  assign beat_last   = offer_q.last;
+  assign beat_valid  = !offer_empty;
+  assign beat_trk    = offer_head.trk;
+  assign beat_idx    = offer_head.idx;
+  assign beat_data   = offer_head.data;
+  assign beat_strb   = offer_head.strb;
+  assign beat_poison = offer_head.poison;
+  assign beat_last   = offer_head.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
