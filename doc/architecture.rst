@@ -371,8 +371,7 @@ The unit copies it from the router lane in the same cycle into an operand store 
 tracker, two 16-entry RAMs by ``trk[0]`` like the lanes. The engine posts the snoops and the memory read
 only after the operand, so the line always overwrites it and the operation never looks for it in the slot.
 
-=====  ==============================================================================================
-Cycle  Work
+=====  =======================================================================================Cycle  Work
 =====  ==============================================================================================
 0      One requesting tracker picked round robin into the request register, take pulse to the engine
 1      Slot read on the unit's own port, asked only while the result FIFO has room for it and for
@@ -407,6 +406,11 @@ new value is in.
 
 The operand store and the old values take about 6,200 flops without check bits. They hold a value for the life
 of one atomic, as the tracker flow flops hold their state.
+=======
+Both sides ask the line buffer from registers, slot writes and R beat reads through two-entry offer
+queues. The line buffer's read choice and poison flops follow a request in the same cycle, so the request
+must leave from flops, and the grant reaches only the queue heads. For the same reason reset gates only
+the READY outputs of a port.
 
 Errors and registers
 --------------------
