@@ -93,26 +93,33 @@ def exclusions(problems):
     return rules
 
 
-def figures(info, rules):
-    """Lines, branches and cover properties from the merged coverage in lcov form."""
+def figures(merged, rules):
+    """Lines, branches and cover properties of the merged data. A point is summed over instances, builds and
+    runs, and a line counts as hit when every point on it was hit."""
+    counts, spans = collections.Counter(), {}
+    for text in open(merged):
+        match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
+        if match:
+            fields = dict(re.findall("\x01([a-zA-Z]+)\x02([^\x01]*)", match.group(1)))
+            last = fields["h"].rsplit(".", 1)[-1] if fields["t"] == "user" else fields.get("n", "")
+            key = (fields["f"], int(fields["l"]), fields["t"], fields.get("o", ""), last)
+            counts[key] += int(match.group(2))
+            spans[key] = {line for part in fields.get("S", "").split(",") if part
+                          for line in range(int(part.split("-")[0]), int(part.split("-")[-1]) + 1)}
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(list)
-    covers = {}
-    path = None
-    for text in open(info):
-        kind, _, value = text.strip().partition(":")
-        fields = value.split(",")
-        if kind == "SF":
-            path = os.path.relpath(os.path.join(ROOT, value), ROOT)
-        elif kind == "DA" and path.startswith("dv/"):
-            covers[(path, int(fields[0]))] = covers.get((path, int(fields[0])), 0) + int(fields[1])
-        elif kind == "DA" and path.startswith("rtl/") and int(fields[0]) not in rules[path]:
-            lines[path][int(fields[0])] = lines[path].get(int(fields[0]), 0) + int(fields[1])
-        elif kind == "BRDA" and path.startswith("rtl/") and int(fields[0]) not in rules[path] \
-                and fields[2] in BRANCH_KINDS:
-            branches[path].append(fields[3] not in ("0", "-"))
-    return {path: (sum(count > 0 for count in lines[path].values()), len(lines[path]), sum(branches[path]),
-                   len(branches[path])) for path in sorted(set(lines) | set(branches))}, covers
+    covers = collections.defaultdict(int)
+    for key, count in counts.items():
+        path, line, kind, comment, last = key
+        if kind == "user":
+            covers[(path, comment)] += count
+        elif path.startswith("rtl/") and line not in rules[path] and not (spans[key] and spans[key] <= rules[path]):
+            for number in spans[key]:
+                lines[path][number] = lines[path].get(number, True) and count > 0
+            if comment in BRANCH_KINDS:
+                branches[path].append(count > 0)
+    return {path: (sum(lines[path].values()), len(lines[path]), sum(branches[path]), len(branches[path]))
+            for path in sorted(set(lines) | set(branches))}, covers
 
 
 def percent(hit, total):
@@ -135,17 +142,15 @@ def report(per_file, covers):
         handle.write("\n".join(summary + ["", head.replace("unit", "file", 1)] +
                                [row(path, per_file[path]) for path in per_file]) + "\n")
     with open(os.path.join(OUT, "cover_properties.txt"), "w") as handle:
-        for (path, line), count in sorted(covers.items()):
-            source = open(os.path.join(ROOT, path)).read().splitlines()
-            label = source[line - 2].strip().rstrip(" :") if source[line - 2].strip().endswith(":") else ""
-            handle.write(f"{'hit' if count else 'MISSED':<7} {count:>9}  {path}:{line}  {label}\n")
+        for (path, name), count in sorted(covers.items()):
+            handle.write(f"{'hit' if count else 'MISSED':<7} {count:>9}  {name:<28} {path}\n")
     print("\n".join(summary))
     return total
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--report-only", action="store_true", help="recompute the figures from merged.info")
+    parser.add_argument("--report-only", action="store_true", help="recompute the figures from merged.dat")
     options = parser.parse_args()
     missing = [tool for tool in ("verilator", "verilator_coverage") if shutil.which(tool) is None]
     if missing:
@@ -153,7 +158,7 @@ def main():
         return 1
     problems, failed = [], []
     rules = exclusions(problems)
-    info = os.path.join(OUT, "merged.info")
+    merged_data = os.path.join(OUT, "merged.dat")
 
     if not options.report_only:
         start = time.time()
@@ -176,16 +181,16 @@ def main():
 
         # Coverage of a failed run still counts, because the code it ran was run.
         data = sorted(d for *_, d in results if d and os.path.exists(d))
-        merged = subprocess.run(["verilator_coverage", "--write-info", info] + data, cwd=ROOT,
+        merged = subprocess.run(["verilator_coverage", "--write", merged_data] + data, cwd=ROOT,
                                 capture_output=True, text=True) if data else None
         if not merged or merged.returncode:
             print((merged.stdout + merged.stderr if merged else "") + "no coverage data merged\nCOVERAGE FAIL")
             return 1
-    elif not os.path.exists(info):
-        print("no merged.info, run without --report-only first\nCOVERAGE FAIL")
+    elif not os.path.exists(merged_data):
+        print("no merged.dat, run without --report-only first\nCOVERAGE FAIL")
         return 1
 
-    per_file, covers = figures(info, rules)
+    per_file, covers = figures(merged_data, rules)
     total = report(per_file, covers)
     print(f"{sum(len(lines) for lines in rules.values())} lines excluded by dv/coverage/exclusions.txt")
     print(f"cover properties: {sum(count > 0 for count in covers.values())} of {len(covers)} hit, "
