@@ -41,6 +41,17 @@ package eh_tb_test_pkg;
         "io_partial":     test_io_partial();
         "io_bandwidth":   test_io_bandwidth();
         "atomic_basic":   test_atomic_basic();
+        "err_ce":         test_err_ce();
+        "err_ue":         test_err_ue();
+        "err_corner":     test_err_corner();
+        "err_allway":     test_err_allway();
+        "err_random":     test_err_random();
+        "victim_dirty":   test_victim_dirty();
+        "fence_hang":     test_fence_hang();
+        "fence_dirty":    test_fence_dirty();
+        "fence_random":   test_fence_random();
+        "fence_err":      test_fence_err();
+        "fence_bound":    test_fence_bound();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1142,6 +1153,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_scrub.sv"
 `include "eh_tb_tests_io.sv"
 `include "eh_tb_tests_atomic.sv"
+`include "eh_tb_tests_err.sv"
   endclass
 
   eh_tb_tests tests = new();
