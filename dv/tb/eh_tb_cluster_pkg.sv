@@ -998,6 +998,8 @@ package eh_tb_cluster_pkg;
       foreach (snp_due[i]) snp_due[i] = cycle;
       foreach (rspd_due[i]) rspd_due[i] = cycle;
       foreach (datd_due[i]) datd_due[i] = cycle;
+    endfunction
+
     // FAR ATOMICS
     // The golden memory applies the operation when AtomicData arrives. Atomics of one line are
     // serialized at the home, and each one's AtomicData leaves before the next one starts.
