@@ -405,7 +405,11 @@
         if (write) begin
           for (int unsigned k = 0; k < data.size(); k++) begin
             @(negedge ctl.clk);
-            while (k / 16 >= sent) @(negedge ctl.clk);
+            // a beat whose AW has not gone yet is not shown, so WVALID drops meanwhile
+            if (k / 16 >= sent) begin
+              bus.wvalid = 1'b0;
+              while (k / 16 >= sent) @(negedge ctl.clk);
+            end
             bus.wdata = data[k];
             bus.wstrb = strb[k];
             bus.wlast = (k % 16 == 15);
