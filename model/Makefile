@@ -11,13 +11,13 @@ RFLAGS  ?= --threads $(THREADS)
 CONFIGS := protocol-core protocol-atomic protocol-io protocol-err protocol-fence pipeline
 
 protocol-core.src     := eh_protocol.m
-protocol-core.set     := USE_IO=false USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=false EVICT_TRK=0 MAX_REQ=4
+protocol-core.set     := USE_IO=false USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=false MAX_REQ=4
 protocol-atomic.src   := eh_protocol.m
-protocol-atomic.set   := USE_IO=false USE_ATOM=true USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=true RSPD_CAP=1 EVICT_TRK=0 MAX_REQ=4
+protocol-atomic.set   := USE_IO=false USE_ATOM=true USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=true RSPD_CAP=1 MAX_REQ=4
 protocol-io.src       := eh_protocol.m
-protocol-io.set       := USE_IO=true USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=2 ONE_REQ=true NV=2 RSPD_CAP=1 EVICT_TRK=0 REQ_CAP=1 NW=2
+protocol-io.set       := USE_IO=true USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=2 ONE_REQ=true NV=2 RSPD_CAP=1 REQ_CAP=1 NW=2
 protocol-err.src      := eh_protocol.m
-protocol-err.set      := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=false AGENT_TRK=2 ONE_REQ=true RSPD_CAP=1 NV=2 REQ_CAP=1 USE_DROP=false
+protocol-err.set      := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=false AGENT_TRK=1 ONE_REQ=true RSPD_CAP=1 NV=2 NW=2 MAX_UE=2 REQ_CAP=1 USE_DROP=false
 protocol-fence.src    := eh_protocol.m
 protocol-fence.set    := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true AGENT_TRK=1 ONE_REQ=true NW=2 RSPD_CAP=1 NV=2
 protocol.rflags       := --deadlock-detection stuck
@@ -28,8 +28,8 @@ pipeline.set          :=
 # replaced rules: configuration, the switch that puts the rule back, and an optional larger budget
 PLANS := protocol-err:PLAN_CU_ERR protocol-core:PLAN_RESERVATION protocol-io:PLAN_IO_ORDER \
          protocol-fence:PLAN_TIMER protocol-fence:PLAN_FENCE_ERR protocol-fence:PLAN_RESV_TIMER \
-         protocol-err:PLAN_EVICT_HELD:MAX_REQ=4 \
-         pipeline:PLAN_WAKE pipeline:PLAN_RELEASE pipeline:PLAN_INT_WAKE pipeline:PLAN_CAM_CLOSE \
+         protocol-err:PLAN_EVICT_HELD:MAX_REQ=4 protocol-err:PLAN_ERR_PARK protocol-err:PLAN_FLUSH_RUN \
+         pipeline:PLAN_WAKE pipeline:PLAN_RELEASE pipeline:PLAN_INT_WAKE pipeline:PLAN_CAM_CLOSE pipeline:PLAN_ERR_PARK \
          pipeline:CUT_INTERLOCK pipeline:CUT_BUSY
 
 .PHONY: all run plan clean $(CONFIGS)

@@ -4,7 +4,7 @@ const
   NW        : 2;      -- ways of the set
   AGENT_TRK : 2;
   NT        : 3;      -- trackers, the one above AGENT_TRK is internal
-  MAX_UE    : 1;
+  MAX_UE    : 2;
   MAX_SCRUB : 2;      -- scrub or sweep reads in one run
 
   -- Each switch set to true puts back a rule that the model shows to fail (make plan).
@@ -12,6 +12,7 @@ const
   PLAN_RELEASE : false;  -- a released waiter is re-issued even while its own lookup is in flight
   PLAN_INT_WAKE: false;  -- a park for lack of an internal tracker waits for a close in its own set
   PLAN_CAM_CLOSE: false; -- the allocation CAM compare also matches an entry closing in that cycle
+  PLAN_ERR_PARK : false; -- a miss never takes an ERR way and parks until the ERR ways are cleared
 
   -- Each switch set to true removes a mechanism, to show that the checks catch its loss.
   CUT_INTERLOCK : false;
@@ -186,7 +187,7 @@ ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
     n3 : Write;
     n3set : boolean;
     nt : array [Trk] of TrkE;
-    d : Trk; h : 0..NW; free : 0..NW; vic : 0..NW; v : 0..NT; a : 0..NT;
+    d : Trk; h : 0..NW; free : 0..NW; vic : 0..NW; v : 0..NT; a : 0..NT; err : 0..NW; errs : 0..NW;
     closed : boolean; closedLine : Line; oldest : 0..NT;
     f0Busy : boolean; parked : boolean; cancelled : boolean; proceed : boolean;
     intFree : boolean; firstV : boolean;
@@ -228,11 +229,18 @@ ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
           nt[d].st := T_OPEN; nt[d].hasWay := true; nt[d].way := h;
           n3.valid := true; n3.way := h; n3.ent := f2.snap[h]; n3.base := f2.snap[h];
         else
-          free := NW; vic := NW;
+          free := NW; vic := NW; err := NW; errs := 0;
           for w : Way do
             if f2.snap[w].st = E_I & free = NW then free := w; endif;
             if f2.snap[w].st = E_V & (!f2.busy[w] | CUT_BUSY) & vic = NW then vic := w; endif;
+            if f2.snap[w].st = E_ERR then
+              errs := errs + 1;
+              if err = NW & !f2.busy[w] then err := w; endif;
+            endif;
           endfor;
+
+          -- with no I way and no victim, an ERR way is taken as long as another stays
+          if free = NW & vic = NW & err != NW & errs >= 2 & !PLAN_ERR_PARK then free := err; endif;
           if free != NW then
             proceed := true;
             nt[d].st := T_OPEN; nt[d].hasWay := true; nt[d].way := free;
@@ -450,6 +458,13 @@ cover "victim of a line while a lookup of that line is parked behind it"
 
 cover "lookup parked on busy ways"
   exists t : Trk do trk[t].valid & trk[t].st = T_PARK & !trk[t].intPark endexists;
+
+cover "lookup takes an ERR way"
+  exists t : Trk do
+    trk[t].valid & trk[t].st = T_OPEN & trk[t].hasWay & !trk[t].victim
+    & exists w : Way do w != trk[t].way & arr[w].st = E_ERR endexists
+    & forall w : Way do arr[w].st != E_I endforall
+  endexists;
 
 cover "lookup parked for lack of an internal tracker"
   exists t : Trk do trk[t].valid & trk[t].st = T_PARK & trk[t].intPark endexists;

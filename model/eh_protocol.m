@@ -6,8 +6,7 @@ const
   NV        : 3;      -- data values
   AGENT_TRK : 2;      -- trackers agent requests may hold
   INT_TRK   : 1;      -- internal trackers, for victims
-  EVICT_TRK : 1;      -- kept for WriteBack and Evict when the agent trackers are taken
-  NT        : AGENT_TRK + INT_TRK + EVICT_TRK;
+  NT        : AGENT_TRK + INT_TRK;
   IO_OPS    : 2;      -- I/O requests in flight, one AXI ID for writes
   CAP       : 2;      -- deepest link channel
   REQ_CAP   : 2;
@@ -30,6 +29,8 @@ const
   PLAN_FENCE_ERR   : false;  -- ERR ways are not treated as a fenced cluster's lost lines
   PLAN_RESV_TIMER  : false;  -- only a tracker's wait runs the agent timer, a reservation does not
   PLAN_EVICT_HELD  : false;  -- an Evict's buffered clean line answers snoops as held
+  PLAN_ERR_PARK    : false;  -- no ERR way taken for room, a held answer takes the last one, park until the clear
+  PLAN_FLUSH_RUN   : false;  -- clusters go on reading while software flushes and clears
 
   -- feature set of one run, the Makefile picks these per configuration
   USE_IO    : true;
@@ -62,7 +63,7 @@ type
   TStage  : enum { T_ALLOC, T_PARK, T_BCAST, T_ACTIVE };
   IoOp    : enum { IO_RD, IO_WR };
   IoStage : enum { IO_QUEUED, IO_OWED, IO_ALLOC, IO_ORDERED };
-  Pool    : enum { P_AGENT, P_INT, P_EVICT };
+  Pool    : enum { P_AGENT, P_INT };
 
   -- LINK MESSAGES
   ReqMsg : record
@@ -173,6 +174,7 @@ type
     way       : Way;
     bcastDone : boolean;
     held      : boolean;     -- a snoop response said held, in the ERR broadcast
+    fromErr   : boolean;     -- entry written into an ERR way
     reqGone   : boolean;     -- requester fenced
     snpOp     : SnpOp;
     snpPend   : array [Clu] of boolean;
@@ -236,6 +238,9 @@ var
   gUE     : 0..MAX_UE;
   gHang   : 0..MAX_HANG;
   gReq    : 0..MAX_REQ;
+  swFlush : boolean;                   -- software runs the ERR way clear sequence
+  swUE    : 0..MAX_UE;                 -- FILT_UE count when the flush began
+  swDone  : array [Clu] of boolean;    -- cluster has flushed its cache
 
 -- QUEUE HELPERS
 procedure PopReq(var x : ReqQ);
@@ -362,6 +367,20 @@ begin
   return false;
 end;
 
+function ErrCount() : 0..NW;
+var n : 0..NW;
+begin
+  n := 0;
+  for w : Way do if fw[w].st = F_ERR then n := n + 1; endif; endfor;
+  return n;
+end;
+
+-- the last ERR way keeps every miss of the set broadcasting, so it stays until the clear
+function ErrSpare() : boolean;
+begin
+  return ErrCount() >= 2 | (PLAN_ERR_PARK & ErrSet());
+end;
+
 function AnyFenced() : boolean;
 begin
   for c : Clu do if cl[c].fenced then return true; endif; endfor;
@@ -433,10 +452,15 @@ begin
   return cl[c].line[l].st != CI | cl[c].line[l].ebSt != CI;
 end;
 
--- a lookup waits for software to clear the ERR ways, which needs the set flushed
-function FlushNeeded() : boolean;
+function Flushing(c : Clu) : boolean;
 begin
-  return ErrSet() & exists t : Trk do trk[t].valid & trk[t].stage = T_PARK endexists;
+  return swFlush & !swDone[c];
+end;
+
+-- no new line is cached from the start of the flush until the clear
+function MayRead() : boolean;
+begin
+  return !swFlush | PLAN_FLUSH_RUN;
 end;
 
 function Idle(c : Clu) : boolean;
@@ -463,6 +487,7 @@ begin
   trk[t].hasWay := false;
   trk[t].bcastDone := false;
   trk[t].held := false;
+  trk[t].fromErr := false;
   trk[t].reqGone := false;
   for c : Clu do trk[t].snpPend[c] := false; trk[t].snpWait[c] := false; endfor;
   trk[t].countInv := false;
@@ -602,12 +627,17 @@ begin
   w := NW; e := NW; victim := NW;
   for i : Way do
     if fw[i].st = F_I & w = NW then w := i; endif;
-    if fw[i].st = F_ERR & e = NW then e := i; endif;
+    if fw[i].st = F_ERR & !Busy(i) & e = NW then e := i; endif;
     if (fw[i].st = F_S | fw[i].st = F_U) & !Busy(i) & victim = NW then victim := i; endif;
   endfor;
 
   -- a broadcast that found the line held takes over one ERR way
-  if trk[t].bcastDone & trk[t].held & e != NW then
+  if trk[t].bcastDone & trk[t].held & ErrSpare() & e != NW then
+    w := e;
+  endif;
+
+  -- no I way and no victim
+  if w = NW & victim = NW & e != NW & ErrCount() >= 2 & !PLAN_ERR_PARK then
     w := e;
   endif;
 
@@ -637,6 +667,7 @@ begin
     w := victim;
   endif;
 
+  trk[t].fromErr := fw[w].st = F_ERR;
   fw[w].st := st;
   fw[w].tag := l;
   for c : Clu do fw[w].pres[c] := (c = a); endfor;
@@ -650,9 +681,9 @@ procedure ReleaseErr(t : Trk);
 var done : boolean;
 begin
   done := false;
-  if trk[t].bcastDone & trk[t].held then
+  if trk[t].bcastDone & trk[t].held & ErrSpare() then
     for w : Way do
-      if fw[w].st = F_ERR & !done then
+      if fw[w].st = F_ERR & !Busy(w) & !done then
         fw[w].st := F_I; undefine fw[w].tag; undefine fw[w].pres; done := true;
       endif;
     endfor;
@@ -992,6 +1023,9 @@ begin
   gUE := 0;
   gHang := 0;
   gReq := 0;
+  swFlush := false;
+  swUE := 0;
+  for c : Clu do swDone[c] := false; endfor;
 end;
 
 -- CLUSTER REQUESTS
@@ -1000,7 +1034,7 @@ ruleset c : Clu; l : Line do
   rule "cluster read shared"
     !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & (!ONE_REQ | Idle(c)) & cl[c].line[l].st = CI
     & cl[c].line[l].ebSt = CI & lk[c].req.n < REQ_CAP
-    & gReq < MAX_REQ
+    & gReq < MAX_REQ & MayRead()
   ==>
   begin
     gReq := gReq + 1;
@@ -1015,7 +1049,7 @@ ruleset c : Clu; l : Line do
   rule "cluster read unique"
     !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & (!ONE_REQ | Idle(c)) & cl[c].line[l].st = CI
     & cl[c].line[l].ebSt = CI & lk[c].req.n < REQ_CAP
-    & gReq < MAX_REQ
+    & gReq < MAX_REQ & MayRead()
   ==>
   begin
     gReq := gReq + 1;
@@ -1030,7 +1064,7 @@ ruleset c : Clu; l : Line do
   rule "cluster clean unique"
     !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & (!ONE_REQ | Idle(c)) & cl[c].line[l].st = CSC
     & !cl[c].line[l].poison & lk[c].req.n < REQ_CAP
-    & gReq < MAX_REQ
+    & gReq < MAX_REQ & MayRead()
   ==>
   begin
     gReq := gReq + 1;
@@ -1045,7 +1079,7 @@ ruleset c : Clu; l : Line do
   rule "cluster writeback"
     !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & cl[c].line[l].st = CUD
     & lk[c].req.n < REQ_CAP
-    & (gReq < MAX_REQ | FlushNeeded())
+    & (gReq < MAX_REQ | Flushing(c))
   ==>
   begin
     if gReq < MAX_REQ then gReq := gReq + 1; endif;
@@ -1062,7 +1096,7 @@ ruleset c : Clu; l : Line do
   rule "cluster evict"
     !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & cl[c].line[l].st = CUC
     & lk[c].req.n < REQ_CAP
-    & (gReq < MAX_REQ | FlushNeeded())
+    & (gReq < MAX_REQ | Flushing(c))
   ==>
   begin
     if gReq < MAX_REQ then gReq := gReq + 1; endif;
@@ -1079,7 +1113,7 @@ ruleset c : Clu; l : Line do
   rule "cluster atomic"
     USE_ATOM & !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & (!ONE_REQ | Idle(c))
     & (cl[c].line[l].st = CI | cl[c].line[l].st = CSC) & cl[c].line[l].ebSt = CI & lk[c].req.n < REQ_CAP
-    & gReq < MAX_REQ
+    & gReq < MAX_REQ & MayRead()
   ==>
   begin
     gReq := gReq + 1;
@@ -1103,7 +1137,7 @@ ruleset c : Clu; l : Line do
   end;
 
   rule "cluster drops shared copy"
-    (USE_DROP | FlushNeeded())
+    (USE_DROP | Flushing(c))
     & !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & cl[c].line[l].st = CSC
   ==>
   begin
@@ -1329,18 +1363,14 @@ ruleset c : Clu do
   rule "ingress takes a cluster request"
     lk[c].req.n > 0 & !cl[c].fenced & lk[c].rspDn.n < RSPD_CAP
   ==>
-  var m : ReqMsg; t : 0..NT; useResv : boolean; op : TOp; evict : boolean;
+  var m : ReqMsg; t : 0..NT; useResv : boolean; op : TOp;
   begin
     m := lk[c].req.q[0];
     useResv := resv[c] > 0 & (!m.retry | PLAN_RESERVATION);
-    evict := false;
     if useResv then
       resv[c] := resv[c] - 1;
     elsif m.retry & FreeAgentTrk() & owed.n = 0 then
       -- free tracker beyond the reserved ones
-    elsif (m.op = R_WB | m.op = R_EV) & PoolUsed(P_EVICT) < EVICT_TRK then
-      -- a flush must never wait behind lookups parked on a set whose ways are all ERR
-      evict := true;
     elsif m.retry then
       PopReq(lk[c].req);
       SendRspDn(c, D_RETRY, m.line, 0, 0);
@@ -1361,7 +1391,6 @@ ruleset c : Clu do
     case R_AT: op := T_AT;
     endswitch;
     OpenTrk(t, op, c, m.line);
-    if evict then trk[t].pool := P_EVICT; endif;
   end;
 endruleset;
 
@@ -1657,11 +1686,29 @@ ruleset w : Way do
   end;
 endruleset;
 
--- Software clears ERR ways after every live cluster has flushed the set.
+-- SOFTWARE
+-- flush every cluster, clear the ERR ways, and repeat if FILT_UE moved meanwhile
+rule "software starts a flush"
+  ErrSet() & !swFlush
+==>
+begin
+  swFlush := true;
+  swUE := gUE;
+  for c : Clu do swDone[c] := false; endfor;
+end;
+
+ruleset c : Clu do
+  rule "cluster has flushed"
+    Flushing(c) & !cl[c].hung & !cl[c].fenced & Idle(c)
+    & forall l : Line do !Holds(c, l) endforall
+  ==>
+  begin
+    swDone[c] := true;
+  end;
+endruleset;
+
 rule "software clears ERR ways"
-  ErrSet() & (exists t : Trk do trk[t].valid & trk[t].stage = T_PARK endexists)
-  & forall c : Clu do forall l : Line do cl[c].fenced | !Holds(c, l) endforall endforall
-  & forall t : Trk do !trk[t].valid | trk[t].stage = T_PARK | trk[t].stage = T_ALLOC endforall
+  swFlush & forall c : Clu do cl[c].fenced | swDone[c] endforall
 ==>
 begin
   for w : Way do
@@ -1673,6 +1720,12 @@ begin
   for t : Trk do
     if trk[t].valid & trk[t].stage = T_PARK then trk[t].stage := T_ALLOC; endif;
   endfor;
+  if gUE != swUE then
+    swUE := gUE;
+    for c : Clu do swDone[c] := false; endfor;
+  else
+    swFlush := false;
+  endif;
 end;
 
 -- A timer may expire only on a cluster that has stopped, except that under PLAN_TIMER the CompAck
@@ -1728,6 +1781,13 @@ invariant "cached data is the last written value"
     -> cl[c].line[l].v = gLast[l]
   endforall endforall;
 
+-- Left out under PLAN_ERR_PARK, so that the run shows where the old rule leads.
+invariant "a parked lookup waits for a decided tracker of its set"
+  PLAN_ERR_PARK | forall t : Trk do
+    (trk[t].valid & trk[t].stage = T_PARK)
+    -> exists u : Trk do trk[u].valid & u != t & trk[u].stage = T_ACTIVE endexists
+  endforall;
+
 invariant "a U owner in the filter is the only holder"
   forall w : Way do
     fw[w].st = F_U -> forall a : Clu do forall b : Clu do
@@ -1760,7 +1820,7 @@ cover "owner writeback crosses a forwarded snoop"
   endexists endexists;
 
 cover "back-invalidation of a dirty line while a read of the set waits"
-  NW >= NL | exists v : Trk do exists r : Trk do
+  (NW >= NL & !USE_UE) | exists v : Trk do exists r : Trk do
     trk[v].valid & trk[v].op = T_VIC & trk[v].ownerSnp & trk[v].snpWait[trk[v].owner]
     & cl[trk[v].owner].line[trk[v].line].st = CUD
     & trk[r].valid & r != v & IsRead(trk[r].op) & trk[r].line != trk[v].line
@@ -1783,7 +1843,7 @@ cover "uncorrectable error on a dirty line"
   endexists endexists;
 
 cover "CleanUnique from a cluster that lost its copy, in a set with an ERR way"
-  !USE_UE | NW >= NL | exists t : Trk do
+  !USE_UE | exists t : Trk do
     trk[t].valid & trk[t].op = T_CU & trk[t].stage = T_BCAST & cl[trk[t].agent].line[trk[t].line].st = CI
   endexists;
 
@@ -1801,3 +1861,14 @@ cover "second I/O write looked up while the first waits"
 
 cover "fenced cluster with an ERR way in the set"
   !USE_UE | !USE_HANG | ErrSet() & AnyFenced();
+
+cover "held miss takes an ERR way"
+  !USE_UE | MAX_UE < 2 | exists t : Trk do trk[t].valid & trk[t].fromErr & trk[t].held endexists;
+
+cover "miss without a holder takes an ERR way for room"
+  !USE_UE | MAX_UE < 2 | exists t : Trk do trk[t].valid & trk[t].fromErr & !trk[t].held endexists;
+
+cover "lookup parked beside the last ERR way, no holder found"
+  !USE_UE | exists t : Trk do
+    trk[t].valid & trk[t].stage = T_PARK & trk[t].bcastDone & !trk[t].held & ErrCount() = 1
+  endexists;
