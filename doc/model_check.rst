@@ -48,6 +48,11 @@ retries, protocol credits and reservations are all present. Uncorrectable filter
 any time. A cluster may stop answering at any point. Its timers then expire, it is fenced, and the home
 completes its snoops, its own requests and the sweep of its lines.
 
+Software runs the ERR way clear sequence of the specification. Once a set holds an ERR way it starts a
+flush, during which each cluster writes back, evicts or drops every line it holds and waits for the
+answers. When every live cluster has flushed, the ERR ways are cleared in one step and parked lookups are
+looked up again. If the FILT_UE count moved after the flush began, the sequence starts over.
+
 A message that the receiving state does not expect stops the run with an error.
 
 Data values run over 0 to 2 (0 to 1 in protocol-io, protocol-err and protocol-fence). Each store writes
@@ -67,6 +72,7 @@ Checks
   unless poisoned.
 - The AckCount of a grant equals the SnpInvs that were sent or answered on the cluster's behalf, and the
   InvAcks relayed to the requester.
+- A parked lookup waits for a decided tracker of its set, which will close, and never for the clear.
 - Every request completes exactly once. A second completion is an unexpected message. A state in which
   no rule can fire and some request is still open is a hang. A request budget makes every path finite, so
   this is the same as every request completing.
@@ -79,7 +85,7 @@ Cover                                                       Configurations
 ==========================================================  ============================
 Owner's writeback crosses a forwarded snoop                 all
 Back-invalidation of a dirty line while a read of the       protocol-core, protocol-atomic,
-set waits                                                   protocol-err
+set waits                                                   protocol-err, protocol-fence
 RetryAck and PCrdGrant in flight together                   protocol-core
 Atomic on a line dirty in another cluster                   protocol-atomic
 Uncorrectable error on a dirty line                         protocol-err, protocol-fence
@@ -88,6 +94,9 @@ with an ERR way
 Forward to a cluster that is then fenced                    protocol-fence
 Second I/O write looked up while the first waits            protocol-io
 Fenced cluster with an ERR way in the set                   protocol-fence
+Held miss takes an ERR way                                  protocol-err
+Miss without a holder takes an ERR way for room             protocol-err
+Lookup parked beside the last ERR way, no holder found      protocol-err, protocol-fence
 ==========================================================  ============================
 
 A cover whose feature is switched off in a configuration (or that needs victims or a second RSP down
@@ -97,12 +106,12 @@ Configurations
 ~~~~~~~~~~~~~~
 
 Every configuration has two clusters and two lines in one set. With one way every second line is a
-victim. Each run has a budget of requests (four in protocol-core and protocol-atomic, three elsewhere).
-WriteBack and Evict count against it, and past it they are allowed only to flush a set for software to
-clear its ERR ways. The configurations with filter errors also have the tracker kept for WriteBack and
-Evict (see below), which only matters when a set can have all its ways ERR. "One read per cluster"
-means one ReadShared, ReadUnique, CleanUnique or Atomic outstanding per cluster, with WriteBack and Evict
-allowed beside it.
+victim. The configurations with filter errors have two ways, because the rule for the last ERR way
+assumes that the set has other ways. A single ERR way then still leaves room for one line, and in
+protocol-err a second error can make both ways ERR. Each run has a budget of requests (four in
+protocol-core and protocol-atomic, three elsewhere). WriteBack and Evict count against it, and past it
+they are allowed only during a flush. "One read per cluster" means one ReadShared, ReadUnique,
+CleanUnique or Atomic outstanding per cluster, with WriteBack and Evict allowed beside it.
 
 .. list-table::
    :header-rows: 1
@@ -121,12 +130,12 @@ allowed beside it.
      - As core, with the I/O port
      - 2 agent, 1 internal. One read per cluster. Two ways, so no victims. Values 0 to 1.
    * - protocol-err
-     - As core, with one filter error
-     - 2 agent, 1 internal, 1 eviction. One read per cluster. Values 0 to 1. Shared lines are dropped
-       only to flush a set with an ERR way.
+     - As core, with two filter errors
+     - 1 agent, 1 internal. One read per cluster. Two ways. Values 0 to 1. Shared lines are dropped
+       only in a flush.
    * - protocol-fence
-     - As err, with one stopped cluster
-     - 1 agent, 1 internal, 1 eviction. One read per cluster. Two ways, so no victims. Values 0 to 1.
+     - As core, with one filter error and one stopped cluster
+     - 1 agent, 1 internal. One read per cluster. Two ways. Values 0 to 1.
 
 Decisions taken to write the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -134,19 +143,24 @@ Decisions taken to write the model
 The model needed these rules, which the interface specification must state:
 
 - A miss in a set with an ERR way takes two passes. The first lookup only starts the SnpUnique broadcast
-  and writes nothing. When every answer is in, the tracker is looked up again. If an answer said held,
-  one ERR way becomes the line's entry (or returns to I for a request that does not allocate). Otherwise
-  the line allocates as a normal miss.
+  and writes nothing. When every answer is in, the tracker is looked up again. If an answer said held and
+  the set has two or more ERR ways, one of them becomes the line's entry (or returns to I for a request
+  that does not allocate). Otherwise the line allocates as a normal miss.
+- The last ERR way of a set is never taken, so every miss of the set broadcasts until the clear. A miss
+  that finds no I way and no victim takes an ERR way that is not busy when the set has two or more.
 - The broadcast goes to every unfenced cluster other than the requester, except for CleanUnique and
   Atomic, which include the requester because their final state removes its copy.
-- An ERR way is released only by a snoop answer that says held. A CleanUnique and a WriteBack with
-  still-valid data release nothing. The WriteBack still writes its data.
-- A miss whose only non-busy ways are ERR and whose broadcast found no holder parks and raises the ERR
-  interrupt. It goes on when a tracker of the set closes or software clears the ERR ways. Serving it
-  without an entry is unsafe, because a later broadcast would find the line held and release an ERR way
-  that stands for another lost line.
+- An ERR way goes back to I only for a snoop answer that says held, and never as the last one. A
+  CleanUnique and a WriteBack with still-valid data release nothing. The WriteBack still writes its data.
+- A miss parks only when the last ERR way is its only way not busy and its broadcast found no holder. It
+  raises the ERR interrupt and goes on when a tracker of the set closes. Every other way is then held by
+  a decided tracker, so no lookup waits for the clear.
+- No cluster reads a line from the start of the flush until the ERR ways are cleared. A line read in
+  that time gets an entry, a later error can turn that entry into an ERR way, and the clear then releases
+  it while the line is still cached. Repeating the flush afterwards comes too late, because a miss of
+  another cluster in between no longer broadcasts.
 - After a fence, a miss in a set with an ERR way that no live cluster holds returns poison, writes poison
-  to memory and is logged, until software clears the ERR ways.
+  to memory and is logged, until the first clear started while no cluster is fenced.
 - A clean line in a cluster's eviction buffer (an Evict waiting for its Comp) answers every snoop as not
   held and is dropped. The home closes an Evict when it sends Comp, so a held answer from that buffer
   would come after the line has left the filter and would release an ERR way wrongly.
@@ -166,11 +180,6 @@ The model needed these rules, which the interface specification must state:
   nothing waits on that cluster and the reservation is held for good.
 - A cluster keeps its shared copy while its CleanUnique is outstanding, unless a snoop takes it. A silent
   drop would make the home send Comp without data to a cluster that no longer holds the line.
-- A WriteBack or Evict that finds no agent tracker may take a tracker kept for evictions instead of being
-  retried. Otherwise lookups parked on a set whose ways are all ERR can hold every agent tracker while
-  the flush that software needs before clearing the ERR ways waits behind them. An internal tracker
-  cannot serve instead, because a lookup of the same line then parks for lack of a victim tracker while
-  the eviction waits behind it in the line's chain.
 - The I/O bridge sends the next write of an AXI ID only after the previous one is looked up and every
   snoop answer is in (``ordered`` on the bridge interface).
 
@@ -197,11 +206,15 @@ What the message model leaves out
 - Reclaim trackers. The sweep clears a fenced cluster's presence bits and poisons its U lines in one step
   when no tracker holds the line. The limit of two reclaim trackers is not modeled.
 - Re-admission of a fenced cluster and link credits as counters. A full channel simply holds its sender.
-- Software clearing ERR ways is modeled only after every live cluster has flushed the set. If a cluster
-  was fenced, the model stops comparing data on lines of that set that no live cluster holds, because
-  software has been told that data may be lost.
+- The clear pass is one step, and a cluster's flush is taken as done once it holds nothing and has no
+  request open. If a cluster was fenced, the model stops comparing data on lines of the set that are not
+  in the filter at the clear, because software has been told that data may be lost.
+- Sets of one way. With one way the last ERR way leaves no other way whose close could wake a parked
+  miss, and such a miss would wait for the clear.
+- Re-admission. A fenced cluster stays fenced, so the poison rule after a fence never ends in a run, and
+  its end at the first clear with no cluster fenced is not checked.
 - Each configuration limits the requests in a run (three or four) and the outstanding requests per
-  cluster. At most one filter error and one stopped cluster occur in a run.
+  cluster. At most two filter errors (one in protocol-fence) and one stopped cluster occur in a run.
 
 Pipeline model
 --------------
@@ -214,8 +227,9 @@ and a scrub or sweep read. The set has two ways, so a miss finds a free way, a v
   read of the set is in F1 to F3 (the set interlock), and the allocation's CAM compare sets the
   tracker's waiting bit.
 - F1 reads the set. Its data and the busy ways are registered at the end of F1.
-- F2 decides on the registered copy: CANCEL when the tracker is waiting, PROCEED on a hit, a free way or
-  a victim, and PARK when every valid way is busy or the internal tracker is taken. A victim opens on the
+- F2 decides on the registered copy: CANCEL when the tracker is waiting, PROCEED on a hit, a free way, a
+  victim or an ERR way that is not busy while another ERR way stays, and PARK when every other way is
+  busy or the internal tracker is taken. A victim opens on the
   internal tracker and is in the CAM from the next cycle. Undecided entries of the victim's line are put
   behind it.
 - F3 writes only the way that changed. There is no forwarding.
@@ -235,7 +249,7 @@ Checks:
 - From every state, a state with every tracker closed and the pipeline empty can be reached.
 
 Covers: a lookup parked behind a victim of its line, parked on busy ways, parked for lack of an internal
-tracker, a scrub read in F2 while a re-issue waits, a request chained behind an open one, and a close in
+tracker, a lookup that takes an ERR way, a scrub read in F2 while a re-issue waits, a request chained behind an open one, and a close in
 the set while a lookup is in flight.
 
 Decisions taken for the pipeline:
@@ -255,14 +269,18 @@ What the pipeline model leaves out:
   the first valid way that is not busy is the victim.
 - Upsets while a read of the set is in flight. The masked F3 write overwrites such an upset, so it changes
   nothing that the checks look at.
-- At most one close a cycle, two scrub reads and one filter error in a run.
+- At most one close a cycle, two scrub reads and two filter errors in a run.
 
 Results
 -------
 
-Last run of ``make model``. Each verifier used eight threads on a machine shared with other jobs, so times
-vary from run to run. The whole target took 9.5 minutes, most of it compiling the six verifiers one
-after another (less with ``make -C model -j8``).
+Runs of this version, one configuration at a time, each verifier with eight threads. The machine was
+shared with heavily loaded jobs (load average about 60 on eight cores), so the times are several times
+those of an idle machine and only the state counts compare between runs. Under that load protocol-err
+and protocol-fence need more than the 300 s limit of ``make model`` and were run with
+``make -C model LIMIT=600 <config>``. protocol-core, protocol-atomic and protocol-io were not run again.
+None of their rules changed, because the new rules need a filter error, and their last counts were
+2,195,424, 3,129,964 and 377,994 states.
 
 .. list-table::
    :header-rows: 1
@@ -272,30 +290,30 @@ after another (less with ``make -C model -j8``).
      - States
      - Time (s)
      - Verdict
-   * - protocol-core
-     - 2,195,424
-     - 17
-     - No error, every cover reached
-   * - protocol-atomic
-     - 3,129,964
-     - 25
-     - No error, every cover reached
-   * - protocol-io
-     - 377,994
-     - 4
-     - No error, every cover reached
    * - protocol-err
-     - 986,123
-     - 8
-     - No error, every cover reached
+     - over 9,900,000
+     - 600
+     - No error in the states explored, no verdict within the limit
    * - protocol-fence
-     - 2,490,637
-     - 19
-     - No error, every cover reached
+     - not finished
+     -
+     - Started after protocol-err, no verdict recorded yet
    * - pipeline
-     - 353,250
-     - 13
+     - 868,035
+     - 165
      - No error, every cover reached, drain reachable from every state
+
+protocol-err now runs with one agent tracker, the size at which the first version of the model reached
+the hang, and without a tracker kept for evictions. Two filter errors can make both ways of the set ERR.
+It is too large to end within 600 s under this load. The hang of the old rule appears at 1,340 states
+and the broken clear sequence at 248,400, well inside what was explored. To finish within 300 s, the
+configuration can be cut to one filter error, which leaves out the ERR way taken for room and the held
+miss that takes an ERR way.
+
+The rows for ``PLAN_CU_ERR`` and ``PLAN_EVICT_HELD`` below are from the first version of the model, with
+two agent trackers and one way. They have not been run on the new protocol-err. With the last ERR way
+kept, a held answer that releases the wrong ERR way no longer uncovers a line, so these two may now pass,
+and ``make -C model plan`` would then fail on them.
 
 Counterexamples
 ---------------
@@ -379,6 +397,26 @@ show that those checks can fail.
      - A request is allocated in the cycle in which the only open tracker of its line closes. The CAM
        still matches it, so the new tracker waits behind an entry that is gone. Rule: the allocation CAM
        compare masks trackers closing in that cycle.
+   * - ``PLAN_ERR_PARK``, protocol-err
+     - 1,340
+     - Hang (stuck state)
+     - C1's ReadShared of L1 is retried because C0's ReadUnique of L1 holds the only agent tracker. The
+       broadcast finds no holder, a second error makes both ways ERR, and the lookup parks until the
+       clear. Software cannot clear, because C1's flush waits for its own read. Rule: a miss that finds
+       no I way and no victim takes an ERR way when two or more stand, and parks only beside the last
+       one, to be woken by a close in its set.
+   * - ``PLAN_FLUSH_RUN``, protocol-err
+     - 248,400
+     - Presence covers every cached copy
+     - An error starts the flush and C1 has flushed. C1 then reads L0 unique and gets an entry, a second
+       error turns that entry into an ERR way, C0 flushes and the clear releases both ERR ways while C1
+       still holds L0. FILT_UE moved, so software repeats the flush, but in between a miss on L0 would
+       not broadcast. Rule: no cluster reads from the start of the flush until the clear.
+   * - ``PLAN_ERR_PARK``, pipeline
+     - 351
+     - A parked lookup has a close to wake it
+     - Both ways of the set are ERR and a miss parks with no open tracker in the set. Rule: with two or
+       more ERR ways, a miss takes one that is not busy.
    * - ``CUT_INTERLOCK``, pipeline
      - 97
      - F3 write over an entry changed since its read
