@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from suite import rows  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
-UNITS = ["ingress", "tracker", "filter", "engine", "snoop", "data", "mem", "io", "err", "regs"]
+UNITS = ["ingress", "tracker", "filter", "engine", "snoop", "atomic", "data", "mem", "io", "err", "regs"]
 WANTED = {"control": 15, "data": 15}
 SEED_TEXT = "eranthis"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
@@ -256,12 +256,29 @@ def pick(choices, path, number):
     return choices[int(digest, 16) % len(choices)]
 
 
+def added_lines(revision):
+    """(file, line number) of every RTL line added or changed since the revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl/"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    fresh, path = set(), None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if match and path:
+            first, count = int(match.group(1)), int(match.group(2) or "1")
+            fresh |= {(path, number) for number in range(first, first + count)}
+    return fresh
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", action="store_true", help="print every candidate line and its class")
     parser.add_argument("--dry-run", action="store_true", help="print the new rows without writing")
     parser.add_argument("--drop", nargs=2, metavar=("ID", "REASON"),
                         help="take out a row whose line is gone or whose copy does not build")
+    parser.add_argument("--since", metavar="REV", help="draw only from lines added or changed since REV")
+    parser.add_argument("--rows", type=int, default=0, help="with --since: how many rows to add")
     args = parser.parse_args()
     if args.drop:
         drop(*args.drop)
@@ -276,6 +293,9 @@ def main():
                 for number, code in logic_lines(path):
                     if candidates(code):
                         pool[f"{path}:{number}"] = (unit, path, number, code, candidates(code))
+    if args.since:
+        fresh = added_lines(args.since)
+        pool = {key: value for key, value in pool.items() if (value[1], value[2]) in fresh}
     if args.list:
         for key, (unit, path, number, code, choices) in pool.items():
             print(f"{classify(code):8} {key:45} {code}")
@@ -289,15 +309,18 @@ def main():
     ids += [int(m.group(1)) for m in (re.search(r"m(\d+)", line) for line in dropped) if m]
     next_id = max(ids, default=0) + 1
     have = {kind: sum(row["class"] == kind for row in table) for kind in WANTED}
+    wanted = dict(WANTED)
+    if args.since:
+        wanted = {"control": have["control"] + (args.rows + 1) // 2, "data": have["data"] + args.rows // 2}
     test_of = test_map()
 
     added = []
     for key in shuffled(sorted(pool, key=lambda k: (k.split(":")[0], int(k.split(":")[1])))):
-        if all(have[kind] >= WANTED[kind] for kind in WANTED):
+        if all(have[kind] >= wanted[kind] for kind in wanted):
             break
         unit, path, number, code, choices = pool[key]
         kind = classify(code)
-        if have[kind] >= WANTED[kind] or (path, code) in used:
+        if have[kind] >= wanted[kind] or (path, code) in used:
             continue
         added.append({"id": f"m{next_id:02d}", "unit": unit, "file": path, "line": str(number), "class": kind,
                       "old": code, "new": pick(choices, path, number)[1], "test": test_of(path)})
@@ -305,7 +328,7 @@ def main():
         have[kind] += 1
         next_id += 1
 
-    if any(have[kind] < WANTED[kind] for kind in WANTED):
+    if any(have[kind] < wanted[kind] for kind in wanted):
         print(f"not enough lines: {have}", file=sys.stderr)
         return 1
     lines = ["\t".join(row[column] for column in COLUMNS) for row in added]
