@@ -604,7 +604,10 @@ Final state S {O}.
 
 I/O read, line I or S: the home reads memory and returns the line. The filter is unchanged.
 
-A line request writes a whole line when its burst strobed all 64 bytes, and part of a line otherwise.
+A line request writes a whole line when its burst strobed all 64 bytes, and part of a line otherwise. A run
+of beats that strobes no byte of its line is still a line request. It is served as a write of part of
+a line that writes no byte, so it snoops, and its memory write has WSTRB 0 on every beat unless an owner
+returned the line.
 
 I/O write of a whole line:
 
