@@ -49,7 +49,8 @@ I/O bridge            ``eh_io_bridge``             io            AXI4 slave per 
                                                                  staging and merge, per-ID write order, R and B
 Error manager         ``eh_err_mgr``               err           Error records and interrupt status
 Registers             ``eh_regs``                  regs          APB4 slave
-Far atomics           ``eh_atomic_unit``           not present   Add, swap, CAS, min and max on a slot beat
+Far atomics           ``eh_atomic_unit``           atomic        Add, swap, CAS, min and max on a slot beat,
+                                                                 operand store, old values
 ====================  ===========================  ============  ================================================
 
 Shared building blocks sit in ``rtl/common``: the flop FIFO ``eh_fifo``, the SECDED coder
@@ -74,6 +75,7 @@ Interface           Between                                      Carries
 ``eh_lb_rd_if``     router, memory, bridge to line buffer        Beat reads, data two cycles after the grant
 ``eh_walk_trk_if``  filter walker, tracker table                 Busy ways of the walked set, reclaim opens,
                                                                  clear-pass wakes, ERR parking
+``eh_atomic_if``    protocol engine, far-atomics unit            Operations to run, takes, dones, old values
 ``eh_err_if``       filter, line buffer, memory to error mgr     Error events
 ``eh_csr_if``       error manager, registers                     Records, status, enables, clears
 ==================  ===========================================  ==============================================
@@ -309,11 +311,13 @@ Line buffer
 The line buffer has one slot of four beats per tracker, in two banks on ``trk[0]``. A bank is a 2-port RAM
 of 64 words, each beat stored as two 64-bit halves with 8 check bits each, and a poison flop per beat.
 
-- Writers are memory read data, the two router lanes and the I/O bridge. Memory read data always wins its
-  bank, because RREADY is always high. The others take turns.
-- Readers are DAT down, memory write data and AXI R. They take turns.
-- Read data follows the grant by two cycles. A correctable error is corrected on the way out. An
-  uncorrectable one poisons the beat and is reported with the tracker.
+- Writers are memory read data, the two router lanes, the I/O bridge and the far-atomics unit. Memory read
+  data always wins its bank, because RREADY is always high. The others take turns.
+- Readers are DAT down, memory write data, AXI R and the far-atomics unit. They take turns.
+- Read data follows the grant by two cycles. A correctable error is corrected on the way out and reported
+  with the tracker. An uncorrectable one poisons the beat and is reported the same way.
+- An armed injection flips its bits in the encoded word of the next write of its row, after the check
+  bits are made. The arm is then ignored until the registers drop it, so one arming flips one write.
 
 Memory interface
 ~~~~~~~~~~~~~~~~
@@ -354,13 +358,67 @@ buffer read never waits for RREADY. A narrow beat inside the slot beat of the be
 data, and the shared line buffer port is read once per slot beat. No lane shift is needed, because AXI
 carries each byte on the lane of its address, which is where the slot beat holds it.
 
+Far atomics
+-----------
+
+We run the operation at the home on the tracker's slot. The engine brings the line in as for any other
+flow and then hands the tracker to ``eh_atomic_unit``, which reads the addressed beat, applies the
+operation and writes the beat back. The memory write then takes the whole line from the slot, and the
+old value waits in the unit for the AtomicData message.
+
+The operand is the hazard. The router writes it into beat 0 of the slot, where the line will land later.
+The unit copies it from the router lane in the same cycle into an operand store of one 128-bit entry per
+tracker, two 16-entry RAMs by ``trk[0]`` like the lanes. The engine posts the snoops and the memory read
+only after the operand, so the line always overwrites it and the operation never looks for it in the slot.
+
+=====  =======================================================================================Cycle  Work
+=====  ==============================================================================================
+0      One requesting tracker picked round robin into the request register, take pulse to the engine
+1      Slot read on the unit's own port, asked only while the result FIFO has room for it and for
+       every read in flight, because read data cannot wait
+2      RAM read in the bank, operand store read
+3      Corrected beat and operand registered, word selected, add and compare
+4      Result chosen and merged into the beat, new beat and old value into an 8-entry FIFO
+5      Slot write on the unit's own writer port, waiting its turn in the bank
+6      Done to the engine, old value and poison in the tracker's flops
+=====  ==============================================================================================
+
+A burst of 16 atomics on different trackers is done at 0.94 a cycle in the unit testbench. Done is
+registered after the slot write, so the memory write of the tracker can never read the beat before the
+new value is in.
+
+- In the engine, the decision writes the entry I and records whether the line comes from memory (I or S)
+  or from the owner. The tracker posts the snoops and, for I or S, the memory read when the operand
+  arrives. For an owner, memory is read only if its answer brought no data.
+- The tracker asks the unit when the line is in and every snoop is answered. On done it posts AtomicData
+  and the memory write together.
+- The ALU extracts the 32-bit word or 64-bit half, compares and adds in 64 bits and merges the result
+  back. Signed order uses the same comparator as unsigned, with the sign bits inverted. The add and the
+  compare take a whole cycle at the slow corner, so the result is chosen in the next one.
+- A poisoned beat is written back poisoned, and its poison goes out with the old value.
+- A misaligned atomic never reaches the unit. Its AtomicData carries err 1 and data 0.
+- In a set with an ERR way, the first lookup posts DBIDResp and holds the broadcast until the operand is
+  in. The second lookup loads the flow with the operand already taken, and either the broadcast's line in
+  the slot or a memory read issued at F2.
+- A lost line never reaches the unit either. The tracker sets its CompData poison mask for the line, and
+  the issue stage sends AtomicData with data 0 and poison 1 whenever that mask is set, so the unit's
+  stale old value is never used. The poisoned memory write is the lost-line write of the tracker.
+
+The operand store and the old values take about 6,200 flops without check bits. They hold a value for the life
+of one atomic, as the tracker flow flops hold their state.
+=======
+Both sides ask the line buffer from registers, slot writes and R beat reads through two-entry offer
+queues. The line buffer's read choice and poison flops follow a request in the same cycle, so the request
+must leave from flops, and the grant reaches only the queue heads. For the same reason reset gates only
+the READY outputs of a port.
+
 Errors and registers
 --------------------
 
 The filter reports correctable and uncorrectable way errors and PLRU parity errors, those of lookups and
-those of walk rows apart. The line buffer
-reports uncorrectable errors and the memory interface poisoned beats. The error manager keeps one record
-per kind and the interrupt status. The register block is an APB4 slave without wait states.
+those of walk rows apart. The line buffer reports correctable and uncorrectable errors, and the memory
+interface poisoned beats. The error manager keeps one record per kind and the interrupt status. The
+register block is an APB4 slave without wait states.
 
 Flow control
 ------------
@@ -411,11 +469,9 @@ We order the waits so that no cycle can close.
 - The memory read queue has room for every tracker, and memory read data is never stalled.
 
 The remaining dependence is on the clusters themselves. A hung cluster holds every tracker that waits on
-it. The agent timeout and fencing break that wait. They are not built yet, so for now a hung cluster stops
-traffic to the lines it is involved in.
+it. The agent timeout and fencing break that wait.
 
 Not built yet
 -------------
 
-- The far-atomics unit. Atomics are answered with an error.
 - Error injection and event counters in the registers.

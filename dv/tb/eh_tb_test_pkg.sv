@@ -40,6 +40,7 @@ package eh_tb_test_pkg;
         "scrub_rate":     test_scrub_rate();
         "io_partial":     test_io_partial();
         "io_bandwidth":   test_io_bandwidth();
+        "atomic_basic":   test_atomic_basic();
         "err_ce":         test_err_ce();
         "err_ue":         test_err_ue();
         "err_corner":     test_err_corner();
@@ -1151,6 +1152,7 @@ package eh_tb_test_pkg;
 
 `include "eh_tb_tests_scrub.sv"
 `include "eh_tb_tests_io.sv"
+`include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_err.sv"
   endclass
 

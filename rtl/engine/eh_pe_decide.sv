@@ -91,6 +91,11 @@ module eh_pe_decide
   assign owned_elsewhere = is_unique && (others != '0);
   assign req_present = (presence & req_bit) != '0;
 
+  // ATOMIC ALIGNMENT
+  logic aligned;
+
+  assign aligned = lk.req.atomic_size ? (lk.req.addr[2:0] == '0) : (lk.req.addr[1:0] == '0);
+
   // ---------------------------------------------------------------------------
   // ERR WAYS
   // ---------------------------------------------------------------------------
@@ -115,7 +120,7 @@ module eh_pe_decide
   assign data_in     = line_in[lk.trk];
 
   assign bcast_op = (lk.req.op == TOP_READ_SHARED) || (lk.req.op == TOP_READ_UNIQUE) ||
-                    (lk.req.op == TOP_CLEAN_UNIQUE) || (lk.req.op == TOP_ATOMIC) ||
+                    (lk.req.op == TOP_CLEAN_UNIQUE) || ((lk.req.op == TOP_ATOMIC) && aligned) ||
                     (lk.req.op == TOP_IO_READ) || (lk.req.op == TOP_IO_WRITE);
   assign bcast = bcast_op && !hit && err_set && !second_pass && !req_fenced;
 
@@ -246,11 +251,21 @@ module eh_pe_decide
         end
       end
 
-      // Atomics are taken and answered with an error until the atomics unit is in place.
+      // The operand lands in beat 0 of the slot, so the snoops and the memory read that bring the
+      // line in are posted only after it. A misaligned atomic is answered with an error and
+      // changes nothing. After a broadcast the operand is already in and every cluster snooped.
       TOP_ATOMIC: begin
-        launch.dn_now  = 1'b1;
+        launch.dn_now  = !second_pass;
         launch.dn_kind = DN_DBID_RESP;
-        launch.operand = 1'b1;
+        launch.operand = !second_pass;
+        if (aligned) begin
+          write_entry        = hit;
+          launch.atomic      = 1'b1;
+          launch.atomic_rd   = !is_unique && !second_pass;
+          launch.mem_rd      = second_pass;
+          launch.snp_op      = is_unique ? SNP_UNIQUE : SNP_INV;
+          launch.snp_targets = second_pass ? '0 : presence;
+        end
       end
 
       TOP_IO_READ: begin
@@ -281,7 +296,7 @@ module eh_pe_decide
     endcase
 
     // SNOOPS THAT CAN LOSE THE LINE
-    launch.snp_owner = is_unique && launch.snp && !launch.fwd && (launch.snp_op != SNP_INV);
+    launch.snp_owner = is_unique && (launch.snp || launch.atomic) && !launch.fwd && (launch.snp_op != SNP_INV);
     launch.wb_lost = (lk.req.op == TOP_WRITE_BACK) && ((is_unique && req_present) || (!hit && err_set));
 
     // ERR WAYS AND LOST LINES
@@ -300,6 +315,10 @@ module eh_pe_decide
         launch.dn_on_data = 1'b0;
         launch.dn_now     = 1'b1;
         launch.dn_kind    = DN_COMP_DATA;
+      end
+      if (launch.atomic) begin
+        launch.mem_rd    = 1'b0;
+        launch.atomic_rd = 1'b0;
       end
     end
 
@@ -320,6 +339,14 @@ module eh_pe_decide
       launch.snp_targets = live_clusters &
           (((lk.req.op == TOP_CLEAN_UNIQUE) || (lk.req.op == TOP_ATOMIC)) ? '1 : ~req_bit);
       launch.snp         = launch.snp_targets != '0;
+
+      // An atomic broadcasts only once its operand is in, so that the line lands over the operand.
+      if (lk.req.op == TOP_ATOMIC) begin
+        launch.snp     = 1'b0;
+        launch.dn_now  = 1'b1;
+        launch.dn_kind = DN_DBID_RESP;
+        launch.operand = 1'b1;
+      end
     end
 
     // A fenced requester is answered nothing, its lookup only settles the filter and the memory.
@@ -376,7 +403,7 @@ module eh_pe_decide
   assign decided_valid = proceed && (hit || use_free || use_victim || use_err);
   assign plru_valid    = decided_valid && (read_type || (lk.req.op == TOP_IO_READ));
   assign park_valid    = f2_valid && park;
-  assign park_err      = park_valid && err_set && !lk.free_valid && !lk.victim_valid;
+  assign park_err      = park_valid && err_set && !held_any && !lk.free_valid && !lk.victim_valid;
   assign victim_valid  = proceed && use_victim;
   assign mem_rd_valid  = proceed && launch.mem_rd && !launch.lost;
   assign launch_valid  = proceed;
