@@ -1,6 +1,7 @@
 // Outstanding snoop answers, one bit and one answer timer per tracker and cluster.
 module eh_snp_collect
   import eh_pkg::*;
+  import eh_pe_pkg::spread_up;
 #(
     parameter int unsigned NUM_CLUSTERS = 8
 ) (
@@ -142,20 +143,30 @@ module eh_snp_collect
     end
   end
 
+  // The lowest overdue tracker is found for every cluster at once and taken with the one-hot report, because
+  // a priority chain over all trackers and clusters misses the clock at the slow corner.
+  logic [NUM_CLUSTERS-1:0][NUM_TRK-1:0] overdue_trk;
+  logic [NUM_CLUSTERS-1:0][NUM_TRK-1:0] first_trk;
+
   always_comb begin
-    report     = '0;
-    report_trk = '0;
+    report = '0;
     for (int c = NUM_CLUSTERS - 1; c >= 0; c--) begin
       if (overdue_any[c]) begin
         report    = '0;
         report[c] = 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    report_trk = '0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      for (int t = NUM_TRK - 1; t >= 0; t--) begin
-        if (report[c] && overdue[t][c]) begin
-          report_trk = TRK_W'(t);
-        end
+      for (int t = 0; t < NUM_TRK; t++) begin
+        overdue_trk[c][t] = overdue[t][c];
+      end
+      first_trk[c] = overdue_trk[c] & ~spread_up(overdue_trk[c] << 1);
+      for (int t = 0; t < NUM_TRK; t++) begin
+        report_trk = report_trk | ((report[c] && first_trk[c][t]) ? TRK_W'(t) : '0);
       end
     end
   end
