@@ -395,7 +395,9 @@ new value is in.
   and the memory write together.
 - The ALU extracts the 32-bit word or 64-bit half, compares and adds in 64 bits and merges the result
   back. Signed order uses the same comparator as unsigned, with the sign bits inverted. The add and the
-  compare take a whole cycle at the slow corner, so the result is chosen in the next one.
+  compare take a whole cycle at the slow corner, so the result is chosen in the next one. The add is
+  split at bit 32, and both upper sums (carry 0 and carry 1) are formed in the first cycle, because a
+  64-bit carry chain missed the clock on the data-handling build.
 - A poisoned beat is written back poisoned, and its poison goes out with the old value.
 - A misaligned atomic never reaches the unit. Its AtomicData carries err 1 and data 0.
 - In a set with an ERR way, the first lookup posts DBIDResp and holds the broadcast until the operand is

@@ -39,7 +39,9 @@ module eh_atomic_alu
   logic [63:0] old_key;
   logic        less;
   logic        greater;
-  logic [63:0] sum;
+  logic [32:0] sum_low;
+  logic [31:0] sum_high;
+  logic [31:0] sum_high_carry;
 
   assign is_signed = (op == ATOM_SMIN) || (op == ATOM_SMAX);
 
@@ -58,7 +60,12 @@ module eh_atomic_alu
 
   assign less    = arg_key < old_key;
   assign greater = old_key < arg_key;
-  assign sum     = old + arg;
+
+  // The add is split at bit 32 with both upper sums formed at once, so no carry ripples through all
+  // 64 bits in one cycle. The upper half is picked in the second cycle.
+  assign sum_low        = {1'b0, old[31:0]} + {1'b0, arg[31:0]};
+  assign sum_high       = old[63:32] + arg[63:32];
+  assign sum_high_carry = old[63:32] + arg[63:32] + 32'd1;
 
   // ---------------------------------------------------------------------------
   // STAGE REGISTER
@@ -72,29 +79,36 @@ module eh_atomic_alu
   logic       [      63:0] old_q;
   logic       [      63:0] arg_q;
   logic       [      63:0] swap_q;
-  logic       [      63:0] sum_q;
+  logic       [      32:0] sum_low_q;
+  logic       [      31:0] sum_high_q;
+  logic       [      31:0] sum_high_carry_q;
   logic                    less_q;
   logic                    greater_q;
   logic                    equal_q;
 
   always_ff @(posedge clk) begin
-    op_q      <= op;
-    wide_q    <= wide;
-    word_q    <= word;
-    beat_q    <= beat;
-    old_q     <= old;
-    arg_q     <= arg;
-    swap_q    <= swap;
-    sum_q     <= sum;
-    less_q    <= less;
-    greater_q <= greater;
-    equal_q   <= old == arg;
+    op_q             <= op;
+    wide_q           <= wide;
+    word_q           <= word;
+    beat_q           <= beat;
+    old_q            <= old;
+    arg_q            <= arg;
+    swap_q           <= swap;
+    sum_low_q        <= sum_low;
+    sum_high_q       <= sum_high;
+    sum_high_carry_q <= sum_high_carry;
+    less_q           <= less;
+    greater_q        <= greater;
+    equal_q          <= old == arg;
   end
 
   // ---------------------------------------------------------------------------
   // RESULT
   // ---------------------------------------------------------------------------
+  logic [63:0] sum_q;
   logic [63:0] result;
+
+  assign sum_q = {sum_low_q[32] ? sum_high_carry_q : sum_high_q, sum_low_q[31:0]};
 
   always_comb begin
     case (op_q)
