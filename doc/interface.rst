@@ -589,6 +589,10 @@ is answered on its behalf, or when the second lookup after a fence finds no hold
 and fencing`_). The home then neither reads memory nor performs the operation. After the operand it
 sends AtomicData with data 0 and poison 1, writes the whole line poisoned and logs it in the LOST record.
 
+If R is fenced before its operand arrives, the home still sends the snoops, because the entry was written
+I at the lookup. A dirty line returned is written to memory as it was. No operation is performed and no
+AtomicData is sent.
+
 I/O requests
 ~~~~~~~~~~~~
 

@@ -253,7 +253,7 @@ module eh_protocol_engine_sva
 
     a_atomic_snoop_after_operand :
     assert property (@(posedge clk) disable iff (!rst_n)
-      snp_post && (snp.trk == TRK_W'(t)) && (flow_op[t] == TOP_ATOMIC) |-> operand_seen[t]);
+      snp_post && (snp.trk == TRK_W'(t)) && (flow_op[t] == TOP_ATOMIC) |-> operand_seen[t] || req_fenced[t]);
 
     a_close_relook :
     assert property (@(posedge clk) disable iff (!rst_n) trk.close[t] |-> !relook_seen[t]);

@@ -200,10 +200,12 @@ module eh_pe_tracker
   logic atomic_wait;
   logic atomic_lost;  // line lost: poisoned AtomicData, no operation
   logic atomic_lost_post;
+  logic atomic_cut;  // requester fenced before its operand
   logic ev_atomic_operand;
   logic atomic_read_now;
 
   assign ev_atomic_operand = ev_operand && atomic_flow;
+  assign atomic_cut        = active && atomic_flow && op_wait && req_fenced;
   assign atomic_lost_post  = active && atomic_lost && !op_wait && snoops_done && !req_fenced;
   assign atomic_read_now   = (ev_atomic_operand && atomic_rd) ||
                              (atomic_resolve && snoops_done && !snp_data && !atomic_lost && !owner_lost);
@@ -226,6 +228,9 @@ module eh_pe_tracker
       atomic_wait    <= 1'b0;
       atomic_lost    <= launch.atomic && launch.lost;
     end else begin
+      if (atomic_cut) begin
+        atomic_flow <= 1'b0;
+      end
       if (ev_atomic_operand && !atomic_rd && !atomic_lost) begin
         atomic_resolve <= 1'b1;
       end else if (snoops_done) begin
@@ -285,7 +290,9 @@ module eh_pe_tracker
       if (snp_grant) begin
         snp_todo <= 1'b0;
       end
-      if (ev_operand && (snp_targets != '0)) begin
+      // The entry was written I at the lookup, so the holders are snooped even when the operand never
+      // comes. A dirty line is then written back unchanged.
+      if ((ev_operand || atomic_cut) && (snp_targets != '0)) begin
         snp_todo <= 1'b1;
       end
       if (fwd_cut) begin
@@ -478,6 +485,9 @@ module eh_pe_tracker
       end
       if (io_write_now) begin
         io_write_arm <= 1'b0;
+      end
+      if (atomic_cut) begin
+        data_write <= 1'b1;
       end
 
       if (lost_write || owner_lost) begin

@@ -1600,6 +1600,41 @@ module tb_pe_flow;
     fence_if.limit = TIMEOUT_W'(1024);
     clear_err_ways();
 
+    test = "atomic requester fenced before its operand, line dirty at the owner";
+    cache[key(26'h42b, 5)] = CST_UD;
+    hang_data[3] = 1'b1;
+    fork
+      request(28, TOP_ATOMIC, 3, 26'h42b, hit_lookup(FST_U, 8'h20), 1'b1, 1'b1, 6'h08);
+    join_none
+    wait (trk_log[28].dbids != 0);
+    repeat (20) @(posedge clk);
+    check("nothing snooped before the operand", total_snoops(28) == 0);
+    fence(3);
+    wait fork;
+    check("owner snooped, dirty line written back as it was",
+          snooped(28, SNP_UNIQUE) == 8'h20 && trk_log[28].writes == 1 && trk_log[28].poisoned_writes == 0 &&
+          state_of(26'h42b, 5) == CST_I);
+    check("no read, no operation, no AtomicData",
+          trk_log[28].reads == 0 && trk_log[28].atomic_ops == 0 && trk_log[28].atomics == 0 &&
+          trk_log[28].discarded == 0);
+    readmit_all();
+
+    test = "atomic requester fenced before its operand, line shared";
+    cache[key(26'h42c, 1)] = CST_SC;
+    cache[key(26'h42c, 2)] = CST_SC;
+    hang_data[3] = 1'b1;
+    fork
+      request(30, TOP_ATOMIC, 3, 26'h42c, hit_lookup(FST_S, 8'h06), 1'b1, 1'b1, 6'h08);
+    join_none
+    wait (trk_log[30].dbids != 0);
+    repeat (20) @(posedge clk);
+    fence(3);
+    wait fork;
+    check("sharers invalidated, nothing written",
+          snooped(30, SNP_INV) == 8'h06 && trk_log[30].writes == 0 && trk_log[30].reads == 0 &&
+          state_of(26'h42c, 1) == CST_I && state_of(26'h42c, 2) == CST_I && trk_log[30].atomic_ops == 0);
+    readmit_all();
+
     test = "partial I/O write of a lost line";
     fence(3);
     request(24, TOP_IO_WRITE, NUM_CLUSTERS, 26'h427, hit_lookup(FST_U, 8'h08), 1'b0);
