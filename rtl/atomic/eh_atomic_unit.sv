@@ -27,6 +27,7 @@ module eh_atomic_unit
   localparam int unsigned VALUE_W = 64;
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned ALU_STAGES = 2;  // ALU input to result
 
   typedef struct packed {
     logic [TRK_W-1:0]  trk;
@@ -165,14 +166,16 @@ module eh_atomic_unit
   atomic_job_t [LB_RD_LAT-1:0] job_q;
   logic        [  COUNT_W-1:0] fifo_count;
   logic        [  COUNT_W-1:0] reads_out;
-  logic                        alu_valid_q;
+  logic        [ALU_STAGES-1:0] alu_valid_q;
 
   always_comb begin
     reads_out = '0;
     for (int s = 0; s < LB_RD_LAT; s++) begin
       reads_out = reads_out + COUNT_W'(job_valid_q[s]);
     end
-    reads_out = reads_out + COUNT_W'(alu_valid_q);
+    for (int s = 0; s < ALU_STAGES; s++) begin
+      reads_out = reads_out + COUNT_W'(alu_valid_q[s]);
+    end
   end
 
   assign room      = (fifo_count + reads_out) < COUNT_W'(FIFO_DEPTH);
@@ -207,9 +210,9 @@ module eh_atomic_unit
   logic           [VALUE_W-1:0] old_value;
   logic           [ DATA_W-1:0] new_beat;
   atomic_result_t               result;
-  logic           [  TRK_W-1:0] alu_trk_q;
-  logic           [ BEAT_W-1:0] alu_beat_q;
-  logic                         alu_poison_q;
+  logic           [ALU_STAGES-1:0][ TRK_W-1:0] alu_trk_q;
+  logic           [ALU_STAGES-1:0][BEAT_W-1:0] alu_beat_q;
+  logic           [ALU_STAGES-1:0]             alu_poison_q;
 
   assign job = job_q[LB_RD_LAT-1];
   assign operand = store_rd_data[job.trk[0]];
@@ -226,25 +229,25 @@ module eh_atomic_unit
   );
 
   // a poisoned beat is written back poisoned, whatever the operation made of it
-  // job and poison wait beside the ALU's second stage
+  // job and poison wait beside the ALU's stages
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alu_valid_q <= 1'b0;
+      alu_valid_q <= '0;
     end else begin
-      alu_valid_q <= lbr.rvalid;
+      alu_valid_q <= {alu_valid_q[ALU_STAGES-2:0], lbr.rvalid};
     end
   end
 
   always_ff @(posedge clk) begin
-    alu_trk_q    <= job.trk;
-    alu_beat_q   <= job.beat;
-    alu_poison_q <= lbr.rpoison;
+    alu_trk_q    <= {alu_trk_q[ALU_STAGES-2:0], job.trk};
+    alu_beat_q   <= {alu_beat_q[ALU_STAGES-2:0], job.beat};
+    alu_poison_q <= {alu_poison_q[ALU_STAGES-2:0], lbr.rpoison};
   end
 
-  assign result.trk       = alu_trk_q;
-  assign result.beat      = alu_beat_q;
+  assign result.trk       = alu_trk_q[ALU_STAGES-1];
+  assign result.beat      = alu_beat_q[ALU_STAGES-1];
   assign result.data      = new_beat;
-  assign result.poison    = alu_poison_q;
+  assign result.poison    = alu_poison_q[ALU_STAGES-1];
   assign result.old_value = old_value;
 
   // ---------------------------------------------------------------------------
@@ -261,7 +264,7 @@ module eh_atomic_unit
   ) u_results (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (alu_valid_q),
+      .push (alu_valid_q[ALU_STAGES-1]),
       .wdata(result),
       .pop  (wr_fire),
       .rdata(head),
