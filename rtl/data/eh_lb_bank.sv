@@ -74,7 +74,8 @@ module eh_lb_bank
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign wr_grant = wr_req[0] ? WRITERS'(1) : {wr_rr_grant, 1'b0};
-  assign wr_en    = wr_req[0] || wr_rr_valid;
+  // RAM writes are blocked in reset because the requests reach the bank ungated
+  assign wr_en    = rst_n && (wr_req[0] || wr_rr_valid);
 
   // Fields are picked with the one-hot grant rather than the encoded index, so no select can fall
   // past the last writer.
