@@ -117,12 +117,12 @@ module eh_line_buffer
     logic [READERS-1:0][SLOT_W-1:0] rd_slot;
 
     for (genvar w = 0; w < WRITERS; w++) begin : g_wr
-      assign wr_req[w]  = rst_n && wr_valid[w] && (wr_trk[w][0] == 1'(b));
+      assign wr_req[w]  = wr_valid[w] && (wr_trk[w][0] == 1'(b));
       assign wr_slot[w] = wr_trk[w][TRK_W-1:1];
     end
 
     for (genvar r = 0; r < READERS; r++) begin : g_rd
-      assign rd_req[r]  = rst_n && rd_valid[r] && (rd_trk[r][0] == 1'(b));
+      assign rd_req[r]  = rd_valid[r] && (rd_trk[r][0] == 1'(b));
       assign rd_slot[r] = rd_trk[r][TRK_W-1:1];
     end
 
@@ -157,8 +157,10 @@ module eh_line_buffer
     );
   end
 
-  assign wr_ready = bank_wr_grant[0][WRITERS-1:1] | bank_wr_grant[1][WRITERS-1:1];
-  assign rd_ready = bank_rd_grant[0] | bank_rd_grant[1];
+  // Reset gates the readies here rather than the requests, because rst_n arrives late and the
+  // arbitration behind a gated request did not fit in the cycle. The banks block their RAM writes.
+  assign wr_ready = rst_n ? (bank_wr_grant[0][WRITERS-1:1] | bank_wr_grant[1][WRITERS-1:1]) : '0;
+  assign rd_ready = rst_n ? (bank_rd_grant[0] | bank_rd_grant[1]) : '0;
 
   // ---------------------------------------------------------------------------
   // READ DATA PER READER
