@@ -125,37 +125,56 @@ module eh_snp_collect
     end
   end
 
+  // LATE TRACKER PER CLUSTER
+  // The reduction over every tracker is registered and the report picks from it a cycle later, because
+  // the whole search did not fit in one cycle. A wait reported this way has still passed its limit.
+  logic [NUM_CLUSTERS-1:0]            late;
+  logic [NUM_CLUSTERS-1:0][TRK_W-1:0] late_trk;
+  logic [NUM_CLUSTERS-1:0]            late_q;
+  logic [NUM_CLUSTERS-1:0][TRK_W-1:0] late_trk_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      late[c]     = 1'b0;
+      late_trk[c] = '0;
+      for (int t = NUM_TRK - 1; t >= 0; t--) begin
+        if (overdue[t][c]) begin
+          late[c]     = 1'b1;
+          late_trk[c] = TRK_W'(t);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_q <= '0;
+    end else begin
+      late_q <= late;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_trk_q <= late_trk;
+  end
+
   // REPORT
   // One cluster a cycle, once until it is fenced.
-  logic [NUM_CLUSTERS-1:0] overdue_any;
+  logic [NUM_CLUSTERS-1:0] reportable;
   logic [NUM_CLUSTERS-1:0] reported_q;
   logic [NUM_CLUSTERS-1:0] report;
   logic [   TRK_W-1:0]     report_trk;
 
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      overdue_any[c] = 1'b0;
-      for (int t = 0; t < NUM_TRK; t++) begin
-        overdue_any[c] = overdue_any[c] || overdue[t][c];
-      end
-      overdue_any[c] = overdue_any[c] && !reported_q[c] && !fenced[c];
-    end
-  end
+  assign reportable = late_q & ~reported_q & ~fenced[NUM_CLUSTERS-1:0];
 
   always_comb begin
     report     = '0;
     report_trk = '0;
     for (int c = NUM_CLUSTERS - 1; c >= 0; c--) begin
-      if (overdue_any[c]) begin
-        report    = '0;
-        report[c] = 1'b1;
-      end
-    end
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      for (int t = NUM_TRK - 1; t >= 0; t--) begin
-        if (report[c] && overdue[t][c]) begin
-          report_trk = TRK_W'(t);
-        end
+      if (reportable[c]) begin
+        report     = '0;
+        report[c]  = 1'b1;
+        report_trk = late_trk_q[c];
       end
     end
   end
