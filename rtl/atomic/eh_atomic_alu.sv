@@ -37,9 +37,9 @@ module eh_atomic_alu
   logic        is_signed;
   logic [63:0] arg_key;
   logic [63:0] old_key;
-  logic        less;
-  logic        greater;
-  logic [63:0] sum;
+  logic [32:0] sum_low;
+  logic [31:0] sum_high;
+  logic [31:0] sum_high_carry;
 
   assign is_signed = (op == ATOM_SMIN) || (op == ATOM_SMAX);
 
@@ -56,9 +56,12 @@ module eh_atomic_alu
     end
   end
 
-  assign less    = arg_key < old_key;
-  assign greater = old_key < arg_key;
-  assign sum     = old + arg;
+  // The add and the compare are split at bit 32 and joined in the second stage, because a 64-bit
+  // carry chain behind the operand select did not fit in the cycle. The upper half is added with
+  // either carry in.
+  assign sum_low        = {1'b0, old[31:0]} + {1'b0, arg[31:0]};
+  assign sum_high       = old[63:32] + arg[63:32];
+  assign sum_high_carry = old[63:32] + arg[63:32] + 32'd1;
 
   // ---------------------------------------------------------------------------
   // STAGE REGISTER
@@ -72,24 +75,49 @@ module eh_atomic_alu
   logic       [      63:0] old_q;
   logic       [      63:0] arg_q;
   logic       [      63:0] swap_q;
-  logic       [      63:0] sum_q;
-  logic                    less_q;
-  logic                    greater_q;
-  logic                    equal_q;
+  logic       [      32:0] sum_low_q;
+  logic       [      31:0] sum_high_q;
+  logic       [      31:0] sum_high_carry_q;
+  logic                    less_low_q;
+  logic                    less_high_q;
+  logic                    greater_low_q;
+  logic                    greater_high_q;
+  logic                    equal_low_q;
+  logic                    equal_high_q;
 
   always_ff @(posedge clk) begin
-    op_q      <= op;
-    wide_q    <= wide;
-    word_q    <= word;
-    beat_q    <= beat;
-    old_q     <= old;
-    arg_q     <= arg;
-    swap_q    <= swap;
-    sum_q     <= sum;
-    less_q    <= less;
-    greater_q <= greater;
-    equal_q   <= old == arg;
+    op_q             <= op;
+    wide_q           <= wide;
+    word_q           <= word;
+    beat_q           <= beat;
+    old_q            <= old;
+    arg_q            <= arg;
+    swap_q           <= swap;
+    sum_low_q        <= sum_low;
+    sum_high_q       <= sum_high;
+    sum_high_carry_q <= sum_high_carry;
+    less_low_q       <= arg_key[31:0] < old_key[31:0];
+    less_high_q      <= arg_key[63:32] < old_key[63:32];
+    greater_low_q    <= old_key[31:0] < arg_key[31:0];
+    greater_high_q   <= old_key[63:32] < arg_key[63:32];
+    equal_low_q      <= old[31:0] == arg[31:0];
+    equal_high_q     <= old[63:32] == arg[63:32];
   end
+
+  // ---------------------------------------------------------------------------
+  // HALVES JOINED
+  // ---------------------------------------------------------------------------
+  logic [63:0] sum;
+  logic        less;
+  logic        greater;
+  logic        equal;
+  logic        high_equal;
+
+  assign high_equal = less_high_q == greater_high_q;
+  assign sum        = {sum_low_q[32] ? sum_high_carry_q : sum_high_q, sum_low_q[31:0]};
+  assign less       = less_high_q || (high_equal && less_low_q);
+  assign greater    = greater_high_q || (high_equal && greater_low_q);
+  assign equal      = equal_low_q && equal_high_q;
 
   // ---------------------------------------------------------------------------
   // RESULT
@@ -98,11 +126,11 @@ module eh_atomic_alu
 
   always_comb begin
     case (op_q)
-      ATOM_ADD:             result = wide_q ? sum_q : {32'b0, sum_q[31:0]};
+      ATOM_ADD:             result = wide_q ? sum : {32'b0, sum[31:0]};
       ATOM_SWAP:            result = arg_q;
-      ATOM_CAS:             result = equal_q ? swap_q : old_q;
-      ATOM_SMIN, ATOM_UMIN: result = less_q ? arg_q : old_q;
-      ATOM_SMAX, ATOM_UMAX: result = greater_q ? arg_q : old_q;
+      ATOM_CAS:             result = equal ? swap_q : old_q;
+      ATOM_SMIN, ATOM_UMIN: result = less ? arg_q : old_q;
+      ATOM_SMAX, ATOM_UMAX: result = greater ? arg_q : old_q;
       default:              result = old_q;
     endcase
   end
