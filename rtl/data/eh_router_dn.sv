@@ -241,6 +241,8 @@ module eh_router_dn
     end else if (atomic_load) begin
       datd_flit    <= atomic_flit;
       dat_sent_trk <= atomic_flit.htid;
+    end else if (dat_drop) begin
+      dat_sent_trk <= dat_head.trk;
     end
   end
 
