@@ -666,7 +666,9 @@ module eh_pe_tracker
     end
   end
 
-  assign close = active && posts_clear && waits_clear;
+  // A proxy answer comes with the snoop's outstanding bit already clear, and the poisoned write or
+  // relayed InvAck it asks for is only set up in the next cycle, so the tracker does not close on it.
+  assign close = active && posts_clear && waits_clear && !proxy;
   assign ordered = active && ordered_todo && snoops_done;
 
   assign snp_req = active && snp_todo;

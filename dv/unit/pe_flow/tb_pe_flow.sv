@@ -97,6 +97,7 @@ module tb_pe_flow;
   // The snoop unit sees the answers given for a fenced cluster, as the fenced snoop unit collects them,
   // while the engine only sees the proxy pulse.
   logic [NUM_TRK-1:0] snp_proxy;
+  logic [NUM_TRK-1:0] proxy_next;  // the proxy pulse follows the answer by a cycle, as the pending bit falls
 
   assign snp_unit_if.valid     = snp_if.valid;
   assign snp_unit_if.trk       = snp_if.trk;
@@ -193,10 +194,11 @@ module tb_pe_flow;
     up_if.rsp_valid   = 1'b0;
     up_if.rsp         = '0;
     up_if.rsp_cluster = '0;
-    snp_proxy         = '0;
+    snp_proxy         = proxy_next;
+    proxy_next        = '0;
     if (rst_n && (proxy_queue.size() != 0)) begin
       r                 = proxy_queue.pop_front();
-      snp_proxy[r.flit.htid] = 1'b1;
+      proxy_next[r.flit.htid] = 1'b1;
       up_snp_if.rsp_valid   = 1'b1;
       up_snp_if.rsp         = r.flit;
       up_snp_if.rsp_cluster = r.cluster;
@@ -1496,6 +1498,7 @@ module tb_pe_flow;
   task automatic atomic_recovery();
     int unsigned broadcasts_before;
     int unsigned timeouts_before;
+    f2_lookup_t  lk;
 
     clear_err_ways();
 
@@ -1676,6 +1679,26 @@ module tb_pe_flow;
     check("masked write, not poisoned",
           trk_log[27].writes == 1 && trk_log[27].poisoned_writes == 0 && trk_log[27].masked &&
           lost_count(26'h42a) == 0);
+
+    test                     = "victim whose owner is fenced while snooped";
+    cache[key(26'h7_8000 | 26'h42d, 4)] = CST_UD;
+    hang_snoop[4]            = 1'b1;
+    lk                       = '0;
+    lk.victim_valid          = 1'b1;
+    lk.victim_way            = 3'd5;
+    lk.victim_entry.tag      = 14'h78;
+    lk.victim_entry.state    = FST_U;
+    lk.victim_entry.presence = 8'h10;
+    request(29, TOP_READ_SHARED, 1, 26'h42d, lk);
+    wait (snoops_seen[VICTIM_TRK][4] != 0);
+    repeat (30) @(posedge clk);
+    check("victim waits for the owner", !trk_log[VICTIM_TRK].closed);
+    fence(4);
+    repeat (100) @(posedge clk);
+    check("victim wrote the line poisoned, logged, closed",
+          trk_log[VICTIM_TRK].writes == 1 && trk_log[VICTIM_TRK].poisoned_writes == 1 &&
+          lost_count(26'h7_8000 | 26'h42d) == 1 && trk_log[VICTIM_TRK].closed);
+    readmit_all();
   endtask
 
   initial begin
@@ -1705,6 +1728,7 @@ module tb_pe_flow;
     hang_ack             = '0;
     hang_data            = '0;
     fenced_tb            = '0;
+    proxy_next           = '0;
     cycle                = 0;
     broadcasts           = 0;
     relook_seen          = '0;
