@@ -6,6 +6,7 @@ interface eh_lb_rd_if;
   logic              ready;
   logic [ TRK_W-1:0] trk;
   logic [BEAT_W-1:0] beat;
+  logic              nocheck;  // forced poison: no SECDED check, data reads as zero
 
   logic              rvalid;
   logic [DATA_W-1:0] rdata;
@@ -16,6 +17,7 @@ interface eh_lb_rd_if;
       input ready,
       output trk,
       output beat,
+      output nocheck,
       input rvalid,
       input rdata,
       input rpoison
@@ -25,6 +27,7 @@ interface eh_lb_rd_if;
       output ready,
       input trk,
       input beat,
+      input nocheck,
       output rvalid,
       output rdata,
       output rpoison
@@ -34,6 +37,7 @@ interface eh_lb_rd_if;
       input ready,
       input trk,
       input beat,
+      input nocheck,
       input rvalid,
       input rdata,
       input rpoison

@@ -21,6 +21,7 @@ module eh_lb_bank
     input  logic [READERS-1:0]             rd_req,
     input  logic [READERS-1:0][ TRK_W-2:0] rd_slot,
     input  logic [READERS-1:0][BEAT_W-1:0] rd_beat,
+    input  logic [READERS-1:0]             rd_nocheck,
     output logic [READERS-1:0]             rd_grant,
 
     // INJECTION, bits flipped in the stored word at the next write of one row
@@ -114,6 +115,7 @@ module eh_lb_bank
   logic [  READER_W-1:0] rd_idx;
   logic                  rd_en;
   logic [SLOT_ROW_W-1:0] rd_addr;
+  logic                  rd_sel_nocheck;
 
   eh_rr_arb #(
       .N      (READERS),
@@ -129,9 +131,11 @@ module eh_lb_bank
   );
 
   always_comb begin
-    rd_addr = '0;
+    rd_addr        = '0;
+    rd_sel_nocheck = 1'b0;
     for (int r = 0; r < READERS; r++) begin
-      rd_addr = rd_addr | (rd_grant[r] ? {rd_slot[r], rd_beat[r]} : '0);
+      rd_addr        = rd_addr | (rd_grant[r] ? {rd_slot[r], rd_beat[r]} : '0);
+      rd_sel_nocheck = rd_sel_nocheck | (rd_grant[r] && rd_nocheck[r]);
     end
   end
 
@@ -169,6 +173,7 @@ module eh_lb_bank
   logic [READER_W-1:0] s1_reader_q;
   logic [  SLOT_W-1:0] s1_slot_q;
   logic                s1_poison_q;
+  logic                s1_nocheck_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,17 +186,19 @@ module eh_lb_bank
   // the poison flop is sampled with the RAM, so a same-cycle write is seen by neither
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      s1_reader_q <= rd_idx;
-      s1_slot_q   <= rd_addr[SLOT_ROW_W-1:BEAT_W];
-      s1_poison_q <= poison_q[rd_addr[SLOT_ROW_W-1:BEAT_W]][rd_addr[BEAT_W-1:0]];
+      s1_reader_q  <= rd_idx;
+      s1_slot_q    <= rd_addr[SLOT_ROW_W-1:BEAT_W];
+      s1_poison_q  <= poison_q[rd_addr[SLOT_ROW_W-1:BEAT_W]][rd_addr[BEAT_W-1:0]];
+      s1_nocheck_q <= rd_sel_nocheck;
     end
   end
 
   // ---------------------------------------------------------------------------
   // DECODE AND CORRECT
   // ---------------------------------------------------------------------------
-  logic [1:0] half_ce;
-  logic [1:0] half_ue;
+  logic [1:0]        half_ce;
+  logic [1:0]        half_ue;
+  logic [DATA_W-1:0] dec_data;
 
   // correctable errors are fixed on the way out and stay in the RAM until the beat is written again
   for (genvar h = 0; h < 2; h++) begin : g_dec
@@ -201,7 +208,7 @@ module eh_lb_bank
     ) u_dec (
         .data    (rd_word[h*CODE_W+:HALF_W]),
         .ecc     (rd_word[h*CODE_W+HALF_W+:LB_ECC_W]),
-        .data_out(out_data[h*HALF_W+:HALF_W]),
+        .data_out(dec_data[h*HALF_W+:HALF_W]),
         .ce      (half_ce[h]),
         .ue      (half_ue[h])
     );
@@ -210,8 +217,11 @@ module eh_lb_bank
   assign out_valid  = s1_valid_q;
   assign out_reader = s1_reader_q;
   assign out_slot   = s1_slot_q;
-  assign out_ue     = s1_valid_q && (half_ue != '0);
-  assign out_ce     = s1_valid_q && (half_ce != '0) && (half_ue == '0);
-  assign out_poison = s1_poison_q || (half_ue != '0);
+  // Forced poison skips the check and reads as zero, because the slot may hold a stale or never
+  // written word whose check bits would raise a false LB_UE or LB_CE.
+  assign out_data   = s1_nocheck_q ? '0 : dec_data;
+  assign out_ue     = s1_valid_q && !s1_nocheck_q && (half_ue != '0);
+  assign out_ce     = s1_valid_q && !s1_nocheck_q && (half_ce != '0) && (half_ue == '0);
+  assign out_poison = s1_poison_q || s1_nocheck_q || (half_ue != '0);
 
 endmodule

@@ -39,6 +39,7 @@ module eh_line_buffer
   logic [READERS-1:0]             rd_valid;
   logic [READERS-1:0][ TRK_W-1:0] rd_trk;
   logic [READERS-1:0][BEAT_W-1:0] rd_beat;
+  logic [READERS-1:0]             rd_nocheck;
   logic [READERS-1:0]             rd_ready;
 
   assign wr_valid  = {wr_atomic.valid, wr_io.valid, wr_up1.valid, wr_up0.valid, wr_mem.valid};
@@ -57,6 +58,7 @@ module eh_line_buffer
   assign rd_valid = {rd_atomic.valid, rd_io.valid, rd_mem.valid, rd_dn.valid};
   assign rd_trk   = {rd_atomic.trk, rd_io.trk, rd_mem.trk, rd_dn.trk};
   assign rd_beat  = {rd_atomic.beat, rd_io.beat, rd_mem.beat, rd_dn.beat};
+  assign rd_nocheck = {rd_atomic.nocheck, rd_io.nocheck, rd_mem.nocheck, rd_dn.nocheck};
 
   assign rd_dn.ready   = rd_ready[0];
   assign rd_mem.ready  = rd_ready[1];
@@ -142,6 +144,7 @@ module eh_line_buffer
         .rd_req    (rd_req),
         .rd_slot   (rd_slot),
         .rd_beat   (rd_beat),
+        .rd_nocheck(rd_nocheck),
         .rd_grant  (bank_rd_grant[b]),
         .inj_valid (inj.lb_arm && !inj_used_q && (inj.lb_trk[0] == 1'(b))),
         .inj_row   ({inj.lb_trk[TRK_W-1:1], inj.lb_beat}),

@@ -255,6 +255,7 @@ module eh_rsp_router
   assign lbr.valid = rd_any;
   assign lbr.trk   = rd_sel.htid;
   assign lbr.beat  = rd_sel.beat;
+  assign lbr.nocheck = rd_sel.poison;
   assign rd_grant  = lbr.ready ? rd_pick : '0;
 
   // Headers wait beside the line buffer read for LB_RD_LAT cycles. The descriptor's poison bit

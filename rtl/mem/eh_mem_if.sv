@@ -128,6 +128,7 @@ module eh_mem_if
       .lbr_ready  (lbr.ready),
       .lbr_trk    (lbr.trk),
       .lbr_beat   (lbr.beat),
+      .lbr_nocheck(lbr.nocheck),
       .lbr_rvalid (lbr.rvalid),
       .lbr_rdata  (lbr.rdata),
       .lbr_rpoison(lbr.rpoison),

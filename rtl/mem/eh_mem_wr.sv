@@ -22,6 +22,7 @@ module eh_mem_wr
     input  logic              lbr_ready,
     output logic [ TRK_W-1:0] lbr_trk,
     output logic [BEAT_W-1:0] lbr_beat,
+    output logic              lbr_nocheck,
     input  logic              lbr_rvalid,
     input  logic [DATA_W-1:0] lbr_rdata,
     input  logic              lbr_rpoison,
@@ -154,6 +155,7 @@ module eh_mem_wr
   assign lbr_valid = init_done && !w_empty && ((wbuf_count + inflight_q) < SPACE_W'(WBUF_DEPTH));
   assign lbr_trk   = w_head_trk;
   assign lbr_beat  = issue_beat_q;
+  assign lbr_nocheck = w_head_poison;
   assign issue     = lbr_valid && lbr_ready;
   assign w_pop     = issue && (issue_beat_q == BEAT_W'(BEATS - 1));
 

@@ -85,6 +85,7 @@ module tb_line_buffer;
   logic [READERS-1:0]             rv;
   logic [READERS-1:0][ TRK_W-1:0] rtrk;
   logic [READERS-1:0][BEAT_W-1:0] rbeat;
+  logic [READERS-1:0]             rnocheck;
   logic [READERS-1:0]             rready;
   logic [READERS-1:0]             rvalid;
   logic [READERS-1:0][DATA_W-1:0] rdata;
@@ -103,6 +104,7 @@ module tb_line_buffer;
     assign rd_if[r].valid = rv[r];
     assign rd_if[r].trk   = rtrk[r];
     assign rd_if[r].beat  = rbeat[r];
+    assign rd_if[r].nocheck = rnocheck[r];
     assign rready[r]      = rd_if[r].ready;
     assign rvalid[r]      = rd_if[r].rvalid;
     assign rdata[r]       = rd_if[r].rdata;
@@ -132,6 +134,7 @@ module tb_line_buffer;
   int unsigned reads_corrected;
   int unsigned reads_uncorrectable;
   int unsigned reads_poisoned;
+  int unsigned reads_forced;
   int unsigned ue_reports;
   int unsigned ue_dropped;
   int unsigned writes_done;
@@ -369,7 +372,18 @@ module tb_line_buffer;
       read_conflicts += (wanting > 1);
     end
     for (int r = 0; r < READERS; r++) begin
-      if (rv[r] && rready[r]) begin
+      if (rv[r] && rready[r] && rnocheck[r]) begin
+        // forced poison: zero data, no check and no report
+        expect_t exp;
+        exp.due        = cycle + LB_RD_LAT;
+        exp.data       = '0;
+        exp.poison     = 1'b1;
+        exp.check_data = 1'b1;
+        pending[r].push_back(exp);
+        reads_forced++;
+        others_granted_rd[r] = 0;
+        wait_rd[r] = 0;
+      end else if (rv[r] && rready[r]) begin
         slot_beat_t sb = model[rtrk[r]][rbeat[r]];
         expect_t exp;
         bit uncorrectable = double_flipped(rtrk[r], rbeat[r]);
@@ -507,9 +521,10 @@ module tb_line_buffer;
           MODE_CONFLICT: start = ($urandom_range(99) < 90);
           default:       start = 1'b0;
         endcase
-        rv[r]    <= start;
-        rtrk[r]  <= pick_trk(r, 1'b0);
-        rbeat[r] <= BEAT_W'($urandom());
+        rv[r]       <= start;
+        rtrk[r]     <= pick_trk(r, 1'b0);
+        rbeat[r]    <= BEAT_W'($urandom());
+        rnocheck[r] <= ($urandom_range(7) == 0);
       end
     end
   endtask
@@ -557,9 +572,17 @@ module tb_line_buffer;
   endtask
 
   task automatic read_at(input int r, input logic [TRK_W-1:0] trk, input logic [BEAT_W-1:0] beat);
-    rv[r]    = 1'b1;
-    rtrk[r]  = trk;
-    rbeat[r] = beat;
+    rv[r]       = 1'b1;
+    rtrk[r]     = trk;
+    rbeat[r]    = beat;
+    rnocheck[r] = 1'b0;
+  endtask
+
+  task automatic read_forced(input int r, input logic [TRK_W-1:0] trk, input logic [BEAT_W-1:0] beat);
+    rv[r]       = 1'b1;
+    rtrk[r]     = trk;
+    rbeat[r]    = beat;
+    rnocheck[r] = 1'b1;
   endtask
 
   task automatic directed_ecc();
@@ -572,6 +595,13 @@ module tb_line_buffer;
     inject(5'd6, 2'd2, 1);
     read_at(2, 5'd6, 2'd2);
     wait_quiet();
+
+    // forced poison over a double error: no report
+    @(negedge clk);
+    inject(5'd7, 2'd3, 1);
+    read_forced(1, 5'd7, 2'd3);
+    wait_quiet();
+    write_one(1, 5'd7, 2'd3);
 
     // double errors in both banks read in one cycle
     @(negedge clk);
@@ -682,6 +712,7 @@ module tb_line_buffer;
     errors = 0;
     wv     = '0;
     rv     = '0;
+    rnocheck = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
       for (int b = 0; b < BEATS; b++) begin
         model[t][b].known    = 1'b0;
@@ -700,6 +731,12 @@ module tb_line_buffer;
     wdata[0]   = random_data();
     wpoison[0] = 1'b0;
     rst_n      = 1'b1;
+
+    // forced poison of a beat never written
+    @(negedge clk);
+    read_forced(3, 5'd9, 2'd2);
+    wait_quiet();
+
     fill_all(1);
     @(negedge clk);
     wv = '0;
@@ -764,6 +801,7 @@ module tb_line_buffer;
     if (ce_reports * 2 < ce_expected) fail("fewer than half the correctable reads reported");
     if (reads_corrected < 20) fail("too few corrected reads");
     if (reads_uncorrectable < 10) fail("too few uncorrectable reads");
+    if (reads_forced < 100) fail("too few forced poison reads");
     // reports of reads still in the pipeline at the reset are lost with it
     if (ue_reports + ue_dropped != reads_uncorrectable)
       fail("lb_ue count differs from uncorrectable reads");
