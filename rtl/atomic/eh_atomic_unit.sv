@@ -182,6 +182,7 @@ module eh_atomic_unit
   assign lbr.valid = request_valid_q && room;
   assign lbr.trk   = request_q.trk;
   assign lbr.beat  = request_q.beat;
+  assign lbr.nocheck = 1'b0;
   assign rd_fire   = lbr.valid && lbr.ready;
 
   always_ff @(posedge clk) begin

@@ -230,9 +230,10 @@ module eh_io_bridge
   );
 
   always_comb begin
-    lbr.valid = 1'b0;
-    lbr.trk   = '0;
-    lbr.beat  = '0;
+    lbr.valid   = 1'b0;
+    lbr.trk     = '0;
+    lbr.beat    = '0;
+    lbr.nocheck = 1'b0;
     for (int p = 0; p < NUM_IO_PORTS; p++) begin
       if (rgrant[p] && rbeat_valid[p]) begin
         lbr.valid = 1'b1;
