@@ -13,6 +13,7 @@ interface eh_memreq_if;
   logic [      TRK_W-1:0] wr_trk;
   logic [LINE_ADDR_W-1:0] wr_line;
   logic                   wr_poison;  // every beat written poisoned
+  logic [      BEATS-1:0] wr_poison_beats;  // these beats written poisoned
   logic                   wr_masked;  // only the slot's byte mask is written
 
   logic                   rd_done;  // all four beats are in the slot
@@ -31,6 +32,7 @@ interface eh_memreq_if;
       output wr_trk,
       output wr_line,
       output wr_poison,
+      output wr_poison_beats,
       output wr_masked,
       input rd_done,
       input rd_done_trk,
@@ -48,6 +50,7 @@ interface eh_memreq_if;
       input wr_trk,
       input wr_line,
       input wr_poison,
+      input wr_poison_beats,
       input wr_masked,
       output rd_done,
       output rd_done_trk,
@@ -65,6 +68,7 @@ interface eh_memreq_if;
       input wr_trk,
       input wr_line,
       input wr_poison,
+      input wr_poison_beats,
       input wr_masked,
       input rd_done,
       input rd_done_trk,

@@ -66,6 +66,7 @@ module eh_pe_flow
     output logic         [NUM_TRK-1:0]                   wr_req,
     output logic         [NUM_TRK-1:0]                   wr_masked,
     output logic         [NUM_TRK-1:0]                   wr_poison,
+    output logic         [NUM_TRK-1:0][       BEATS-1:0] wr_poison_beats,
     output logic         [NUM_TRK-1:0][       BEATS-1:0] dn_poison,
     output logic         [NUM_TRK-1:0]                   close,
 
@@ -197,6 +198,7 @@ module eh_pe_flow
         .wr_req         (wr_req[t]),
         .wr_masked      (wr_masked[t]),
         .wr_poison      (wr_poison[t]),
+        .wr_poison_beats(wr_poison_beats[t]),
         .dn_poison      (dn_poison[t]),
         .close          (close[t]),
         .relook         (relook[t]),

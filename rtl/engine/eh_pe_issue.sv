@@ -35,6 +35,7 @@ module eh_pe_issue
     input  logic [    NUM_TRK-1:0] wr_req,
     input  logic [    NUM_TRK-1:0] wr_masked,
     input  logic [    NUM_TRK-1:0] wr_poison,
+    input  logic [    NUM_TRK-1:0][BEATS-1:0] wr_poison_beats,
     output logic [    NUM_TRK-1:0] wr_grant,
 
     // LOST LINES
@@ -326,6 +327,7 @@ module eh_pe_issue
   logic [LINE_ADDR_W-1:0] wr_offer_line_q;
   logic                   wr_offer_masked_q;
   logic                   wr_offer_poison_q;
+  logic [      BEATS-1:0] wr_offer_poison_beats_q;
   logic [    NUM_TRK-1:0] wr_after_q;
   logic                   wr_post;
   logic                   wr_load;
@@ -333,6 +335,7 @@ module eh_pe_issue
   logic [    NUM_TRK-1:0] wr_pick;
   logic                   wr_any;
   logic [LINE_ADDR_W-1:0] wr_line_sel;
+  logic [      BEATS-1:0] wr_poison_beats_sel;
 
   assign wr_post = wr_offer_q && mem.wr_ready;
   assign wr_load = !wr_offer_q || mem.wr_ready;
@@ -341,40 +344,45 @@ module eh_pe_issue
   assign wr_pick = rr_pick(wr_open, wr_after_q);
 
   always_comb begin
-    wr_line_sel = '0;
+    wr_line_sel         = '0;
+    wr_poison_beats_sel = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
-      wr_line_sel = wr_line_sel | (wr_pick[t] ? line_of(entry[t].addr) : '0);
+      wr_line_sel         = wr_line_sel | (wr_pick[t] ? line_of(entry[t].addr) : '0);
+      wr_poison_beats_sel = wr_poison_beats_sel | (wr_pick[t] ? wr_poison_beats[t] : '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_offer_q        <= 1'b0;
-      wr_offer_pick_q   <= '0;
-      wr_offer_trk_q    <= '0;
-      wr_offer_line_q   <= '0;
-      wr_offer_masked_q <= 1'b0;
-      wr_offer_poison_q <= 1'b0;
-      wr_after_q        <= '0;
+      wr_offer_q              <= 1'b0;
+      wr_offer_pick_q         <= '0;
+      wr_offer_trk_q          <= '0;
+      wr_offer_line_q         <= '0;
+      wr_offer_masked_q       <= 1'b0;
+      wr_offer_poison_q       <= 1'b0;
+      wr_offer_poison_beats_q <= '0;
+      wr_after_q              <= '0;
     end else if (wr_load) begin
-      wr_offer_q        <= wr_any;
-      wr_offer_pick_q   <= wr_pick;
-      wr_offer_trk_q    <= index_of(wr_pick);
-      wr_offer_line_q   <= wr_line_sel;
-      wr_offer_masked_q <= (wr_pick & wr_masked) != '0;
-      wr_offer_poison_q <= (wr_pick & wr_poison) != '0;
+      wr_offer_q              <= wr_any;
+      wr_offer_pick_q         <= wr_pick;
+      wr_offer_trk_q          <= index_of(wr_pick);
+      wr_offer_line_q         <= wr_line_sel;
+      wr_offer_masked_q       <= (wr_pick & wr_masked) != '0;
+      wr_offer_poison_q       <= (wr_pick & wr_poison) != '0;
+      wr_offer_poison_beats_q <= wr_poison_beats_sel;
       if (wr_any) begin
         wr_after_q <= spread_up(wr_pick << 1);
       end
     end
   end
 
-  assign mem.wr_valid  = wr_offer_q;
-  assign mem.wr_trk    = wr_offer_trk_q;
-  assign mem.wr_line   = wr_offer_line_q;
-  assign mem.wr_masked = wr_offer_masked_q;
-  assign mem.wr_poison = wr_offer_poison_q;
-  assign wr_grant      = wr_post ? wr_offer_pick_q : '0;
+  assign mem.wr_valid        = wr_offer_q;
+  assign mem.wr_trk          = wr_offer_trk_q;
+  assign mem.wr_line         = wr_offer_line_q;
+  assign mem.wr_masked       = wr_offer_masked_q;
+  assign mem.wr_poison       = wr_offer_poison_q;
+  assign mem.wr_poison_beats = wr_offer_poison_beats_q;
+  assign wr_grant            = wr_post ? wr_offer_pick_q : '0;
 
   // ---------------------------------------------------------------------------
   // LOST LINES

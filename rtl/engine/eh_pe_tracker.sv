@@ -63,6 +63,7 @@ module eh_pe_tracker
     output logic                            wr_req,
     output logic                            wr_masked,
     output logic                            wr_poison,
+    output logic         [       BEATS-1:0] wr_poison_beats,
     output logic         [       BEATS-1:0] dn_poison,
     output logic                            close,
 
@@ -431,31 +432,33 @@ module eh_pe_tracker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_todo       <= 1'b0;
-      rd_wait       <= 1'b0;
-      rd_after_wr   <= 1'b0;
-      wr_todo       <= 1'b0;
-      wr_wait       <= 1'b0;
-      wr_masked     <= 1'b0;
-      wr_poison     <= 1'b0;
-      lost_todo     <= 1'b0;
-      wb_lost       <= 1'b0;
-      fwd_write_arm <= 1'b0;
-      data_write    <= 1'b0;
-      io_write_arm  <= 1'b0;
+      rd_todo         <= 1'b0;
+      rd_wait         <= 1'b0;
+      rd_after_wr     <= 1'b0;
+      wr_todo         <= 1'b0;
+      wr_wait         <= 1'b0;
+      wr_masked       <= 1'b0;
+      wr_poison       <= 1'b0;
+      wr_poison_beats <= '0;
+      lost_todo       <= 1'b0;
+      wb_lost         <= 1'b0;
+      fwd_write_arm   <= 1'b0;
+      data_write      <= 1'b0;
+      io_write_arm    <= 1'b0;
     end else if (load) begin
       // a lost line is written poisoned at once, and a read it needs waits for that write
-      rd_todo       <= 1'b0;
-      rd_wait       <= launch.mem_rd && !launch.lost;
-      rd_after_wr   <= launch.mem_rd && launch.lost;
-      wr_todo       <= launch.lost && !launch.io_write;
-      wr_wait       <= 1'b0;
-      wr_masked     <= 1'b0;
-      wr_poison     <= launch.lost;
-      lost_todo     <= launch.lost;
-      wb_lost       <= launch.wb_lost;
-      fwd_write_arm <= launch.fwd_write;
-      data_write    <= (launch.flow == TOP_VICTIM) || launch.io_read ||
+      rd_todo         <= 1'b0;
+      rd_wait         <= launch.mem_rd && !launch.lost;
+      rd_after_wr     <= launch.mem_rd && launch.lost;
+      wr_todo         <= launch.lost && !launch.io_write;
+      wr_wait         <= 1'b0;
+      wr_masked       <= 1'b0;
+      wr_poison       <= launch.lost;
+      wr_poison_beats <= '0;
+      lost_todo       <= launch.lost;
+      wb_lost         <= launch.wb_lost;
+      fwd_write_arm   <= launch.fwd_write;
+      data_write      <= (launch.flow == TOP_VICTIM) || launch.io_read ||
                        (launch.bcast && (launch.flow != TOP_IO_WRITE));
       io_write_arm  <= launch.io_write;
     end else begin
@@ -490,8 +493,14 @@ module eh_pe_tracker
         data_write <= 1'b1;
       end
 
-      if (lost_write || owner_lost) begin
+      // memory gets the same beats poisoned as the requester of a cut forward
+      if ((lost_write && !fwd_cut) || owner_lost) begin
         wr_poison <= 1'b1;
+      end
+      if (fwd_cut) begin
+        wr_poison_beats <= ~fwd_beats_next;
+      end
+      if (lost_write || owner_lost) begin
         lost_todo <= 1'b1;
       end else if (lost_grant) begin
         lost_todo <= 1'b0;

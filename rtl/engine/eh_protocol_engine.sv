@@ -148,6 +148,7 @@ module eh_protocol_engine
   logic         [NUM_TRK-1:0]                   wr_req;
   logic         [NUM_TRK-1:0]                   wr_masked;
   logic         [NUM_TRK-1:0]                   wr_poison;
+  logic         [NUM_TRK-1:0][       BEATS-1:0] wr_poison_beats;
   logic         [NUM_TRK-1:0][       BEATS-1:0] dn_poison;
   logic         [NUM_TRK-1:0]                   wr_grant;
   logic         [NUM_TRK-1:0]                   lost_req;
@@ -208,6 +209,7 @@ module eh_protocol_engine
       .wr_req       (wr_req),
       .wr_masked    (wr_masked),
       .wr_poison    (wr_poison),
+      .wr_poison_beats(wr_poison_beats),
       .dn_poison    (dn_poison),
       .close        (trk.close),
       .relook       (trk.relook),
@@ -252,6 +254,7 @@ module eh_protocol_engine
       .wr_req       (wr_req),
       .wr_masked    (wr_masked),
       .wr_poison    (wr_poison),
+      .wr_poison_beats(wr_poison_beats),
       .wr_grant     (wr_grant),
       .lost_req     (lost_req),
       .lost_grant   (lost_grant),

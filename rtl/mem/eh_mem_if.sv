@@ -120,6 +120,7 @@ module eh_mem_if
       .wr_trk     (req.wr_trk),
       .wr_line    (req.wr_line),
       .wr_poison  (req.wr_poison),
+      .wr_poison_beats(req.wr_poison_beats),
       .wr_masked  (req.wr_masked),
       .wr_done    (req.wr_done),
       .wr_done_trk(req.wr_done_trk),

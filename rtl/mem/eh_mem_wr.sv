@@ -12,6 +12,7 @@ module eh_mem_wr
     input  logic [      TRK_W-1:0] wr_trk,
     input  logic [LINE_ADDR_W-1:0] wr_line,
     input  logic                   wr_poison,
+    input  logic [      BEATS-1:0] wr_poison_beats,
     input  logic                   wr_masked,
     output logic                   wr_done,
     output logic [      TRK_W-1:0] wr_done_trk,
@@ -53,7 +54,7 @@ module eh_mem_wr
   localparam int unsigned WBUF_DEPTH = 4;  // covers the read latency at one beat a cycle
   localparam int unsigned SPACE_W = $clog2(WBUF_DEPTH + LB_RD_LAT + 1);
   localparam int unsigned AW_ENTRY_W = TRK_W + LINE_ADDR_W;
-  localparam int unsigned W_ENTRY_W = TRK_W + 2;
+  localparam int unsigned W_ENTRY_W = TRK_W + BEATS + 2;
   localparam int unsigned WBUF_W = DATA_W + STRB_W + 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
@@ -69,6 +70,8 @@ module eh_mem_wr
   logic                  w_pop;
   logic [     TRK_W-1:0] w_head_trk;
   logic                  w_head_poison;
+  logic [     BEATS-1:0] w_head_poison_beats;
+  logic                  issue_poison;
   logic                  w_head_masked;
   logic                  accept;
 
@@ -98,9 +101,9 @@ module eh_mem_wr
       .clk  (clk),
       .rst_n(rst_n),
       .push (accept),
-      .wdata({wr_trk, wr_poison, wr_masked}),
+      .wdata({wr_trk, wr_poison, wr_poison_beats, wr_masked}),
       .pop  (w_pop),
-      .rdata({w_head_trk, w_head_poison, w_head_masked}),
+      .rdata({w_head_trk, w_head_poison, w_head_poison_beats, w_head_masked}),
       .empty(w_empty),
       .full (w_full),
       .count()
@@ -152,12 +155,15 @@ module eh_mem_wr
   logic [LB_RD_LAT-1:0] pipe_poison_q;
   logic [STRB_W-1:0]    pipe_strb_q    [LB_RD_LAT];
 
-  assign lbr_valid = init_done && !w_empty && ((wbuf_count + inflight_q) < SPACE_W'(WBUF_DEPTH));
-  assign lbr_trk   = w_head_trk;
-  assign lbr_beat  = issue_beat_q;
-  assign lbr_nocheck = w_head_poison;
-  assign issue     = lbr_valid && lbr_ready;
-  assign w_pop     = issue && (issue_beat_q == BEAT_W'(BEATS - 1));
+  // forced beats are not checked in the slot
+  assign issue_poison = w_head_poison || w_head_poison_beats[issue_beat_q];
+
+  assign lbr_valid   = init_done && !w_empty && ((wbuf_count + inflight_q) < SPACE_W'(WBUF_DEPTH));
+  assign lbr_trk     = w_head_trk;
+  assign lbr_beat    = issue_beat_q;
+  assign lbr_nocheck = issue_poison;
+  assign issue       = lbr_valid && lbr_ready;
+  assign w_pop       = issue && (issue_beat_q == BEAT_W'(BEATS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -177,7 +183,7 @@ module eh_mem_wr
 
   always_ff @(posedge clk) begin
     pipe_last_q    <= {pipe_last_q[LB_RD_LAT-2:0], w_pop};
-    pipe_poison_q  <= {pipe_poison_q[LB_RD_LAT-2:0], w_head_poison};
+    pipe_poison_q  <= {pipe_poison_q[LB_RD_LAT-2:0], issue_poison};
     pipe_strb_q[0] <= w_head_masked ? mask_strb : '1;
     for (int s = 1; s < LB_RD_LAT; s++) begin
       pipe_strb_q[s] <= pipe_strb_q[s-1];

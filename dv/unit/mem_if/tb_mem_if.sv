@@ -175,6 +175,7 @@ module tb_mem_if;
   trk_state_e                    trk_state            [NUM_TRK];
   logic        [LINE_ADDR_W-1:0] trk_line             [NUM_TRK];
   bit                            trk_wr_poison        [NUM_TRK];
+  logic [BEATS-1:0]              trk_wr_poison_beats  [NUM_TRK];
   bit                            trk_wr_masked        [NUM_TRK];
   bit                            trk_aw_seen          [NUM_TRK];
   int unsigned                   trk_beats_written    [NUM_TRK];
@@ -201,6 +202,7 @@ module tb_mem_if;
   int unsigned                   write_errors;
   int unsigned                   beats_checked;
   int unsigned                   masked_beats;
+  int unsigned                   forced_beats;
   int unsigned                   slot_stalls;
   int unsigned                   most_reads_open;
   int unsigned                   interleaved_beats;
@@ -335,11 +337,17 @@ module tb_mem_if;
 
     if (lbr.valid && lbr.ready) begin
       slot_read_t rd;
+      bit forced = trk_wr_poison[lbr.trk] || trk_wr_poison_beats[lbr.trk][lbr.beat];
       if (trk_state[lbr.trk] != TRK_WRITE)
         fail($sformatf("slot read of tracker %0d, not writing", lbr.trk));
+      if (lbr.nocheck !== forced)
+        fail($sformatf("slot read of tracker %0d beat %0d: no-check %b, expected %b", lbr.trk, lbr.beat,
+                       lbr.nocheck, forced));
+      // the line buffer returns a forced beat as zero data, poisoned
       rd.due    = cycle + LB_RD_LAT;
-      rd.data   = slot_data[lbr.trk][lbr.beat];
-      rd.poison = slot_poison[lbr.trk][lbr.beat];
+      rd.data   = forced ? '0 : slot_data[lbr.trk][lbr.beat];
+      rd.poison = forced || slot_poison[lbr.trk][lbr.beat];
+      forced_beats += forced;
       slot_reads.push_back(rd);
     end
     slot_stalls += lbr.valid && !lbr.ready;
@@ -408,7 +416,9 @@ module tb_mem_if;
       w_beat_t beat = w_beats.pop_front();
       int unsigned index = mem_writes[0].beat;
       logic [TRK_W-1:0] trk = mem_writes[0].trk;
-      if (beat.data !== slot_data[trk][index] || beat.poison !== (slot_poison[trk][index] || trk_wr_poison[trk])) begin
+      bit forced = trk_wr_poison[trk] || trk_wr_poison_beats[trk][index];
+      if (beat.data !== (forced ? '0 : slot_data[trk][index]) ||
+          beat.poison !== (slot_poison[trk][index] || forced)) begin
         fail($sformatf("W beat %0d of tracker %0d differs from its slot", index, trk));
       end
       if (beat.last != (index == BEATS - 1)) fail("WLAST misplaced");
@@ -534,6 +544,7 @@ module tb_mem_if;
     trk_state[trk]     = TRK_WRITE;
     trk_line[trk]      = line;
     trk_wr_poison[trk] = ($urandom_range(9) == 0);
+    trk_wr_poison_beats[trk] = ($urandom_range(4) == 0) ? BEATS'($urandom()) : '0;
     trk_wr_masked[trk] = ($urandom_range(2) == 0);
     trk_aw_seen[trk]   = 1'b0;
     for (int b = 0; b < BEATS; b++) begin
@@ -549,6 +560,7 @@ module tb_mem_if;
     req.wr_trk    <= TRK_W'(trk);
     req.wr_line   <= line;
     req.wr_poison <= trk_wr_poison[trk];
+    req.wr_poison_beats <= trk_wr_poison_beats[trk];
     req.wr_masked <= trk_wr_masked[trk];
   endtask
 
@@ -610,6 +622,8 @@ module tb_mem_if;
     req.rd_valid  = 1'b0;
     req.wr_valid  = 1'b0;
     req.wr_masked = 1'b0;
+    req.wr_poison_beats = '0;
+    forced_beats  = 0;
     rvalid        = 1'b0;
     bvalid        = 1'b0;
     reset_models();
@@ -634,13 +648,14 @@ module tb_mem_if;
     check_read_latency(30);
 
     $display(
-        "tb_mem_if: %0d reads (%0d poisoned), %0d writes (%0d error responses), %0d beats checked, %0d masked",
-        reads_done, reads_poisoned, writes_done, write_errors, beats_checked, masked_beats);
+        "tb_mem_if: %0d reads (%0d poisoned), %0d writes (%0d error responses), %0d beats checked, %0d masked, %0d forced poison",
+        reads_done, reads_poisoned, writes_done, write_errors, beats_checked, masked_beats, forced_beats);
     $display(
         "tb_mem_if: up to %0d reads open at the memory, %0d interleaved R beats, %0d slot read stalls",
         most_reads_open, interleaved_beats, slot_stalls);
     if (reads_done < 1000 || writes_done < 1000) fail("too little traffic");
     if (masked_beats < 1000) fail("too few masked write beats");
+    if (forced_beats < 500) fail("too few forced poison write beats");
     if (reads_poisoned < 50 || write_errors < 20) fail("too few poisoned reads or error responses");
     if (most_reads_open < 8 || interleaved_beats < 1000) fail("reads never overlapped");
     if (resets_done != 1) fail("the reset in mid-traffic did not run");

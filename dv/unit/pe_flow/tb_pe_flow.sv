@@ -385,6 +385,7 @@ module tb_pe_flow;
     logic         wdata_in;
     logic [3:0]   grant_poison;
     int unsigned  poisoned_writes;
+    logic [3:0]   write_poison_beats;  // beats poisoned by the last write
     int unsigned  relooks;
     int unsigned  discarded;
     int unsigned  first_write_cycle;
@@ -529,6 +530,7 @@ module tb_pe_flow;
       if (mem_if.wr_poison) begin
         trk_log[mem_if.wr_trk].poisoned_writes++;
       end
+      trk_log[mem_if.wr_trk].write_poison_beats = mem_if.wr_poison ? 4'hf : mem_if.wr_poison_beats;
       if (trk_log[mem_if.wr_trk].first_write_cycle == 0) begin
         trk_log[mem_if.wr_trk].first_write_cycle = cycle;
       end
@@ -1390,8 +1392,8 @@ module tb_pe_flow;
     fence(3);
     wait fork;
     check("missing beats poisoned", trk_log[11].grant_poison == 4'b1100 && trk_log[11].grant_state == CST_SC);
-    check("poisoned write, logged, no read",
-          trk_log[11].poisoned_writes == 1 && trk_log[11].writes == 1 && trk_log[11].reads == 0 &&
+    check("write poisoned as the requester's beats, logged, no read",
+          trk_log[11].write_poison_beats == 4'b1100 && trk_log[11].writes == 1 && trk_log[11].reads == 0 &&
           lost_count(26'h408) == 1);
     readmit_all();
 
