@@ -647,6 +647,10 @@ home-internal victim transaction on a tracker of its own:
 2. Dirty data returned on SnpRespData is written to memory.
 3. The victim closes on the write response, or on the last answer when nothing is written.
 
+A victim whose line is lost writes it to memory poisoned on all four beats and logs it in the LOST
+record, as any access to a lost line does. This is the case when the U owner is fenced before the lookup,
+or when its SnpUnique is answered on its behalf (see `Agent timeout and fencing`_).
+
 The request that needed the way goes on in parallel and takes the way at once. If every candidate way is
 busy, or no internal tracker is free, the lookup waits and is repeated when a tracker of that set closes.
 
@@ -910,10 +914,13 @@ When cluster F is fenced:
   one is due, and SnpResp held 0 at the home. A new snoop that names F is taken without sending to F and
   answered the same way. A tracker gets at most one such answer per cycle, so one that waits on k fenced
   clusters has its last answer at most k cycles after the last of those fences.
-- A forward to F, or a snoop to F as the U owner, completes with poisoned data to the requester (beats not
-  received are poisoned) and a poisoned memory write, and the line is logged. A forward whose line is
-  already all in the slot is served as it is. For ReadShared that line is also written to memory, because
-  the SnpResp that would have said whether it was dirty never comes.
+- A forward to F, or a snoop to F as the U owner, completes with poisoned data to the requester and a
+  poisoned memory write, and the line is logged. For a forward cut by the fence, the beats not received
+  are poisoned and the received beats go out as received. The memory write carries the same poison per
+  beat as the requester's CompData, so memory and the requester hold the same line. A snoop to F as the
+  U owner writes all four beats poisoned. A forward whose line is already all in the slot is served as it
+  is. For ReadShared that line is also written to memory, because the SnpResp that would have said
+  whether it was dirty never comes.
 - Trackers of F's own requests close without their remaining messages. A WriteBack whose data did not come
   writes poison if the lookup found F the U owner, or missed in a set with an ERR way, and writes nothing
   otherwise. A request of F looked up after the fence gets no answer, and only writes poison where the
@@ -968,6 +975,9 @@ Poison
   in the POISON record and sets IRQ_STATUS.UE.
 - Poison travels per beat in the slot. It goes out on CompData, AtomicData, AXI R (as SLVERR) and memory
   writes (WUSER), and it survives forwards and WriteBacks through the clusters.
+- A beat that the home sends or writes poisoned on its own (a lost line, or the missing beats of a cut
+  forward) is not checked in the slot, because the slot may hold stale data there. It raises no LB_UE or
+  LB_CE event and goes out with zero data.
 - An uncorrectable error found in a line slot poisons that beat and is counted in the LB_UE record.
   A correctable slot error is corrected on the read and counted in the LB_CE record with its tracker.
   Reads of both banks in one cycle can report two events, and a third event within the next cycle may
