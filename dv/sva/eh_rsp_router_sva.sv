@@ -153,9 +153,12 @@ module eh_rsp_router_sva
           rspu_held_q <= rspu_held_q + COUNT_W'(cl_rspu_credit[c]) - COUNT_W'(cl_rspu_valid[c]);
           datu_held_q <= datu_held_q + COUNT_W'(cl_datu_credit[c]) - COUNT_W'(cl_datu_valid[c]);
         end
+        // a message cut by the fence is not finished after re-admission
         if (cl_datd_valid[c]) begin
           next_beat_q <= dat_last(cl_datd_flit[c]) ? '0 : cl_datd_flit[c].beat + 1'b1;
           msg_trk_q   <= cl_datd_flit[c].htid;
+        end else if (fenced[c]) begin
+          next_beat_q <= '0;
         end
       end
     end
