@@ -13,6 +13,8 @@ module eh_atomic_alu
 );
 
   localparam int unsigned HALF_W = DATA_W / 2;
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = 64 / CHUNK_W;
 
   // ---------------------------------------------------------------------------
   // OPERANDS
@@ -34,12 +36,12 @@ module eh_atomic_alu
   // ---------------------------------------------------------------------------
   // Signed order is taken as unsigned order with the sign bit inverted, so one comparator
   // serves both. A 32-bit value is sign-extended first.
-  logic        is_signed;
-  logic [63:0] arg_key;
-  logic [63:0] old_key;
-  logic [32:0] sum_low;
-  logic [31:0] sum_high;
-  logic [31:0] sum_high_carry;
+  logic                              is_signed;
+  logic [      63:0]                 arg_key;
+  logic [      63:0]                 old_key;
+  logic [CHUNKS-1:0][1:0][CHUNK_W:0] sum_chunk;  // by carry in, carry out on top
+  logic [CHUNKS-1:0]                 less_chunk;
+  logic [CHUNKS-1:0]                 greater_chunk;
 
   assign is_signed = (op == ATOM_SMIN) || (op == ATOM_SMAX);
 
@@ -56,68 +58,76 @@ module eh_atomic_alu
     end
   end
 
-  // The add and the compare are split at bit 32 and joined in the second stage, because a 64-bit
-  // carry chain behind the operand select did not fit in the cycle. The upper half is added with
-  // either carry in.
-  assign sum_low        = {1'b0, old[31:0]} + {1'b0, arg[31:0]};
-  assign sum_high       = old[63:32] + arg[63:32];
-  assign sum_high_carry = old[63:32] + arg[63:32] + 32'd1;
+  // The add and the compare work on 16-bit chunks, each chunk summed for either carry in, and the chunks
+  // are joined in the second stage. A carry chain of 32 bits or more behind the operand select did not
+  // fit in the cycle.
+  for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk
+    logic [CHUNK_W-1:0] old_part;
+    logic [CHUNK_W-1:0] arg_part;
+    logic [CHUNK_W-1:0] old_key_part;
+    logic [CHUNK_W-1:0] arg_key_part;
+
+    assign old_part     = old[k*CHUNK_W+:CHUNK_W];
+    assign arg_part     = arg[k*CHUNK_W+:CHUNK_W];
+    assign old_key_part = old_key[k*CHUNK_W+:CHUNK_W];
+    assign arg_key_part = arg_key[k*CHUNK_W+:CHUNK_W];
+
+    assign sum_chunk[k][0]  = {1'b0, old_part} + {1'b0, arg_part};
+    assign sum_chunk[k][1]  = {1'b0, old_part} + {1'b0, arg_part} + (CHUNK_W + 1)'(1);
+    assign less_chunk[k]    = arg_key_part < old_key_part;
+    assign greater_chunk[k] = old_key_part < arg_key_part;
+  end
 
   // ---------------------------------------------------------------------------
   // STAGE REGISTER
   // ---------------------------------------------------------------------------
   // The add and the compare fill the first cycle at the slow corner, so the choice of the result and
   // its merge into the beat go into the second.
-  atomic_op_e              op_q;
-  logic                    wide_q;
-  logic       [       1:0] word_q;
-  logic       [DATA_W-1:0] beat_q;
-  logic       [      63:0] old_q;
-  logic       [      63:0] arg_q;
-  logic       [      63:0] swap_q;
-  logic       [      32:0] sum_low_q;
-  logic       [      31:0] sum_high_q;
-  logic       [      31:0] sum_high_carry_q;
-  logic                    less_low_q;
-  logic                    less_high_q;
-  logic                    greater_low_q;
-  logic                    greater_high_q;
-  logic                    equal_low_q;
-  logic                    equal_high_q;
+  atomic_op_e                              op_q;
+  logic                                    wide_q;
+  logic       [       1:0]                 word_q;
+  logic       [DATA_W-1:0]                 beat_q;
+  logic       [      63:0]                 old_q;
+  logic       [      63:0]                 arg_q;
+  logic       [      63:0]                 swap_q;
+  logic       [CHUNKS-1:0][1:0][CHUNK_W:0] sum_chunk_q;
+  logic       [CHUNKS-1:0]                 less_chunk_q;
+  logic       [CHUNKS-1:0]                 greater_chunk_q;
+  logic                                    equal_q;
 
   always_ff @(posedge clk) begin
-    op_q             <= op;
-    wide_q           <= wide;
-    word_q           <= word;
-    beat_q           <= beat;
-    old_q            <= old;
-    arg_q            <= arg;
-    swap_q           <= swap;
-    sum_low_q        <= sum_low;
-    sum_high_q       <= sum_high;
-    sum_high_carry_q <= sum_high_carry;
-    less_low_q       <= arg_key[31:0] < old_key[31:0];
-    less_high_q      <= arg_key[63:32] < old_key[63:32];
-    greater_low_q    <= old_key[31:0] < arg_key[31:0];
-    greater_high_q   <= old_key[63:32] < arg_key[63:32];
-    equal_low_q      <= old[31:0] == arg[31:0];
-    equal_high_q     <= old[63:32] == arg[63:32];
+    op_q            <= op;
+    wide_q          <= wide;
+    word_q          <= word;
+    beat_q          <= beat;
+    old_q           <= old;
+    arg_q           <= arg;
+    swap_q          <= swap;
+    sum_chunk_q     <= sum_chunk;
+    less_chunk_q    <= less_chunk;
+    greater_chunk_q <= greater_chunk;
+    equal_q         <= old == arg;
   end
 
   // ---------------------------------------------------------------------------
-  // HALVES JOINED
+  // CHUNKS JOINED
   // ---------------------------------------------------------------------------
   logic [63:0] sum;
   logic        less;
   logic        greater;
-  logic        equal;
-  logic        high_equal;
 
-  assign high_equal = less_high_q == greater_high_q;
-  assign sum        = {sum_low_q[32] ? sum_high_carry_q : sum_high_q, sum_low_q[31:0]};
-  assign less       = less_high_q || (high_equal && less_low_q);
-  assign greater    = greater_high_q || (high_equal && greater_low_q);
-  assign equal      = equal_low_q && equal_high_q;
+  always_comb begin
+    logic carry;
+    carry   = 1'b0;
+    less    = 1'b0;
+    greater = 1'b0;
+    for (int k = 0; k < CHUNKS; k++) begin
+      sum[k*CHUNK_W+:CHUNK_W] = sum_chunk_q[k][carry][CHUNK_W-1:0];
+      carry   = sum_chunk_q[k][carry][CHUNK_W];
+      less    = less_chunk_q[k] || (!greater_chunk_q[k] && less);
+      greater = greater_chunk_q[k] || (!less_chunk_q[k] && greater);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // RESULT
@@ -128,7 +138,7 @@ module eh_atomic_alu
     case (op_q)
       ATOM_ADD:             result = wide_q ? sum : {32'b0, sum[31:0]};
       ATOM_SWAP:            result = arg_q;
-      ATOM_CAS:             result = equal ? swap_q : old_q;
+      ATOM_CAS:             result = equal_q ? swap_q : old_q;
       ATOM_SMIN, ATOM_UMIN: result = less ? arg_q : old_q;
       ATOM_SMAX, ATOM_UMAX: result = greater ? arg_q : old_q;
       default:              result = old_q;
