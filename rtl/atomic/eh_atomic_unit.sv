@@ -106,12 +106,16 @@ module eh_atomic_unit
 
   // The pick is a prefix OR and the fields are taken with the one-hot grant, which keeps the path from
   // the trackers' flops to the request register short enough for the slow corner.
+  // The pointer moves a cycle after the take, from a copy registered with it, because the load
+  // waits on the line buffer's ready. The tracker just taken is left out of that cycle's pick.
   logic        [ NUM_TRK-1:0] after_q;  // requesters past the last one taken
+  logic        [ NUM_TRK-1:0] taken_q;
+  logic        [ NUM_TRK-1:0] taken_after_q;
   atomic_op_e                 pick_op;
   logic                       pick_wide;
 
-  assign pick_grant = rr_pick(atomic.req, after_q);
-  assign pick_any   = atomic.req != '0;
+  assign pick_grant = rr_pick(atomic.req & ~taken_q, after_q);
+  assign pick_any   = (atomic.req & ~taken_q) != '0;
   assign pick_index = index_of(pick_grant);
   assign pick_load  = pick_any && (!request_valid_q || rd_fire);
 
@@ -129,9 +133,17 @@ module eh_atomic_unit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       after_q <= '0;
-    end else if (pick_load) begin
-      after_q <= spread_up(pick_grant << 1);
+      taken_q <= '0;
+    end else begin
+      taken_q <= atomic.take;
+      if (taken_q != '0) begin
+        after_q <= taken_after_q;
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_after_q <= spread_up(pick_grant << 1);
   end
 
   assign atomic.take = pick_load ? pick_grant : '0;
