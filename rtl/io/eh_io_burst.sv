@@ -11,17 +11,20 @@ module eh_io_burst
     output io_cmd_t                   cmd
 );
 
-  logic [PAGE_W:0] incr_end;
-  logic            size_ok;
-  logic            incr_ok;
-  logic            wrap_ok;
-  logic            fixed_ok;
+  logic [PAGE_W-1:0] page_beat;   // beat of addr in its page
+  logic [PAGE_W-1:0] beats_left;  // beats after it in the page
+  logic              size_ok;
+  logic              incr_ok;
+  logic              wrap_ok;
+  logic              fixed_ok;
 
-  // INCR must stay inside its 4 KiB page
-  assign incr_end = {1'b0, addr[PAGE_W-1:0] & ~size_mask(size)} + ((PAGE_W + 1)'(len) + 1'b1 << size);
+  // INCR must stay inside its 4 KiB page. The check counts beats rather than adding the burst to the
+  // address, because that carry chain behind the AW inputs did not fit in the cycle.
+  assign page_beat  = addr[PAGE_W-1:0] >> size;
+  assign beats_left = (PAGE_W'('1) >> size) & ~page_beat;
 
   assign size_ok  = size <= AXI_SIZE_BEAT;
-  assign incr_ok  = incr_end <= (PAGE_W + 1)'(1 << PAGE_W);
+  assign incr_ok  = PAGE_W'(len) <= beats_left;
   assign wrap_ok  = (len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15)
                     && (addr[PAGE_W-1:0] & size_mask(size)) == '0;
   assign fixed_ok = len < 8'd16;
@@ -34,7 +37,7 @@ module eh_io_burst
     cmd.count = COUNT_W'(len) + 1'b1;
     cmd.size  = size;
     cmd.burst = burst;
-    cmd.wrap_mask = (PAGE_W'(cmd.count) << size) - 1'b1;
+    cmd.wrap_mask = (PAGE_W'(len) << size) | size_mask(size);
     cmd.one_span  = burst == AXI_BURST_FIXED || (burst == AXI_BURST_WRAP && cmd.wrap_mask < PAGE_W'(1 << OFFSET_W));
     case (burst)
       AXI_BURST_INCR:  cmd.legal = size_ok && incr_ok;
