@@ -1,4 +1,5 @@
 dv/model/eh_ref.c
+dv/tb/eh_tb_sva_watch.c
 dv/tb/eh_tb_monitor.sv
 dv/tb/eh_tb_link_if.sv
 dv/tb/eh_tb_axi_if.sv

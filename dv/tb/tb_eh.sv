@@ -400,11 +400,16 @@ module tb_eh;
   end
 
   // TEST AND WATCHDOG
+  import "DPI-C" function int eh_tb_sva_count();
+  import "DPI-C" function int eh_tb_sva_failures();
+
   string       test_name;
   int unsigned max_cycles;
+  int          assertions;  // -1 when the simulator stops on a failed assertion itself
 
   initial begin
     int monitor_errors;
+    int assertion_failures;
     ctl.rst_n   = 1'b0;
     ctl.psel    = 1'b0;
     ctl.penable = 1'b0;
@@ -418,16 +423,24 @@ module tb_eh;
     tests.num_clusters = NUM_CLUSTERS;
     tests.num_io       = NUM_IO_PORTS;
     tests.ctl          = ctl;
+    assertions         = eh_tb_sva_count();
     #1ns;
     $display("test %s on %0d clusters and %0d I/O ports", test_name, NUM_CLUSTERS, NUM_IO_PORTS);
     tests.run(test_name);
     tests.summary();
     monitor_errors = u_monitor.end_of_test();
-    if (errors == 0 && monitor_errors == 0) begin
+
+    // Assertions of the last edges report in later time steps, so let two more edges pass.
+    repeat (2) @(posedge clk);
+    #1ns;
+    assertion_failures = eh_tb_sva_failures();
+    if (assertions == 0) fail("no bound assertion found");
+    if (assertion_failures < 0) fail("the simulator does not count failed assertions");
+    if (errors == 0 && monitor_errors == 0 && assertion_failures <= 0) begin
       $display("TEST %s PASS", test_name);
     end else begin
-      $display("TEST %s FAIL (%0d testbench errors, %0d monitor errors)", test_name, errors,
-               monitor_errors);
+      $display("TEST %s FAIL (%0d testbench errors, %0d monitor errors, %0d assertion failures)",
+               test_name, errors, monitor_errors, assertion_failures);
       $error("test %s failed", test_name);
     end
     $finish;
