@@ -28,6 +28,15 @@ package eh_tb_cluster_pkg;
     bit                 sent_with_credit;
   endclass
 
+  // OWN FAR ATOMIC
+  class eh_tb_cl_atomic extends eh_tb_cl_req;
+    eh_tb_atomic       atomic;
+    bit                answered;
+    bit                err;
+    bit                poisoned;
+    logic [DATA_W-1:0] returned;
+  endclass
+
   // RECEIVED SNOOP
   class eh_tb_cl_snoop;
     snp_op_e     op;
@@ -371,6 +380,10 @@ package eh_tb_cluster_pkg;
         RSPD_DBID_RESP: begin
           request = own(txn, "DBIDResp");
           if (request == null) return;
+          if (request.op == REQ_ATOMIC) begin
+            send_operand(request, htid);
+            return;
+          end
           if (request.op != REQ_WRITE_BACK) begin
             fail($sformatf("%s: DBIDResp for %s txn %0d", name(), request.op.name(), txn));
             return;
@@ -409,6 +422,10 @@ package eh_tb_cluster_pkg;
     function void on_datd(dat_dn_op_e op, int txn, int htid, int beat, cache_state_e st,
                           int ack_count, bit err, bit poisoned, logic [DATA_W-1:0] value);
       eh_tb_cl_req request;
+      if (op == DATD_ATOMIC_DATA) begin
+        on_atomic_data(txn, htid, beat, err, poisoned, value);
+        return;
+      end
       if (datd_open && (txn != datd_txn || beat != datd_next_beat))
         fail($sformatf(
              "%s: DAT down beat %0d of txn %0d inside the message of txn %0d",
@@ -684,6 +701,7 @@ package eh_tb_cluster_pkg;
         vif.req_allow_retry <= request.allow_retry;
         vif.req_atomic_op   <= '0;
         vif.req_atomic_size <= 1'b0;
+        drive_atomic(request);
         if (request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
           req_sent_cycle[request.line] = cycle + 1;
       end
@@ -728,9 +746,10 @@ package eh_tb_cluster_pkg;
         vif.datu_poison      <= message.poison[message.next_beat];
         vif.datu_data        <= beat_of(message.data, message.next_beat);
         message.next_beat++;
-        if (message.next_beat == BEATS) begin
+        if (message.next_beat == data_beats(message)) begin
           data_queue.delete(pick);
-          if (message.op != DATU_WRITE_DATA) answer_sent[message.line] = cycle + 1;
+          if (!(message.op inside {DATU_WRITE_DATA, DATU_ATOMIC_DATA}))
+            answer_sent[message.line] = cycle + 1;
           if (message.then_rsp != null) begin
             message.then_rsp.due = cycle + fwd_resp_delay;
             rsp_queue.push_back(message.then_rsp);
@@ -749,6 +768,126 @@ package eh_tb_cluster_pkg;
       vif.snp_credit  <= snp_pulse;
       vif.rspd_credit <= rspd_pulse;
       vif.datd_credit <= datd_pulse;
+    endfunction
+
+    // FAR ATOMICS
+    int unsigned atomics_done;
+    int unsigned atomics_failed;  // answered err 1
+
+    function eh_tb_cl_atomic start_atomic(line_t line, int offset, atomic_op_e kind, int bytes,
+                                          logic [63:0] operand, logic [63:0] swap);
+      eh_tb_cl_atomic request;
+      if (busy(line) || by_txn.num() >= 32) begin
+        fail($sformatf("%s: Atomic on line 0x%07h cannot start", name(), line));
+        return null;
+      end
+      request                = new();
+      request.op             = REQ_ATOMIC;
+      request.line           = line;
+      request.start_cycle    = cycle;
+      request.atomic         = new();
+      request.atomic.line    = line;
+      request.atomic.offset  = offset;
+      request.atomic.bytes   = bytes;
+      request.atomic.op      = kind;
+      request.atomic.operand = operand;
+      request.atomic.swap    = swap;
+      for (int txn = 0; txn < 32; txn++)
+      if (!by_txn.exists(txn) && !acking(txn)) begin
+        request.txn = txn;
+        break;
+      end
+      by_txn[request.txn] = request;
+      by_line[line] = request;
+      send_queue.push_back(request);
+      return request;
+    endfunction
+
+    function void drive_atomic(eh_tb_cl_req request);
+      eh_tb_cl_atomic atomic_request;
+      if (request.op != REQ_ATOMIC || !$cast(atomic_request, request)) return;
+      vif.req_addr        <= {request.line, 6'(atomic_request.atomic.offset)};
+      vif.req_atomic_op   <= atomic_request.atomic.op;
+      vif.req_atomic_size <= atomic_request.atomic.bytes == 8;
+    endfunction
+
+    // One beat, the compare or operand in the low half and the swap value in the high half.
+    function void send_operand(eh_tb_cl_req request, int htid);
+      eh_tb_cl_atomic atomic_request;
+      eh_tb_up_data   message = new();
+      void'($cast(atomic_request, request));
+      message.op     = DATU_ATOMIC_DATA;
+      message.htid   = htid;
+      message.line   = request.line;
+      message.poison = '0;
+      message.data   = '0;
+      if (atomic_request.atomic.bytes == 8)
+        message.data[DATA_W-1:0] = {atomic_request.atomic.swap, atomic_request.atomic.operand};
+      else
+        message.data[DATA_W-1:0] = {
+          32'(urandom_word()), atomic_request.atomic.swap[31:0],
+          32'(urandom_word()), atomic_request.atomic.operand[31:0]
+        };
+      golden.atomic_begin(atomic_request.atomic);
+      data_queue.push_back(message);
+    endfunction
+
+    function int unsigned urandom_word();
+      return $urandom;
+    endfunction
+
+    function int data_beats(eh_tb_up_data message);
+      return message.op == DATU_ATOMIC_DATA ? 1 : BEATS;
+    endfunction
+
+    function void on_atomic_data(int txn, int htid, int beat, bit err, bit poisoned,
+                                 logic [DATA_W-1:0] value);
+      eh_tb_cl_req    request;
+      eh_tb_cl_atomic atomic_request;
+      eh_tb_atomic    atomic;
+      logic    [63:0] mask;
+      if (datd_open) fail($sformatf("%s: AtomicData inside the CompData of txn %0d", name(), datd_txn));
+      if (beat != 0) fail($sformatf("%s: AtomicData beat %0d", name(), beat));
+      request = own(txn, "AtomicData");
+      if (request == null) return;
+      if (request.op != REQ_ATOMIC || !$cast(atomic_request, request)) begin
+        fail($sformatf("%s: AtomicData for %s txn %0d", name(), request.op.name(), txn));
+        return;
+      end
+      atomic                  = atomic_request.atomic;
+      atomic_request.answered = 1;
+      atomic_request.err      = err;
+      atomic_request.poisoned = poisoned;
+      atomic_request.returned = value;
+      atomic_request.htid     = htid;
+      mask = atomic.bytes == 8 ? '1 : 64'h0000_0000_FFFF_FFFF;
+      if (!atomic.aligned()) begin
+        if (!err)
+          fail($sformatf("%s: misaligned Atomic at offset %0d size %0d answered without err",
+                         name(), atomic.offset, atomic.bytes));
+        atomics_failed++;
+      end else if (err) begin
+        fail($sformatf("%s: %s on line 0x%07h offset %0d size %0d answered err", name(),
+                       atomic.op.name(), atomic.line, atomic.offset, atomic.bytes));
+        atomics_failed++;
+      end else begin
+        golden.atomic_settle(atomic, value[63:0]);
+        if ((value[63:0] & mask) !== (atomic.old & mask))
+          fail($sformatf("%s: %s size %0d on line 0x%07h offset %0d returned %h, expected %h",
+                         name(), atomic.op.name(), atomic.bytes, atomic.line, atomic.offset,
+                         value[63:0] & mask, atomic.old & mask));
+        if (poisoned !== atomic.old_poison)
+          fail($sformatf("%s: Atomic on line 0x%07h returned poison %0d, expected %0d", name(),
+                         atomic.line, poisoned, atomic.old_poison));
+        atomics_done++;
+        atomic_seen[atomic.op][atomic.bytes == 8]++;
+        if (atomic.op == ATOM_CAS) begin
+          if ((atomic.old & mask) == (atomic.operand & mask)) cas_matched++;
+          else cas_failed++;
+        end
+      end
+      golden.atomic_end(atomic);
+      finish(request);
     endfunction
 
     // Credits the home holds for this cluster's buffers and credits this cluster holds for the home's.

@@ -15,6 +15,8 @@ package eh_tb_env_pkg;
     bit                  stop;
     int unsigned         quiet_limit                    = 20000;
     int unsigned         next_line_seed;
+    int unsigned         atomic_percent                 = 0;  // cluster operations sent as atomics
+    int unsigned         misaligned_percent             = 0;
 
     // TIME
     task automatic wait_cycles(int unsigned count);
@@ -175,6 +177,10 @@ package eh_tb_env_pkg;
 
         line = pool[urand_range(0, pool.size()-1)];
         if (cluster.busy(line)) continue;
+        if (chance(atomic_percent)) begin
+          void'(random_atomic(c, line));
+          continue;
+        end
         current = cluster.state_of(line);
         roll = urand_range(0, 99);
         case (current)
@@ -253,6 +259,52 @@ package eh_tb_env_pkg;
       end
       wait fork;
     endtask
+
+    // FAR ATOMICS
+    // Operands lean on the limits, so that signed and unsigned compares differ and ADD wraps.
+    function logic [63:0] edge_value(int bytes);
+      logic [63:0] top = bytes == 8 ? 64'h8000_0000_0000_0000 : 64'h8000_0000;
+      logic [63:0] ones = bytes == 8 ? '1 : 64'hFFFF_FFFF;
+      case (urand_range(0, 7))
+        0: return top;
+        1: return top - 1;
+        2: return ones;
+        3: return '0;
+        4: return 64'd1;
+        5: return ones - urand_range(0, 15);
+        default: return {$urandom, $urandom} & ones;
+      endcase
+    endfunction
+
+    function eh_tb_cl_atomic random_atomic(int c, line_t line);
+      atomic_op_e  kind = atomic_op_e'(urand_range(0, 6));
+      int          bytes = chance(50) ? 8 : 4;
+      int          offset = urand_range(0, 64 / bytes - 1) * bytes;
+      logic [63:0] operand = edge_value(bytes);
+      if (chance(misaligned_percent)) offset = (offset + urand_range(1, bytes - 1)) % 64;
+      if (kind == ATOM_CAS && chance(50)) operand = golden.bytes_at(line, offset, bytes);
+      return start_atomic_at(c, line, offset, kind, bytes, operand, edge_value(bytes));
+    endfunction
+
+    function eh_tb_cl_atomic start_atomic_at(int c, line_t line, int offset, atomic_op_e kind,
+                                             int bytes, logic [63:0] operand, logic [63:0] swap);
+      return clusters[c].start_atomic(line, offset, kind, bytes, operand, swap);
+    endfunction
+
+    task automatic atomic(int c, line_t line, int offset, atomic_op_e kind, int bytes,
+                          logic [63:0] operand, logic [63:0] swap, output eh_tb_cl_atomic request);
+      wait_until_startable(c, REQ_ATOMIC, line);
+      request = clusters[c].start_atomic(line, offset, kind, bytes, operand, swap);
+      wait_done(request, $sformatf("cluster %0d %s line 0x%07h offset %0d", c, kind.name(), line,
+                                   offset));
+    endtask
+
+    function void report_atomics();
+      int unsigned total;
+      foreach (atomic_seen[kind, size]) total += atomic_seen[kind][size];
+      $display("atomics: %0d completed, CAS %0d matched and %0d failed", total, cas_matched,
+               cas_failed);
+    endfunction
 
     // END OF TEST
     task automatic flush_all();

@@ -42,12 +42,81 @@ package eh_tb_pkg;
     return data;
   endfunction
 
+  typedef logic [BEATS*STRB_W-1:0] line_mask_t;  // one bit a byte
+
+  function automatic line_data_t merge_bytes(line_data_t base, line_data_t value, line_mask_t mask);
+    for (int i = 0; i < BEATS * STRB_W; i++) if (mask[i]) base[i*8+:8] = value[i*8+:8];
+    return base;
+  endfunction
+
   // I/O WRITE IN FLIGHT
+  // A burst may reach one line several times (FIXED, or WRAP back to its first line). Each visit is
+  // one step, and a reader may see the line after any of them.
   class eh_tb_io_write;
     line_t      line;
-    line_data_t data;
+    line_data_t data;  // the line once every step is applied over a line of zeros
     bit         committed;
+    line_data_t step_data[$];
+    line_mask_t step_mask[$];
+    int         applied;  // steps already in the golden line
+
+    function void add_step(line_data_t value, line_mask_t mask);
+      step_data.push_back(value);
+      step_mask.push_back(mask);
+      data = merge_bytes(data, value, mask);
+    endfunction
+
+    function line_data_t after(line_data_t base, int steps);
+      for (int i = applied; i < steps; i++) base = merge_bytes(base, step_data[i], step_mask[i]);
+      return base;
+    endfunction
   endclass
+
+  function automatic logic [63:0] bytes_of(line_data_t value, int offset, int bytes);
+    logic [63:0] result = '0;
+    for (int i = 0; i < bytes && offset + i < BEATS * STRB_W; i++) result[i*8+:8] = value[(offset+i)*8+:8];
+    return result;
+  endfunction
+
+  // FAR ATOMIC IN FLIGHT
+  class eh_tb_atomic;
+    line_t       line;
+    int          offset;  // byte in the line
+    int          bytes;  // 4 or 8
+    atomic_op_e  op;
+    logic [63:0] operand;  // or the compare value of CAS
+    logic [63:0] swap;
+    bit          applied;
+    logic [63:0] old;
+    bit          old_poison;
+
+    function bit aligned();
+      return offset % bytes == 0;
+    endfunction
+  endclass
+
+  // Operation of a far atomic on the old value, from the link encodings. ADD wraps, the MIN and
+  // MAX pairs compare signed or unsigned, CAS stores the swap value when old equals the compare.
+  function automatic logic [63:0] atomic_result(atomic_op_e op, int bytes, logic [63:0] old,
+                                                logic [63:0] operand, logic [63:0] swap);
+    logic [63:0] mask = bytes == 8 ? '1 : 64'h0000_0000_FFFF_FFFF;
+    logic signed [63:0] old_signed, operand_signed;
+    old     &= mask;
+    operand &= mask;
+    swap    &= mask;
+    old_signed     = bytes == 8 ? old : {{32{old[31]}}, old[31:0]};
+    operand_signed = bytes == 8 ? operand : {{32{operand[31]}}, operand[31:0]};
+    case (op)
+      ATOM_ADD:  return (old + operand) & mask;
+      ATOM_SWAP: return operand;
+      ATOM_CAS:  return old == operand ? swap : old;
+      ATOM_SMIN: return operand_signed < old_signed ? operand : old;
+      ATOM_SMAX: return operand_signed > old_signed ? operand : old;
+      ATOM_UMIN: return operand < old ? operand : old;
+      ATOM_UMAX: return operand > old ? operand : old;
+      default:   return old;
+    endcase
+  endfunction
 
   // I/O READ WINDOW
   class eh_tb_window;
@@ -60,6 +129,7 @@ package eh_tb_pkg;
     line_data_t          data       [line_t];
     logic          [3:0] poison     [line_t];
     eh_tb_io_write       writes     [     $];
+    eh_tb_atomic         atomics    [     $];
     eh_tb_window         windows    [     $];
     bit                  write_busy [line_t];  // one I/O write per line at a time
     line_t               touched    [     $];
@@ -104,18 +174,34 @@ package eh_tb_pkg;
     function eh_tb_io_write io_write_begin(line_t line, line_data_t value);
       eh_tb_io_write write = new();
       write.line = line;
-      write.data = value;
+      write.add_step(value, '1);
+      return io_write_steps(write);
+    endfunction
+
+    // A write given as steps, each with its byte mask.
+    function eh_tb_io_write io_write_steps(eh_tb_io_write write);
       writes.push_back(write);
-      touch(line);
-      foreach (windows[i]) if (windows[i].line == line) windows[i].seen.push_back(value);
+      touch(write.line);
+      foreach (windows[i])
+      if (windows[i].line == write.line)
+        for (int step = 1; step <= write.step_data.size(); step++)
+        windows[i].seen.push_back(write.after(get(write.line), step));
       return write;
     endfunction
 
+    function void io_apply(eh_tb_io_write write, int steps);
+      line_data_t value = write.after(get(write.line), steps);
+      logic [3:0] bits = get_poison(write.line);
+      for (int i = write.applied; i < steps; i++)
+      for (int beat = 0; beat < BEATS; beat++)
+      if (write.step_mask[i][beat*STRB_W+:STRB_W] != 0) bits[beat] = 1'b0;
+      write.applied = steps;
+      write.committed = steps == write.step_data.size();
+      set_line(write.line, value, bits);
+    endfunction
+
     function void io_write_end(eh_tb_io_write write);
-      if (!write.committed) begin
-        write.committed = 1;
-        set_line(write.line, write.data, '0);
-      end
+      if (!write.committed) io_apply(write, write.step_data.size());
       foreach (writes[i])
       if (writes[i] == write) begin
         writes.delete(i);
@@ -139,13 +225,18 @@ package eh_tb_pkg;
       end
       if ((value & mask) === (expected & mask)) return 1;
       foreach (writes[i]) begin
-        if (writes[i].line == line && value === writes[i].data) begin
-          if (!writes[i].committed) begin
-            writes[i].committed = 1;
-            set_line(line, writes[i].data, '0);
-          end
+        if (writes[i].line != line || writes[i].committed) continue;
+        for (int step = writes[i].applied + 1; step <= writes[i].step_data.size(); step++)
+        if ((value & mask) === (writes[i].after(expected, step) & mask)) begin
+          io_apply(writes[i], step);
           return 1;
         end
+      end
+      foreach (atomics[i])
+      if (atomics[i].line == line && !atomics[i].applied && atomics[i].aligned() &&
+          (value & mask) === (with_atomic(atomics[i]) & mask)) begin
+        atomic_apply(atomics[i]);
+        return 1;
       end
       for (int beat = 0; beat < BEATS; beat++) begin
         if (beat_of(value, beat) !== beat_of(expected, beat) && !expected_poison[beat])
@@ -169,7 +260,13 @@ package eh_tb_pkg;
       eh_tb_window window = new();
       window.line = line;
       window.seen.push_back(get(line));
-      foreach (writes[i]) if (writes[i].line == line) window.seen.push_back(writes[i].data);
+      foreach (writes[i])
+      if (writes[i].line == line)
+        for (int step = writes[i].applied + 1; step <= writes[i].step_data.size(); step++)
+        window.seen.push_back(writes[i].after(get(line), step));
+      foreach (atomics[i])
+      if (atomics[i].line == line && !atomics[i].applied && atomics[i].aligned())
+        window.seen.push_back(with_atomic(atomics[i]));
       windows.push_back(window);
       touch(line);
       return window;
@@ -177,6 +274,15 @@ package eh_tb_pkg;
 
     function bit window_check(eh_tb_window window, int beat, logic [DATA_W-1:0] value);
       foreach (window.seen[i]) if (beat_of(window.seen[i], beat) === value) return 1;
+      return 0;
+    endfunction
+
+    // Narrow beats: only the bytes in lanes count, and they must come from one value of the line.
+    function bit window_check_lanes(eh_tb_window window, int beat, logic [DATA_W-1:0] value,
+                                    logic [STRB_W-1:0] lanes);
+      logic [DATA_W-1:0] mask;
+      for (int i = 0; i < STRB_W; i++) mask[i*8+:8] = {8{lanes[i]}};
+      foreach (window.seen[i]) if ((beat_of(window.seen[i], beat) & mask) === (value & mask)) return 1;
       return 0;
     endfunction
 
@@ -188,11 +294,66 @@ package eh_tb_pkg;
       end
     endfunction
 
+    // ATOMICS
+    function logic [63:0] bytes_at(line_t line, int offset, int bytes);
+      return bytes_of(get(line), offset, bytes);
+    endfunction
+
+    function line_data_t with_atomic(eh_tb_atomic atomic);
+      line_data_t value = get(atomic.line);
+      logic [63:0] old = bytes_at(atomic.line, atomic.offset, atomic.bytes);
+      logic [63:0] result = atomic_result(atomic.op, atomic.bytes, old, atomic.operand, atomic.swap);
+      for (int i = 0; i < atomic.bytes; i++) value[(atomic.offset+i)*8+:8] = result[i*8+:8];
+      return value;
+    endfunction
+
+    function void atomic_begin(eh_tb_atomic atomic);
+      atomics.push_back(atomic);
+      touch(atomic.line);
+      if (!atomic.aligned()) return;
+      foreach (windows[i]) if (windows[i].line == atomic.line) windows[i].seen.push_back(with_atomic(atomic));
+    endfunction
+
+    // The poison of the addressed beat is kept, so the beat stays poisoned in memory.
+    function void atomic_apply(eh_tb_atomic atomic);
+      if (atomic.applied) return;
+      atomic.applied    = 1;
+      atomic.old        = bytes_at(atomic.line, atomic.offset, atomic.bytes);
+      atomic.old_poison = get_poison(atomic.line) [atomic.offset/STRB_W];
+      set_line(atomic.line, with_atomic(atomic), get_poison(atomic.line));
+    endfunction
+
+    // The AtomicData answer orders the atomic if nothing has yet. An I/O write that is ordered but
+    // not answered can sit before it, and is applied when the old value shows it.
+    function void atomic_settle(eh_tb_atomic atomic, logic [63:0] returned);
+      logic [63:0] mask = atomic.bytes == 8 ? '1 : 64'h0000_0000_FFFF_FFFF;
+      if (!atomic.applied && (bytes_at(atomic.line, atomic.offset, atomic.bytes) & mask) !== (returned & mask))
+        foreach (writes[i]) begin
+          line_data_t candidate;
+          if (writes[i].line != atomic.line || writes[i].committed) continue;
+          candidate = writes[i].after(get(atomic.line), writes[i].step_data.size());
+          if ((bytes_of(candidate, atomic.offset, atomic.bytes) & mask) === (returned & mask)) begin
+            io_apply(writes[i], writes[i].step_data.size());
+            break;
+          end
+        end
+      atomic_apply(atomic);
+    endfunction
+
+    function void atomic_end(eh_tb_atomic atomic);
+      foreach (atomics[i])
+      if (atomics[i] == atomic) begin
+        atomics.delete(i);
+        break;
+      end
+    endfunction
+
     // After a reset the memory image is the truth, because the home dropped every transaction.
     function void reset_to(line_data_t image[line_t], logic [3:0] image_poison[line_t]);
       data.delete();
       poison.delete();
       writes.delete();
+      atomics.delete();
       windows.delete();
       write_busy.delete();
       foreach (image[line]) begin
@@ -214,5 +375,8 @@ package eh_tb_pkg;
   int unsigned credit_grants;
   int unsigned forwards_data_first;
   int unsigned forwards_resp_first;
+  int unsigned atomic_seen[8][2];  // completed atomics by operation and size (0: 32 bit, 1: 64 bit)
+  int unsigned cas_matched;
+  int unsigned cas_failed;
 
 endpackage

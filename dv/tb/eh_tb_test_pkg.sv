@@ -37,6 +37,9 @@ package eh_tb_test_pkg;
         "relay_stall":    test_relay_stall();
         "wb_stale":       test_wb_stale();
         "lat_pair":       test_lat_pair();
+        "atomic_random":  test_atomic_random();
+        "atomic_corner":  test_atomic_corner();
+        "atomic_counter": test_atomic_counter();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1134,6 +1137,8 @@ package eh_tb_test_pkg;
       $display("MEASURE miss_latency together: max %0d cycles (requirement 6)", worst);
       final_check();
     endtask
+
+`include "eh_tb_tests_atomic.sv"
   endclass
 
   eh_tb_tests tests = new();

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/model/eh_ref.c
 dv/tb/eh_tb_sva_watch.c
 dv/tb/eh_tb_monitor.sv
