@@ -5,21 +5,80 @@ package eh_tb_axi_pkg;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
 
   // I/O MASTER TRANSFERS
   class eh_tb_io_txn;
-    bit            write;
-    int            id;
-    line_t         line;
-    line_data_t    data;
-    int            beat;  // next W or R beat
-    eh_tb_io_write pending;
-    eh_tb_window   window;
-    bit            done;
-    int unsigned   ready_cycle;
-    int unsigned   start_cycle;
-    int unsigned   done_cycle;
+    bit                   write;
+    int                   id;
+    line_t                line;  // first line of the burst
+    logic [ADDR_W-1:0]    addr;
+    int                   len;  // beats less one
+    int                   size;  // bytes per beat, log2
+    logic [1:0]           burst = BURST_INCR;
+    bit                   lock;
+    bit                   illegal;  // breaks an AXI4 rule, answered SLVERR and served nowhere
+    logic [DATA_W-1:0]    wdata[$];
+    logic [STRB_W-1:0]    wstrb[$];
+    line_data_t           data;  // whole-line writes, for the tests that use them
+    int                   beat;  // next W or R beat
+    eh_tb_io_write        pending[$];
+    eh_tb_window          windows[line_t];
+    bit                   begun;
+    bit                   done;
+    logic [1:0]           resp;  // B, or the worst R
+    int unsigned          ready_cycle;
+    int unsigned          start_cycle;
+    int unsigned          done_cycle;
+
+    function int bytes();
+      return 1 << size;
+    endfunction
+
+    // Address of beat n, as AXI4 defines it for each burst type.
+    function logic [ADDR_W-1:0] beat_addr(int n);
+      logic [ADDR_W-1:0] aligned = (addr >> size) << size;
+      int unsigned total = bytes() * (len + 1);
+      logic [ADDR_W-1:0] boundary;
+      if (burst == BURST_FIXED || n == 0) return addr;
+      if (burst == BURST_WRAP) begin
+        boundary = (addr / total) * total;
+        return boundary + ((addr - boundary + n * bytes()) % total);
+      end
+      return aligned + n * bytes();
+    endfunction
+
+    // Byte lanes that carry data in beat n. The first beat of an unaligned burst starts at its
+    // address, and every beat of a FIXED burst repeats the first.
+    function logic [STRB_W-1:0] lanes(int n);
+      logic [ADDR_W-1:0] at = beat_addr(n);
+      int low = at % STRB_W;
+      int high = ((at >> size) << size) % STRB_W + bytes() - 1;
+      logic [STRB_W-1:0] result = '0;
+      for (int i = low; i <= high; i++) result[i] = 1'b1;
+      return result;
+    endfunction
+
+    function line_t beat_line(int n);
+      return beat_addr(n) >> OFFSET_W;
+    endfunction
+
+    function int beat_in_line(int n);
+      return (beat_addr(n) % 64) / STRB_W;
+    endfunction
+
+    function void lines_of(ref line_t list[$]);
+      bit seen[line_t];
+      list.delete();
+      if (illegal) return;
+      for (int n = 0; n <= len; n++)
+      if (!seen.exists(beat_line(n))) begin
+        seen[beat_line(n)] = 1;
+        list.push_back(beat_line(n));
+      end
+    endfunction
   endclass
 
   class eh_tb_io_master;
@@ -30,6 +89,7 @@ package eh_tb_axi_pkg;
     int unsigned max_outstanding = 4;
     int unsigned valid_delay = 0;  // most idle cycles before AW, W or AR
     int unsigned ready_low = 0;  // percent of cycles RREADY and BREADY are low
+    int unsigned w_gap = 0;  // percent of W beats held back a cycle
 
     eh_tb_io_txn aw_queue[$];
     eh_tb_io_txn w_queue[$];
@@ -40,6 +100,9 @@ package eh_tb_axi_pkg;
     int unsigned write_count;
     int unsigned completed;
     int unsigned longest_wait;  // start to B or last R beat
+    int unsigned shapes[3][5];  // completed bursts by type and size
+    int unsigned slverr_seen;
+    int unsigned bytes_done;  // bytes in the lanes of completed legal bursts
     bit aw_shown;
     bit w_shown;
     bit ar_shown;
@@ -75,39 +138,113 @@ package eh_tb_axi_pkg;
       return open_count == 0;
     endfunction
 
-    // Full-line transfers. A write to a line waits while another I/O write to it is open,
-    // because the golden memory could not order two of them.
+    // A write to a line waits while another I/O write to it is open, because the golden memory
+    // could not order two of them.
     function bit can_write(line_t line);
       return !golden.write_busy.exists(line);
     endfunction
 
+    function bit can_write_burst(eh_tb_io_txn txn);
+      line_t lines[$];
+      txn.lines_of(lines);
+      foreach (lines[i]) if (!can_write(lines[i])) return 0;
+      return 1;
+    endfunction
+
+    // WHOLE-LINE TRANSFERS
     function eh_tb_io_txn start_read(line_t line, int id);
       eh_tb_io_txn txn = new();
       txn.line = line;
-      txn.id = id;
-      txn.start_cycle = cycle;
-      txn.ready_cycle = cycle + urand_range(0, valid_delay);
-      ar_queue.push_back(txn);
-      open_count++;
-      return txn;
+      txn.addr = {line, 6'b0};
+      txn.len  = BEATS - 1;
+      txn.size = 4;
+      txn.id   = id;
+      return start(txn);
     endfunction
 
     function eh_tb_io_txn start_write(line_t line, int id);
       eh_tb_io_txn txn = new();
-      if (!can_write(line)) fail($sformatf("%s: second I/O write to line 0x%07h", name(), line));
-      golden.write_busy[line] = 1;
       txn.write = 1;
-      txn.line = line;
-      txn.id = id;
-      txn.start_cycle = cycle;
+      txn.line  = line;
+      txn.addr  = {line, 6'b0};
+      txn.len   = BEATS - 1;
+      txn.size  = 4;
+      txn.id    = id;
       write_count++;
-      for (int beat = 0; beat < BEATS; beat++)
-      txn.data[beat*DATA_W+:DATA_W] = make_value(8'hD0 + 8'(port), write_count, line, beat);
+      for (int beat = 0; beat < BEATS; beat++) begin
+        txn.data[beat*DATA_W+:DATA_W] = make_value(8'hD0 + 8'(port), write_count, line, beat);
+        txn.wdata.push_back(beat_of(txn.data, beat));
+        txn.wstrb.push_back('1);
+      end
+      return start(txn);
+    endfunction
+
+    // ANY BURST
+    function eh_tb_io_txn start(eh_tb_io_txn txn);
+      line_t lines[$];
+      txn.line = txn.addr >> OFFSET_W;
+      txn.start_cycle = cycle;
       txn.ready_cycle = cycle + urand_range(0, valid_delay);
-      aw_queue.push_back(txn);
-      w_queue.push_back(txn);
+      if (txn.write) begin
+        if (!can_write_burst(txn))
+          fail($sformatf("%s: second I/O write to a line of the burst at 0x%08h", name(), txn.addr));
+        txn.lines_of(lines);
+        foreach (lines[i]) golden.write_busy[lines[i]] = 1;
+        while (txn.wdata.size() <= txn.len) begin
+          txn.wdata.push_back({$urandom, $urandom, $urandom, $urandom});
+          if (txn.illegal) txn.wstrb.push_back('1);
+          else txn.wstrb.push_back(txn.lanes(txn.wdata.size() - 1) & 16'($urandom));
+        end
+        aw_queue.push_back(txn);
+        w_queue.push_back(txn);
+      end else begin
+        ar_queue.push_back(txn);
+      end
       open_count++;
       return txn;
+    endfunction
+
+    // The golden memory learns of a write when its address is shown. Consecutive beats in one
+    // line are one step, and each FIXED beat is a step of its own.
+    function void write_begin(eh_tb_io_txn txn);
+      eh_tb_io_write by_line[line_t];
+      line_t lines[$];
+      line_t previous;
+      txn.begun = 1;
+      if (txn.illegal) return;
+      txn.lines_of(lines);
+      foreach (lines[i]) begin
+        by_line[lines[i]] = new();
+        by_line[lines[i]].line = lines[i];
+        by_line[lines[i]].data = '0;
+      end
+      for (int n = 0; n <= txn.len; n++) begin
+        line_t             line = txn.beat_line(n);
+        eh_tb_io_write     write = by_line[line];
+        line_data_t        value = '0;
+        line_mask_t        mask = '0;
+        int                index = txn.beat_in_line(n);
+        logic [STRB_W-1:0] strobes = txn.wstrb[n] & txn.lanes(n);
+        value[index*DATA_W+:DATA_W] = txn.wdata[n];
+        mask[index*STRB_W+:STRB_W] = strobes;
+        if (n > 0 && line == previous && txn.burst != BURST_FIXED) begin
+          int last = write.step_data.size() - 1;
+          write.step_data[last] = merge_bytes(write.step_data[last], value, mask);
+          write.step_mask[last] |= mask;
+          write.data = merge_bytes(write.data, value, mask);
+        end else begin
+          write.add_step(value, mask);
+        end
+        previous = line;
+      end
+      foreach (lines[i]) txn.pending.push_back(golden.io_write_steps(by_line[lines[i]]));
+    endfunction
+
+    function void read_begin(eh_tb_io_txn txn);
+      line_t lines[$];
+      txn.begun = 1;
+      txn.lines_of(lines);
+      foreach (lines[i]) txn.windows[lines[i]] = golden.window_open(lines[i]);
     endfunction
 
     function void tick();
@@ -123,7 +260,7 @@ package eh_tb_axi_pkg;
         txn = w_queue[0];
         txn.beat++;
         w_shown = 0;
-        if (txn.beat == BEATS) void'(w_queue.pop_front());
+        if (txn.beat > txn.len) void'(w_queue.pop_front());
         w_ready_cycle = cycle + urand_range(0, valid_delay);
       end
       if (ar_shown && vif.arready) begin
@@ -137,47 +274,48 @@ package eh_tb_axi_pkg;
       // AW
       if (!aw_shown && aw_queue.size() > 0 && cycle >= aw_queue[0].ready_cycle) begin
         txn = aw_queue[0];
-        if (txn.pending == null) txn.pending = golden.io_write_begin(txn.line, txn.data);
+        if (!txn.begun) write_begin(txn);
         aw_shown = 1;
       end
       vif.awvalid <= aw_shown;
       if (aw_shown) begin
         vif.awid    <= 5'(aw_queue[0].id);
-        vif.awaddr  <= {aw_queue[0].line, 6'b0};
-        vif.awlen   <= 8'd3;
-        vif.awsize  <= 3'd4;
-        vif.awburst <= BURST_INCR;
-        vif.awlock  <= 1'b0;
+        vif.awaddr  <= aw_queue[0].addr;
+        vif.awlen   <= 8'(aw_queue[0].len);
+        vif.awsize  <= 3'(aw_queue[0].size);
+        vif.awburst <= aw_queue[0].burst;
+        vif.awlock  <= aw_queue[0].lock;
         vif.awcache <= 4'b0011;
         vif.awprot  <= 3'b000;
       end
 
       // W, in AW order and not ahead of its own AW
-      if (!w_shown && w_queue.size() > 0 && w_queue[0].pending != null && cycle >= w_ready_cycle)
+      if (!w_shown && w_queue.size() > 0 && w_queue[0].begun && cycle >= w_ready_cycle &&
+          !chance(w_gap))
         w_shown = 1;
       vif.wvalid <= w_shown;
       if (w_shown) begin
         txn = w_queue[0];
-        vif.wdata <= beat_of(txn.data, txn.beat);
-        vif.wstrb <= '1;
-        vif.wlast <= txn.beat == BEATS - 1;
+        vif.wdata <= txn.wdata[txn.beat];
+        vif.wstrb <= txn.wstrb[txn.beat];
+        vif.wlast <= txn.beat == txn.len;
         vif.wuser <= 1'b0;
       end
 
       // AR
       if (!ar_shown && ar_queue.size() > 0 && cycle >= ar_queue[0].ready_cycle) begin
         txn = ar_queue[0];
-        if (txn.window == null) txn.window = golden.window_open(txn.line);
+        if (!txn.begun) read_begin(txn);
         ar_shown = 1;
       end
       vif.arvalid <= ar_shown;
       if (ar_shown) begin
         vif.arid    <= 5'(ar_queue[0].id);
-        vif.araddr  <= {ar_queue[0].line, 6'b0};
-        vif.arlen   <= 8'd3;
-        vif.arsize  <= 3'd4;
-        vif.arburst <= BURST_INCR;
-        vif.arlock  <= 1'b0;
+        vif.araddr  <= ar_queue[0].addr;
+        vif.arlen   <= 8'(ar_queue[0].len);
+        vif.arsize  <= 3'(ar_queue[0].size);
+        vif.arburst <= ar_queue[0].burst;
+        vif.arlock  <= ar_queue[0].lock;
         vif.arcache <= 4'b0011;
         vif.arprot  <= 3'b000;
       end
@@ -187,70 +325,78 @@ package eh_tb_axi_pkg;
     endfunction
 
     function void note_done(eh_tb_io_txn txn);
+      txn.done = 1;
+      txn.done_cycle = cycle;
       if (cycle - txn.start_cycle > longest_wait) longest_wait = cycle - txn.start_cycle;
       if (last_retry_cycle > txn.start_cycle) io_during_retry++;
+      if (!txn.illegal) begin
+        shapes[txn.burst][txn.size]++;
+        for (int n = 0; n <= txn.len; n++) bytes_done += $countones(txn.lanes(n));
+      end
+      open_count--;
+      completed++;
     endfunction
 
     function void on_b(int id, logic [1:0] resp);
       eh_tb_io_txn txn;
+      line_t lines[$];
       if (!writes.exists(id) || writes[id].size() == 0) begin
         fail($sformatf("%s: B for ID %0d with no write open", name(), id));
         return;
       end
       txn = writes[id].pop_front();
-      if (txn.beat != BEATS) fail($sformatf("%s: B for ID %0d before its last W beat", name(), id));
-      if (resp != RESP_OKAY)
-        fail($sformatf("%s: BRESP %0d for line 0x%07h", name(), resp, txn.line));
-      golden.io_write_end(txn.pending);
-      golden.write_busy.delete(txn.line);
-      txn.done = 1;
-      txn.done_cycle = cycle;
+      txn.resp = resp;
+      if (txn.beat <= txn.len) fail($sformatf("%s: B for ID %0d before its last W beat", name(), id));
+      if (resp != (txn.illegal ? RESP_SLVERR : RESP_OKAY))
+        fail($sformatf("%s: BRESP %0d for %s write at 0x%08h len %0d size %0d burst %0d lock %0d",
+                       name(), resp, txn.illegal ? "an illegal" : "a", txn.addr, txn.len, txn.size,
+                       txn.burst, txn.lock));
+      if (resp == RESP_SLVERR) slverr_seen++;
+      foreach (txn.pending[i]) golden.io_write_end(txn.pending[i]);
+      txn.lines_of(lines);
+      foreach (lines[i]) golden.write_busy.delete(lines[i]);
       note_done(txn);
-      open_count--;
-      completed++;
     endfunction
 
     function void on_r(int id, logic [DATA_W-1:0] value, logic [1:0] resp, bit last);
       eh_tb_io_txn txn;
       bit          poisoned;
+      line_t       line;
+      int          index;
       if (!reads.exists(id) || reads[id].size() == 0) begin
         fail($sformatf("%s: R for ID %0d with no read open", name(), id));
         return;
       end
       txn = reads[id][0];
-      poisoned = golden.get_poison(txn.line) [txn.beat];
-      if (resp != (poisoned ? RESP_SLVERR : RESP_OKAY))
-        fail($sformatf(
-             "%s: RRESP %0d for line 0x%07h beat %0d, poison %0d",
-             name(),
-             resp,
-             txn.line,
-             txn.beat,
-             poisoned
-             ));
-      if (!poisoned && !golden.window_check(txn.window, txn.beat, value))
-        fail($sformatf(
-             "%s: read of line 0x%07h beat %0d returned %h, expected %h",
-             name(),
-             txn.line,
-             txn.beat,
-             value,
-             beat_of(
-                 golden.get(txn.line), txn.beat
-             )
-             ));
-      if (last != (txn.beat == BEATS - 1))
-        fail($sformatf("%s: RLAST %0d on beat %0d of line 0x%07h", name(), last, txn.beat, txn.line
-             ));
+      if (resp == RESP_SLVERR) begin
+        slverr_seen++;
+        txn.resp = resp;
+      end
+      if (txn.illegal) begin
+        if (resp != RESP_SLVERR)
+          fail($sformatf("%s: RRESP %0d on beat %0d of an illegal read at 0x%08h", name(), resp,
+                         txn.beat, txn.addr));
+      end else begin
+        line     = txn.beat_line(txn.beat);
+        index    = txn.beat_in_line(txn.beat);
+        poisoned = golden.get_poison(line) [index];
+        if (resp != (poisoned ? RESP_SLVERR : RESP_OKAY))
+          fail($sformatf("%s: RRESP %0d for line 0x%07h beat %0d, poison %0d", name(), resp, line,
+                         index, poisoned));
+        if (!poisoned &&
+            !golden.window_check_lanes(txn.windows[line], index, value, txn.lanes(txn.beat)))
+          fail($sformatf("%s: read beat %0d at 0x%08h (line 0x%07h, lanes %h) returned %h, expected %h",
+                         name(), txn.beat, txn.beat_addr(txn.beat), line, txn.lanes(txn.beat), value,
+                         beat_of(golden.get(line), index)));
+      end
+      if (last != (txn.beat == txn.len))
+        fail($sformatf("%s: RLAST %0d on beat %0d of a %0d-beat read at 0x%08h", name(), last,
+                       txn.beat, txn.len + 1, txn.addr));
       txn.beat++;
-      if (txn.beat == BEATS) begin
+      if (txn.beat > txn.len) begin
         void'(reads[id].pop_front());
-        golden.window_close(txn.window);
-        txn.done = 1;
-        txn.done_cycle = cycle;
+        foreach (txn.windows[line_index]) golden.window_close(txn.windows[line_index]);
         note_done(txn);
-        open_count--;
-        completed++;
       end
     endfunction
   endclass

@@ -242,6 +242,86 @@ package eh_tb_env_pkg;
       end
     endtask
 
+    // RANDOM AXI SHAPES
+    // Legal AXI4 bursts that start in a line of the pool: every type and size, unaligned starts,
+    // INCR up to 256 beats within its 4 KiB page, and now and then an exclusive access.
+    function eh_tb_io_txn random_burst(line_t pool[$], bit write);
+      eh_tb_io_txn txn = new();
+      line_t       line = pool[urand_range(0, pool.size()-1)];
+      int          roll = urand_range(0, 99);
+      int unsigned room;
+      txn.write = write;
+      txn.id    = urand_range(0, 15);
+      txn.size  = urand_range(0, 4);
+      txn.addr  = {line, 6'(urand_range(0, 63))};
+      if (roll < 50) begin
+        txn.burst = BURST_INCR;
+        roll = urand_range(0, 99);
+        txn.len = roll < 70 ? urand_range(0, 15) : roll < 92 ? urand_range(16, 63) : urand_range(64, 255);
+        room = (4096 - ((txn.addr >> txn.size) << txn.size) % 4096) >> txn.size;
+        if (txn.len >= room) txn.len = room - 1;
+      end else if (roll < 80) begin
+        int lengths[4] = '{1, 3, 7, 15};
+        txn.burst = BURST_WRAP;
+        txn.len   = lengths[urand_range(0, 3)];
+        txn.addr  = (txn.addr >> txn.size) << txn.size;
+      end else begin
+        txn.burst = BURST_FIXED;
+        txn.len   = urand_range(0, 15);
+      end
+      if (chance(8)) begin
+        int beats = 1 << urand_range(0, 3);
+        txn.burst = BURST_INCR;
+        txn.len   = beats - 1;
+        if ((beats << txn.size) > 128) txn.size = $clog2(128 / beats);
+        txn.addr  = (txn.addr / (beats << txn.size)) * (beats << txn.size);
+        txn.lock  = 1;
+      end
+      return txn;
+    endfunction
+
+    function bit clean_lines(eh_tb_io_txn txn);
+      line_t lines[$];
+      txn.lines_of(lines);
+      foreach (lines[i]) if (golden.get_poison(lines[i]) != 0) return 0;
+      return 1;
+    endfunction
+
+    task automatic io_shape_traffic(int p, int unsigned count, line_t pool[$],
+                                    int unsigned write_percent, int unsigned gap);
+      eh_tb_io_master master = masters[p];
+      for (int unsigned n = 0; n < count && !stop; n++) begin
+        eh_tb_io_txn txn;
+        wait_cycles(urand_range(1, gap + 1));
+        while (master.open_count >= master.max_outstanding && !stop) @(negedge ctl.clk);
+        if (stop) break;
+        txn = random_burst(pool, chance(write_percent));
+        if (txn.write && !(master.can_write_burst(txn) && clean_lines(txn))) txn.write = 0;
+        void'(master.start(txn));
+      end
+    endtask
+
+    function int unsigned shape_total(int kind, int size);
+      int unsigned total = 0;
+      for (int p = 0; p < num_io; p++) total += masters[p].shapes[kind][size];
+      return total;
+    endfunction
+
+    function void report_shapes();
+      string names[3] = '{"FIXED", "INCR", "WRAP"};
+      for (int kind = 0; kind < 3; kind++)
+      $display("I/O bursts %s of 1, 2, 4, 8, 16 bytes a beat: %0d %0d %0d %0d %0d", names[kind],
+               shape_total(kind, 0), shape_total(kind, 1), shape_total(kind, 2),
+               shape_total(kind, 3), shape_total(kind, 4));
+    endfunction
+
+    function void expect_every_shape();
+      for (int kind = 0; kind < 3; kind++)
+      for (int size = 0; size < 5; size++)
+      if (shape_total(kind, size) == 0)
+        fail($sformatf("no burst of type %0d with %0d bytes a beat completed", kind, 1 << size));
+    endfunction
+
     // Runs every cluster and I/O port on the pool at once.
     task automatic all_traffic(int unsigned cluster_ops, int unsigned io_ops, line_t pool[$],
                                int unsigned write_percent, int unsigned gap);
@@ -255,6 +335,24 @@ package eh_tb_env_pkg;
         automatic int index = p;
         fork
           io_traffic(index, io_ops, pool, write_percent, gap * 2);
+        join_none
+      end
+      wait fork;
+    endtask
+
+    // The same with random AXI shapes on every port.
+    task automatic all_shape_traffic(int unsigned cluster_ops, int unsigned io_ops, line_t pool[$],
+                                     int unsigned write_percent, int unsigned gap);
+      for (int c = 0; c < num_clusters; c++) begin
+        automatic int index = c;
+        fork
+          cluster_traffic(index, cluster_ops, pool, gap);
+        join_none
+      end
+      for (int p = 0; p < num_io; p++) begin
+        automatic int index = p;
+        fork
+          io_shape_traffic(index, io_ops, pool, write_percent, gap * 2);
         join_none
       end
       wait fork;

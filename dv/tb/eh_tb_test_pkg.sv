@@ -40,6 +40,9 @@ package eh_tb_test_pkg;
         "atomic_random":  test_atomic_random();
         "atomic_corner":  test_atomic_corner();
         "atomic_counter": test_atomic_counter();
+        "io_random":      test_io_random();
+        "io_dma":         test_io_dma();
+        "io_rules":       test_io_rules();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1139,6 +1142,7 @@ package eh_tb_test_pkg;
     endtask
 
 `include "eh_tb_tests_atomic.sv"
+`include "eh_tb_tests_io.sv"
   endclass
 
   eh_tb_tests tests = new();
