@@ -1227,28 +1227,7 @@ static uint64_t bytes_to_u64(const uint8_t *p, int bytes) {
 }
 
 static uint64_t atomic_compute(int op, int bytes, uint64_t old, uint64_t operand, uint64_t swap) {
-  uint64_t mask = bytes == 8 ? ~0ull : 0xffffffffull;
-  int64_t sold, sop;
-  old &= mask;
-  operand &= mask;
-  swap &= mask;
-  if (bytes == 8) {
-    sold = (int64_t)old;
-    sop = (int64_t)operand;
-  } else {
-    sold = (int32_t)(uint32_t)old;
-    sop = (int32_t)(uint32_t)operand;
-  }
-  switch (op) {
-    case ATOM_ADD: return (old + operand) & mask;
-    case ATOM_SWAP: return operand;
-    case ATOM_CAS: return old == operand ? swap : old;
-    case ATOM_SMIN: return sop < sold ? operand : old;
-    case ATOM_SMAX: return sop > sold ? operand : old;
-    case ATOM_UMIN: return operand < old ? operand : old;
-    case ATOM_UMAX: return operand > old ? operand : old;
-    default: return old;
-  }
+  return eh_ref_atomic(op, bytes == 8, old, operand, swap);
 }
 
 static void atomic_try_apply(int htid, trk_t *t) {
