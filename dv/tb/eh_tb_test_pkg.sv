@@ -43,6 +43,7 @@ package eh_tb_test_pkg;
         "io_random":      test_io_random();
         "io_dma":         test_io_dma();
         "io_rules":       test_io_rules();
+        "mem_occupancy_rw": test_mem_occupancy_rw();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1143,6 +1144,7 @@ package eh_tb_test_pkg;
 
 `include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_io.sv"
+`include "eh_tb_tests_perf.sv"
   endclass
 
   eh_tb_tests tests = new();
