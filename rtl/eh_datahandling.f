@@ -17,15 +17,18 @@ rtl/common/eh_io_if.sv
 rtl/common/eh_lb_rd_if.sv
 rtl/common/eh_lb_wr_if.sv
 rtl/common/eh_memreq_if.sv
+rtl/common/eh_mask_if.sv
 rtl/common/eh_reissue_if.sv
 rtl/common/eh_snp_if.sv
 rtl/common/eh_trk_ctl_if.sv
 rtl/common/eh_upev_if.sv
+rtl/filter/eh_walk_trk_if.sv
 rtl/common/eh_fifo.sv
 rtl/common/eh_secded_dec.sv
 rtl/common/eh_secded_enc.sv
 rtl/common/eh_sram_1p.sv
 rtl/common/eh_sram_2p.sv
+rtl/err/eh_agent_timer.sv
 rtl/ingress/eh_age_matrix.sv
 rtl/ingress/eh_oldest_pick.sv
 rtl/ingress/eh_req_ingress.sv
@@ -38,11 +41,13 @@ rtl/filter/eh_filter_lookup.sv
 rtl/filter/eh_filter_pipe.sv
 rtl/filter/eh_filter_plru_update.sv
 rtl/filter/eh_filter_plru_victim.sv
+rtl/filter/eh_filter_walk.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_flow.sv
 rtl/engine/eh_pe_issue.sv
 rtl/common/eh_rr_arb.sv
 rtl/engine/eh_pe_tracker.sv
+rtl/engine/eh_pe_timer.sv
 rtl/engine/eh_protocol_engine.sv
 rtl/snoop/eh_snoop_unit.sv
 rtl/snoop/eh_snp_collect.sv
@@ -57,11 +62,15 @@ rtl/mem/eh_mem_rd.sv
 rtl/mem/eh_mem_wr.sv
 rtl/io/eh_io_bridge.sv
 rtl/io/eh_io_burst.sv
+rtl/io/eh_io_cmd.sv
+rtl/io/eh_io_mask.sv
 rtl/io/eh_io_port.sv
 rtl/io/eh_io_rd.sv
 rtl/io/eh_io_rr_arb.sv
 rtl/io/eh_io_wr.sv
+rtl/err/eh_fence_ctl.sv
 rtl/err/eh_err_mgr.sv
 rtl/regs/eh_regs.sv
+rtl/regs/eh_event_counters.sv
 rtl/top/eh_home_node.sv
 rtl/top/eh_hn_datahandling.sv

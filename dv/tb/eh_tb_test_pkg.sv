@@ -37,6 +37,9 @@ package eh_tb_test_pkg;
         "relay_stall":    test_relay_stall();
         "wb_stale":       test_wb_stale();
         "lat_pair":       test_lat_pair();
+        "scrub_rate":     test_scrub_rate();
+        "io_partial":     test_io_partial();
+        "io_bandwidth":   test_io_bandwidth();
         "atomic_random":  test_atomic_random();
         "atomic_corner":  test_atomic_corner();
         "atomic_counter": test_atomic_counter();
@@ -654,11 +657,11 @@ package eh_tb_test_pkg;
 
         op(observer, REQ_READ_SHARED, d, request);
         if (chained) begin
-          clusters[holder].ack_delay = 1500;
+          clusters[holder].ack_delay = 800;
           op(holder, REQ_READ_SHARED, d, request);
           clusters[holder].ack_delay = 0;
         end else begin
-          clusters[observer].snoop_wait = 1500;
+          clusters[observer].snoop_wait = 800;
         end
         @(negedge ctl.clk);
         first  = masters[port].start_write(d, id);
@@ -1142,8 +1145,10 @@ package eh_tb_test_pkg;
       final_check();
     endtask
 
-`include "eh_tb_tests_atomic.sv"
+`include "eh_tb_tests_scrub.sv"
 `include "eh_tb_tests_io.sv"
+`include "eh_tb_tests_atomic.sv"
+`include "eh_tb_tests_axi.sv"
 `include "eh_tb_tests_perf.sv"
   endclass
 

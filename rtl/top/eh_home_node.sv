@@ -245,14 +245,22 @@ module eh_home_node
   eh_lb_rd_if lbr_dn_if ();
   eh_lb_rd_if lbr_mem_if ();
   eh_lb_rd_if lbr_io_if ();
+  eh_mask_if mask_if ();
   eh_err_if err_if ();
   eh_csr_if csr_if ();
   eh_fence_if fence_if ();
   eh_walk_if walk_if ();
   eh_inject_if inject_if ();
+  eh_walk_trk_if walk_trk_if ();
 
   logic init_done;
   assign init_done = alloc_if.init_done;
+
+  // agent timers
+  logic                    timer_tick;
+  logic [MAX_CLUSTERS-1:0] snp_credit_timeout;
+  logic [       TRK_W-1:0] snp_credit_timeout_trk;
+  logic [MAX_CLUSTERS-1:0] resv_timeout;
 
   // ---------------------------------------------------------------------------
   // REQUEST SIDE
@@ -269,7 +277,10 @@ module eh_home_node
       .io           (io_if.ingress),
       .alloc        (alloc_if.ingress),
       .trk          (trk_if.monitor),
-      .retry        (retry_if.source)
+      .retry        (retry_if.source),
+      .fence        (fence_if.unit),
+      .timer_tick   (timer_tick),
+      .resv_timeout (resv_timeout)
   );
 
   eh_tracker_table u_tracker_table (
@@ -278,7 +289,8 @@ module eh_home_node
       .alloc  (alloc_if.tracker),
       .reissue(reissue_if.tracker),
       .busy   (busy_if.tracker),
-      .ctl    (trk_if.tracker)
+      .ctl    (trk_if.tracker),
+      .walk   (walk_trk_if.tracker)
   );
 
   eh_filter_pipe u_filter_pipe (
@@ -287,8 +299,11 @@ module eh_home_node
       .alloc  (alloc_if.filter),
       .reissue(reissue_if.filter),
       .busy   (busy_if.filter),
-      .f2     (f2_if.filter),
-      .err    (err_if.filter)
+      .f2      (f2_if.filter),
+      .err     (err_if.filter),
+      .walk    (walk_if.filter),
+      .walk_trk(walk_trk_if.walker),
+      .inject  (inject_if.filter)
   );
 
   eh_protocol_engine #(
@@ -304,16 +319,23 @@ module eh_home_node
       .up   (up_if.sink),
       .dn   (dn_if.source),
       .mem  (mem_if.engine),
-      .io   (io_if.engine)
+      .io   (io_if.engine),
+      .fence(fence_if.engine),
+      .walk (walk_if.monitor),
+      .err  (err_if.engine)
   );
 
   eh_snoop_unit #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
   ) u_snoop_unit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .snp          (snp_if.snoop),
-      .up           (up_if.sink),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .snp               (snp_if.snoop),
+      .up                (up_if.sink),
+      .fence             (fence_if.snoop),
+      .timer_tick        (timer_tick),
+      .credit_timeout    (snp_credit_timeout),
+      .credit_timeout_trk(snp_credit_timeout_trk),
       .cl_snp_valid (cl_snp_valid),
       .cl_snp_flit  (snp_flit),
       .cl_snp_credit(cl_snp_credit)
@@ -328,6 +350,8 @@ module eh_home_node
       .clk           (clk),
       .rst_n         (rst_n),
       .init_done     (init_done),
+      .timer_tick    (timer_tick),
+      .fence         (fence_if.router),
       .cl_rspu_valid (cl_rspu_valid),
       .cl_rspu_flit  (rspu_flit),
       .cl_rspu_credit(cl_rspu_credit),
@@ -369,6 +393,7 @@ module eh_home_node
       .lbw        (lbw_mem_if.writer),
       .lbr        (lbr_mem_if.reader),
       .err        (err_if.mem),
+      .mask       (mask_if.reader),
       .mem_awid   (mem_awid),
       .mem_awaddr (mem_awaddr),
       .mem_awlen  (mem_awlen),
@@ -417,6 +442,8 @@ module eh_home_node
       .io        (io_if.bridge),
       .lbw       (lbw_io_if.writer),
       .lbr       (lbr_io_if.reader),
+      .up        (up_if.sink),
+      .mask      (mask_if.store),
       .io_awid   (io_awid),
       .io_awaddr (io_awaddr),
       .io_awlen  (io_awlen),
@@ -458,74 +485,13 @@ module eh_home_node
   // FEATURES NOT CONNECTED YET
   // ---------------------------------------------------------------------------
   // Tied off until their units drive them, so every interface signal has exactly one driver.
-  assign trk_if.relook              = '0;
-  assign trk_if.park_err            = 1'b0;
-  assign snp_if.proxy               = '0;
-  assign trk_if.reclaim_valid       = 1'b0;
-  assign trk_if.reclaim_trk         = '0;
-  assign trk_if.reclaim_line        = '0;
-
-  assign err_if.scrub_ce            = 1'b0;
-  assign err_if.scrub_ce_set        = '0;
-  assign err_if.scrub_ce_way        = '0;
-  assign err_if.scrub_ue            = 1'b0;
-  assign err_if.scrub_ue_set        = '0;
-  assign err_if.scrub_ue_way        = '0;
-  assign err_if.scrub_plru_err      = 1'b0;
-  assign err_if.scrub_plru_err_set  = '0;
   assign err_if.lb_ce               = 1'b0;
   assign err_if.lb_ce_trk           = '0;
-  assign err_if.lost                = 1'b0;
-  assign err_if.lost_line           = '0;
-  assign err_if.broadcast           = 1'b0;
-  assign err_if.fence               = 1'b0;
-  assign err_if.fence_cluster       = '0;
-  assign err_if.fence_cause         = '0;
-  assign err_if.fence_line          = '0;
-
-  assign fence_if.limit             = TIMEOUT_W'(1024);
-  assign fence_if.force_fence       = '0;
-  assign fence_if.readmit_req       = '0;
-  assign fence_if.snp_timeout       = '0;
-  assign fence_if.snp_timeout_trk   = '0;
-  assign fence_if.trk_timeout       = '0;
-  assign fence_if.trk_timeout_trk   = '0;
-  assign fence_if.link_timeout      = '0;
-  assign fence_if.link_timeout_trk  = '0;
-  assign fence_if.fenced            = '0;
-  assign fence_if.fence_now         = '0;
-  assign fence_if.readmit           = '0;
-
-  assign walk_if.scrub_en           = 1'b0;
-  assign walk_if.scrub_period       = SCRUB_PERIOD_W'(36);
-  assign walk_if.scrub_row          = 1'b0;
-  assign walk_if.scrub_pass         = 1'b0;
-  assign walk_if.clear_start        = 1'b0;
-  assign walk_if.clear_busy         = 1'b0;
-  assign walk_if.err_parked         = 1'b0;
-  assign walk_if.sweep_req          = '0;
-  assign walk_if.sweep_busy         = 1'b0;
-  assign walk_if.sweep_done         = '0;
-
-  assign inject_if.filt_arm         = 1'b0;
-  assign inject_if.filt_any_set     = 1'b0;
-  assign inject_if.filt_set         = '0;
-  assign inject_if.filt_way         = '0;
-  assign inject_if.filt_bit0        = '0;
-  assign inject_if.filt_bit1        = '0;
-  assign inject_if.filt_two         = 1'b0;
-  assign inject_if.filt_done        = 1'b0;
-  assign inject_if.lb_arm           = 1'b0;
-  assign inject_if.lb_trk           = '0;
-  assign inject_if.lb_beat          = '0;
-  assign inject_if.lb_bit0          = '0;
-  assign inject_if.lb_bit1          = '0;
-  assign inject_if.lb_two           = 1'b0;
   assign inject_if.lb_done          = 1'b0;
 
   logic unused_features;
   assign unused_features = ^{
-    trk_if.relook, trk_if.park_err, snp_if.proxy, trk_if.reclaim_valid, trk_if.reclaim_trk, trk_if.reclaim_line,
+    trk_if.relook, trk_if.park_err, snp_if.proxy, trk_if.reclaim_trk, trk_if.reclaim_line,
     err_if.scrub_ce, err_if.scrub_ce_set, err_if.scrub_ce_way, err_if.scrub_ue, err_if.scrub_ue_set,
     err_if.scrub_ue_way, err_if.scrub_plru_err, err_if.scrub_plru_err_set, err_if.lb_ce, err_if.lb_ce_trk,
     err_if.lost, err_if.lost_line, err_if.broadcast, err_if.fence, err_if.fence_cluster,
@@ -544,14 +510,30 @@ module eh_home_node
   // ---------------------------------------------------------------------------
   // ERRORS AND REGISTERS
   // ---------------------------------------------------------------------------
+  eh_fence_ctl #(
+      .NUM_CLUSTERS(NUM_CLUSTERS)
+  ) u_fence_ctl (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fence                 (fence_if.ctl),
+      .walk                  (walk_if.fence),
+      .err                   (err_if.fencing),
+      .trk                   (trk_if.monitor),
+      .snp_credit_timeout    (snp_credit_timeout),
+      .snp_credit_timeout_trk(snp_credit_timeout_trk),
+      .resv_timeout          (resv_timeout),
+      .timer_tick            (timer_tick)
+  );
+
   eh_err_mgr u_err_mgr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .err      (err_if.mgr),
-      .csr      (csr_if.mgr),
-      .irq_ce   (irq_ce),
-      .irq_ue   (irq_ue),
-      .irq_fence(irq_fence)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .err       (err_if.mgr),
+      .csr       (csr_if.mgr),
+      .err_parked(walk_if.err_parked),
+      .irq_ce    (irq_ce),
+      .irq_ue    (irq_ue),
+      .irq_fence (irq_fence)
   );
 
   eh_regs #(
@@ -562,6 +544,9 @@ module eh_home_node
       .rst_n      (rst_n),
       .init_done  (init_done),
       .csr        (csr_if.regs),
+      .walk       (walk_if.regs),
+      .fence      (fence_if.regs),
+      .inject     (inject_if.regs),
       .apb_psel   (apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite (apb_pwrite),
@@ -572,6 +557,36 @@ module eh_home_node
       .apb_prdata (apb_prdata),
       .apb_pready (apb_pready),
       .apb_pslverr(apb_pslverr)
+  );
+
+  // EVENT COUNTERS
+  logic [NUM_CLUSTERS-1:0] datd_poison;
+  logic [NUM_IO_PORTS-1:0] io_poison;
+
+  assign datd_poison = cl_datd_valid & cl_datd_poison;
+
+  for (genvar p = 0; p < NUM_IO_PORTS; p++) begin : g_io_poison
+    assign io_poison[p] = io_rvalid[p] && io_rready[p] && io_rresp[p] == eh_io_pkg::AXI_RESP_SLVERR;
+  end
+
+  eh_event_counters #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .NUM_IO_PORTS(NUM_IO_PORTS)
+  ) u_event_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .csr        (csr_if.counters),
+      .alloc      (alloc_if.monitor),
+      .trk        (trk_if.monitor),
+      .snp        (snp_if.monitor),
+      .retry      (retry_if.monitor),
+      .up         (up_if.sink),
+      .mem        (mem_if.monitor),
+      .err        (err_if.mgr),
+      .walk       (walk_if.monitor),
+      .fence      (fence_if.monitor),
+      .datd_poison(datd_poison),
+      .io_poison  (io_poison)
   );
 
 endmodule
