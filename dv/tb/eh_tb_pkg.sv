@@ -375,6 +375,20 @@ package eh_tb_pkg;
   int unsigned credit_grants;
   int unsigned forwards_data_first;
   int unsigned forwards_resp_first;
+  // PORT EVENTS, COUNTED BY eh_tb_cover
+  int unsigned port_cycles;
+  int unsigned port_req[MAX_CLUSTERS][8];  // REQ flits by cluster and opcode
+  int unsigned port_retried[MAX_CLUSTERS][8];  // of those, answered RetryAck
+  int unsigned port_retry[MAX_CLUSTERS];
+  int unsigned port_grant[MAX_CLUSTERS];
+  int unsigned port_snoop[MAX_CLUSTERS][8];
+  int unsigned port_forwards;  // last FwdData beats
+  int unsigned port_poison_beats[NUM_AGENTS];  // poisoned DAT down beats, SLVERR R beats
+  int unsigned port_io_read_lines[NUM_AGENTS];
+  int unsigned port_io_write_lines[NUM_AGENTS];
+  int unsigned port_mem_reads;
+  int unsigned port_mem_writes;
+
   int unsigned atomic_seen[8][2];  // completed atomics by operation and size (0: 32 bit, 1: 64 bit)
   int unsigned cas_matched;
   int unsigned cas_failed;

@@ -13,4 +13,5 @@ dv/tb/eh_tb_env_pkg.sv
 dv/tb/eh_tb_walk_pkg.sv
 dv/tb/eh_tb_walk_probe.sv
 dv/tb/eh_tb_test_pkg.sv
+dv/tb/eh_tb_cover.sv
 dv/tb/tb_eh.sv

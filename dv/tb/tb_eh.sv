@@ -195,6 +195,13 @@ module tb_eh;
       .*
   );
 
+  eh_tb_cover #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .NUM_IO_PORTS(NUM_IO_PORTS)
+  ) u_cover (
+      .*
+  );
+
   // MODEL BUSES
   eh_tb_ctl_if ctl (.clk(clk));
   eh_tb_link_if link[NUM_CLUSTERS] (.clk(clk));
