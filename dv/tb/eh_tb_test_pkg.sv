@@ -47,6 +47,7 @@ package eh_tb_test_pkg;
         "io_dma":         test_io_dma();
         "io_rules":       test_io_rules();
         "mem_occupancy_rw": test_mem_occupancy_rw();
+        "regs_counters":  test_regs_counters();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1150,6 +1151,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_axi.sv"
 `include "eh_tb_tests_perf.sv"
+`include "eh_tb_tests_regs.sv"
   endclass
 
   eh_tb_tests tests = new();
