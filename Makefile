@@ -51,7 +51,7 @@ top-test: $(BUILD)/top-$(CFG)/files.f
 # REFERENCE MODEL SELF-TEST
 ref-selftest:
 	@mkdir -p $(BUILD)/ref
-	cc -O2 -Wall -std=c99 -o $(BUILD)/ref/eh_ref_test dv/model/eh_ref_test.c dv/model/eh_ref.c dv/model/eh_ref_atomic.c
+	cc -O2 -Wall -std=c99 -o $(BUILD)/ref/eh_ref_test dv/model/eh_ref_test.c dv/model/eh_ref.c dv/model/eh_ref_atomic.c dv/model/eh_ref_axi.c
 	$(BUILD)/ref/eh_ref_test
 
 # ELABORATION

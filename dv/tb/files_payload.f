@@ -1,6 +1,7 @@
 +incdir+dv/tb
 dv/model/eh_ref.c
 dv/model/eh_ref_atomic.c
+dv/model/eh_ref_axi.c
 dv/tb/eh_tb_sva_watch.c
 dv/tb/eh_tb_monitor.sv
 dv/tb/eh_tb_link_if.sv
