@@ -159,6 +159,7 @@ typedef struct {
   int id;
   int beat;
   int seq;
+  int illegal;  /* answered SLVERR by the port alone */
 } axi_burst_t;
 
 #define AXI_QUEUE 256
@@ -170,6 +171,7 @@ typedef struct {
   int b_owed[NUM_AXI_ID];   /* bursts whose last W beat was seen, per ID */
   int aw_count[NUM_AXI_ID];
   int b_count[NUM_AXI_ID];
+  uint32_t b_illegal[NUM_AXI_ID]; /* per owed B in order, bit 0 first */
   axi_burst_t ar[AXI_QUEUE];
   int ar_head, ar_tail;
   int seq;
@@ -1752,6 +1754,7 @@ int eh_ref_io_aw(int port, int id, uint32_t addr, int len, int size, int burst) 
   b->id = id & (NUM_AXI_ID - 1);
   b->beat = 0;
   b->seq = p->seq++;
+  b->illegal = eh_ref_axi_illegal(addr, len, size, burst);
   p->aw_tail++;
   p->aw_count[b->id]++;
   return call_errors;
@@ -1771,6 +1774,15 @@ int eh_ref_io_w(int port, const uint32_t *data, int strb, int last) {
     return call_errors;
   }
   b = &p->aw[p->aw_head % AXI_QUEUE];
+  if (b->illegal) {
+    b->beat++;
+    if (b->beat > b->len) {
+      p->b_illegal[b->id] |= 1u << p->b_owed[b->id];
+      p->b_owed[b->id]++;
+      p->aw_head++;
+    }
+    return call_errors;
+  }
   addr = axi_beat_addr(b, b->beat);
   lanes = axi_lanes(b, b->beat) & (uint32_t)strb;
   line = addr >> 6;
@@ -1812,7 +1824,10 @@ int eh_ref_io_b(int port, int id, int resp) {
   }
   p->b_owed[id]--;
   p->b_count[id]++;
-  if (resp != 0) ERR(-1, "I/O port %d write response %d for id %d, expected OKAY", port, resp, id);
+  if (resp != ((p->b_illegal[id] & 1) ? 2 : 0))
+    ERR(-1, "I/O port %d write response %d for id %d, expected %s", port, resp, id,
+        (p->b_illegal[id] & 1) ? "SLVERR" : "OKAY");
+  p->b_illegal[id] >>= 1;
   return call_errors;
 }
 
@@ -1843,8 +1858,7 @@ static void io_read_served(int port, const axi_burst_t *b, uint32_t line) {
     t->kind = TK_IO_READ;
     t->io_r_beats = 0;
     t->io_r_expected = 0;
-    for (k = b->beat; k <= b->len; k++)
-      if ((axi_beat_addr(b, k) >> 6) == line) t->io_r_expected++;
+    for (k = b->beat; k <= b->len && (axi_beat_addr(b, k) >> 6) == line; k++) t->io_r_expected++;
   }
   t->io_r_beats++;
   trk_retire_if_done(best);
@@ -1872,6 +1886,7 @@ int eh_ref_io_ar(int port, int id, uint32_t addr, int len, int size, int burst) 
   b->id = id & (NUM_AXI_ID - 1);
   b->beat = 0;
   b->seq = p->seq++;
+  b->illegal = eh_ref_axi_illegal(addr, len, size, burst);
   p->ar_tail++;
   return call_errors;
 }
@@ -1896,6 +1911,17 @@ int eh_ref_io_r(int port, int id, const uint32_t *data, int resp, int last) {
   }
   if (!b) {
     ERR(-1, "I/O port %d read data for id %d, which has no read open", port, id);
+    return call_errors;
+  }
+  if (b->illegal) {
+    if (resp != 2 || data[0] || data[1] || data[2] || data[3])
+      ERR(-1, "I/O port %d read id %d beat %d of a burst that breaks an AXI4 rule: response %d, data %08x", port,
+          id, b->beat, resp, data[0] | data[1] | data[2] | data[3]);
+    if (last != (b->beat == b->len))
+      ERR(-1, "I/O port %d RLAST %d on beat %d of a %d-beat burst", port, last, b->beat, b->len + 1);
+    b->beat++;
+    while (p->ar_head != p->ar_tail && p->ar[p->ar_head % AXI_QUEUE].beat > p->ar[p->ar_head % AXI_QUEUE].len)
+      p->ar_head++;
     return call_errors;
   }
   addr = axi_beat_addr(b, b->beat);

@@ -43,6 +43,9 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
 /* FAR ATOMICS: new value of the operand bytes, size 0 for 32 bit and 1 for 64 */
 uint64_t eh_ref_atomic(int op, int size, uint64_t old, uint64_t operand, uint64_t swap);
 
+/* I/O BURSTS THAT BREAK AN AXI4 RULE */
+int eh_ref_axi_illegal(uint32_t addr, int len, int size, int burst);
+
 /* MEMORY PORT */
 int eh_ref_mem_ar(int id, uint32_t addr, int len, int size, int burst);
 int eh_ref_mem_r(int id, const uint32_t *data, int resp, int last, int user);
