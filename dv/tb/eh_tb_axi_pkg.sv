@@ -90,6 +90,7 @@ package eh_tb_axi_pkg;
     int unsigned valid_delay = 0;  // most idle cycles before AW, W or AR
     int unsigned ready_low = 0;  // percent of cycles RREADY and BREADY are low
     int unsigned w_gap = 0;  // percent of W beats held back a cycle
+    int unsigned outside_strobes = 0;  // percent of W beats with strobes outside their lanes too
 
     eh_tb_io_txn aw_queue[$];
     eh_tb_io_txn w_queue[$];
@@ -192,7 +193,7 @@ package eh_tb_axi_pkg;
         foreach (lines[i]) golden.write_busy[lines[i]] = 1;
         while (txn.wdata.size() <= txn.len) begin
           txn.wdata.push_back({$urandom, $urandom, $urandom, $urandom});
-          if (txn.illegal) txn.wstrb.push_back('1);
+          if (txn.illegal || chance(outside_strobes)) txn.wstrb.push_back(16'($urandom));
           else txn.wstrb.push_back(txn.lanes(txn.wdata.size() - 1) & 16'($urandom));
         end
         aw_queue.push_back(txn);
@@ -373,9 +374,9 @@ package eh_tb_axi_pkg;
         txn.resp = resp;
       end
       if (txn.illegal) begin
-        if (resp != RESP_SLVERR)
-          fail($sformatf("%s: RRESP %0d on beat %0d of an illegal read at 0x%08h", name(), resp,
-                         txn.beat, txn.addr));
+        if (resp != RESP_SLVERR || value != 0)
+          fail($sformatf("%s: RRESP %0d data %h on beat %0d of an illegal read at 0x%08h", name(),
+                         resp, value, txn.beat, txn.addr));
       end else begin
         line     = txn.beat_line(txn.beat);
         index    = txn.beat_in_line(txn.beat);

@@ -14,6 +14,7 @@
         masters[p].valid_delay     = urand_range(0, 4);
         masters[p].ready_low       = urand_range(0, 40);
         masters[p].w_gap           = urand_range(0, 30);
+        masters[p].outside_strobes = 10;
       end
       memory.out_of_order = chance(50);
       memory.ready_low    = urand_range(0, 15);
