@@ -37,10 +37,18 @@ Top-level testbench
 - Cluster models follow the cluster obligations and snoop answers of the specification exactly. They write
   unique values, check every read against the golden memory, and can be slowed per channel (credit delay,
   snoop delay, 1 to 4 downstream buffers).
-- AXI masters issue one-line INCR bursts on the I/O ports and check read data against the golden memory.
+- Cluster models also send far atomics of every operation and size, and check each old value against the
+  golden memory.
+- AXI masters issue INCR, WRAP and FIXED bursts of every size and length, at unaligned addresses and with
+  random strobes, several at once with random IDs, and hold VALID back on AW, W and AR and READY low on R
+  and B. Every byte of a read beat in its lanes is checked against the golden memory.
 - The memory slave answers reads after 24 cycles by default and writes after 4, optionally out of order and
   with READY held low, and can poison chosen beats through RUSER.
-- The golden memory keeps the last value and poison of every byte the test touched.
+- The golden memory keeps the last value and poison of every byte the test touched. It applies a far
+  atomic when its AtomicData returns, or earlier when another reader sees the result, and applies each run
+  of beats of an I/O write in one line as one step.
+- The port monitor ``eh_tb_cover`` counts events at the ports for the counter test and samples the
+  covergroups.
 - The monitor ``eh_tb_monitor`` decodes every handshake of a cycle and calls the reference model, messages
   into the home first and messages out of it second.
 - A checker in ``tb_eh`` fails any credit, READY or memory VALID during reset or the 1,024-cycle filter
@@ -91,7 +99,37 @@ Test                  Purpose
 ``io_uclean``         I/O read and full-line write of a line held U clean
 ``relay_stall``       A requester that returns no RSP down credit while three sharers answer SnpInv
 ``wb_stale``          A WriteBack crossing a forward in both orders, still_valid and the memory writes
+``atomic_random``     Atomics in 30 % of the random cluster operations, 5 % of them misaligned, with
+                      I/O reads of the same lines. Fails unless every operation and size completed and
+                      CAS both matched and failed
+``atomic_corner``     Atomics on a line dirty elsewhere, clean elsewhere, dirty in the requester, shared
+                      with the requester, shared elsewhere and held nowhere, with the snoops, memory
+                      reads and writes and final states compared per step. Misaligned atomics with no
+                      snoop and no memory access. A poisoned beat returned with poison and written back
+                      poisoned. Every operation and size on pairs of 0x8000..., 0x7FFF..., all ones and 1
+``atomic_counter``    Every cluster adds 1 a thousand times to one 64-bit counter that starts below a
+                      32-bit carry. The final value must be exact
+``io_random``         Random AXI shapes on every port over lines first held shared, unique clean and
+                      unique dirty, while the clusters run random traffic. Fails unless every burst type
+                      and size completed
+``io_dma``            Data-handling build. Six ports stream INCR bursts through pages of their own while
+                      the clusters run random traffic on lines of those pages. Prints the bytes moved a
+                      cycle
+``io_rules``          Each AXI4 rule break of the specification, read and write, on every port, answered
+                      SLVERR with zero read data and no byte written, and exclusive accesses of every size
+                      answered OKAY
+``mem_occupancy_rw``  Memory R channel occupancy with dirty evictions, see `Measurements`_
+``regs_counters``     An APB write set up in the first cycle after reset, unmapped addresses, partial
+                      PSTRB, then all eight counters against the events seen at the ports in a directed
+                      and two random phases, with a disabled counter, an agent mask, a clear and a freeze.
+                      CNT_CLEAR and the IRQ_STATUS W1C swept cycle by cycle across a poisoned memory beat
 ====================  ==============================================================================
+
+A test prints its PASS line only when the testbench, the reference model and every bound assertion report
+no error. Failed assertions are counted over VPI at the end of the test.
+
+Counter overflow cannot be reached in simulation at 48 bits, so ``regs_counters`` only checks that
+CNT_OVERFLOW stays clear, and the wrap is left to the ``regs`` unit testbench.
 
 Three runs start every register and array of the home node from random values (``START=random`` in
 ``dv/tests/top_tests.txt``), in two-state simulation, so control state must reach its defined value
@@ -126,8 +164,23 @@ Cover points
 ------------
 
 A cover point counts only where a test fails when it is not reached, or where a covergroup records it in
-the coverage database. No covergroup exists yet, so the status below names the test that requires the
-point, or says that a test only reaches it by chance.
+the coverage database. The status below names the test that requires the point, or says that a test only
+reaches it by chance.
+
+The covergroups of ``eh_tb_cover`` are sampled from the ports and the cluster models' view of each line.
+Each test prints their figures on a ``COVER`` line.
+
+================  =====================================  ===============================================
+Covergroup        Sampled at                             Crosses
+================  =====================================  ===============================================
+``cg_request``    Every REQ flit                         Opcode by line state (I, S, U clean, U dirty),
+                                                         opcode by the requester's own state
+``cg_atomic``     Every Atomic REQ flit                  Operation by size, line state by alignment
+``cg_snoop``      Every SNP flit                         Snoop by the target's state
+``cg_io_burst``   Every AR and AW handshake              Direction by burst type by size, burst type by
+                                                         alignment
+``cg_io_state``   Every AR and AW handshake              Direction by whole or part line by line state
+================  =====================================  ===============================================
 
 Flows
 ~~~~~
@@ -146,8 +199,8 @@ CP-F08   CleanUnique without a copy, line I and line S             ``flows``
 CP-F09   CleanUnique without a copy, line U elsewhere              not yet covered
 CP-F10   WriteBack with still_valid 1 and 0                        ``flows``, ``fwd_wb_cross``
 CP-F11   Evict of UC and of SC                                     ``flows``
-CP-F12   Atomic, every operation and size, aligned                 not yet covered
-CP-F13   Atomic misaligned                                         not yet covered
+CP-F12   Atomic, every operation and size, aligned                 ``atomic_random``, ``atomic_corner``
+CP-F13   Atomic misaligned                                         ``atomic_corner``
 CP-F14   I/O read of I, S, U clean, U dirty                        ``flows``
 CP-F15   I/O write of a whole line to I, S, U dirty                ``flows``
 CP-F16   I/O partial write, owner returns data, owner returns      not yet covered
@@ -168,7 +221,7 @@ CP-C01   Owner's WriteBack crossing a forwarded snoop              ``fwd_wb_cros
 CP-C02   Back-invalidation of a dirty line while a read to the     reached by ``same_set``, not required
          same set waits
 CP-C03   RetryAck and PCrdGrant to one cluster in flight together  not required in simulation
-CP-C04   Far atomic on a line dirty in another cluster             not yet covered
+CP-C04   Far atomic on a line dirty in another cluster             ``atomic_corner``
 CP-C05   Uncorrectable filter error on a dirty line                not yet covered
 CP-C06   FwdData before SnpResp and after it                       ``fwd_order``
 CP-C07   InvAcks before and after the CompData                     reached by ``flows``, not required
@@ -381,6 +434,9 @@ R channel at least     Every cluster reads distinct random lines   ``make top-te
                        most 4 lines, evicting the rest. After
                        3,000 cycles of warm-up we count the
                        cycles with RVALID over 20,000 cycles
+R channel at least     As above, but half the reads are            ``make top-test TEST=mem_occupancy_rw CFG=payload``
+85 % busy with         ReadUnique and their lines are stored to,
+writes                 so most evictions are WriteBacks
 Scrub pass within      Under the occupancy load, record the cycle  not written
 40,000 cycles, at      each set is scrubbed and the F0 slots
 most 3 % of slots      taken by scrub writes
@@ -493,11 +549,10 @@ recorded here yet.
 Not covered yet
 ---------------
 
-- Atomics. The atomics unit is not built and the cluster models send none.
 - ERR-way recovery, agent timers, fencing, the sweep, re-admission, the scrubber and error injection.
-- I/O bursts other than whole-line INCR, partial strobes, and masked memory writes.
-- Covergroups for the cover points of the flows, corner cases and review findings. Each point is
-  reached only through the test named beside it.
+- Covergroups for the corner cases and review findings. Those points are reached only through the test
+  named beside them, and the covergroups are not yet merged into ``make coverage``.
+- A counter that wraps at 48 bits, at the top level.
 - One top-level test on the synthesized netlist, and a start from X of the netlist that leaves reset with
   every control output known.
 - A cluster reset without the home, which depends on fencing.
