@@ -31,10 +31,17 @@ package eh_tb_cluster_pkg;
   // OWN FAR ATOMIC
   class eh_tb_cl_atomic extends eh_tb_cl_req;
     eh_tb_atomic       atomic;
+    int unsigned       offset;  // byte in the line
+    atomic_op_e        atomic_op;
+    bit                wide;  // 64 bit
+    logic [DATA_W-1:0] operand;  // the operand beat as sent
     bit                answered;
     bit                err;
     bit                poisoned;
     logic [DATA_W-1:0] returned;
+    logic [63:0]       old_value;
+    bit                old_poison;
+    int unsigned       latency;  // operand at the home to AtomicData at the cluster
   endclass
 
   // RECEIVED SNOOP
@@ -746,6 +753,7 @@ package eh_tb_cluster_pkg;
         vif.datu_poison      <= message.poison[message.next_beat];
         vif.datu_data        <= beat_of(message.data, message.next_beat);
         message.next_beat++;
+        if (message.op == DATU_ATOMIC_DATA) operand_cycle[message.htid] = cycle + 1;
         if (message.next_beat == data_beats(message)) begin
           data_queue.delete(pick);
           if (!(message.op inside {DATU_WRITE_DATA, DATU_ATOMIC_DATA}))
@@ -772,11 +780,15 @@ package eh_tb_cluster_pkg;
 
     // FAR ATOMICS
     int unsigned atomics_done;
+    int unsigned operand_cycle[int];  // by htid, the cycle an operand flit reached the home
     int unsigned atomics_failed;  // answered err 1
 
-    function eh_tb_cl_atomic start_atomic(line_t line, int offset, atomic_op_e kind, int bytes,
-                                          logic [63:0] operand, logic [63:0] swap);
+    // The operand beat holds the operand or compare value in bits 63:0 and the swap value in 127:64,
+    // the low 32 bits of each half for a 32-bit atomic.
+    function eh_tb_cl_atomic start_atomic(line_t line, int unsigned offset, atomic_op_e kind,
+                                          bit wide, logic [DATA_W-1:0] operand);
       eh_tb_cl_atomic request;
+      int             bytes = wide ? 8 : 4;
       if (busy(line) || by_txn.num() >= 32) begin
         fail($sformatf("%s: Atomic on line 0x%07h cannot start", name(), line));
         return null;
@@ -790,8 +802,12 @@ package eh_tb_cluster_pkg;
       request.atomic.offset  = offset;
       request.atomic.bytes   = bytes;
       request.atomic.op      = kind;
-      request.atomic.operand = operand;
-      request.atomic.swap    = swap;
+      request.atomic.operand = wide ? operand[63:0] : operand[31:0];
+      request.atomic.swap    = wide ? operand[127:64] : operand[95:64];
+      request.offset         = offset;
+      request.atomic_op      = kind;
+      request.wide           = wide;
+      request.operand        = operand;
       for (int txn = 0; txn < 32; txn++)
       if (!by_txn.exists(txn) && !acking(txn)) begin
         request.txn = txn;
@@ -821,19 +837,9 @@ package eh_tb_cluster_pkg;
       message.line   = request.line;
       message.poison = '0;
       message.data   = '0;
-      if (atomic_request.atomic.bytes == 8)
-        message.data[DATA_W-1:0] = {atomic_request.atomic.swap, atomic_request.atomic.operand};
-      else
-        message.data[DATA_W-1:0] = {
-          32'(urandom_word()), atomic_request.atomic.swap[31:0],
-          32'(urandom_word()), atomic_request.atomic.operand[31:0]
-        };
+      message.data[DATA_W-1:0] = atomic_request.operand;
       golden.atomic_begin(atomic_request.atomic);
       data_queue.push_back(message);
-    endfunction
-
-    function int unsigned urandom_word();
-      return $urandom;
     endfunction
 
     function int data_beats(eh_tb_up_data message);
@@ -860,6 +866,8 @@ package eh_tb_cluster_pkg;
       atomic_request.poisoned = poisoned;
       atomic_request.returned = value;
       atomic_request.htid     = htid;
+      atomic_request.old_poison = poisoned;
+      atomic_request.latency  = operand_cycle.exists(htid) ? cycle - operand_cycle[htid] : 0;
       mask = atomic.bytes == 8 ? '1 : 64'h0000_0000_FFFF_FFFF;
       if (!atomic.aligned()) begin
         if (!err)
@@ -872,6 +880,7 @@ package eh_tb_cluster_pkg;
         atomics_failed++;
       end else begin
         golden.atomic_settle(atomic, value[63:0]);
+        atomic_request.old_value = atomic.old & mask;
         if ((value[63:0] & mask) !== (atomic.old & mask))
           fail($sformatf("%s: %s size %0d on line 0x%07h offset %0d returned %h, expected %h",
                          name(), atomic.op.name(), atomic.bytes, atomic.line, atomic.offset,

@@ -384,15 +384,22 @@ package eh_tb_env_pkg;
       return start_atomic_at(c, line, offset, kind, bytes, operand, edge_value(bytes));
     endfunction
 
+    // A 32-bit operand beat gets random upper halves, which the home must ignore.
+    function logic [DATA_W-1:0] operand_beat(int bytes, logic [63:0] operand, logic [63:0] swap);
+      if (bytes == 8) return {swap, operand};
+      return {32'($urandom), swap[31:0], 32'($urandom), operand[31:0]};
+    endfunction
+
     function eh_tb_cl_atomic start_atomic_at(int c, line_t line, int offset, atomic_op_e kind,
                                              int bytes, logic [63:0] operand, logic [63:0] swap);
-      return clusters[c].start_atomic(line, offset, kind, bytes, operand, swap);
+      return clusters[c].start_atomic(line, offset, kind, bytes == 8,
+                                      operand_beat(bytes, operand, swap));
     endfunction
 
     task automatic atomic(int c, line_t line, int offset, atomic_op_e kind, int bytes,
                           logic [63:0] operand, logic [63:0] swap, output eh_tb_cl_atomic request);
       wait_until_startable(c, REQ_ATOMIC, line);
-      request = clusters[c].start_atomic(line, offset, kind, bytes, operand, swap);
+      request = start_atomic_at(c, line, offset, kind, bytes, operand, swap);
       wait_done(request, $sformatf("cluster %0d %s line 0x%07h offset %0d", c, kind.name(), line,
                                    offset));
     endtask

@@ -1148,7 +1148,7 @@ package eh_tb_test_pkg;
 
 `include "eh_tb_tests_scrub.sv"
 `include "eh_tb_tests_io.sv"
-`include "eh_tb_tests_atomic.sv"
+`include "eh_tb_tests_atomic_random.sv"
 `include "eh_tb_tests_axi.sv"
 `include "eh_tb_tests_perf.sv"
 `include "eh_tb_tests_regs.sv"
