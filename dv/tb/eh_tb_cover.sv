@@ -185,7 +185,9 @@ module eh_tb_cover
   int unsigned last_op[MAX_CLUSTERS][32];
   bit          write_partial[NUM_AGENTS];  // the W beats of the current burst had a strobe gap
 
-  always @(posedge clk) begin
+  // Sampled at the falling edge, where the flits of the cycle are stable and the models have
+  // finished their own rising-edge step, so the line states read here do not race it.
+  always @(negedge clk) begin
     if (rst_n) begin
       port_cycles++;
 
