@@ -409,9 +409,7 @@ exactly this.
 - A clean line waiting in the eviction buffer for its Evict's Comp answers every snoop as not held, with
   no data, and is dropped. The home may already have closed the Evict and cleared the cluster's bit, so a
   held answer could release an ERR way that stands for another line (found by the model check). Memory
-  holds the line, so every flow built now serves the request from memory after such an answer. Not built
-  yet in the testbench: its cluster model still answers from an Evict's buffer as held, which the home
-  built now accepts as well.
+  holds the line, so every flow built now serves the request from memory after such an answer.
 - The still_valid bit of WriteData is 1 only if the copy was still dirty unique when the data was sent,
   that is, no snoop has invalidated or downgraded it since the WriteBack was sent.
 - Every ReadShared, ReadUnique and CleanUnique ends with one CompAck, sent after the CompData or Comp and
@@ -553,16 +551,41 @@ Atomic
 4. The home sends SnpUnique to the U owner, or SnpInv to every sharer, R included in both cases. Answers
    go to the home only.
 5. The line comes into the tracker's slot from SnpRespData, or else from memory.
-6. The home performs the operation on the addressed 32 or 64 bits and sends one AtomicData beat to R with
-   the old value, err 0.
+6. When every snoop is answered and the line is in, the home performs the operation on the addressed 32
+   or 64 bits and sends one AtomicData beat to R with the old value, err 0.
 7. The home writes the line to memory. No CompAck follows.
 
-Final state I. A misaligned atomic is answered AtomicData err 1 after the operand, with no snoop, no memory
-access and no change to the filter. If the addressed beat is poisoned, the old value is returned with
-poison 1 and the beat stays poisoned in memory.
+Final state I. The filter entry is written I at the lookup. Atomics to one line are served in allocation
+order through the line chains, like any other request.
 
-Not built yet. Every atomic is answered DBIDResp, then AtomicData err 1 after the operand, and changes
-nothing.
+The operand is written into beat 0 of the tracker's slot, and the line read into the slot replaces it.
+The home therefore posts the snoops and the memory read only after the operand has arrived, and keeps its
+own copy of the operand from that moment. The memory read goes out with the SnpInv to sharers, or after
+the owner's answer when the owner returned no data. The home never reads the operand back from the slot.
+
+The old value is zero-extended to 64 bits in the data field. Results follow the usual rules:
+
+- ADD wraps at the operand size.
+- SWAP writes the operand.
+- CAS writes the swap value if the old value equals the compare value, and leaves the line unchanged
+  otherwise. The old value is returned in both cases.
+- SMIN and SMAX compare as two's complement numbers of the operand size, UMIN and UMAX as unsigned ones.
+
+A misaligned atomic, whose address is not a multiple of its operand size, is answered AtomicData err 1
+after the operand, with data 0, no snoop, no memory access and no change to the filter. If the addressed
+beat is poisoned, the operation is still applied to the stored bits, the old value is returned with
+poison 1 and the beat stays poisoned in memory. The other beats keep their own poison.
+
+An aligned atomic that misses in a set with an ERR way is served in two passes, as in `Broadcast
+recovery`_. DBIDResp goes out on the first lookup, and the broadcast is sent only once the operand has
+arrived, so that a returned line lands over the operand. The second lookup sends no second DBIDResp. It
+takes the line from the slot when the broadcast brought it dirty, and reads memory otherwise. A dirty line
+is written to memory during the broadcast, and the result is written again after the operation.
+
+The line of an atomic is lost when its U owner was fenced before the lookup, when the owner's SnpUnique
+is answered on its behalf, or when the second lookup after a fence finds no holder (see `Agent timeout
+and fencing`_). The home then neither reads memory nor performs the operation. After the operand it
+sends AtomicData with data 0 and poison 1, writes the whole line poisoned and logs it in the LOST record.
 
 I/O requests
 ~~~~~~~~~~~~
@@ -581,7 +604,10 @@ Final state S {O}.
 
 I/O read, line I or S: the home reads memory and returns the line. The filter is unchanged.
 
-A line request writes a whole line when its burst strobed all 64 bytes, and part of a line otherwise.
+A line request writes a whole line when its burst strobed all 64 bytes, and part of a line otherwise. A run
+of beats that strobes no byte of its line is still a line request. It is served as a write of part of
+a line that writes no byte, so it snoops, and its memory write has WSTRB 0 on every beat unless an owner
+returned the line.
 
 I/O write of a whole line:
 
@@ -789,7 +815,8 @@ ERR way is served in two passes.
 
 1. The first lookup only decides a broadcast and writes nothing. The home sends SnpUnique to every
    unfenced cluster other than R. For CleanUnique and Atomic, R is included. An I/O write of a whole line
-   sends SnpInv instead, because the write replaces whatever a cluster held.
+   sends SnpInv instead, because the write replaces whatever a cluster held. An Atomic broadcasts only
+   after its operand, and a misaligned one never does.
 2. Dirty data returned is written to memory and kept in the slot, where it serves the request. For an
    I/O write it is merged under the written bytes and reaches memory with them.
 3. When every answer is in and that write has its response, the tracker is looked up again. If an answer
@@ -890,17 +917,15 @@ When cluster F is fenced:
 - From then on the lookup ignores F's presence bits. A line F held in U is treated as lost. Its next access
   gets poisoned data, writes poison to memory and is logged. An I/O read of a lost line writes the poison
   first and then reads the line, so AXI R returns SLVERR. A whole-line I/O write of a lost line is written
-  as it is, because it replaces the line.
+  as it is, because it replaces the line. A partial I/O write of a lost line writes the whole line
+  poisoned, its own bytes included. The same holds when the U owner's snoop for a partial I/O write is
+  answered on its behalf, and for a partial I/O write in an ERR set whose broadcast finds no holder.
 - Every ERR way counts as possibly a dirty line of F. Until software clears the ERR ways, a miss in such a
   set whose broadcast finds no live holder returns poisoned data, writes poison and is logged. This holds
   after F is re-admitted too, and ends with the first ERR-way clear started while no cluster is fenced.
   A whole-line I/O write is again written as it is.
 - F's pending snoops are answered at once and its open trackers all close within 2,000 cycles of the
   timeout.
-
-Not built yet. The CompAck, WriteData and operand timers, and the engine's part of the fence: relayed
-InvAcks for answers given on F's behalf, poisoned completions and writes, closes of F's trackers and the
-lookup rules. Fence records and IRQ_STATUS.FENCE wait for the error manager.
 
 Sweep and re-admission
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -940,7 +965,12 @@ Poison
 - Poison travels per beat in the slot. It goes out on CompData, AtomicData, AXI R (as SLVERR) and memory
   writes (WUSER), and it survives forwards and WriteBacks through the clusters.
 - An uncorrectable error found in a line slot poisons that beat and is counted in the LB_UE record.
-  A correctable slot error is corrected on the read and counted in the LB_CE record.
+  A correctable slot error is corrected on the read and counted in the LB_CE record with its tracker.
+  Reads of both banks in one cycle can report two events, and a third event within the next cycle may
+  drop one of them from the count.
+- For tests, INJ_LB_TARGET and INJ_LB_BITS choose a tracker's beat and one or two stored bits (0 to 127
+  data, 128 to 143 check bits, low half first), and INJ_CTRL.LB_ARM flips them at the next write of that
+  beat. The arm falls when the flipped beat has been written, and each arming flips one write only.
 
 Scrubber
 ~~~~~~~~

@@ -36,7 +36,13 @@ Top-level testbench
 
 - Cluster models follow the cluster obligations and snoop answers of the specification exactly. They write
   unique values, check every read against the golden memory, and can be slowed per channel (credit delay,
-  snoop delay, 1 to 4 downstream buffers).
+  snoop delay, 1 to 4 downstream buffers, RSP down messages seen late). A line waiting in an Evict's
+  eviction buffer answers every snoop as not held.
+- A cluster model can hang at a chosen point: at once, at its next snoop answer, instead of a CompAck, at
+  the DBIDResp of a WriteBack or Atomic, or after k beats of a FwdData. A hung cluster sends nothing and
+  returns no credit. At the hang the golden memory marks poisoned every line the cluster held unique and
+  every beat of an owner's answer it never sent. On re-admission the cluster starts with an empty cache
+  and returns its downstream credits 16 cycles after the READMIT write.
 - Cluster models also send far atomics of every operation and size, and check each old value against the
   golden memory.
 - AXI masters issue INCR, WRAP and FIXED bursts of every size and length, at unaligned addresses and with
@@ -99,6 +105,9 @@ Test                  Purpose
 ``io_uclean``         I/O read and full-line write of a line held U clean
 ``relay_stall``       A requester that returns no RSP down credit while three sharers answer SnpInv
 ``wb_stale``          A WriteBack crossing a forward in both orders, still_valid and the memory writes
+``atomic_basic``      Every operation and size on fresh lines, limits and CAS both ways at every aligned
+                      offset, a line dirty elsewhere, shared with the requester, dirty in the requester,
+                      a poisoned beat and misaligned atomics, then the latency of a filter miss
 ``atomic_random``     Atomics in 30 % of the random cluster operations, 5 % of them misaligned, with
                       I/O reads of the same lines. Fails unless every operation and size completed and
                       CAS both matched and failed
@@ -123,6 +132,34 @@ Test                  Purpose
                       PSTRB, then all eight counters against the events seen at the ports in a directed
                       and two random phases, with a disabled counter, an agent mask, a clear and a freeze.
                       CNT_CLEAR and the IRQ_STATUS W1C swept cycle by cycle across a poisoned memory beat
+``err_ce``            A single-bit filter flip found by a lookup and one found by the scrubber alone. Each
+                      is corrected in place, counted once with its set and way, and sets IRQ_STATUS.CE
+``err_ue``            Two dirty and two shared lines of one set lost with every way to double-bit flips,
+                      then read by a cluster and by an I/O port. Fails if a lost line is read without a
+                      broadcast
+``err_corner``        CleanUnique of a lost line answered with CompData, a WriteBack into an ERR set
+                      written to memory, and a broadcast meeting an Evict whose Comp the cluster sees
+                      400 cycles late. Fails if the broadcast misses the eviction buffer
+``err_allway``        Seven ways of a set held by long reads and the last ERR way free, two misses parked
+                      with ERR_WAY_STATUS.PARKED and IRQ_STATUS.UE, then released by the software clear
+                      sequence before any held read returns
+``err_random``        Random traffic of all clusters and I/O ports on eight sets, with single and double
+                      flips injected every 200 to 600 cycles and the ERR ways cleared after each burst
+``victim_dirty``      A miss whose victim is dirty at an owner that answers 300 cycles late must finish
+                      within 200 cycles, and a read of the victim's line gets the written-back data
+``fence_hang``        A hung sharer, an owner hung after two FwdData beats, a requester hung before
+                      CompAck, a requester hung with full RSP down buffers, a WriteBack without data and
+                      a retried requester hung on its unused credit. Only the hung cluster is fenced, with
+                      its cause, nothing reaches it once FENCE_STATUS shows it, every healthy request
+                      completes, and the cluster is re-admitted. The suite runs case n on its own
+                      with ``+fence_case=n`` and seed n + 1
+``fence_dirty``       A fenced owner of 14 unique lines. Each of them reads poisoned afterwards, by access
+                      or after the sweep's reclaim, ERR_LOST counts 14, and every other line reads clean
+``fence_random``      Random traffic with one cluster hanging at a random point, then the fence, the
+                      sweep, re-admission and traffic that includes the re-admitted cluster
+``fence_err``         A dirty line lost with its way whose owner is then fenced, and a line never cached
+                      in that set, both served poisoned until software clears the ERR ways
+``fence_bound``       Fenced work and sweep time, see `Measurements`_
 ====================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report
@@ -218,11 +255,11 @@ Corner cases
 ID       Point                                                     Status
 =======  ========================================================  ==========================================
 CP-C01   Owner's WriteBack crossing a forwarded snoop              ``fwd_wb_cross``
-CP-C02   Back-invalidation of a dirty line while a read to the     reached by ``same_set``, not required
+CP-C02   Back-invalidation of a dirty line while a read to the     ``victim_dirty``
          same set waits
 CP-C03   RetryAck and PCrdGrant to one cluster in flight together  not required in simulation
-CP-C04   Far atomic on a line dirty in another cluster             ``atomic_corner``
-CP-C05   Uncorrectable filter error on a dirty line                not yet covered
+CP-C04   Far atomic on a line dirty in another cluster             ``atomic_corner``, ``atomic_basic``
+CP-C05   Uncorrectable filter error on a dirty line                ``err_ue``, ``fence_err``
 CP-C06   FwdData before SnpResp and after it                       ``fwd_order``
 CP-C07   InvAcks before and after the CompData                     reached by ``flows``, not required
 CP-C08   Victim entered ahead of a waiting chain and of a          ``tracker_table``
@@ -290,9 +327,23 @@ It checks these properties:
   responses.
 - At the end, no transaction is left open. Each open one is reported with what it is missing.
 
-It does not yet model fencing, the ERR-way recovery or injected filter errors, so a test of those will
-see model errors until they are added. It does not follow filter contents, PLRU choices, arbitration order
-or timing, and it does not check that an I/O write's B waits for its snoop answers.
+The testbench tells the model four things it cannot see at the ports: a set where it injected a double-bit
+filter error, a cluster it hung, a re-admission and the software clear of the ERR ways. The model then
+checks the following.
+
+- A SnpUnique to a cluster that is not the owner is a broadcast. It is legal only in a set with an injected
+  error, and it must reach every live cluster other than the requester, the requester too for CleanUnique
+  and Atomic. Data and poison of the recovered line are checked as for any other read.
+- From two cycles after a hang, the model takes the fence as done. Snoops pending at the hung cluster count
+  as answered with held 0, its own trackers need nothing more from it, and every line it held unique, or
+  the beats of an owner's answer it never sent, are lost. Each copy of a lost beat must be poisoned until
+  the beat is written again, and a reclaim may write it poisoned on a tracker of its own.
+- After a fence and until the ERR clear, a broadcast that no live cluster answers held must serve poison.
+- Where the hang leaves open whether a line was lost (a ReadUnique not answered yet, an Evict in flight),
+  the first copy seen decides.
+
+It does not follow filter contents, PLRU choices, arbitration order or timing, and it does not check that
+an I/O write's B waits for its snoop answers.
 
 Assertions
 ----------
@@ -437,12 +488,16 @@ R channel at least     Every cluster reads distinct random lines   ``make top-te
 R channel at least     As above, but half the reads are            ``make top-test TEST=mem_occupancy_rw CFG=payload``
 85 % busy with         ReadUnique and their lines are stored to,
 writes                 so most evictions are WriteBacks
-Scrub pass within      Under the occupancy load, record the cycle  not written
-40,000 cycles, at      each set is scrubbed and the F0 slots
-most 3 % of slots      taken by scrub writes
-Fenced work done       Hang one cluster under load and time from   not written
-within 2,000 cycles    its timeout to the close of its last open
-                       tracker. The sweep is timed separately
+Scrub pass within      The testbench records the end of each       ``make top-test TEST=scrub_rate CFG=payload`` and
+40,000 cycles, at      scrub pass and each lookup slot the         ``CFG=datahandling``
+most 3 % of slots      walker takes or holds, idle and then under
+                       the occupancy read load
+Fenced work done       Every agent tracker waits for the InvAck    ``make top-test TEST=fence_bound CFG=payload`` and
+within 2,000 cycles    of a hung sharer. We time from the fence    ``CFG=datahandling``
+                       (IRQ_STATUS.FENCE polled, less 4 cycles)
+                       to the completion of the last request
+                       that waited on it. The sweep is timed from
+                       the fence to FENCE_STATUS.SWEPT
 =====================  ==========================================  ===================================================
 
 The under-load miss latency is reported as minimum, mean and maximum only. A histogram is not printed yet.
@@ -549,7 +604,7 @@ recorded here yet.
 Not covered yet
 ---------------
 
-- ERR-way recovery, agent timers, fencing, the sweep, re-admission, the scrubber and error injection.
+- Line buffer error injection at the top level.
 - Covergroups for the corner cases and review findings. Those points are reached only through the test
   named beside them, and the covergroups are not yet merged into ``make coverage``.
 - A counter that wraps at 48 bits, at the top level.

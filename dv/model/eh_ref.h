@@ -46,6 +46,16 @@ uint64_t eh_ref_atomic(int op, int size, uint64_t old, uint64_t operand, uint64_
 /* I/O BURSTS THAT BREAK AN AXI4 RULE */
 int eh_ref_axi_illegal(uint32_t addr, int len, int size, int burst);
 
+/*
+ * FENCING AND ERR WAYS, reported by the testbench: a cluster stopped (the home fences it in time), a fenced
+ * cluster was re-admitted, an uncorrectable error may have made a way of a set ERR, software cleared the ERR
+ * ways.
+ */
+void eh_ref_hang(int cluster);
+void eh_ref_readmit(int cluster);
+void eh_ref_err_set(int set);
+void eh_ref_err_clear(void);
+
 /* MEMORY PORT */
 int eh_ref_mem_ar(int id, uint32_t addr, int len, int size, int burst);
 int eh_ref_mem_r(int id, const uint32_t *data, int resp, int last, int user);

@@ -1,6 +1,4 @@
     // REGISTER ACCESS
-    localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
-    localparam logic [11:0] REG_ERR_CLEAR = 12'h100;
     localparam logic [11:0] REG_ERR_POISON_COUNT = 12'h130;
     localparam logic [11:0] REG_CNT_CTRL = 12'h200;
     localparam logic [11:0] REG_CNT_CLEAR = 12'h204;

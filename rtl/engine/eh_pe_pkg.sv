@@ -27,6 +27,8 @@ package eh_pe_pkg;
     logic                    snp_owner;    // the snoop goes to the U owner, a proxy answer loses the line
     logic                    lost;         // the line is lost: poisoned write, poisoned CompData, logged
     logic                    wb_lost;      // a WriteBack whose data never comes writes poison
+    logic                    atomic;       // aligned atomic: snoops and memory read follow the operand
+    logic                    atomic_rd;    // the atomic's line is read from memory, no owner to snoop
   } pe_launch_t;
 
   // ---------------------------------------------------------------------------

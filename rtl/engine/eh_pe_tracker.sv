@@ -44,6 +44,11 @@ module eh_pe_tracker
     input logic lost_grant,
     input logic timeout_grant,
 
+    // FAR ATOMIC
+    input  logic atomic_take,
+    input  logic atomic_done,
+    output logic atomic_req,
+
     // POSTS
     output logic                            snp_req,
     output snp_op_e                         snp_op,
@@ -53,6 +58,7 @@ module eh_pe_tracker
     output dn_kind_e                        dn_kind,
     output cache_state_e                    dn_state,
     output logic         [   ACK_CNT_W-1:0] dn_ack,
+    output logic                            dn_err,
     output logic                            rd_req,
     output logic                            wr_req,
     output logic                            wr_masked,
@@ -184,6 +190,76 @@ module eh_pe_tracker
   assign lost_write = fwd_cut || (owner_lost && !io_write) || (wb_cut && wb_lost);
 
   // ---------------------------------------------------------------------------
+  // FAR ATOMIC
+  // ---------------------------------------------------------------------------
+  logic atomic_flow;  // aligned atomic
+  logic atomic_rd;  // line from memory after the operand
+  logic atomic_resolve;  // owner snooped, memory read if it returned no line
+  logic atomic_line;  // line in the slot, operation not posted yet
+  logic atomic_todo;
+  logic atomic_wait;
+  logic atomic_lost;  // line lost: poisoned AtomicData, no operation
+  logic atomic_lost_post;
+  logic ev_atomic_operand;
+  logic atomic_read_now;
+
+  assign ev_atomic_operand = ev_operand && atomic_flow;
+  assign atomic_lost_post  = active && atomic_lost && !op_wait && snoops_done && !req_fenced;
+  assign atomic_read_now   = (ev_atomic_operand && atomic_rd) ||
+                             (atomic_resolve && snoops_done && !snp_data && !atomic_lost && !owner_lost);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      atomic_flow    <= 1'b0;
+      atomic_rd      <= 1'b0;
+      atomic_resolve <= 1'b0;
+      atomic_line    <= 1'b0;
+      atomic_todo    <= 1'b0;
+      atomic_wait    <= 1'b0;
+      atomic_lost    <= 1'b0;
+    end else if (load) begin
+      atomic_flow    <= launch.atomic;
+      atomic_rd      <= launch.atomic_rd;
+      atomic_resolve <= 1'b0;
+      atomic_line    <= launch.atomic && !launch.lost && second_q && snp_data;
+      atomic_todo    <= 1'b0;
+      atomic_wait    <= 1'b0;
+      atomic_lost    <= launch.atomic && launch.lost;
+    end else begin
+      if (ev_atomic_operand && !atomic_rd && !atomic_lost) begin
+        atomic_resolve <= 1'b1;
+      end else if (snoops_done) begin
+        atomic_resolve <= 1'b0;
+      end
+
+      // A fenced owner's line is lost, so memory is stale and is not read.
+      if (owner_lost && atomic_flow) begin
+        atomic_lost <= 1'b1;
+      end else if (atomic_lost_post || req_fenced) begin
+        atomic_lost <= 1'b0;
+      end
+
+      // every snoop answered before the operation, so no cluster keeps a copy of the old value
+      if (atomic_flow && !atomic_lost && ((rd_done && rd_wait) || ev_snp_data)) begin
+        atomic_line <= 1'b1;
+      end else if (atomic_line && snoops_done) begin
+        atomic_line <= 1'b0;
+      end
+      if (atomic_line && snoops_done) begin
+        atomic_todo <= 1'b1;
+      end else if (atomic_take) begin
+        atomic_todo <= 1'b0;
+      end
+
+      if (atomic_take) begin
+        atomic_wait <= 1'b1;
+      end else if (atomic_done) begin
+        atomic_wait <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SNOOP AND FORWARD
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -209,6 +285,9 @@ module eh_pe_tracker
       if (snp_grant) begin
         snp_todo <= 1'b0;
       end
+      if (ev_operand && (snp_targets != '0)) begin
+        snp_todo <= 1'b1;
+      end
       if (fwd_cut) begin
         fwd_resp_wait <= 1'b0;
         fwd_held      <= 1'b0;
@@ -233,7 +312,7 @@ module eh_pe_tracker
   // with no memory access outstanding.
   logic bcast_done;
 
-  assign bcast_done = active && bcast && snoops_done && !wr_todo && !wr_wait;
+  assign bcast_done = active && bcast && snoops_done && !wr_todo && !wr_wait && !op_wait && !dn_todo && !dn_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -300,8 +379,11 @@ module eh_pe_tracker
       if (fwd_cut) begin
         dn_poison <= ~fwd_beats_next;
       end
+      if (owner_lost && atomic_flow) begin
+        dn_poison <= ALL_BEATS;
+      end
 
-      if (ev_operand) begin
+      if ((ev_operand && !atomic_flow && !bcast) || atomic_done || atomic_lost_post) begin
         dn_todo    <= 1'b1;
         dn_kind_q  <= DN_ATOMIC_DATA;
         dn_state_q <= CST_I;
@@ -371,7 +453,8 @@ module eh_pe_tracker
       io_write_arm  <= launch.io_write;
     end else begin
       // owner answered without the line: memory is current
-      if ((ev_fwd_resp && !(rsp_held && rsp_fwd) && !fwd_cut) || io_read_mem || (rd_after_wr && wr_done)) begin
+      if ((ev_fwd_resp && !(rsp_held && rsp_fwd) && !fwd_cut) || io_read_mem || (rd_after_wr && wr_done) ||
+          atomic_read_now) begin
         rd_todo <= 1'b1;
       end else if (rd_grant) begin
         rd_todo <= 1'b0;
@@ -404,9 +487,10 @@ module eh_pe_tracker
         lost_todo <= 1'b0;
       end
 
-      if ((fwd_write_now || snp_write_now || wb_write_now || io_write_now || lost_write) && !wr_todo) begin
+      if ((fwd_write_now || snp_write_now || wb_write_now || io_write_now || lost_write ||
+           atomic_done) && !wr_todo) begin
         wr_todo   <= 1'b1;
-        wr_masked <= io_write_now && io_partial && !snp_data;
+        wr_masked <= io_write_now && io_partial && !snp_data && !wr_poison && !owner_lost;
       end else if (wr_grant) begin
         wr_todo <= 1'b0;
       end
@@ -555,11 +639,12 @@ module eh_pe_tracker
   logic posts_clear;
 
   assign posts_clear = !snp_todo && !rd_todo && !dn_todo && (inv_count == '0) && !wr_todo && !ordered_todo &&
-                       !resp_todo && !lost_todo && !relook;
+                       !resp_todo && !lost_todo && !relook && !atomic_todo && !atomic_lost;
   assign waits_clear = !snp_pending && !fwd_resp_wait && !fwd_write_arm &&
                        !(fwd_held && (fwd_beats != ALL_BEATS)) && !rd_wait && !rd_after_wr && !dn_on_data &&
                        !dn_wait && !wr_wait && !ack_wait && !wb_wait && !op_wait && !io_resolve &&
-                       !rdata_ready && !io_write_arm && !bcast && !second_q;
+                       !rdata_ready && !io_write_arm && !bcast && !second_q && !atomic_resolve && !atomic_line &&
+                       !atomic_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -583,6 +668,8 @@ module eh_pe_tracker
   assign dn_kind = dn_todo ? dn_kind_q : DN_INV_ACK;
   assign dn_state = dn_todo ? dn_state_q : CST_I;
   assign dn_ack = dn_todo ? dn_ack_q : '0;
+  assign dn_err = !atomic_flow;
+  assign atomic_req = active && atomic_todo;
   assign rd_req = active && rd_todo;
   assign wr_req = active && wr_todo;
 

@@ -21,7 +21,8 @@ module eh_protocol_engine
           eh_io_if.engine      io,
           eh_fence_if.engine   fence,
           eh_walk_if.monitor   walk,
-          eh_err_if.engine     err
+          eh_err_if.engine     err,
+          eh_atomic_if.engine  atomic
 );
 
   localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
@@ -139,6 +140,7 @@ module eh_protocol_engine
   dn_kind_e     [NUM_TRK-1:0]                   dn_kind;
   cache_state_e [NUM_TRK-1:0]                   dn_state;
   logic         [NUM_TRK-1:0][   ACK_CNT_W-1:0] dn_ack;
+  logic         [NUM_TRK-1:0]                   dn_err;
   logic         [NUM_TRK-1:0]                   dn_grant;
   logic         [NUM_TRK-1:0]                   dn_grant_main;
   logic         [NUM_TRK-1:0]                   rd_req;
@@ -190,6 +192,9 @@ module eh_protocol_engine
       .wr_grant     (wr_grant),
       .lost_grant   (lost_grant),
       .timeout_grant(timeout_grant),
+      .atomic_take  (atomic.take),
+      .atomic_done  (atomic.done),
+      .atomic_req   (atomic.req),
       .snp_req      (snp_req),
       .snp_op       (snp_op),
       .snp_targets  (snp_targets),
@@ -198,6 +203,7 @@ module eh_protocol_engine
       .dn_kind      (dn_kind),
       .dn_state     (dn_state),
       .dn_ack       (dn_ack),
+      .dn_err       (dn_err),
       .rd_req       (rd_req),
       .wr_req       (wr_req),
       .wr_masked    (wr_masked),
@@ -233,6 +239,9 @@ module eh_protocol_engine
       .dn_state     (dn_state),
       .dn_ack       (dn_ack),
       .dn_poison    (dn_poison),
+      .dn_err       (dn_err),
+      .dn_value     (atomic.old_value),
+      .dn_old_poison(atomic.old_poison),
       .dn_grant     (dn_grant),
       .dn_grant_main(dn_grant_main),
       .f2_rd_valid  (mem_rd_valid),

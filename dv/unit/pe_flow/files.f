@@ -10,6 +10,7 @@ rtl/common/eh_io_if.sv
 rtl/common/eh_fence_if.sv
 rtl/common/eh_walk_if.sv
 rtl/common/eh_err_if.sv
+rtl/common/eh_atomic_if.sv
 rtl/common/eh_fifo.sv
 rtl/err/eh_agent_timer.sv
 rtl/engine/eh_pe_pkg.sv

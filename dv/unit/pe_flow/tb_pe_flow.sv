@@ -50,6 +50,7 @@ module tb_pe_flow;
   assign snp_fence_if.fenced    = '0;
   assign snp_fence_if.fence_now = '0;
   assign snp_fence_if.readmit   = '0;
+  eh_atomic_if atomic_if ();
 
   logic [NUM_CLUSTERS-1:0] cl_snp_valid;
   snp_flit_t [NUM_CLUSTERS-1:0] cl_snp_flit;
@@ -69,9 +70,10 @@ module tb_pe_flow;
       .dn   (dn_if.source),
       .mem  (mem_if.engine),
       .io   (io_if.engine),
-      .fence(fence_if.engine),
-      .walk (walk_if.monitor),
-      .err  (err_if.engine)
+      .fence (fence_if.engine),
+      .walk  (walk_if.monitor),
+      .err   (err_if.engine),
+      .atomic(atomic_if.engine)
   );
 
   eh_snoop_unit #(
@@ -218,6 +220,9 @@ module tb_pe_flow;
         up_if.dat_valid[l]   = 1'b1;
         up_if.dat_hdr[l]     = d.hdr;
         up_if.dat_cluster[l] = d.cluster;
+        if (d.hdr.opcode == DATU_ATOMIC_DATA) begin
+          trk_log[d.hdr.htid].operand_cycle = cycle;
+        end
       end
       up_snp_if.dat_valid[l]   = up_if.dat_valid[l];
       up_snp_if.dat_hdr[l]     = up_if.dat_hdr[l];
@@ -325,6 +330,9 @@ module tb_pe_flow;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       if (rst_n && cl_snp_valid[c]) begin
         snoops_seen[cl_snp_flit[c].htid][c]++;
+        if (trk_log[cl_snp_flit[c].htid].first_snoop_cycle == 0) begin
+          trk_log[cl_snp_flit[c].htid].first_snoop_cycle = cycle;
+        end
         snoop_op[cl_snp_flit[c].htid][c] = cl_snp_flit[c].opcode;
         fork
           automatic int unsigned cc = c;
@@ -358,6 +366,11 @@ module tb_pe_flow;
     int unsigned  dbids;
     int unsigned  atomics;
     logic         atomic_err;
+    logic [63:0]  atomic_value;
+    logic         atomic_poison;
+    int unsigned  atomic_ops;
+    int unsigned  operand_cycle;
+    int unsigned  first_snoop_cycle;
     logic         ack_sent;
     int unsigned  reads;
     int unsigned  writes;
@@ -420,6 +433,8 @@ module tb_pe_flow;
       DN_ATOMIC_DATA: begin
         trk_log[t].atomics++;
         trk_log[t].atomic_err = m.err;
+        trk_log[t].atomic_value = m.value;
+        trk_log[t].atomic_poison = m.poison;
       end
       default: begin
         check("known downstream message", 1'b0);
@@ -448,6 +463,34 @@ module tb_pe_flow;
         automatic dn_msg_t     mm = dn_if.msg;
         deliver(cc, mm);
       join_none
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FAR-ATOMICS UNIT, one operation taken a cycle, done a few cycles later
+  // ---------------------------------------------------------------------------
+  int unsigned atomic_left[NUM_TRK];
+
+  always @(posedge clk) begin
+    automatic bit taken = 1'b0;
+    atomic_if.take <= '0;
+    atomic_if.done <= '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!rst_n) begin
+        atomic_left[t] = 0;
+      end else if (atomic_left[t] != 0) begin
+        atomic_left[t]--;
+        if (atomic_left[t] == 0) begin
+          atomic_if.done[t]       <= 1'b1;
+          atomic_if.old_value[t]  <= {32'h0A70_0000, 32'(t)};
+          atomic_if.old_poison[t] <= 1'b0;
+        end
+      end else if (atomic_if.req[t] && !taken) begin
+        taken = 1'b1;
+        atomic_left[t] = 3 + $urandom_range(4);
+        atomic_if.take[t] <= 1'b1;
+        trk_log[t].atomic_ops++;
+      end
     end
   end
 
@@ -612,6 +655,7 @@ module tb_pe_flow;
   task automatic request(input int unsigned t, input trk_op_e op, input int unsigned agent,
                          input logic [LINE_ADDR_W-1:0] line, input f2_lookup_t lk,
                          input logic io_full = 1'b1, input logic still_valid = 1'b1,
+                         input logic [OFFSET_W-1:0] offset = '0, input logic atomic_size = 1'b0,
                          input int unsigned limit = TIMEOUT);
     int unsigned waited;
     f2_outcome_e outcome;
@@ -628,7 +672,8 @@ module tb_pe_flow;
     trk_if.entry[t].op      = op;
     trk_if.entry[t].agent   = AGENT_W'(agent);
     trk_if.entry[t].txn_id  = TXN_W'(t);
-    trk_if.entry[t].addr    = {line, 6'd0};
+    trk_if.entry[t].addr    = {line, offset};
+    trk_if.entry[t].atomic_size = atomic_size;
     trk_if.entry[t].io_full = io_full;
     trk_if.open[t]          = 1'b1;
     alloc_if.valid          = 1'b1;
@@ -846,11 +891,36 @@ module tb_pe_flow;
           trk_log[10].grants == 1 && trk_log[10].grant_kind == DN_COMP &&
           trk_log[10].grant_state == CST_I && trk_log[10].writes == 0 && trk_log[10].reads == 0);
 
-    test = "atomic";
-    request(11, TOP_ATOMIC, 3, 26'h10a, miss_lookup());
-    check("DBIDResp then AtomicData with error",
-          trk_log[11].dbids == 1 && trk_log[11].atomics == 1 &&
-          trk_log[11].atomic_err && trk_log[11].writes == 0);
+    test = "atomic miss";
+    request(11, TOP_ATOMIC, 3, 26'h10a, miss_lookup(), 1'b1, 1'b1, 6'h28, 1'b1);
+    check("DBIDResp, read, operation, AtomicData with the old value, write",
+          trk_log[11].dbids == 1 && trk_log[11].reads == 1 && trk_log[11].atomic_ops == 1 &&
+          trk_log[11].atomics == 1 && !trk_log[11].atomic_err &&
+          trk_log[11].atomic_value == 64'h0A70_0000_0000_000b && trk_log[11].writes == 1);
+
+    test = "atomic on a line dirty in 5";
+    cache[key(26'h10c, 5)] = CST_UD;
+    request(13, TOP_ATOMIC, 3, 26'h10c, hit_lookup(FST_U, 8'h20), 1'b1, 1'b1, 6'h04);
+    check("SnpUnique to the owner, no read, one operation and write",
+          snoops_seen[13][5] == 1 && snoop_op[13][5] == SNP_UNIQUE && trk_log[13].reads == 0 &&
+          trk_log[13].atomic_ops == 1 && trk_log[13].atomics == 1 && !trk_log[13].atomic_err &&
+          trk_log[13].writes == 1 && state_of(26'h10c, 5) == CST_I);
+
+    test = "atomic on a line shared by the requester and 1";
+    cache[key(26'h10d, 1)] = CST_SC;
+    cache[key(26'h10d, 3)] = CST_SC;
+    request(14, TOP_ATOMIC, 3, 26'h10d, hit_lookup(FST_S, 8'h0a), 1'b1, 1'b1, 6'h10);
+    check("SnpInv to both, read, one operation and write",
+          snoops_seen[14][1] == 1 && snoops_seen[14][3] == 1 && snoop_op[14][3] == SNP_INV &&
+          trk_log[14].reads == 1 && trk_log[14].atomic_ops == 1 && trk_log[14].writes == 1 &&
+          !trk_log[14].atomic_err);
+
+    test = "misaligned atomic";
+    request(15, TOP_ATOMIC, 3, 26'h10e, hit_lookup(FST_S, 8'h02), 1'b1, 1'b1, 6'h04, 1'b1);
+    check("DBIDResp then AtomicData with error, nothing else",
+          trk_log[15].dbids == 1 && trk_log[15].atomics == 1 && trk_log[15].atomic_err &&
+          trk_log[15].writes == 0 && trk_log[15].reads == 0 && trk_log[15].atomic_ops == 0 &&
+          total_snoops(15) == 0 && trk_log[15].atomic_value == '0);
 
     test                              = "read miss evicting a dirty line";
     cache[key(26'h7_7000|26'h10b, 4)] = CST_UD;
@@ -1413,6 +1483,166 @@ module tb_pe_flow;
           lost_count(26'h40c) == 1 && total_snoops(29) == 0 && trk_log[29].grants == 0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // ATOMICS AND PARTIAL WRITES IN RECOVERY AND FENCING
+  // ---------------------------------------------------------------------------
+  task automatic clear_err_ways();
+    @(negedge clk);
+    walk_if.clear_start = 1'b1;
+    @(negedge clk);
+    walk_if.clear_start = 1'b0;
+  endtask
+
+  task automatic atomic_recovery();
+    int unsigned broadcasts_before;
+    int unsigned timeouts_before;
+
+    clear_err_ways();
+
+    test = "atomic broadcast finds a dirty holder";
+    cache[key(26'h420, 5)] = CST_UD;
+    broadcasts_before = broadcasts;
+    second_lk[17] = err_lookup(8'h06);
+    request(17, TOP_ATOMIC, 3, 26'h420, err_lookup(8'h06), 1'b1, 1'b1, 6'h08, 1'b1);
+    check("SnpUnique to every cluster, the requester included, after the operand",
+          snooped(17, SNP_UNIQUE) == 8'hff && total_snoops(17) == 8 &&
+          trk_log[17].first_snoop_cycle > trk_log[17].operand_cycle && trk_log[17].operand_cycle != 0);
+    check("one DBIDResp, one broadcast, one relook",
+          trk_log[17].dbids == 1 && broadcasts == broadcasts_before + 1 && trk_log[17].relooks == 1);
+    check("ERR way 1 back to I", last_wr_valid && last_wr_way == 1 && last_wr_entry.state == FST_I);
+    check("dirty line written, operation on the slot line, no read",
+          trk_log[17].reads == 0 && trk_log[17].atomic_ops == 1 && trk_log[17].writes == 2 &&
+          trk_log[17].poisoned_writes == 0);
+    check("AtomicData with the old value",
+          trk_log[17].atomics == 1 && !trk_log[17].atomic_err && !trk_log[17].atomic_poison &&
+          trk_log[17].atomic_value == 64'h0A70_0000_0000_0011);
+
+    test = "atomic broadcast finds no holder";
+    second_lk[18] = err_lookup(8'h04);
+    request(18, TOP_ATOMIC, 3, 26'h421, err_lookup(8'h04), 1'b1, 1'b1, 6'h10);
+    check("broadcast, then a memory read and one write",
+          snooped(18, SNP_UNIQUE) == 8'hff && trk_log[18].relooks == 1 && trk_log[18].reads == 1 &&
+          trk_log[18].writes == 1 && trk_log[18].atomic_ops == 1 && trk_log[18].dbids == 1);
+    check("ERR way kept", !last_wr_valid);
+    check("AtomicData not poisoned", trk_log[18].atomics == 1 && !trk_log[18].atomic_poison &&
+          !trk_log[18].atomic_err && lost_count(26'h421) == 0);
+
+    test = "misaligned atomic in an ERR set";
+    broadcasts_before = broadcasts;
+    request(19, TOP_ATOMIC, 3, 26'h422, err_lookup(8'h04), 1'b1, 1'b1, 6'h04, 1'b1);
+    check("error only", trk_log[19].atomics == 1 && trk_log[19].atomic_err && total_snoops(19) == 0 &&
+          trk_log[19].reads == 0 && trk_log[19].writes == 0 && broadcasts == broadcasts_before);
+
+    test = "atomic broadcast after a fence, no holder";
+    fence(6);
+    second_lk[20] = err_lookup(8'h04);
+    request(20, TOP_ATOMIC, 3, 26'h423, err_lookup(8'h04), 1'b1, 1'b1, 6'h00);
+    check("broadcast leaves out the fenced cluster only", snooped(20, SNP_UNIQUE) == 8'hbf);
+    check("poisoned AtomicData, no operation, no read",
+          trk_log[20].atomics == 1 && trk_log[20].atomic_poison && !trk_log[20].atomic_err &&
+          trk_log[20].atomic_value == '0 && trk_log[20].atomic_ops == 0 && trk_log[20].reads == 0);
+    check("poisoned write, logged",
+          trk_log[20].writes == 1 && trk_log[20].poisoned_writes == 1 && lost_count(26'h423) == 1);
+    readmit_all();
+    clear_err_ways();
+
+    test = "atomic on a lost line";
+    fence(4);
+    request(21, TOP_ATOMIC, 3, 26'h424, hit_lookup(FST_U, 8'h10), 1'b1, 1'b1, 6'h20, 1'b1);
+    check("no snoop, no read, no operation",
+          total_snoops(21) == 0 && trk_log[21].reads == 0 && !last_read_at_f2 && trk_log[21].atomic_ops == 0);
+    check("poisoned AtomicData after the operand",
+          trk_log[21].dbids == 1 && trk_log[21].atomics == 1 && trk_log[21].atomic_poison &&
+          trk_log[21].atomic_value == '0 && !trk_log[21].atomic_err);
+    check("poisoned write, logged, entry I",
+          trk_log[21].writes == 1 && trk_log[21].poisoned_writes == 1 && lost_count(26'h424) == 1 &&
+          last_wr_valid && last_wr_entry.state == FST_I);
+    readmit_all();
+    clear_err_ways();
+
+    test = "atomic owner fenced while snooped";
+    cache[key(26'h425, 4)] = CST_UD;
+    hang_snoop[4] = 1'b1;
+    fork
+      request(22, TOP_ATOMIC, 3, 26'h425, hit_lookup(FST_U, 8'h10), 1'b1, 1'b1, 6'h18, 1'b1);
+    join_none
+    wait (snoops_seen[22][4] != 0);
+    repeat (30) @(posedge clk);
+    check("waits for the owner", !trk_log[22].closed && trk_log[22].atomics == 0);
+    fence(4);
+    wait fork;
+    check("poisoned AtomicData, no read, no operation",
+          trk_log[22].atomics == 1 && trk_log[22].atomic_poison && trk_log[22].atomic_value == '0 &&
+          trk_log[22].reads == 0 && trk_log[22].atomic_ops == 0);
+    check("one poisoned write, logged",
+          trk_log[22].writes == 1 && trk_log[22].poisoned_writes == 1 && lost_count(26'h425) == 1);
+    readmit_all();
+    clear_err_ways();
+
+    test = "atomic broadcast operand withheld";
+    fence_if.limit = TIMEOUT_W'(64);
+    hang_data[3] = 1'b1;
+    timeout_cycle[3] = 0;
+    timeouts_before = timeouts[3];
+    second_lk[23] = err_lookup(8'h04);
+    fork
+      request(23, TOP_ATOMIC, 3, 26'h426, err_lookup(8'h04));
+    join_none
+    @(posedge clk);
+    wait (timeouts[3] != timeouts_before || cycle > sent_cycle[23] + 400 && trk_log[23].dbids != 0);
+    check("timed from the DBIDResp, nothing snooped", timeouts[3] == timeouts_before + 1 &&
+          in_timer_window(sent_cycle[23], timeout_cycle[3], 64) && total_snoops(23) == 0);
+    fence(3);
+    wait fork;
+    check("closed, nothing written", trk_log[23].writes == 0 && trk_log[23].atomics == 0 &&
+          total_snoops(23) == 0);
+    readmit_all();
+    fence_if.limit = TIMEOUT_W'(1024);
+    clear_err_ways();
+
+    test = "partial I/O write of a lost line";
+    fence(3);
+    request(24, TOP_IO_WRITE, NUM_CLUSTERS, 26'h427, hit_lookup(FST_U, 8'h08), 1'b0);
+    check("whole line written poisoned, logged",
+          trk_log[24].writes == 1 && trk_log[24].poisoned_writes == 1 && !trk_log[24].masked &&
+          lost_count(26'h427) == 1 && trk_log[24].wr_resps == 1);
+    readmit_all();
+    clear_err_ways();
+
+    test = "partial I/O write, owner fenced while snooped";
+    cache[key(26'h428, 2)] = CST_UD;
+    hang_snoop[2] = 1'b1;
+    fork
+      request(25, TOP_IO_WRITE, NUM_CLUSTERS + 1, 26'h428, hit_lookup(FST_U, 8'h04), 1'b0);
+    join_none
+    wait (snoops_seen[25][2] != 0);
+    repeat (30) @(posedge clk);
+    fence(2);
+    wait fork;
+    check("whole line written poisoned once, logged",
+          trk_log[25].writes == 1 && trk_log[25].poisoned_writes == 1 && !trk_log[25].masked &&
+          lost_count(26'h428) == 1 && trk_log[25].reads == 0);
+    readmit_all();
+    clear_err_ways();
+
+    test = "partial I/O write in an ERR set after a fence, no holder";
+    fence(5);
+    second_lk[26] = err_lookup(8'h04);
+    request(26, TOP_IO_WRITE, NUM_CLUSTERS, 26'h429, err_lookup(8'h04), 1'b0);
+    check("whole line written poisoned, logged",
+          trk_log[26].writes == 1 && trk_log[26].poisoned_writes == 1 && !trk_log[26].masked &&
+          lost_count(26'h429) == 1);
+    readmit_all();
+    clear_err_ways();
+
+    test = "partial I/O write in an ERR set, no fence";
+    second_lk[27] = err_lookup(8'h04);
+    request(27, TOP_IO_WRITE, NUM_CLUSTERS, 26'h42a, err_lookup(8'h04), 1'b0);
+    check("masked write, not poisoned",
+          trk_log[27].writes == 1 && trk_log[27].poisoned_writes == 0 && trk_log[27].masked &&
+          lost_count(26'h42a) == 0);
+  endtask
+
   initial begin
     passed              = 0;
     failed              = 0;
@@ -1461,6 +1691,7 @@ module tb_pe_flow;
     end
     directed();
     recovery();
+    atomic_recovery();
     races();
     load();
     repeat (20) @(posedge clk);
