@@ -116,8 +116,10 @@ Test                  Purpose
                       reads and writes and final states compared per step. Misaligned atomics with no
                       snoop and no memory access. A poisoned beat returned with poison and written back
                       poisoned. Every operation and size on pairs of 0x8000..., 0x7FFF..., all ones and 1
-``atomic_counter``    Every cluster adds 1 a thousand times to one 64-bit counter that starts below a
-                      32-bit carry. The final value must be exact
+``atomic_counter``    Every cluster adds 1 sixteen times to one 64-bit counter that starts 32 below a
+                      32-bit carry, so both builds cross it. The final value must be exact. The count is
+                      kept small because same-line atomics run one after another, and
+                      ``+counter_rounds=1000`` gives the full run
 ``io_random``         Random AXI shapes on every port over lines first held shared, unique clean and
                       unique dirty, while the clusters run random traffic. Fails unless every burst type
                       and size completed

@@ -171,8 +171,9 @@
     task automatic test_atomic_counter();
       eh_tb_cl_atomic atomic_request;
       line_t          line = fresh_line();
-      logic    [63:0] start = 64'h0000_0000_FFFF_FE00;
-      int             rounds = 1000;
+      logic    [63:0] start = 64'h0000_0000_FFFF_FFE0;
+      int             rounds = 16;  // per cluster, +counter_rounds=n for a longer run
+      void'($value$plusargs("counter_rounds=%d", rounds));
       start_up();
       atomic(0, line, 24, ATOM_SWAP, 8, start, 0, atomic_request);
       for (int c = 0; c < num_clusters; c++) begin
