@@ -1797,6 +1797,17 @@ static void memory_write_done(const mem_aw_t *aw) {
 
   /* an I/O write to this line, oldest per AXI ID first */
   if (!(t->open && t->kind == TK_CLUSTER) && io_candidates(l->line, cand, 16)) {
+    /* A run with no strobe set writes nothing of its own, so it would match any write. A write with bytes
+       tries it last. */
+    if (write_mask) {
+      io_write_t *ordered[16];
+      int n = 0, k;
+      for (k = 0; k < 16 && cand[k]; k++)
+        if (cand[k]->mask) ordered[n++] = cand[k];
+      for (k = 0; k < 16 && cand[k]; k++)
+        if (!cand[k]->mask) ordered[n++] = cand[k];
+      for (k = 0; k < n; k++) cand[k] = ordered[k];
+    }
     for (i = 0; i < 16 && cand[i] && !matched; i++) {
       io_merge(l, cand[i], &expected);
       if (!written_matches(&expected, write_byte, write_mask)) continue;
@@ -1997,12 +2008,8 @@ static uint32_t axi_lanes(const axi_burst_t *b, int beat) {
 static void io_finish_entry(io_port_t *p) {
   io_write_t **tail = &io_pending;
   if (!p->building) return;
-  if (p->building->mask) {
-    while (*tail) tail = &(*tail)->next;
-    *tail = p->building;
-  } else {
-    free(p->building);
-  }
+  while (*tail) tail = &(*tail)->next;
+  *tail = p->building;
   p->building = NULL;
 }
 
