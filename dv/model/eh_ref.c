@@ -1028,9 +1028,11 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
   t->snp_op[cluster] = (int8_t)opcode;
   t->snp_was[cluster] = l->state[cluster];
 
-  /* SnpUnique reaches a cluster that is not the owner only in a broadcast */
+  /* SnpUnique reaches a cluster that is not the owner only in a broadcast. An atomic snoops its own
+     requester when that cluster is the U owner. */
   if (opcode == SNP_UNIQUE && !is_hung(cluster) && !t->broadcast &&
-      (l->state[cluster] != ST_U || (t->kind == TK_CLUSTER && cluster == t->req_cluster))) {
+      (l->state[cluster] != ST_U ||
+       (t->kind == TK_CLUSTER && cluster == t->req_cluster && t->req_op != REQ_ATOMIC))) {
     t->broadcast = 1;
     if (!err_set[line % NUM_SETS])
       ERR_LINE(cluster, line, "htid %d SnpUnique broadcast in set 0x%03x, which holds no ERR way", htid,
