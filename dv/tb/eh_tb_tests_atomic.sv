@@ -55,13 +55,14 @@
 
       // every operation and size on fresh lines: one memory read and one write, no snoop
       for (int kind = 0; kind <= int'(ATOM_UMAX); kind++) begin
+        atomic_op_e operation = atomic_op_e'(kind);
         for (int wide = 0; wide < 2; wide++) begin
           bytes = wide ? 8 : 4;
           line = fresh_line();
-          atomic_op(0, line, urand_range(0, 64 / bytes - 1) * bytes, atomic_op_e'(kind), wide[0],
+          atomic_op(0, line, urand_range(0, 64 / bytes - 1) * bytes, operation, wide[0],
                     atomic_operand(atomic_corner(), atomic_corner()), atomic);
           expect_atomic("atomic on a fresh line", atomic, 0);
-          expect_step($sformatf("%s size %0d on a fresh line", atomic_op_e'(kind).name(), bytes), 1, 1);
+          expect_step($sformatf("%s size %0d on a fresh line", operation.name(), bytes), 1, 1);
         end
       end
 
