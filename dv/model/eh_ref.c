@@ -167,6 +167,7 @@ typedef struct {
   int id;
   int beat;
   int seq;
+  int illegal;  /* answered SLVERR by the port alone */
 } axi_burst_t;
 
 #define AXI_QUEUE 256
@@ -178,6 +179,7 @@ typedef struct {
   int b_owed[NUM_AXI_ID];   /* bursts whose last W beat was seen, per ID */
   int aw_count[NUM_AXI_ID];
   int b_count[NUM_AXI_ID];
+  uint32_t b_illegal[NUM_AXI_ID]; /* per owed B in order, bit 0 first */
   axi_burst_t ar[AXI_QUEUE];
   int ar_head, ar_tail;
   int seq;
@@ -769,6 +771,21 @@ static int io_full_write_pending(uint32_t line) {
   return 0;
 }
 
+/* an I/O write to the line is accepted, or its data is on the way, and has not reached memory yet */
+static int io_write_pending(uint32_t line) {
+  const io_write_t *w;
+  int p, k;
+  for (w = io_pending; w; w = w->next)
+    if (w->line == line) return 1;
+  for (p = 0; p < num_io_ports; p++) {
+    const io_port_t *port = &io_ports[p];
+    if (port->building && port->building->line == line) return 1;
+    for (k = port->aw_head; k != port->aw_tail; k++)
+      if (burst_line_mask(&port->aw[k % AXI_QUEUE], line) != 0) return 1;
+  }
+  return 0;
+}
+
 static void request_done(int cluster, int txn, int htid) {
   request_t *r = &requests[cluster][txn];
   if (r->htid == htid) r->valid = 0;
@@ -1026,9 +1043,15 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
   t->snp_op[cluster] = (int8_t)opcode;
   t->snp_was[cluster] = l->state[cluster];
 
-  /* SnpUnique reaches a cluster that is not the owner only in a broadcast */
+  /* A partial I/O write snoops a U owner as a victim does, but it always writes memory after the answer. */
+  if (opcode == SNP_UNIQUE && t->kind == TK_UNKNOWN && l->state[cluster] == ST_U && io_write_pending(line))
+    t->need_write = 1;
+
+  /* SnpUnique reaches a cluster that is not the owner only in a broadcast. An atomic snoops its own
+     requester when that cluster is the U owner. */
   if (opcode == SNP_UNIQUE && !is_hung(cluster) && !t->broadcast &&
-      (l->state[cluster] != ST_U || (t->kind == TK_CLUSTER && cluster == t->req_cluster))) {
+      (l->state[cluster] != ST_U ||
+       (t->kind == TK_CLUSTER && cluster == t->req_cluster && t->req_op != REQ_ATOMIC))) {
     t->broadcast = 1;
     if (!err_set[line % NUM_SETS])
       ERR_LINE(cluster, line, "htid %d SnpUnique broadcast in set 0x%03x, which holds no ERR way", htid,
@@ -1479,28 +1502,7 @@ static uint64_t bytes_to_u64(const uint8_t *p, int bytes) {
 }
 
 static uint64_t atomic_compute(int op, int bytes, uint64_t old, uint64_t operand, uint64_t swap) {
-  uint64_t mask = bytes == 8 ? ~0ull : 0xffffffffull;
-  int64_t sold, sop;
-  old &= mask;
-  operand &= mask;
-  swap &= mask;
-  if (bytes == 8) {
-    sold = (int64_t)old;
-    sop = (int64_t)operand;
-  } else {
-    sold = (int32_t)(uint32_t)old;
-    sop = (int32_t)(uint32_t)operand;
-  }
-  switch (op) {
-    case ATOM_ADD: return (old + operand) & mask;
-    case ATOM_SWAP: return operand;
-    case ATOM_CAS: return old == operand ? swap : old;
-    case ATOM_SMIN: return sop < sold ? operand : old;
-    case ATOM_SMAX: return sop > sold ? operand : old;
-    case ATOM_UMIN: return operand < old ? operand : old;
-    case ATOM_UMAX: return operand > old ? operand : old;
-    default: return old;
-  }
+  return eh_ref_atomic(op, bytes == 8, old, operand, swap);
 }
 
 static void atomic_try_apply(int htid, trk_t *t) {
@@ -1816,6 +1818,17 @@ static void memory_write_done(const mem_aw_t *aw) {
 
   /* an I/O write to this line, oldest per AXI ID first */
   if (!(t->open && t->kind == TK_CLUSTER) && io_candidates(l->line, cand, 16)) {
+    /* A run with no strobe set writes nothing of its own, so it would match any write. A write with bytes
+       tries it last. */
+    if (write_mask) {
+      io_write_t *ordered[16];
+      int n = 0, k;
+      for (k = 0; k < 16 && cand[k]; k++)
+        if (cand[k]->mask) ordered[n++] = cand[k];
+      for (k = 0; k < 16 && cand[k]; k++)
+        if (!cand[k]->mask) ordered[n++] = cand[k];
+      for (k = 0; k < n; k++) cand[k] = ordered[k];
+    }
     for (i = 0; i < 16 && cand[i] && !matched; i++) {
       io_merge(l, cand[i], &expected);
       if (!written_matches(&expected, write_byte, write_mask)) continue;
@@ -2016,12 +2029,8 @@ static uint32_t axi_lanes(const axi_burst_t *b, int beat) {
 static void io_finish_entry(io_port_t *p) {
   io_write_t **tail = &io_pending;
   if (!p->building) return;
-  if (p->building->mask) {
-    while (*tail) tail = &(*tail)->next;
-    *tail = p->building;
-  } else {
-    free(p->building);
-  }
+  while (*tail) tail = &(*tail)->next;
+  *tail = p->building;
   p->building = NULL;
 }
 
@@ -2047,6 +2056,7 @@ int eh_ref_io_aw(int port, int id, uint32_t addr, int len, int size, int burst) 
   b->id = id & (NUM_AXI_ID - 1);
   b->beat = 0;
   b->seq = p->seq++;
+  b->illegal = eh_ref_axi_illegal(addr, len, size, burst);
   p->aw_tail++;
   p->aw_count[b->id]++;
   return call_errors;
@@ -2066,6 +2076,15 @@ int eh_ref_io_w(int port, const uint32_t *data, int strb, int last) {
     return call_errors;
   }
   b = &p->aw[p->aw_head % AXI_QUEUE];
+  if (b->illegal) {
+    b->beat++;
+    if (b->beat > b->len) {
+      p->b_illegal[b->id] |= 1u << p->b_owed[b->id];
+      p->b_owed[b->id]++;
+      p->aw_head++;
+    }
+    return call_errors;
+  }
   addr = axi_beat_addr(b, b->beat);
   lanes = axi_lanes(b, b->beat) & (uint32_t)strb;
   line = addr >> 6;
@@ -2090,6 +2109,9 @@ int eh_ref_io_w(int port, const uint32_t *data, int strb, int last) {
     io_finish_entry(p);
     p->b_owed[b->id]++;
     p->aw_head++;
+  } else if ((axi_beat_addr(b, b->beat) >> 6) != line) {
+    /* the port can write the line before the next beat of the burst arrives */
+    io_finish_entry(p);
   }
   return call_errors;
 }
@@ -2107,7 +2129,10 @@ int eh_ref_io_b(int port, int id, int resp) {
   }
   p->b_owed[id]--;
   p->b_count[id]++;
-  if (resp != 0) ERR(-1, "I/O port %d write response %d for id %d, expected OKAY", port, resp, id);
+  if (resp != ((p->b_illegal[id] & 1) ? 2 : 0))
+    ERR(-1, "I/O port %d write response %d for id %d, expected %s", port, resp, id,
+        (p->b_illegal[id] & 1) ? "SLVERR" : "OKAY");
+  p->b_illegal[id] >>= 1;
   return call_errors;
 }
 
@@ -2138,8 +2163,7 @@ static void io_read_served(int port, const axi_burst_t *b, uint32_t line) {
     t->kind = TK_IO_READ;
     t->io_r_beats = 0;
     t->io_r_expected = 0;
-    for (k = b->beat; k <= b->len; k++)
-      if ((axi_beat_addr(b, k) >> 6) == line) t->io_r_expected++;
+    for (k = b->beat; k <= b->len && (axi_beat_addr(b, k) >> 6) == line; k++) t->io_r_expected++;
   }
   t->io_r_beats++;
   trk_retire_if_done(best);
@@ -2167,6 +2191,7 @@ int eh_ref_io_ar(int port, int id, uint32_t addr, int len, int size, int burst) 
   b->id = id & (NUM_AXI_ID - 1);
   b->beat = 0;
   b->seq = p->seq++;
+  b->illegal = eh_ref_axi_illegal(addr, len, size, burst);
   p->ar_tail++;
   return call_errors;
 }
@@ -2191,6 +2216,17 @@ int eh_ref_io_r(int port, int id, const uint32_t *data, int resp, int last) {
   }
   if (!b) {
     ERR(-1, "I/O port %d read data for id %d, which has no read open", port, id);
+    return call_errors;
+  }
+  if (b->illegal) {
+    if (resp != 2 || data[0] || data[1] || data[2] || data[3])
+      ERR(-1, "I/O port %d read id %d beat %d of a burst that breaks an AXI4 rule: response %d, data %08x", port,
+          id, b->beat, resp, data[0] | data[1] | data[2] | data[3]);
+    if (last != (b->beat == b->len))
+      ERR(-1, "I/O port %d RLAST %d on beat %d of a %d-beat burst", port, last, b->beat, b->len + 1);
+    b->beat++;
+    while (p->ar_head != p->ar_tail && p->ar[p->ar_head % AXI_QUEUE].beat > p->ar[p->ar_head % AXI_QUEUE].len)
+      p->ar_head++;
     return call_errors;
   }
   addr = axi_beat_addr(b, b->beat);

@@ -44,16 +44,19 @@ package eh_tb_cluster_pkg;
     bit                 sent_with_credit;
   endclass
 
-  // OWN ATOMIC: one operand beat up, one AtomicData beat down
+  // OWN FAR ATOMIC
   class eh_tb_cl_atomic extends eh_tb_cl_req;
+    eh_tb_atomic       atomic;
     int unsigned       offset;  // byte in the line
     atomic_op_e        atomic_op;
     bit                wide;  // 64 bit
-    logic [DATA_W-1:0] operand;
+    logic [DATA_W-1:0] operand;  // the operand beat as sent
     bit                answered;
     bit                err;
-    bit                old_poison;
+    bit                poisoned;
+    logic [DATA_W-1:0] returned;
     logic [63:0]       old_value;
+    bit                old_poison;
     int unsigned       latency;  // operand at the home to AtomicData at the cluster
   endclass
 
@@ -476,9 +479,7 @@ package eh_tb_cluster_pkg;
                           int ack_count, bit err, bit poisoned, logic [DATA_W-1:0] value);
       eh_tb_cl_req request;
       if (op == DATD_ATOMIC_DATA) begin
-        if (datd_open) fail($sformatf("%s: AtomicData inside the CompData of txn %0d", name(), datd_txn));
-        if (beat != 0) fail($sformatf("%s: AtomicData with beat %0d", name(), beat));
-        on_atomic_data(txn, htid, err, poisoned, value);
+        on_atomic_data(txn, htid, beat, err, poisoned, value);
         return;
       end
       if (datd_open && (txn != datd_txn || beat != datd_next_beat))
@@ -792,7 +793,7 @@ package eh_tb_cluster_pkg;
         vif.req_allow_retry <= request.allow_retry;
         vif.req_atomic_op   <= '0;
         vif.req_atomic_size <= 1'b0;
-        drive_atomic_fields(request);
+        drive_atomic(request);
         if (request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
           req_sent_cycle[request.line] = cycle + 1;
       end
@@ -846,7 +847,8 @@ package eh_tb_cluster_pkg;
         if (message.op == DATU_ATOMIC_DATA) operand_cycle[message.htid] = cycle + 1;
         if (message.next_beat == message.beats) begin
           data_queue.delete(pick);
-          if (message.op != DATU_WRITE_DATA) answer_sent[message.line] = cycle + 1;
+          if (!(message.op inside {DATU_WRITE_DATA, DATU_ATOMIC_DATA}))
+            answer_sent[message.line] = cycle + 1;
           if (message.then_rsp != null) begin
             message.then_rsp.due = cycle + fwd_resp_delay;
             rsp_queue.push_back(message.then_rsp);
@@ -1001,22 +1003,34 @@ package eh_tb_cluster_pkg;
     endfunction
 
     // FAR ATOMICS
-    // The golden memory applies the operation when AtomicData arrives. Atomics of one line are
-    // serialized at the home, and each one's AtomicData leaves before the next one starts.
-    function eh_tb_cl_atomic start_atomic(line_t line, int unsigned offset, atomic_op_e atomic_op,
+    int unsigned atomics_done;
+    int unsigned atomics_failed;  // answered err 1
+
+    // The operand beat holds the operand or compare value in bits 63:0 and the swap value in 127:64,
+    // the low 32 bits of each half for a 32-bit atomic.
+    function eh_tb_cl_atomic start_atomic(line_t line, int unsigned offset, atomic_op_e kind,
                                           bit wide, logic [DATA_W-1:0] operand);
-      eh_tb_cl_atomic request = new();
+      eh_tb_cl_atomic request;
+      int             bytes = wide ? 8 : 4;
       if (busy(line) || by_txn.num() >= 32) begin
-        fail($sformatf("%s: atomic on line 0x%07h cannot start", name(), line));
+        fail($sformatf("%s: Atomic on line 0x%07h cannot start", name(), line));
         return null;
       end
-      request.op          = REQ_ATOMIC;
-      request.line        = line;
-      request.offset      = offset;
-      request.atomic_op   = atomic_op;
-      request.wide        = wide;
-      request.operand     = operand;
-      request.start_cycle = cycle;
+      request                = new();
+      request.op             = REQ_ATOMIC;
+      request.line           = line;
+      request.start_cycle    = cycle;
+      request.atomic         = new();
+      request.atomic.line    = line;
+      request.atomic.offset  = offset;
+      request.atomic.bytes   = bytes;
+      request.atomic.op      = kind;
+      request.atomic.operand = wide ? operand[63:0] : operand[31:0];
+      request.atomic.swap    = wide ? operand[127:64] : operand[95:64];
+      request.offset         = offset;
+      request.atomic_op      = kind;
+      request.wide           = wide;
+      request.operand        = operand;
       for (int txn = 0; txn < 32; txn++)
       if (!by_txn.exists(txn) && !acking(txn)) begin
         request.txn = txn;
@@ -1028,58 +1042,80 @@ package eh_tb_cluster_pkg;
       return request;
     endfunction
 
-    function void drive_atomic_fields(eh_tb_cl_req request);
-      eh_tb_cl_atomic atomic;
-      if (!$cast(atomic, request)) return;
-      vif.req_addr        <= {request.line, 6'(atomic.offset)};
-      vif.req_atomic_op   <= atomic.atomic_op;
-      vif.req_atomic_size <= atomic.wide;
+    function void drive_atomic(eh_tb_cl_req request);
+      eh_tb_cl_atomic atomic_request;
+      if (request.op != REQ_ATOMIC || !$cast(atomic_request, request)) return;
+      vif.req_addr        <= {request.line, 6'(atomic_request.atomic.offset)};
+      vif.req_atomic_op   <= atomic_request.atomic.op;
+      vif.req_atomic_size <= atomic_request.atomic.bytes == 8;
     endfunction
 
+    // One beat, the compare or operand in the low half and the swap value in the high half.
     function void send_operand(eh_tb_cl_req request, int htid);
+      eh_tb_cl_atomic atomic_request;
       eh_tb_up_data   message = new();
-      eh_tb_cl_atomic atomic;
-      if (!$cast(atomic, request)) return;
-      message.op               = DATU_ATOMIC_DATA;
-      message.htid             = htid;
-      message.line             = request.line;
-      message.beats            = 1;
-      message.data             = '0;
-      message.data[DATA_W-1:0] = atomic.operand;
-      message.poison           = '0;
+      void'($cast(atomic_request, request));
+      message.op     = DATU_ATOMIC_DATA;
+      message.htid   = htid;
+      message.line   = request.line;
+      message.beats  = 1;
+      message.poison = '0;
+      message.data   = '0;
+      message.data[DATA_W-1:0] = atomic_request.operand;
+      golden.atomic_begin(atomic_request.atomic);
       data_queue.push_back(message);
     endfunction
 
-    function void on_atomic_data(int txn, int htid, bit err, bit poisoned, logic [DATA_W-1:0] value);
-      eh_tb_cl_req    request = own(txn, "AtomicData");
-      eh_tb_cl_atomic atomic;
-      bit             misaligned;
-      logic [63:0]    expected;
-      bit             expected_poison;
+    function void on_atomic_data(int txn, int htid, int beat, bit err, bit poisoned,
+                                 logic [DATA_W-1:0] value);
+      eh_tb_cl_req    request;
+      eh_tb_cl_atomic atomic_request;
+      eh_tb_atomic    atomic;
+      logic    [63:0] mask;
+      if (datd_open) fail($sformatf("%s: AtomicData inside the CompData of txn %0d", name(), datd_txn));
+      if (beat != 0) fail($sformatf("%s: AtomicData beat %0d", name(), beat));
+      request = own(txn, "AtomicData");
       if (request == null) return;
-      if (!$cast(atomic, request) || atomic.answered) begin
+      if (request.op != REQ_ATOMIC || !$cast(atomic_request, request)) begin
         fail($sformatf("%s: AtomicData for %s txn %0d", name(), request.op.name(), txn));
         return;
       end
-      atomic.answered   = 1;
-      atomic.err        = err;
-      atomic.old_poison = poisoned;
-      atomic.old_value  = value[63:0];
-      atomic.latency    = operand_cycle.exists(htid) ? cycle - operand_cycle[htid] : 0;
-      misaligned = (atomic.offset % (atomic.wide ? 8 : 4)) != 0;
-      if (err != misaligned)
-        fail($sformatf("%s: AtomicData err %0d for offset %0d size %0d", name(), err, atomic.offset,
-                       atomic.wide ? 8 : 4));
-      if (!misaligned) begin
-        golden.apply_atomic(atomic.line, atomic.offset, atomic.atomic_op, atomic.wide, atomic.operand,
-                            expected, expected_poison);
-        if (poisoned != expected_poison)
-          fail($sformatf("%s: AtomicData poison %0d, expected %0d", name(), poisoned, expected_poison));
-        if (!expected_poison && (atomic.wide ? value[63:0] : 64'(value[31:0])) !== expected)
-          fail($sformatf("%s: atomic %s on line 0x%07h offset %0d: old value %h, expected %h", name(),
-                         atomic.atomic_op.name(), atomic.line, atomic.offset,
-                         atomic.wide ? value[63:0] : 64'(value[31:0]), expected));
+      atomic                  = atomic_request.atomic;
+      atomic_request.answered = 1;
+      atomic_request.err      = err;
+      atomic_request.poisoned = poisoned;
+      atomic_request.returned = value;
+      atomic_request.htid     = htid;
+      atomic_request.old_poison = poisoned;
+      atomic_request.latency  = operand_cycle.exists(htid) ? cycle - operand_cycle[htid] : 0;
+      mask = atomic.bytes == 8 ? '1 : 64'h0000_0000_FFFF_FFFF;
+      if (!atomic.aligned()) begin
+        if (!err)
+          fail($sformatf("%s: misaligned Atomic at offset %0d size %0d answered without err",
+                         name(), atomic.offset, atomic.bytes));
+        atomics_failed++;
+      end else if (err) begin
+        fail($sformatf("%s: %s on line 0x%07h offset %0d size %0d answered err", name(),
+                       atomic.op.name(), atomic.line, atomic.offset, atomic.bytes));
+        atomics_failed++;
+      end else begin
+        golden.atomic_settle(atomic, value[63:0]);
+        atomic_request.old_value = atomic.old & mask;
+        if ((value[63:0] & mask) !== (atomic.old & mask))
+          fail($sformatf("%s: %s size %0d on line 0x%07h offset %0d returned %h, expected %h",
+                         name(), atomic.op.name(), atomic.bytes, atomic.line, atomic.offset,
+                         value[63:0] & mask, atomic.old & mask));
+        if (poisoned !== atomic.old_poison)
+          fail($sformatf("%s: Atomic on line 0x%07h returned poison %0d, expected %0d", name(),
+                         atomic.line, poisoned, atomic.old_poison));
+        atomics_done++;
+        atomic_seen[atomic.op][atomic.bytes == 8]++;
+        if (atomic.op == ATOM_CAS) begin
+          if ((atomic.old & mask) == (atomic.operand & mask)) cas_matched++;
+          else cas_failed++;
+        end
       end
+      golden.atomic_end(atomic);
       finish(request);
     endfunction
 

@@ -15,6 +15,8 @@ package eh_tb_env_pkg;
     bit                  stop;
     int unsigned         quiet_limit                    = 20000;
     int unsigned         next_line_seed;
+    int unsigned         atomic_percent                 = 0;  // cluster operations sent as atomics
+    int unsigned         misaligned_percent             = 0;
 
     // TIME
     task automatic wait_cycles(int unsigned count);
@@ -175,6 +177,10 @@ package eh_tb_env_pkg;
 
         line = pool[urand_range(0, pool.size()-1)];
         if (cluster.busy(line)) continue;
+        if (chance(atomic_percent)) begin
+          void'(random_atomic(c, line));
+          continue;
+        end
         current = cluster.state_of(line);
         roll = urand_range(0, 99);
         case (current)
@@ -236,6 +242,86 @@ package eh_tb_env_pkg;
       end
     endtask
 
+    // RANDOM AXI SHAPES
+    // Legal AXI4 bursts that start in a line of the pool: every type and size, unaligned starts,
+    // INCR up to 256 beats within its 4 KiB page, and now and then an exclusive access.
+    function eh_tb_io_txn random_burst(line_t pool[$], bit write);
+      eh_tb_io_txn txn = new();
+      line_t       line = pool[urand_range(0, pool.size()-1)];
+      int          roll = urand_range(0, 99);
+      int unsigned room;
+      txn.write = write;
+      txn.id    = urand_range(0, 15);
+      txn.size  = urand_range(0, 4);
+      txn.addr  = {line, 6'(urand_range(0, 63))};
+      if (roll < 50) begin
+        txn.burst = BURST_INCR;
+        roll = urand_range(0, 99);
+        txn.len = roll < 70 ? urand_range(0, 15) : roll < 92 ? urand_range(16, 63) : urand_range(64, 255);
+        room = (4096 - ((txn.addr >> txn.size) << txn.size) % 4096) >> txn.size;
+        if (txn.len >= room) txn.len = room - 1;
+      end else if (roll < 80) begin
+        int lengths[4] = '{1, 3, 7, 15};
+        txn.burst = BURST_WRAP;
+        txn.len   = lengths[urand_range(0, 3)];
+        txn.addr  = (txn.addr >> txn.size) << txn.size;
+      end else begin
+        txn.burst = BURST_FIXED;
+        txn.len   = urand_range(0, 15);
+      end
+      if (chance(8)) begin
+        int beats = 1 << urand_range(0, 3);
+        txn.burst = BURST_INCR;
+        txn.len   = beats - 1;
+        if ((beats << txn.size) > 128) txn.size = $clog2(128 / beats);
+        txn.addr  = (txn.addr / (beats << txn.size)) * (beats << txn.size);
+        txn.lock  = 1;
+      end
+      return txn;
+    endfunction
+
+    function bit clean_lines(eh_tb_io_txn txn);
+      line_t lines[$];
+      txn.lines_of(lines);
+      foreach (lines[i]) if (golden.get_poison(lines[i]) != 0) return 0;
+      return 1;
+    endfunction
+
+    task automatic io_shape_traffic(int p, int unsigned count, line_t pool[$],
+                                    int unsigned write_percent, int unsigned gap);
+      eh_tb_io_master master = masters[p];
+      for (int unsigned n = 0; n < count && !stop; n++) begin
+        eh_tb_io_txn txn;
+        wait_cycles(urand_range(1, gap + 1));
+        while (master.open_count >= master.max_outstanding && !stop) @(negedge ctl.clk);
+        if (stop) break;
+        txn = random_burst(pool, chance(write_percent));
+        if (txn.write && !(master.can_write_burst(txn) && clean_lines(txn))) txn.write = 0;
+        void'(master.start(txn));
+      end
+    endtask
+
+    function int unsigned shape_total(int kind, int size);
+      int unsigned total = 0;
+      for (int p = 0; p < num_io; p++) total += masters[p].shapes[kind][size];
+      return total;
+    endfunction
+
+    function void report_shapes();
+      string names[3] = '{"FIXED", "INCR", "WRAP"};
+      for (int kind = 0; kind < 3; kind++)
+      $display("I/O bursts %s of 1, 2, 4, 8, 16 bytes a beat: %0d %0d %0d %0d %0d", names[kind],
+               shape_total(kind, 0), shape_total(kind, 1), shape_total(kind, 2),
+               shape_total(kind, 3), shape_total(kind, 4));
+    endfunction
+
+    function void expect_every_shape();
+      for (int kind = 0; kind < 3; kind++)
+      for (int size = 0; size < 5; size++)
+      if (shape_total(kind, size) == 0)
+        fail($sformatf("no burst of type %0d with %0d bytes a beat completed", kind, 1 << size));
+    endfunction
+
     // Runs every cluster and I/O port on the pool at once.
     task automatic all_traffic(int unsigned cluster_ops, int unsigned io_ops, line_t pool[$],
                                int unsigned write_percent, int unsigned gap);
@@ -253,6 +339,77 @@ package eh_tb_env_pkg;
       end
       wait fork;
     endtask
+
+    // The same with random AXI shapes on every port.
+    task automatic all_shape_traffic(int unsigned cluster_ops, int unsigned io_ops, line_t pool[$],
+                                     int unsigned write_percent, int unsigned gap);
+      for (int c = 0; c < num_clusters; c++) begin
+        automatic int index = c;
+        fork
+          cluster_traffic(index, cluster_ops, pool, gap);
+        join_none
+      end
+      for (int p = 0; p < num_io; p++) begin
+        automatic int index = p;
+        fork
+          io_shape_traffic(index, io_ops, pool, write_percent, gap * 2);
+        join_none
+      end
+      wait fork;
+    endtask
+
+    // FAR ATOMICS
+    // Operands lean on the limits, so that signed and unsigned compares differ and ADD wraps.
+    function logic [63:0] edge_value(int bytes);
+      logic [63:0] top = bytes == 8 ? 64'h8000_0000_0000_0000 : 64'h8000_0000;
+      logic [63:0] ones = bytes == 8 ? '1 : 64'hFFFF_FFFF;
+      case (urand_range(0, 7))
+        0: return top;
+        1: return top - 1;
+        2: return ones;
+        3: return '0;
+        4: return 64'd1;
+        5: return ones - urand_range(0, 15);
+        default: return {$urandom, $urandom} & ones;
+      endcase
+    endfunction
+
+    function eh_tb_cl_atomic random_atomic(int c, line_t line);
+      atomic_op_e  kind = atomic_op_e'(urand_range(0, 6));
+      int          bytes = chance(50) ? 8 : 4;
+      int          offset = urand_range(0, 64 / bytes - 1) * bytes;
+      logic [63:0] operand = edge_value(bytes);
+      if (chance(misaligned_percent)) offset = (offset + urand_range(1, bytes - 1)) % 64;
+      if (kind == ATOM_CAS && chance(50)) operand = golden.bytes_at(line, offset, bytes);
+      return start_atomic_at(c, line, offset, kind, bytes, operand, edge_value(bytes));
+    endfunction
+
+    // A 32-bit operand beat gets random upper halves, which the home must ignore.
+    function logic [DATA_W-1:0] operand_beat(int bytes, logic [63:0] operand, logic [63:0] swap);
+      if (bytes == 8) return {swap, operand};
+      return {32'($urandom), swap[31:0], 32'($urandom), operand[31:0]};
+    endfunction
+
+    function eh_tb_cl_atomic start_atomic_at(int c, line_t line, int offset, atomic_op_e kind,
+                                             int bytes, logic [63:0] operand, logic [63:0] swap);
+      return clusters[c].start_atomic(line, offset, kind, bytes == 8,
+                                      operand_beat(bytes, operand, swap));
+    endfunction
+
+    task automatic atomic(int c, line_t line, int offset, atomic_op_e kind, int bytes,
+                          logic [63:0] operand, logic [63:0] swap, output eh_tb_cl_atomic request);
+      wait_until_startable(c, REQ_ATOMIC, line);
+      request = start_atomic_at(c, line, offset, kind, bytes, operand, swap);
+      wait_done(request, $sformatf("cluster %0d %s line 0x%07h offset %0d", c, kind.name(), line,
+                                   offset));
+    endtask
+
+    function void report_atomics();
+      int unsigned total;
+      foreach (atomic_seen[kind, size]) total += atomic_seen[kind][size];
+      $display("atomics: %0d completed, CAS %0d matched and %0d failed", total, cas_matched,
+               cas_failed);
+    endfunction
 
     // END OF TEST
     task automatic flush_all();

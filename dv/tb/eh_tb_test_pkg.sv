@@ -40,6 +40,14 @@ package eh_tb_test_pkg;
         "scrub_rate":     test_scrub_rate();
         "io_partial":     test_io_partial();
         "io_bandwidth":   test_io_bandwidth();
+        "atomic_random":  test_atomic_random();
+        "atomic_corner":  test_atomic_corner();
+        "atomic_counter": test_atomic_counter();
+        "io_random":      test_io_random();
+        "io_dma":         test_io_dma();
+        "io_rules":       test_io_rules();
+        "mem_occupancy_rw": test_mem_occupancy_rw();
+        "regs_counters":  test_regs_counters();
         "atomic_basic":   test_atomic_basic();
         "err_ce":         test_err_ce();
         "err_ue":         test_err_ue();
@@ -1152,6 +1160,10 @@ package eh_tb_test_pkg;
 
 `include "eh_tb_tests_scrub.sv"
 `include "eh_tb_tests_io.sv"
+`include "eh_tb_tests_atomic_random.sv"
+`include "eh_tb_tests_axi.sv"
+`include "eh_tb_tests_perf.sv"
+`include "eh_tb_tests_regs.sv"
 `include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_err.sv"
   endclass
