@@ -377,14 +377,15 @@ only after the operand, so the line always overwrites it and the operation never
 1      Slot read on the unit's own port, asked only while the result FIFO has room for it and for
        every read in flight, because read data cannot wait
 2      RAM read in the bank, operand store read
-3      Corrected beat and operand registered, word selected, add and compare in 16-bit chunks
-4      Chunks joined, result chosen and merged into the beat, new beat and old value into an
+3      Corrected beat and operand in, word selected and registered
+4      Compare, and 8-bit block sums for carry 0 and carry 1
+5      Block carries chained, result chosen and merged into the beat, new beat and old value into an
        8-entry FIFO
-5      Slot write on the unit's own writer port, waiting its turn in the bank
-6      Done to the engine, old value and poison in the tracker's flops
+6      Slot write on the unit's own writer port, waiting its turn in the bank
+7      Done to the engine, old value and poison in the tracker's flops
 =====  ==============================================================================================
 
-A burst of 16 atomics on different trackers is done at 0.94 a cycle in the unit testbench. Done is
+A burst of 16 atomics on different trackers is done at 1.00 a cycle in the unit testbench. Done is
 registered after the slot write, so the memory write of the tracker can never read the beat before the
 new value is in.
 
@@ -393,10 +394,12 @@ new value is in.
   arrives. For an owner, memory is read only if its answer brought no data.
 - The tracker asks the unit when the line is in and every snoop is answered. On done it posts AtomicData
   and the memory write together.
-- The ALU extracts the 32-bit word or 64-bit half, compares and adds it and merges the result back.
-  Signed order uses the same comparator as unsigned, with the sign bits inverted. A long carry chain
-  does not fit in one cycle at the slow corner, so the add and the compare are done in 16-bit chunks
-  (each sum for either carry in) and joined in the next cycle, where the result is chosen.
+- The ALU extracts the 32-bit word or 64-bit half, compares and adds in 64 bits and merges the result
+  back. Signed order uses the same comparator as unsigned, with the sign bits inverted.
+- Synthesis maps a 64-bit add to a ripple carry, also when the RTL writes it as carry select, and that
+  misses the clock at the slow corner. The ALU therefore registers its chosen operands, sums 8-bit
+  blocks for both carries in, and chains the block carries after a register, where they cannot be
+  merged back.
 - A poisoned beat is written back poisoned, and its poison goes out with the old value.
 - A misaligned atomic never reaches the unit. Its AtomicData carries err 1 and data 0.
 - In a set with an ERR way, the first lookup posts DBIDResp and holds the broadcast until the operand is
