@@ -463,6 +463,11 @@ No code is excluded. The missed points are these:
 - The ``atomic_load`` arm in ``eh_router_dn.sv``. Only an Atomic request reaches it, and the cluster
   models send none.
 
+The bins of the covergroups of ``eh_tb_cover`` are read from the same database. ``make coverage`` prints
+the bins hit per covergroup and lists every bin in ``build/coverage/covergroups.txt``. They do not decide
+the run, because several bins (for example a misaligned Atomic on a line held U dirty) are reached only by
+chance.
+
 Every cover property in the checkers is hit. ``c_b_slverr`` and ``c_error_response`` are hit only in the
 ``io_bridge`` and ``regs`` unit testbenches. Under Verilator a ``START=random`` run randomizes the
 testbench as well as the home node, and the first ``$error`` stops the run.
@@ -607,8 +612,6 @@ Not covered yet
 ---------------
 
 - Line buffer error injection at the top level.
-- Covergroups for the corner cases and review findings. Those points are reached only through the test
-  named beside them, and the covergroups are not yet merged into ``make coverage``.
 - A counter that wraps at 48 bits, at the top level.
 - One top-level test on the synthesized netlist, and a start from X of the netlist that leaves reset with
   every control output known.

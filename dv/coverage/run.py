@@ -94,14 +94,15 @@ def exclusions(problems):
 
 
 def figures(merged, rules):
-    """Lines, branches and cover properties of the merged data. A point is summed over instances, builds and
-    runs, and a line counts as hit when every point on it was hit."""
+    """Lines, branches, cover properties and covergroup bins of the merged data. A point is summed over
+    instances, builds and runs, and a line counts as hit when every point on it was hit."""
     counts, spans = collections.Counter(), {}
     for text in open(merged):
         match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
         if match:
             fields = dict(re.findall("\x01([a-zA-Z]+)\x02([^\x01]*)", match.group(1)))
-            last = fields["h"].rsplit(".", 1)[-1] if fields["t"] == "user" else fields.get("n", "")
+            names = {"user": fields["h"].rsplit(".", 1)[-1], "covergroup": fields["h"]}
+            last = names.get(fields["t"], fields.get("n", ""))
             key = (fields["f"], int(fields["l"]), fields["t"], fields.get("o", ""), last)
             counts[key] += int(match.group(2))
             spans[key] = {line for part in fields.get("S", "").split(",") if part
@@ -109,9 +110,12 @@ def figures(merged, rules):
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(list)
     covers = collections.defaultdict(int)
+    bins = collections.defaultdict(int)
     for key, count in counts.items():
         path, line, kind, comment, last = key
-        if kind == "user":
+        if kind == "covergroup":
+            bins[last] += count
+        elif kind == "user":
             covers[(path, comment)] += count
         elif path.startswith("rtl/") and line not in rules[path] and not (spans[key] and spans[key] <= rules[path]):
             for number in spans[key]:
@@ -119,14 +123,14 @@ def figures(merged, rules):
             if comment in BRANCH_KINDS:
                 branches[path].append(count > 0)
     return {path: (sum(lines[path].values()), len(lines[path]), sum(branches[path]), len(branches[path]))
-            for path in sorted(set(lines) | set(branches))}, covers
+            for path in sorted(set(lines) | set(branches))}, covers, bins
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(per_file, covers):
+def report(per_file, covers, bins):
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     for path, values in per_file.items():
         units[path.split("/")[1]] = [a + b for a, b in zip(units[path.split("/")[1]], values)]
@@ -144,6 +148,18 @@ def report(per_file, covers):
     with open(os.path.join(OUT, "cover_properties.txt"), "w") as handle:
         for (path, name), count in sorted(covers.items()):
             handle.write(f"{'hit' if count else 'MISSED':<7} {count:>9}  {name:<28} {path}\n")
+
+    # COVERGROUPS
+    groups = collections.defaultdict(lambda: [0, 0])
+    with open(os.path.join(OUT, "covergroups.txt"), "w") as handle:
+        for name, count in sorted(bins.items()):
+            handle.write(f"{'hit' if count else 'MISSED':<7} {count:>9}  {name}\n")
+            group = groups[name.split(".")[0]]
+            group[0] += count > 0
+            group[1] += 1
+    summary += ["", f"{'covergroup':<44} {'bins':>13} {'%':>6}"]
+    summary += [f"{name:<44} {hit:>6}/{total:<6} {percent(hit, total):6.1f}"
+                for name, (hit, total) in sorted(groups.items())]
     print("\n".join(summary))
     return total
 
@@ -190,11 +206,13 @@ def main():
         print("no merged.dat, run without --report-only first\nCOVERAGE FAIL")
         return 1
 
-    per_file, covers = figures(merged_data, rules)
-    total = report(per_file, covers)
+    per_file, covers, bins = figures(merged_data, rules)
+    total = report(per_file, covers, bins)
     print(f"{sum(len(lines) for lines in rules.values())} lines excluded by dv/coverage/exclusions.txt")
     print(f"cover properties: {sum(count > 0 for count in covers.values())} of {len(covers)} hit, "
           f"see {os.path.relpath(os.path.join(OUT, 'cover_properties.txt'), ROOT)}")
+    print(f"covergroup bins: {sum(count > 0 for count in bins.values())} of {len(bins)} hit, "
+          f"see {os.path.relpath(os.path.join(OUT, 'covergroups.txt'), ROOT)}")
     reasons = [f"{kind} {percent(hit, all_):.1f} % under {TARGET_PERCENT:.0f} %"
                for kind, hit, all_ in (("lines", total[0], total[1]), ("branches", total[2], total[3]))
                if percent(hit, all_) < TARGET_PERCENT]
