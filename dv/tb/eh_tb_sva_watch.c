@@ -1,8 +1,15 @@
 /* Verilator links no VPI without --vpi, and stops at the first failed assertion itself. */
 #if defined(VM_SC) || defined(VERILATOR)
 
+/* the coverage build compiles this file as C++, and the DPI imports need C names */
+#ifdef __cplusplus
+extern "C" {
+#endif
 int eh_tb_sva_count(void) { return -1; }
 int eh_tb_sva_failures(void) { return 0; }
+#ifdef __cplusplus
+}
+#endif
 
 #else
 
