@@ -771,21 +771,6 @@ static int io_full_write_pending(uint32_t line) {
   return 0;
 }
 
-/* an I/O write to the line is accepted, or its data is on the way, and has not reached memory yet */
-static int io_write_pending(uint32_t line) {
-  const io_write_t *w;
-  int p, k;
-  for (w = io_pending; w; w = w->next)
-    if (w->line == line) return 1;
-  for (p = 0; p < num_io_ports; p++) {
-    const io_port_t *port = &io_ports[p];
-    if (port->building && port->building->line == line) return 1;
-    for (k = port->aw_head; k != port->aw_tail; k++)
-      if (burst_line_mask(&port->aw[k % AXI_QUEUE], line) != 0) return 1;
-  }
-  return 0;
-}
-
 static void request_done(int cluster, int txn, int htid) {
   request_t *r = &requests[cluster][txn];
   if (r->htid == htid) r->valid = 0;
@@ -1042,10 +1027,6 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
   l = line_get(line);
   t->snp_op[cluster] = (int8_t)opcode;
   t->snp_was[cluster] = l->state[cluster];
-
-  /* A partial I/O write snoops a U owner as a victim does, but it always writes memory after the answer. */
-  if (opcode == SNP_UNIQUE && t->kind == TK_UNKNOWN && l->state[cluster] == ST_U && io_write_pending(line))
-    t->need_write = 1;
 
   /* SnpUnique reaches a cluster that is not the owner only in a broadcast. An atomic snoops its own
      requester when that cluster is the U owner. */
@@ -2109,9 +2090,6 @@ int eh_ref_io_w(int port, const uint32_t *data, int strb, int last) {
     io_finish_entry(p);
     p->b_owed[b->id]++;
     p->aw_head++;
-  } else if ((axi_beat_addr(b, b->beat) >> 6) != line) {
-    /* the port can write the line before the next beat of the burst arrives */
-    io_finish_entry(p);
   }
   return call_errors;
 }
