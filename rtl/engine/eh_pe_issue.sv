@@ -53,9 +53,10 @@ module eh_pe_issue
   // SNOOPS
   // ---------------------------------------------------------------------------
   // A snoop is chosen into an offer register and goes out in the next cycle if every target queue still
-  // has room. An offer that finds a queue full is dropped and the choice is made again. Only a posted
-  // tracker is kept out of the next choice, because its request still shows the snoop just sent. The
-  // round-robin pointer moves on the post, so the queue count never reaches the pointer in one cycle.
+  // has room. An offer that finds a queue full is dropped and the choice is made again. The offered
+  // tracker is kept out of the next choice whether it went out or not, because a posted request still shows
+  // the snoop just sent, and this keeps the post's room check off the choice. The round-robin pointer moves
+  // on the post, so the queue count never reaches the pointer in one cycle.
   logic     [     NUM_TRK-1:0] snp_ready;
   logic     [     NUM_TRK-1:0] snp_open;
   logic     [     NUM_TRK-1:0] snp_after_q;
@@ -74,12 +75,24 @@ module eh_pe_issue
   logic     [       TXN_W-1:0] snp_offer_txn_q;
   logic                        snp_post;
 
+  // The pick reads the room of the cycle before, to keep the fence state and the snoop queue counts off
+  // the offer path. The post still checks the room of its own cycle.
+  logic [MAX_CLUSTERS-1:0] snp_room_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_room_q <= '0;
+    end else begin
+      snp_room_q <= snp.room;
+    end
+  end
+
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_snp_ready
-    assign snp_ready[t] = snp_req[t] && ((snp_targets[t] & ~snp.room) == '0);
+    assign snp_ready[t] = snp_req[t] && ((snp_targets[t] & ~snp_room_q) == '0);
   end
 
   assign snp_post = snp_offer_q && ((snp_offer_targets_q & ~snp.room) == '0);
-  assign snp_open = snp_ready & ~(snp_post ? snp_offer_pick_q : '0);
+  assign snp_open = snp_ready & ~(snp_offer_q ? snp_offer_pick_q : '0);
   assign snp_any  = snp_open != '0;
   assign snp_pick = rr_pick(snp_open, snp_after_q);
 
