@@ -855,11 +855,15 @@ Rules for the corner cases:
 
 Software clears the ERR ways with this sequence:
 
-1. Flush every cluster's cache. Each cluster writes back or evicts every line it holds and waits for the
-   home's answers.
+1. Stop new reads in every cluster, then flush every cluster's cache. Each cluster writes back or evicts
+   every line it holds and waits for the home's answers. Reads stay stopped until step 2 ends.
 2. Write ERR_WAY_CLEAR.START and wait until ERR_WAY_STATUS.BUSY reads 0.
 3. If the FILT_UE count changed after the flush began, repeat from step 1, because the new ERR way may
    stand for a line that the flush did not cover.
+
+Reads must stay stopped from the flush to the end of the clear. Otherwise a cluster that has flushed can
+read a line again, an uncorrectable error can then turn that line's new entry into an ERR way, and the
+clear would release the way while the cluster still holds the line (the model check finds this case).
 
 The sequence always completes. No lookup waits for the clear itself, only for trackers of its set that
 are already decided, so no tracker is held for good, and the flush's WriteBack, Evict and CleanUnique
