@@ -1,57 +1,64 @@
 Known issues
 ============
 
-Every failing test, missed target and feature not yet built is listed here with its reason. A test
-listed here still runs in ``make test``; its failure is reported but does not fail the suite.
+Every failing test, missed target and weakness is listed here with its reason. A test listed here still
+runs in ``make test``; its failure is reported but does not fail the suite.
 
 Tests
 -----
 
-No test of ``make test`` fails.
+TESTS_PLACEHOLDER
 
 Targets
 -------
 
-- Clock at sign-off. Setup of the synthesized netlists meets 64 MHz at the slow corner (``make synth``:
-  +0.082 ns payload, +0.689 ns data-handling), but with thin margins, and no layout, hold repair or
-  equivalence check has been run (``make pnr`` does not exist yet). Before placement the hold slack is
-  negative at the SRAM macro pins and at outputs driven straight from flip-flops (-0.174 ns at the fast
-  corner), which the clock tree and hold repair of the layout must fix.
-- Scrub coverage and slot use (40,000 cycles, 3 %). Not measured, the scrubber is not built.
-- Fenced cluster's work completed within 2,000 cycles. Not measured, fencing is not built.
+CLOCK_PLACEHOLDER
+- Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
+  random lines keep the R channel 85.1 % busy on both builds (``make top-test TEST=mem_occupancy_rw``),
+  just above the 85 % requirement. The router reads every CompData and every memory write through one
+  line buffer read port per bank, which is where the margin goes.
+- Scrub slot use. The 0.00 % and 0.01 % figures of ``scrub_rate`` were measured without correctable
+  errors, so they contain no correction writes. Each correction takes one write slot in its bank, and
+  errors at the rate of a radiation environment add far less than the 3 % budget, but that was not
+  measured at the top level.
+- Model check. The settled ERR-way rules were checked by the pipeline model (868,035 states, every cover
+  reached). The protocol-err configuration explored more than 9.9 million states without an error but
+  gave no verdict within 600 seconds on a loaded machine, and protocol-fence was not rerun with the new
+  rules (``make model``, outside CI, see doc/model_check.rst).
 
-Features not built yet
+Not done for a release
 ----------------------
 
-- Far atomics. An Atomic is answered DBIDResp, its operand is taken, and AtomicData returns err 1 with
-  nothing changed.
-- ERR-way broadcast recovery. An uncorrectable filter error marks the way ERR, but a later miss in that set
-  is served as an ordinary miss without the broadcast, so a line that was lost with the way can be read
-  from stale memory. This is a data-corruption risk after an uncorrectable filter error.
-- Agent timeouts, fencing, the sweep and re-admission. A hung cluster holds every tracker that waits on it,
-  and the ingress and router have no fence input. The FENCE interrupt is never set.
-- Scrubber.
-- I/O bridge shapes other than whole-line INCR bursts of 16-byte beats. Narrow, unaligned, WRAP, FIXED and
-  part-line bursts are answered SLVERR. A write beat with WSTRB not all ones in a served burst is written
-  poisoned and answered SLVERR, because the slot byte mask and masked memory writes are not built.
-- Event counters, error injection and the register that clears ERR ways.
-- Correctable line buffer errors are corrected but not counted or recorded.
-- No covergroups. The cover points of the verification plan are reached through the tests named beside
-  them, and line and branch coverage counts only procedural code.
+- Layout (``make pnr``), the equivalence check of the routed netlists and the gate-level test of the
+  synthesized netlist have not been run. Before placement the hold slack is negative at the SRAM macro
+  pins and at outputs driven straight from flip-flops, which the clock tree and hold repair must fix.
 
-Weaknesses found by reading the design
---------------------------------------
+Weaknesses found by reading the design or by the model check
+------------------------------------------------------------
 
-- The model check settled two questions that the specification leaves to software and the ERR-way
-  recovery, neither built yet. Lookups parked on a set whose ways are all ERR keep their agent trackers,
-  so a cluster's CleanUnique needed for the flush that precedes the software clear can wait for a tracker
-  (doc/model_check.rst). The testbench's cluster model still answers snoops from an Evict's eviction
-  buffer as held, where the specification now asks for not held.
-
-- The router reads every CompData through one line buffer read port, which serves at most one beat a
-  cycle. The 85 % memory read target is met with clean evictions (``make top-test TEST=mem_occupancy``),
-  but traffic with many dirty evictions, whose memory writes compete for the same banks, was not
-  measured and may fall short.
-- The top-level testbench prints its PASS line before the simulator counts a failed bound assertion. The
-  run still fails, through the simulator's exit code, so ``make test`` is not misled, but a log must be
-  read for its ``ERROR`` lines as well as the PASS line.
+- The software sequence that clears ERR ways needs every cluster's reads stopped from the flush to the
+  end of the clear. The model check found that a read between them can bring back a line whose new entry
+  an error then makes ERR, and the clear would release it while the line is still cached.
+- The last ERR way of a set is kept until software clears the ERR ways, so every miss in such a set
+  broadcasts SnpUnique to all clusters until then.
+- A partial I/O write waits in one of its port's two staging lines until its snoops are answered, so a
+  slow owner stalls that port's W channel. Each port also answers its R and B in burst order for all IDs,
+  which AXI4 allows, so one slow line delays the port's later answers.
+- A masked memory write beat with any strobe set carries WUSER 0, so the unwritten bytes of a poisoned
+  memory beat lose their poison.
+- The snoops and memory read of an atomic wait for its operand, so an atomic takes the round trip from
+  DBIDResp to the operand longer than a read. An atomic whose broadcast finds dirty data writes memory
+  twice, first the returned line and then the result.
+- A lookup parked because no internal tracker was free is woken only by the close of an internal tracker,
+  not by a close in its own set.
+- The scrubber's count of rows due per bank saturates at 7, so a bank kept busy by lookups for a long time
+  loses due rows and the pass becomes longer.
+- Two downstream messages of one tracker discarded for a fenced cluster in the same cycle share one sent
+  pulse. A flit chosen in the cycle before a fence still leaves in the first fenced cycle.
+- A ReadShared forward whose whole line is in the slot when its owner is fenced writes the line to memory
+  even if it was clean, because the answer that says so never comes.
+- Line buffer correctable-error reports can be lost when three come within two cycles.
+- The event counter POISON_BEAT also counts the SLVERR beats of AXI bursts that break a rule, and a
+  message already queued when its cluster is fenced still counts.
+- The formal proofs of the tracker table take 400 to 700 seconds against a limit of 900 seconds, measured
+  on a loaded machine.

@@ -34,21 +34,31 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
 - ReadShared, ReadUnique, CleanUnique, WriteBack and Evict flows, with forwards from a unique owner
   relayed as whole lines through the tracker's slot, sharer invalidation with the sharer count in the
   grant, and InvAcks relayed to the requester.
+- Far atomics at the home (ADD, SWAP, CAS, signed and unsigned MIN and MAX, 32 and 64 bit) in a pipelined
+  unit that works on the tracker's slot, several atomics in flight.
 - Request ingress with credited queues per agent, age-ordered allocation, RetryAck and PCrdGrant with
   reservations served oldest first.
 - Tracker table with a line CAM and same-line chains served in allocation order, busy ways excluded from
-  victim choice, and victims entered in the CAM.
+  victim choice, and victims and reclaims entered in the CAM.
 - Snoop filter of 4,096 sets by 8 ways in four banks of SRAM macros, SECDED correction in place,
   pseudo-LRU replacement and back-invalidation of victims.
-- I/O coherence bridge for whole-line INCR bursts, with writes of one AXI ID kept in order behind the
-  previous write's lookup and snoops.
+- Recovery from uncorrectable filter errors: a miss in a set with an ERR way broadcasts SnpUnique, keeps
+  any dirty data that comes back and looks the line up again. The last ERR way of a set is kept until
+  software clears the ERR ways, so no lookup waits for the clear.
+- A scrubber beside the lookups, on a fixed grid of one row per bank every 36 cycles, in banks that no
+  lookup uses and inside the set interlock.
+- Agent timers on every wait for a cluster. A cluster that misses one is fenced: its links are isolated,
+  its pending snoops are answered on its behalf, lines it owned are poisoned when next used, and a sweep
+  clears its presence and writes its unique lines poisoned. Software re-admits it after the sweep.
+- I/O coherence bridge for INCR, WRAP and FIXED bursts of every size, narrow and unaligned, with partial
+  writes merged over the owner's data or written with WSTRB, and writes of one AXI ID kept in order
+  behind the previous write's lookup and snoops.
 - AXI4 memory port with the tracker as the transaction ID, poison carried per beat on RUSER and WUSER.
-- Error records and interrupts for filter, line buffer and memory errors, on an APB4 register block
-  with a C header (`sw/eh_regs.h`).
+- Error records and interrupts for filter, line buffer, memory, fence and lost-line events, error
+  injection into the filter and the line buffer, and eight 48-bit event counters with event and agent
+  selects, on an APB4 register block with a C header (`sw/eh_regs.h`).
 
-Far atomics, the ERR-way broadcast recovery, agent timeouts and fencing, the scrubber, partial and
-narrow I/O transfers and the event counters are not built yet. `doc/known_issues.rst` lists every
-missing feature, failing test and missed target.
+`doc/known_issues.rst` lists every failing test, missed target and weakness.
 
 ## Measured results
 
