@@ -371,7 +371,8 @@ The unit copies it from the router lane in the same cycle into an operand store 
 tracker, two 16-entry RAMs by ``trk[0]`` like the lanes. The engine posts the snoops and the memory read
 only after the operand, so the line always overwrites it and the operation never looks for it in the slot.
 
-=====  =======================================================================================Cycle  Work
+=====  ==============================================================================================
+Cycle  Work
 =====  ==============================================================================================
 0      One requesting tracker picked round robin into the request register, take pulse to the engine
 1      Slot read on the unit's own port, asked only while the result FIFO has room for it and for
@@ -385,7 +386,7 @@ only after the operand, so the line always overwrites it and the operation never
 7      Done to the engine, old value and poison in the tracker's flops
 =====  ==============================================================================================
 
-A burst of 16 atomics on different trackers is done at 1.00 a cycle in the unit testbench. Done is
+A burst of 16 atomics on different trackers is done at 0.94 a cycle in the unit testbench. Done is
 registered after the slot write, so the memory write of the tracker can never read the beat before the
 new value is in.
 
@@ -475,8 +476,3 @@ We order the waits so that no cycle can close.
 
 The remaining dependence is on the clusters themselves. A hung cluster holds every tracker that waits on
 it. The agent timeout and fencing break that wait.
-
-Not built yet
--------------
-
-- Error injection and event counters in the registers.

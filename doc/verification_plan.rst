@@ -413,7 +413,7 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
        requests and line requests. W only for an accepted AW, R only for an accepted AR, LAST placed
    * - ``eh_err_mgr_sva``
      - ``eh_err_mgr``
-     - Registered interrupts, records kept and saturating, FENCE never set while fencing is not built
+     - Registered interrupts, records kept and saturating, the fence line kept with its record and a fence setting IRQ_STATUS.FENCE
    * - ``eh_fifo_sva``
      - every ``eh_fifo``
      - No push into a full FIFO without a pop, no pop from an empty one, count, empty and full consistent
