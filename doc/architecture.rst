@@ -386,7 +386,7 @@ Cycle  Work
 7      Done to the engine, old value and poison in the tracker's flops
 =====  ==============================================================================================
 
-A burst of 16 atomics on different trackers is done at 0.94 a cycle in the unit testbench. Done is
+A burst of 16 atomics on different trackers is done at 1.00 a cycle in the unit testbench. Done is
 registered after the slot write, so the memory write of the tracker can never read the beat before the
 new value is in.
 
