@@ -864,6 +864,17 @@ void eh_ref_hang(int cluster) {
   hang_due[cluster] = now + 2;
 }
 
+/*
+ * A completion or relayed InvAck of a hung cluster's ReadUnique or CleanUnique left the home before the fence, so
+ * the lookup had already named the cluster the U owner. The line is lost even though the cluster never took it.
+ */
+static void hung_completion(int cluster, int txn_id) {
+  const request_t *r = &requests[cluster][txn_id];
+  if (!r->valid || (r->opcode != REQ_READ_UNIQUE && r->opcode != REQ_CLEAN_UNIQUE)) return;
+  trace("completion of cluster %d txn %d left after its hang, line 0x%07x lost", cluster, txn_id, r->addr >> 6);
+  line_lose(line_get(r->addr >> 6), 0xf);
+}
+
 static void hang_apply(int cluster) {
   uint32_t x;
   int h, n;
@@ -901,7 +912,10 @@ static void hang_apply(int cluster) {
         line_maybe_lost(l, 0xf);
       }
     }
-    if ((t->req_op == REQ_READ_UNIQUE || t->req_op == REQ_CLEAN_UNIQUE) && !t->granted) line_maybe_lost(l, 0xf);
+    if ((t->req_op == REQ_READ_UNIQUE || t->req_op == REQ_CLEAN_UNIQUE) && !t->granted) {
+      if (t->invack_relayed) line_lose(l, 0xf);
+      else line_maybe_lost(l, 0xf);
+    }
   }
 
   for (n = 0; n < NUM_TXN; n++) {
@@ -1389,7 +1403,10 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
   txn_id &= NUM_TXN - 1;
   trace("RSPD c%d op %d txn %d htid %d ack %d state %d", cluster, opcode, txn_id, htid, ack_count, state);
   r = &requests[cluster][txn_id];
-  if (is_hung(cluster)) return call_errors;
+  if (is_hung(cluster)) {
+    if (opcode == RSPD_COMP || opcode == RSPD_INV_ACK) hung_completion(cluster, txn_id);
+    return call_errors;
+  }
 
   switch (opcode) {
     case RSPD_RETRY_ACK:
@@ -1548,7 +1565,10 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
   beat &= BEATS - 1;
   trace("DATD c%d op %d txn %d htid %d beat %d state %d ack %d err %d poison %d data %08x", cluster, opcode, txn_id,
         htid, beat, state, ack_count, err, poison, data[0]);
-  if (is_hung(cluster)) return call_errors;
+  if (is_hung(cluster)) {
+    if (opcode == DATD_COMP_DATA) hung_completion(cluster, txn_id);
+    return call_errors;
+  }
 
   if (dn_msg_htid[cluster] >= 0 && dn_msg_htid[cluster] != htid)
     ERR(cluster, "DAT down beat of htid %d inside the CompData of htid %d", htid, dn_msg_htid[cluster]);

@@ -1169,6 +1169,41 @@ static void legal_fence_requester_without_compack(void) {
   expect("legal requester fenced before its CompAck, its line served poisoned", 0);
 }
 
+static void legal_fence_compdata_after_hang(void) {
+  start(8, 2);
+  eh_ref_req(2, RU, 1, 0xe400, 1, 0, 0);
+  tick();
+  mem_read(4, 0xe400, 126, -1);
+  hang(2);
+  comp_data(2, 1, 4, UC, 0, 126, -1);
+  mem_write_mask(30, 0xe400, 127, 0xf);
+  eh_ref_req(3, RS, 1, 0xe400, 1, 0, 0);
+  tick();
+  mem_read_mask(8, 0xe400, 127, 0xf);
+  comp_data_mask(3, 1, 8, SC, 0, 127, 0xf);
+  eh_ref_rsp_up(3, U_COMP_ACK, 8, 0, 0, 0, 0);
+  tick();
+  eh_ref_readmit(2);
+  expect("legal ReadUnique granted after its requester hung, line reclaimed poisoned", 0);
+}
+
+static void bad_fence_compdata_after_hang_clean(void) {
+  start(8, 2);
+  eh_ref_req(2, RU, 1, 0xe800, 1, 0, 0);
+  tick();
+  mem_read(4, 0xe800, 128, -1);
+  hang(2);
+  comp_data(2, 1, 4, UC, 0, 128, -1);
+  eh_ref_req(3, RS, 1, 0xe800, 1, 0, 0);
+  tick();
+  mem_read(8, 0xe800, 128, -1);
+  comp_data(3, 1, 8, SC, 0, 128, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 8, 0, 0, 0, 0);
+  tick();
+  eh_ref_readmit(2);
+  expect("error: line granted unique to a hung cluster served without poison", 1);
+}
+
 static void bad_broadcast_without_err(void) {
   start(8, 2);
   eh_ref_req(3, RS, 2, 0xd000, 1, 0, 0);
@@ -1239,6 +1274,8 @@ static void bad_fence_err_clean(void) {
 
 int main(void) {
   legal_read_shared();
+  legal_fence_compdata_after_hang();
+  bad_fence_compdata_after_hang_clean();
   legal_read_unique_sharers();
   legal_invacks_after_data();
   legal_forward_and_writeback();
