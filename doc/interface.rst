@@ -925,9 +925,12 @@ When cluster F is fenced:
   writes poison if the lookup found F the U owner, or missed in a set with an ERR way, and writes nothing
   otherwise. A request of F looked up after the fence gets no answer, and only writes poison where the
   WriteBack rule or a lost line asks for it.
-- From then on the lookup ignores F's presence bits. A line F held in U is treated as lost. Its next access
-  gets poisoned data, writes poison to memory and is logged. An I/O read of a lost line writes the poison
-  first and then reads the line, so AXI R returns SLVERR. A whole-line I/O write of a lost line is written
+- From then on the lookup ignores F's presence bits. A line F held in U is treated as lost. Whether F holds
+  the line is decided by the filter entry alone. A line F requested unique is lost once its entry names F
+  as the U owner, even when the fence discarded the CompData before F received it and memory still holds
+  the current line. The next access of a lost line gets poisoned data, writes poison to memory and is
+  logged. An I/O read of a lost line writes the poison first and then reads the line, so AXI R returns
+  SLVERR. A whole-line I/O write of a lost line is written
   as it is, because it replaces the line. A partial I/O write of a lost line writes the whole line
   poisoned, its own bytes included. The same holds when the U owner's snoop for a partial I/O write is
   answered on its behalf, and for a partial I/O write in an ERR set whose broadcast finds no holder.
