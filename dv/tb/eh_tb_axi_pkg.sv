@@ -380,6 +380,7 @@ package eh_tb_axi_pkg;
       end else begin
         line     = txn.beat_line(txn.beat);
         index    = txn.beat_in_line(txn.beat);
+        if (resp == RESP_SLVERR) golden.settle(line, 1);
         poisoned = golden.get_poison(line) [index];
         if (resp != (poisoned ? RESP_SLVERR : RESP_OKAY))
           fail($sformatf("%s: RRESP %0d for line 0x%07h beat %0d, poison %0d", name(), resp, line,

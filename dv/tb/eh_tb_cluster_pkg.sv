@@ -907,6 +907,9 @@ package eh_tb_cluster_pkg;
       hung       = 1;
       hang_cycle = cycle;
       collect_lost();
+      foreach (by_txn[txn])
+        if (by_txn[txn].op inside {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} && maybe_lost.exists(by_txn[txn].line))
+          golden.uncertain[by_txn[txn].line] = 1;
       foreach (lost_lines[line]) golden.set_line(line, golden.get(line), 4'hF);
       foreach (lost_beats[line])
         golden.set_line(line, golden.get(line), golden.get_poison(line) | lost_beats[line]);
@@ -928,9 +931,14 @@ package eh_tb_cluster_pkg;
         eh_tb_cl_req request = by_txn[txn];
         if (!(request.op inside {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE}) || lost_lines.exists(request.line))
           continue;
-        if (request.have_data || request.have_comp) lost_lines[request.line] = 1;
+        if (request.have_data || request.have_comp || request.beats > 0 || request.inv_acks > 0)
+          lost_lines[request.line] = 1;
         else maybe_lost[request.line] = 1;
       end
+      foreach (rspd_held[i])
+        if (rspd_held[i].op inside {RSPD_COMP, RSPD_INV_ACK} && by_txn.exists(rspd_held[i].txn) &&
+            by_txn[rspd_held[i].txn].op inside {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
+          lost_lines[by_txn[rspd_held[i].txn].line] = 1;
 
       // owner's data cut short
       foreach (data_queue[i]) begin
@@ -961,6 +969,9 @@ package eh_tb_cluster_pkg;
 
     // A hung cluster takes nothing in and sends nothing out.
     function void hung_tick();
+      if (vif.datd_valid && vif.datd_opcode == DATD_COMP_DATA) completion_after_hang(vif.datd_txn_id);
+      if (vif.rspd_valid && vif.rspd_opcode inside {RSPD_COMP, RSPD_INV_ACK})
+        completion_after_hang(vif.rspd_txn_id);
       if (vif.snp_valid || vif.rspd_valid || vif.datd_valid) begin
         last_down_cycle = cycle;
         down_after_hang++;
@@ -974,6 +985,19 @@ package eh_tb_cluster_pkg;
       vif.snp_credit  <= 1'b0;
       vif.rspd_credit <= 1'b0;
       vif.datd_credit <= 1'b0;
+    endfunction
+
+    // A completion or relayed InvAck that reaches the link after the stop left the home before the
+    // fence, so the lookup had made this cluster the U owner and the line is lost.
+    function void completion_after_hang(int txn);
+      line_t line;
+      if (!by_txn.exists(txn) || !(by_txn[txn].op inside {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) return;
+      line = by_txn[txn].line;
+      if (lost_lines.exists(line)) return;
+      lost_lines[line] = 1;
+      maybe_lost.delete(line);
+      golden.uncertain.delete(line);
+      golden.set_line(line, golden.get(line), 4'hF);
     endfunction
 
     // RE-ADMISSION

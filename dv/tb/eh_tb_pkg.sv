@@ -134,6 +134,7 @@ package eh_tb_pkg;
     bit                  write_busy [line_t];  // one I/O write per line at a time
     line_t               touched    [     $];
     bit                  touched_set[line_t];
+    bit                  uncertain  [line_t];  // may be lost with a hung cluster
 
     function void touch(line_t line);
       if (!touched_set.exists(line)) begin
@@ -161,6 +162,15 @@ package eh_tb_pkg;
       data[line]   = value;
       poison[line] = poison_bits;
       note_windows(line);
+    endfunction
+
+    // A hung cluster's open ReadUnique or CleanUnique loses the line only if its lookup came before the
+    // fence, which the ports may not show. A poisoned copy settles it as lost. A clean copy settles
+    // nothing, because it may come from a request served ahead of the hung one.
+    function void settle(line_t line, bit lost);
+      if (!uncertain.exists(line)) return;
+      uncertain.delete(line);
+      if (lost) set_line(line, get(line), 4'hF);
     endfunction
 
     function void store_beat(line_t line, int beat, logic [DATA_W-1:0] value);
@@ -212,9 +222,12 @@ package eh_tb_pkg;
     // A coherent copy must equal the line now, or an I/O write that the home has already
     // ordered but whose B has not come back. Seeing such a write orders it, so it is applied.
     function bit check_line(line_t line, line_data_t value, logic [3:0] poison_bits, string who);
-      line_data_t expected = get(line);
-      logic [3:0] expected_poison = get_poison(line);
+      line_data_t expected;
+      logic [3:0] expected_poison;
       line_data_t mask = '0;
+      if (poison_bits == 4'hF) settle(line, 1);
+      expected = get(line);
+      expected_poison = get_poison(line);
       touch(line);
       for (int beat = 0; beat < BEATS; beat++)
       if (!expected_poison[beat]) mask[beat*DATA_W+:DATA_W] = '1;

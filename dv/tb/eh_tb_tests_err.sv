@@ -909,8 +909,10 @@
       readmit_cluster(hung, swept);
 
       // lines left open by the hang are settled by what the sweep wrote
-      foreach (blocked[line])
+      foreach (blocked[line]) begin
         if (memory.poison_of_image(line) == 4'hF) golden.set_line(line, golden.get(line), 4'hF);
+        golden.uncertain.delete(line);
+      end
       blocked.delete();
       guarded_all(200, 40, pool);
       readmitted_traffic(hung);
