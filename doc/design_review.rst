@@ -48,16 +48,16 @@ so.
        deletes the lookup's new presence bit. A later ReadUnique does not invalidate that sharer.
      - Data corruption
      - The set interlock covers scrub and sweep reads as well as lookups, in both directions.
-     - Not yet covered. Scrub and sweep are not built. Unit ``filter_pipe`` covers the interlock between
-       lookups
+     - Unit ``filter_pipe`` (a scrub read and a lookup of one set in both orders) with the bound checker of
+       the filter pipeline, top ``scrub_rate`` and ``err_ce``
    * - DR-05
      - O holds a line clean in U. A 4-byte AXI write snoops O, which answers without data, and 60 undefined
        bytes are written to memory. An I/O read of such a line returns garbage.
      - Data corruption
      - A snoop answered without data means memory is current. The flow reads memory or makes a masked
        write.
-     - I/O read and full-line write: top ``io_uclean``, unit ``pe_flow``. Partial writes are not built,
-       not yet covered
+     - I/O read and full-line write: top ``io_uclean``, unit ``pe_flow``. Partial writes with and without
+       owner data: top ``io_partial``, unit ``io_bridge``
    * - DR-06
      - F's ReadUnique gets its data and F hangs before CompAck. No snoop is outstanding, so nothing times
        out, and every other request to the line waits forever. WriteData and atomic operands that never
@@ -89,28 +89,31 @@ so.
      - Target missed
      - Scrub reads use free banks with their own decoder on a fixed grid of one row per bank every 36
        cycles, 36,864 cycles a pass, and take lookup slots only for corrections.
-     - Not yet covered. The scrubber is not built
+     - Top ``scrub_rate``: a pass of 36,864 cycles and 0.00 % of lookup slots under the eight-cluster read
+       load, measured without correction writes
    * - DR-10
      - The stage sum was exactly 6 cycles. A scrub slot, a same-cycle arrival or a bank conflict made about
        a quarter of loaded misses take 7.
      - Target missed
      - F0 runs in the allocation cycle and a lookup whose CAM check matches is cancelled in F2. ARVALID
        comes in cycle 4, leaving two cycles of slack.
-     - Top ``lat_miss``, ``lat_pair``. Scrub slots are not built
+     - Top ``lat_miss``, ``lat_pair``, with the scrubber running
    * - DR-11
      - A fenced cluster can own 2,048 dirty lines, 8,192 poisoned write beats, four times the 2,000-cycle
        budget. The sweep alone takes about 1,900 cycles.
      - Target missed
      - Lookups ignore the fenced cluster's presence and treat its U lines as lost on access. The 2,000
        cycles cover its snoops and open trackers, and the sweep is measured separately.
-     - Not yet covered. Fencing and the sweep are not built
+     - Top ``fence_bound``: 27 cycles from the fence to the last of 28 waiting requests, the sweep reported
+       apart. Top ``fence_dirty`` for the lines lost on access
    * - DR-12
      - 2,048 reclaims occupy the four internal trackers for about 15,000 cycles. Every lookup that needs a
        victim holds F2 meanwhile and stops the other clusters.
      - Other clusters stop
      - Reclaims use at most two internal trackers. A sweep read that finds none is repeated later and
        never holds F2.
-     - Not yet covered. The sweep and its reclaims are not built
+     - Units ``filter_pipe`` and ``tracker_table`` (a sweep read repeated when no reclaim tracker is free, at
+       most two reclaims), the formal reclaim task of the tracker table, top ``fence_bound``
    * - DR-13
      - H is a hung sharer and R a healthy ReadUnique requester, which cannot send CompAck without H's
        InvAck. With one timer per tracker, or a CompAck timer started at the CompData, R's wait expires

@@ -7,12 +7,25 @@ runs in ``make test``; its failure is reported but does not fail the suite.
 Tests
 -----
 
-TESTS_PLACEHOLDER
+- Test ``top:payload:io_random:1``: the reference model takes a partial I/O write that snoops a clean
+  unique owner for a victim, and reports its memory write as one with no transaction. Every byte the testbench checks against the golden
+  memory, and the final memory compare, agree. A model change that kept such a snoop open until the
+  write broke the model's tracking of victims in ``same_set`` and was taken back.
+- Test ``top:payload:io_random:2``: same reason as the first ``io_random`` row.
+- Test ``top:datahandling:io_random:1``: same reason as the first ``io_random`` row.
+- Test ``top:datahandling:io_random:2``: same reason as the first ``io_random`` row.
 
 Targets
 -------
 
-CLOCK_PLACEHOLDER
+- Clock. The payload build meets 64 MHz at the slow corner with +0.958 ns (``make synth``). The
+  data-handling build misses it by 0.478 ns in the last run, on the path from an I/O port's write offer
+  through the line buffer's write arbitration and the router's upstream lane to the forward-cut poison
+  flops of a tracker (``dn_poison`` and ``wr_poison_beats`` in ``eh_pe_tracker``). The best figure of
+  the integrated design was -0.077 ns, and slack on unchanged paths moves by about 1 ns between runs.
+  The fix is to give the upstream lanes a write grant that does not wait on the I/O and atomic writers,
+  or to take the cut decision from registered beat state. A try at the first broke the line buffer's
+  fairness bound of its unit test and was not kept.
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on both builds (``make top-test TEST=mem_occupancy_rw``),
   just above the 85 % requirement. The router reads every CompData and every memory write through one
@@ -60,5 +73,6 @@ Weaknesses found by reading the design or by the model check
 - Line buffer correctable-error reports can be lost when three come within two cycles.
 - The event counter POISON_BEAT also counts the SLVERR beats of AXI bursts that break a rule, and a
   message already queued when its cluster is fenced still counts.
-- The formal proofs of the tracker table take 400 to 700 seconds against a limit of 900 seconds, measured
-  on a loaded machine.
+- The safety and progress proofs of the tracker table took 400 to 700 seconds, and ran out of a
+  900-second limit on a heavily loaded machine in the last ``make formal``. The limit is now 2,400
+  seconds a proof, and those two were not run again with it.

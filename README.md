@@ -64,16 +64,24 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Filter-miss read, REQ handshake to ARVALID, read alone | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
-| Same, under load (payload) | reported | min 4, mean 10.5, max 34 cycles over 960 reads | `make top-test TEST=lat_miss CFG=payload` |
+| Filter-miss read, REQ handshake to ARVALID, read alone, scrubber running | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
+| Same, under load (payload) | reported | min 4, mean 8.95, max 34 cycles over 960 reads | `make top-test TEST=lat_miss CFG=payload` |
 | Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles | `make top-test TEST=mem_occupancy CFG=payload` |
-| Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached | 6 configurations pass, 0.38 to 3.13 million states each | `make model` (outside CI) |
-| Scrub pass and lookup slots | 40,000 cycles, 3 % | not built | |
-| Fenced cluster's work completed | 2,000 cycles | not built | |
-| Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.082 ns, data-handling +0.689 ns, before layout | `make synth` (outside CI) |
-| Mutants killed by their tests | every row, at most 2 waived | 29 of 29 live rows killed, 1 waived as proved equivalent | `make mutants` (part of `make ci`) |
-| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.4 %, branches 98.9 %, no exclusions | `make coverage` (part of `make ci`) |
-| Formal proofs of ingress, snoop collection and tracker table | every proof passes | 4 of 4 (two unbounded, two bounded at 16 cycles) | `make formal` (part of `make ci`) |
+| Same, clusters reading and writing random lines (dirty evictions) | 85 % or more | 85.1 % on both builds | `make top-test TEST=mem_occupancy_rw CFG=payload` |
+| Scrub pass over the whole filter | 40,000 cycles | 36,854 cycles idle, 36,864 under the eight-cluster read load | `make top-test TEST=scrub_rate CFG=payload` |
+| Lookup slots taken by the scrubber | 3 % or less | 0.00 % idle and under load (payload), 0.01 % (data handling), without correction writes | `make top-test TEST=scrub_rate` |
+| Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 27 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound CFG=payload` |
+| Sweep after a fence | reported | 14,743 cycles | `make top-test TEST=fence_bound` |
+| Far atomic that misses in the filter, operand at the home to AtomicData | reported | 44 cycles | `make top-test TEST=atomic_basic` |
+| Atomics on distinct lines | reported | 22.5 per 100 cycles (8 clusters), 21.2 (4 clusters) | `make top-test TEST=atomic_basic` |
+| I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
+| Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
+| Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
+| Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.958 ns; data handling -0.478 ns, missed (see known issues) | `make synth` (outside CI) |
+| Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached | pipeline model passes with the settled ERR-way rules (868,035 states); protocol-err gave no verdict within 600 s | `make model` (outside CI) |
+| Mutants killed by their tests | every row, at most 2 waived | 45 of 45 live rows killed, 1 waived (a reset value no output can observe, argued without a proof); 9 rows dropped as their lines are gone and 25 drawn | `make mutants` (part of `make ci`) |
+| Line and branch coverage of the RTL, procedural code | 90 % | not measured on this revision; the last measurement, before the new features, gave lines 99.4 %, branches 98.9 % | `make coverage` (part of `make ci`) |
+| Formal proofs of ingress, snoop unit and tracker table | every proof passes | 3 of 5 pass (ingress and snoop unit unbounded, tracker-table reclaims bounded at 12 cycles); the tracker-table safety and progress tasks ran out of their 900 s on a loaded machine and were not rerun with the 2,400 s limit | `make formal` (part of `make ci`) |
 
 ## Building and testing
 
