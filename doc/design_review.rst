@@ -64,8 +64,8 @@ so.
        come do the same.
      - Hang of healthy agents
      - Every wait on a cluster's message runs the agent timer, and expiry fences that cluster.
-     - CompAck withheld: top ``fence_hang`` case 2. WriteData withheld (case 4) still fails, and no test
-       withholds an atomic operand yet
+     - CompAck withheld: top ``fence_hang`` case 2. WriteData withheld: case 4. An atomic operand withheld:
+       unit ``pe_flow``, no top-level test yet
    * - DR-07
      - Requester R hangs with its RSP down buffers full. A sharer's InvAck to R cannot move, blocks that
        sharer's RSP up, and the timeout fences the healthy sharer. An owner fenced after two of four
@@ -74,7 +74,7 @@ so.
      - Every upstream message is accepted into tracker state or the slot. Forwarded lines are relayed whole
        from the slot and InvAcks from a count. Missing beats of a fenced owner are poisoned.
      - Relay to a stalled requester: top ``relay_stall``. Requester hung with full RSP down buffers: top
-       ``fence_hang`` case 3. An owner fenced after two beats (case 1) still fails
+       ``fence_hang`` case 3. An owner fenced after two beats: case 1
    * - DR-08
      - O holds a line dirty and its way becomes ERR. O's WriteBack misses and is answered as stale, so the
        dirty data is lost. A stale WriteBack, whose data a forward took earlier, could instead overwrite
