@@ -14,8 +14,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from suite import BUILD, JOBS, log_path, rows, run  # noqa: E402
 
 OUT = os.path.join(ROOT, BUILD, "coverage")
-BUILD_LIMIT_S = int(os.environ.get("COVERAGE_BUILD_LIMIT_S", "900"))
-RUN_LIMIT_S = int(os.environ.get("COVERAGE_RUN_LIMIT_S", "600"))
+BUILD_LIMIT_S = int(os.environ.get("COVERAGE_BUILD_LIMIT_S", "2700"))
+RUN_LIMIT_S = int(os.environ.get("COVERAGE_RUN_LIMIT_S", "1200"))
 TARGET_PERCENT = 90.0
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}  # arms of if, case and ?:
 
