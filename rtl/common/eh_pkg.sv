@@ -284,6 +284,18 @@ package eh_pkg;
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
+  // lowest way set in a way mask, 0 for an empty mask
+  function automatic logic [WAY_W-1:0] lowest_way(input logic [NUM_WAYS-1:0] ways);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (ways[w]) begin
+        way = WAY_W'(w);
+      end
+    end
+    return way;
+  endfunction
+
   // Each helper takes a whole field and returns a slice of it.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);

@@ -49,17 +49,6 @@ module eh_pe_decide
     return ACK_CNT_W'(sum);
   endfunction
 
-  function automatic logic [WAY_W-1:0] lowest_way(input logic [NUM_WAYS-1:0] ways);
-    logic [WAY_W-1:0] way;
-    way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (ways[w]) begin
-        way = WAY_W'(w);
-      end
-    end
-    return way;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // LOOKUP
   // ---------------------------------------------------------------------------

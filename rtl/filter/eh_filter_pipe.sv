@@ -463,18 +463,8 @@ module eh_filter_pipe
   logic [WAY_W-1:0] ce_way;
   logic [WAY_W-1:0] ue_way;
 
-  always_comb begin
-    ce_way = '0;
-    ue_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (f2_ce[w]) begin
-        ce_way = WAY_W'(w);
-      end
-      if (f2_ue[w]) begin
-        ue_way = WAY_W'(w);
-      end
-    end
-  end
+  assign ce_way = lowest_way(f2_ce);
+  assign ue_way = lowest_way(f2_ue);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

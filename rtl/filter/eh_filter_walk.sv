@@ -564,18 +564,8 @@ module eh_filter_walk
   logic [WAY_W-1:0] ce_way;
   logic [WAY_W-1:0] ue_way;
 
-  always_comb begin
-    ce_way = '0;
-    ue_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (w2_ce[w]) begin
-        ce_way = WAY_W'(w);
-      end
-      if (w2_ue[w]) begin
-        ue_way = WAY_W'(w);
-      end
-    end
-  end
+  assign ce_way = lowest_way(w2_ce);
+  assign ue_way = lowest_way(w2_ue);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
