@@ -408,7 +408,6 @@ module tb_eh;
 
   // TEST AND WATCHDOG
   import "DPI-C" function int eh_tb_sva_count();
-  import "DPI-C" function int eh_tb_sva_failures();
 
   string       test_name;
   int unsigned max_cycles;
@@ -416,7 +415,6 @@ module tb_eh;
 
   initial begin
     int monitor_errors;
-    int assertion_failures;
     ctl.rst_n   = 1'b0;
     ctl.psel    = 1'b0;
     ctl.penable = 1'b0;
@@ -437,17 +435,16 @@ module tb_eh;
     tests.summary();
     monitor_errors = u_monitor.end_of_test();
 
-    // Assertions of the last edges report in later time steps, so let two more edges pass.
+    // Assertions of the last edges report in later time steps, so let two more edges pass. A failed
+    // assertion is not counted here, because reading the counts over VPI took minutes at the end of
+    // every run. It makes the simulator exit 1, and the runners judge a run by its exit status.
     repeat (2) @(posedge clk);
     #1ns;
-    assertion_failures = eh_tb_sva_failures();
     if (assertions == 0) fail("no bound assertion found");
-    if (assertion_failures < 0) fail("the simulator does not count failed assertions");
-    if (errors == 0 && monitor_errors == 0 && assertion_failures <= 0) begin
+    if (errors == 0 && monitor_errors == 0) begin
       $display("TEST %s PASS", test_name);
     end else begin
-      $display("TEST %s FAIL (%0d testbench errors, %0d monitor errors, %0d assertion failures)",
-               test_name, errors, monitor_errors, assertion_failures);
+      $display("TEST %s FAIL (%0d testbench errors, %0d monitor errors)", test_name, errors, monitor_errors);
       $error("test %s failed", test_name);
     end
     $finish;
