@@ -940,7 +940,8 @@ When cluster F is fenced:
   answered on its behalf, and for a partial I/O write in an ERR set whose broadcast finds no holder.
 - Every ERR way counts as possibly a dirty line of F. Until software clears the ERR ways, a miss in such a
   set whose broadcast finds no live holder returns poisoned data, writes poison and is logged. This holds
-  after F is re-admitted too, and ends with the first ERR-way clear started while no cluster is fenced.
+  after F is re-admitted too, and ends when an ERR-way clear that started while no cluster was fenced has
+  finished its pass with no fence on the way.
   A whole-line I/O write is again written as it is.
 - F's pending snoops are answered at once and its open trackers all close within 2,000 cycles of the
   timeout.

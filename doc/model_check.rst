@@ -160,7 +160,7 @@ The model needed these rules, which the interface specification must state:
   it while the line is still cached. Repeating the flush afterwards comes too late, because a miss of
   another cluster in between no longer broadcasts.
 - After a fence, a miss in a set with an ERR way that no live cluster holds returns poison, writes poison
-  to memory and is logged, until the first clear started while no cluster is fenced.
+  to memory and is logged, until a clear that started while no cluster was fenced has finished its pass.
 - A clean line in a cluster's eviction buffer (an Evict waiting for its Comp) answers every snoop as not
   held and is dropped. The home closes an Evict when it sends Comp, so a held answer from that buffer
   would come after the line has left the filter and would release an ERR way wrongly.
