@@ -1353,10 +1353,7 @@ module tb_pe_flow;
     check("still poisoned", trk_log[9].grant_poison == 4'hf && lost_count(26'h40f) == 1);
 
     test = "ERR miss after the clear";
-    @(negedge clk);
-    walk_if.clear_start = 1'b1;
-    @(negedge clk);
-    walk_if.clear_start = 1'b0;
+    clear_err_ways();
     second_lk[9] = err_lookup(8'h30, 1'b1, 2);
     request(9, TOP_READ_SHARED, 0, 26'h410, err_lookup(8'h30, 1'b1, 2));
     check("read from memory, not poisoned",
@@ -1490,11 +1487,19 @@ module tb_pe_flow;
   // ---------------------------------------------------------------------------
   // ATOMICS AND PARTIAL WRITES IN RECOVERY AND FENCING
   // ---------------------------------------------------------------------------
+  // start pulse, then the pass as the walker shows it
   task automatic clear_err_ways();
+    logic suspect;
     @(negedge clk);
+    suspect = u_protocol_engine.fenced_err_q;
     walk_if.clear_start = 1'b1;
     @(negedge clk);
     walk_if.clear_start = 1'b0;
+    walk_if.clear_busy  = 1'b1;
+    repeat (4) @(negedge clk);
+    if (suspect) check("ERR ways still suspect during the clear pass", u_protocol_engine.fenced_err_q);
+    walk_if.clear_busy = 1'b0;
+    @(negedge clk);
   endtask
 
   task automatic atomic_recovery();
@@ -1726,6 +1731,7 @@ module tb_pe_flow;
     fence_if.fenced      = '0;
     fence_if.fence_now   = '0;
     walk_if.clear_start  = 1'b0;
+    walk_if.clear_busy   = 1'b0;
     hang_snoop           = '0;
     hang_ack             = '0;
     hang_data            = '0;
