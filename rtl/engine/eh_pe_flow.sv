@@ -123,11 +123,13 @@ module eh_pe_flow
     end
 
     // FENCE FLAGS
+    // victims and reclaims carry agent 0, so only cluster request kinds have a requester
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         req_fenced <= 1'b0;
       end else begin
-        req_fenced <= (entry[t].agent < AGENT_W'(NUM_CLUSTERS)) && fenced[entry[t].agent[2:0]];
+        req_fenced <= (entry[t].op <= TOP_ATOMIC) && (entry[t].agent < AGENT_W'(NUM_CLUSTERS)) &&
+                      fenced[entry[t].agent[2:0]];
       end
     end
 
