@@ -6,7 +6,8 @@
 extern "C" {
 #endif
 int eh_tb_sva_count(void) { return -1; }
-int eh_tb_sva_failures(void) { return 0; }
+void eh_tb_watch_errors(void) {}
+int eh_tb_sim_errors(void) { return 0; }
 #ifdef __cplusplus
 }
 #endif
@@ -17,30 +18,38 @@ int eh_tb_sva_failures(void) { return 0; }
 
 #include "sv_vpi_user.h"
 
+static int watching;
+static int reported;
+
+static PLI_INT32 on_error(p_cb_data data) {
+  (void)data;
+  reported++;
+  return 0;
+}
+
 /* ASSERTIONS OF THE WHOLE DESIGN */
 /* A cover property is skipped, because every attempt of it that does not match counts as failed. */
-static int scan(int failures) {
+int eh_tb_sva_count(void) {
   vpiHandle list = vpi_iterate(vpiAssertion, NULL);
   vpiHandle assertion;
   int total = 0;
   if (!list) return 0;
-  while ((assertion = vpi_scan(list)) != NULL) {
-    PLI_INT32 count;
-    if (vpi_get(vpiType, assertion) == vpiCover) continue;
-    if (!failures) {
-      total++;
-      continue;
-    }
-    count = vpi_get(vpiAssertFailureCovered, assertion);
-    if (count < 0) return -1;
-    total += count;
-  }
+  while ((assertion = vpi_scan(list)) != NULL)
+    if (vpi_get(vpiType, assertion) != vpiCover) total++;
   return total;
 }
 
-int eh_tb_sva_count(void) { return scan(0); }
+/* ERRORS REPORTED BY THE SIMULATOR */
+/* Failed assertions are counted as the simulator reports them. Reading every assertion's failure
+   count at the end instead took the simulator over 20 minutes after a 3-minute run. */
+void eh_tb_watch_errors(void) {
+  s_cb_data request = {0};
+  request.reason = cbError;
+  request.cb_rtn = on_error;
+  watching = vpi_register_cb(&request) != NULL;
+}
 
-/* failed attempts so far, -1 when the simulator does not count them */
-int eh_tb_sva_failures(void) { return scan(1); }
+/* errors so far, failed assertions and $error alike, -1 when the simulator does not report them */
+int eh_tb_sim_errors(void) { return watching ? reported : -1; }
 
 #endif

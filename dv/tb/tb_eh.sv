@@ -408,7 +408,8 @@ module tb_eh;
 
   // TEST AND WATCHDOG
   import "DPI-C" function int eh_tb_sva_count();
-  import "DPI-C" function int eh_tb_sva_failures();
+  import "DPI-C" function void eh_tb_watch_errors();
+  import "DPI-C" function int eh_tb_sim_errors();
 
   string       test_name;
   int unsigned max_cycles;
@@ -416,7 +417,7 @@ module tb_eh;
 
   initial begin
     int monitor_errors;
-    int assertion_failures;
+    int sim_errors;
     ctl.rst_n   = 1'b0;
     ctl.psel    = 1'b0;
     ctl.penable = 1'b0;
@@ -431,6 +432,7 @@ module tb_eh;
     tests.num_io       = NUM_IO_PORTS;
     tests.ctl          = ctl;
     assertions         = eh_tb_sva_count();
+    eh_tb_watch_errors();
     #1ns;
     $display("test %s on %0d clusters and %0d I/O ports", test_name, NUM_CLUSTERS, NUM_IO_PORTS);
     tests.run(test_name);
@@ -440,14 +442,15 @@ module tb_eh;
     // Assertions of the last edges report in later time steps, so let two more edges pass.
     repeat (2) @(posedge clk);
     #1ns;
-    assertion_failures = eh_tb_sva_failures();
+    sim_errors = eh_tb_sim_errors();
     if (assertions == 0) fail("no bound assertion found");
-    if (assertion_failures < 0) fail("the simulator does not count failed assertions");
-    if (errors == 0 && monitor_errors == 0 && assertion_failures <= 0) begin
+    if (sim_errors < 0) fail("the simulator reports no errors to the testbench");
+    if (errors == 0 && monitor_errors == 0 && sim_errors <= 0) begin
       $display("TEST %s PASS", test_name);
     end else begin
-      $display("TEST %s FAIL (%0d testbench errors, %0d monitor errors, %0d assertion failures)",
-               test_name, errors, monitor_errors, assertion_failures);
+      $display(
+          "TEST %s FAIL (%0d testbench errors, %0d monitor errors, %0d errors reported by the simulator)",
+          test_name, errors, monitor_errors, sim_errors);
       $error("test %s failed", test_name);
     end
     $finish;
