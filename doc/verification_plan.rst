@@ -165,7 +165,8 @@ Test                  Purpose
 ====================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report
-no error. Failed assertions are counted over VPI at the end of the test.
+no error. A VPI callback counts every error the simulator reports, failed assertions included, as it
+happens, and the count must be zero.
 
 Counter overflow cannot be reached in simulation at 48 bits, so ``regs_counters`` only checks that
 CNT_OVERFLOW stays clear, and the wrap is left to the ``regs`` unit testbench.
