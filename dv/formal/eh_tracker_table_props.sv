@@ -225,19 +225,26 @@ module eh_tracker_table_props
   // ORDER OF THE WATCHED PAIR
   // ---------------------------------------------------------------------------
   // first_trk is ahead of second_trk when it was opened before second_trk was allocated, or when it is a
-  // victim entered while second_trk was open and had not proceeded.
-  logic ahead_q;
-  logic first_live;
-  logic ahead;
+  // victim or reclaim entered while second_trk was open and had not proceeded. Nothing is ahead of an
+  // entry that opens as a victim or reclaim.
+  logic             ahead_q;
+  logic             first_live;
+  logic             ahead;
+  logic             int_open;
+  logic [TRK_W-1:0] int_open_trk;
 
-  assign first_live = ctl.open[first_trk] && !ctl.close[first_trk];
+  assign first_live   = ctl.open[first_trk] && !ctl.close[first_trk];
+  assign int_open     = victim_q || reclaim_open;
+  assign int_open_trk = victim_q ? victim_trk_q : ctl.reclaim_trk;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ahead_q <= 1'b0;
     end else if (alloc.fire && alloc.trk == second_trk) begin
       ahead_q <= first_live;
-    end else if (victim_q && victim_trk_q == first_trk) begin
+    end else if (int_open && int_open_trk == second_trk) begin
+      ahead_q <= 1'b0;
+    end else if (int_open && int_open_trk == first_trk) begin
       ahead_q <= ctl.open[second_trk] && !ctl.close[second_trk] && !flow_q[second_trk];
     end else if (!first_live) begin
       ahead_q <= 1'b0;
