@@ -1,5 +1,6 @@
 [tasks]
-safety
+unique
+order
 progress
 reclaim
 
@@ -12,8 +13,9 @@ reclaim: depth 12
 smtbmc bitwuzla
 
 [script]
-safety: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_walk_trk_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props
-progress: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_walk_trk_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props -G F0_ACCEPTS=1 -G REISSUE_BOUND=6
+unique: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_walk_trk_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props -G ORDER_ROLE=2
+order: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_walk_trk_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props -G UNIQUE_ROLE=1
+progress: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_walk_trk_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props -G F0_ACCEPTS=1 -G REISSUE_BOUND=6 -G UNIQUE_ROLE=1 -G ORDER_ROLE=1
 reclaim: read_slang eh_pkg.sv eh_alloc_if.sv eh_reissue_if.sv eh_busy_if.sv eh_trk_ctl_if.sv eh_walk_trk_if.sv eh_trk_reissue_arb.sv eh_tracker_table.sv eh_tracker_table_props.sv --top eh_tracker_table_props -G RECLAIMS=1
 prep -top eh_tracker_table_props
 

@@ -4,7 +4,9 @@ module eh_tracker_table_props
 #(
     parameter bit F0_ACCEPTS = 1'b0,  // F0 takes every re-issue the set interlock allows
     parameter int unsigned REISSUE_BOUND = 6,
-    parameter bit RECLAIMS = 1'b0  // the walker reserves and opens reclaims
+    parameter bit RECLAIMS = 1'b0,  // the walker reserves and opens reclaims
+    parameter int unsigned UNIQUE_ROLE = 0,  // 0 asserted, 1 assumed, 2 left out
+    parameter int unsigned ORDER_ROLE = 0
 ) (
     input logic               clk,
     input logic               offer,         // ingress offers a head
@@ -283,20 +285,29 @@ module eh_tracker_table_props
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
+  // A bug that breaks an assumed property is still caught, by the task that asserts it, in a trace of
+  // the same length or shorter.
+  localparam int unsigned ASSERTED = 0;
+  localparam int unsigned ASSUMED = 1;
+
+`define EH_CHECK(role, name, expr) \
+  if (role == ASSERTED) name : assert (expr); \
+  else if (role == ASSUMED) assume (expr);
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // no index given out twice while open
-      alloc_unique : assert (!alloc.fire || !ctl.open[alloc.trk]);
-      victim_unique : assert (!victim_q || !ctl.open[victim_trk_q]);
-      victim_apart : assert (!(victim_q && alloc.fire) || alloc.trk != victim_trk_q);
-      reclaim_unique : assert (!reclaim_open || !ctl.open[ctl.reclaim_trk]);
-      reclaim_apart : assert (!(reclaim_open && alloc.fire) || alloc.trk != ctl.reclaim_trk);
-      reclaim_limit : assert ($countones(ctl.open & u_dut.reclaim_q) <= 2);
-      internal_limit : assert ($countones(ctl.open & u_dut.internal_q) <= INTERNAL_TRK);
+      `EH_CHECK(UNIQUE_ROLE, alloc_unique, !alloc.fire || !ctl.open[alloc.trk])
+      `EH_CHECK(UNIQUE_ROLE, victim_unique, !victim_q || !ctl.open[victim_trk_q])
+      `EH_CHECK(UNIQUE_ROLE, victim_apart, !(victim_q && alloc.fire) || alloc.trk != victim_trk_q)
+      `EH_CHECK(UNIQUE_ROLE, reclaim_unique, !reclaim_open || !ctl.open[ctl.reclaim_trk])
+      `EH_CHECK(UNIQUE_ROLE, reclaim_apart, !(reclaim_open && alloc.fire) || alloc.trk != ctl.reclaim_trk)
+      `EH_CHECK(UNIQUE_ROLE, reclaim_limit, $countones(ctl.open & u_dut.reclaim_q) <= 2)
+      `EH_CHECK(UNIQUE_ROLE, internal_limit, $countones(ctl.open & u_dut.internal_q) <= INTERNAL_TRK)
 
       // same-line order
-      alloc_order : assert (!ahead || ctl.waiting[second_trk]);
-      reissue_order : assert (!(ahead && reissue.valid && reissue.trk == second_trk));
+      `EH_CHECK(ORDER_ROLE, alloc_order, !ahead || ctl.waiting[second_trk])
+      `EH_CHECK(ORDER_ROLE, reissue_order, !(ahead && reissue.valid && reissue.trk == second_trk))
 
       // progress
       if (F0_ACCEPTS) begin
@@ -304,5 +315,7 @@ module eh_tracker_table_props
       end
     end
   end
+
+`undef EH_CHECK
 
 endmodule

@@ -51,8 +51,8 @@ def run_fault(index, row, build, timeout):
     # A fault must show as a real counterexample, so proofs become BMC runs without the induction
     # invariants, which would otherwise fail first.
     sby = copy / "dv" / "formal" / f"{row['sby']}.sby"
-    script = re.sub(r"^depth \d+$", f"depth {FAULT_DEPTH}", sby.read_text().replace("mode prove", "mode bmc"),
-                    flags=re.M)
+    script = re.sub(r"^((?:\w+: )?)depth \d+$", rf"\g<1>depth {FAULT_DEPTH}",
+                    sby.read_text().replace("mode prove", "mode bmc"), flags=re.M)
     if "INVARIANTS" in sby.with_name(f"{row['sby']}_props.sv").read_text():
         script = re.sub(r"^(.*read_slang .*)$", r"\1 -G INVARIANTS=0", script, flags=re.M)
     sby.write_text(script)
