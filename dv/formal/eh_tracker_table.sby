@@ -1,6 +1,6 @@
 [tasks]
-unique
 order
+unique
 progress
 reclaim
 
