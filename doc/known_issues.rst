@@ -73,6 +73,7 @@ Weaknesses found by reading the design or by the model check
 - Line buffer correctable-error reports can be lost when three come within two cycles.
 - The event counter POISON_BEAT also counts the SLVERR beats of AXI bursts that break a rule, and a
   message already queued when its cluster is fenced still counts.
-- The safety and progress proofs of the tracker table took 400 to 700 seconds, and ran out of a
-  900-second limit on a heavily loaded machine in the last ``make formal``. The limit is now 2,400
-  seconds a proof, and those two were not run again with it.
+- The tracker-table proofs are bounded at 16 cycles after reset, 12 with reclaims. At most one entry is
+  allocated a cycle, so they never reach a table with all 28 agent entries taken, and that case is left
+  to simulation. The order task is the longest proof, at 808 seconds on a heavily loaded machine against
+  a limit of 1,200 seconds a proof.

@@ -553,6 +553,11 @@ Tracker table    32 entries, four lines in two sets                  bounded, 16
 ===============  ==================================================  ===============================
 
 The tracker table's sizes are fixed by the package, so it is checked at full size to a bounded depth.
+Its properties are split over four tasks. The unique task asserts the entry properties and assumes
+nothing. The order task asserts the same-line order and assumes the entry properties. The progress task
+assumes both groups and asserts only the re-issue bound, because its F0 is one of the behaviours the other
+two tasks allow. A bug that breaks an assumed property therefore still fails the task that asserts it,
+at the same depth or earlier. The reclaim task enables the walker and asserts everything.
 
 Properties:
 
@@ -576,8 +581,30 @@ The 6-cycle progress bound holds only within the 16 checked cycles, where few en
 re-issue at once. In simulation the same assertion allows 512 cycles, because the filter also holds
 offers for bank conflicts.
 
+We timed each proof with ``dv/formal/run.py``, the script behind ``make formal``, on the 8-core machine
+while it carried a load average of 30 to 45, with three or four proofs at once. The order solver got about 45 % of a core, so an idle machine should
+need roughly half these times. The order task is the longest, and it alone sets the time of the step.
+
+==================================  ======  =====  ================  ==========
+Proof                               Mode    Depth  Engine            Time (s)
+==================================  ======  =====  ================  ==========
+``eh_req_ingress``                  prove   6      smtbmc yices      22
+``eh_snoop_unit``                   prove   4      smtbmc yices      21
+``eh_tracker_table_unique``         bmc     16     smtbmc bitwuzla   101
+``eh_tracker_table_order``          bmc     16     smtbmc bitwuzla   808
+``eh_tracker_table_progress``       bmc     16     smtbmc bitwuzla   134
+``eh_tracker_table_reclaim``        bmc     12     smtbmc bitwuzla   145
+==================================  ======  =====  ================  ==========
+
+Before the split, the tracker table's safety and progress tasks each asserted every property and took
+1,481 s and 1,378 s under the same kind of load. Yices and boolector were slower than bitwuzla on the
+order task, and ABC's bmc3 was no faster on the old safety task. ABC's pdr gave no verdict within 6 minutes.
+A k-induction of the safety properties, with a rank per entry kept by the harness and count invariants,
+did not decide its 4-step induction within 10 minutes, so the tracker table stays bounded.
+
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of the RTL in the build
-folder and requires every property to fail on at least one copy. All 17 copies fail.
+folder and requires every property to fail on at least one copy. All 17 copies fail. The 7 tracker-table
+rows were run again after the split, each on the task that asserts its property, and all 7 still fail.
 
 Model check
 -----------
