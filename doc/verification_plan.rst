@@ -597,8 +597,8 @@ Proof                               Mode    Depth  Engine            Time (s)
 ==================================  ======  =====  ================  ==========
 
 Before the split, the tracker table's safety and progress tasks each asserted every property and took
-1,481 s and 1,378 s under the same kind of load. Yices and boolector were slower than bitwuzla on the
-order task, and ABC's bmc3 was no faster on the old safety task. ABC's pdr gave no verdict within 6 minutes.
+1,481 s and 1,378 s under the same kind of load. Yices, boolector and ABC's bmc3 were slower than bitwuzla
+on the order task, and ABC's pdr gave no verdict on the old safety task within 6 minutes.
 A k-induction of the safety properties, with a rank per entry kept by the harness and count invariants,
 did not decide its 4-step induction within 10 minutes, so the tracker table stays bounded.
 
