@@ -37,6 +37,7 @@ rtl/tracker/eh_tracker_table.sv
 rtl/tracker/eh_trk_reissue_arb.sv
 rtl/filter/eh_filter_bank.sv
 rtl/filter/eh_filter_decode.sv
+rtl/filter/eh_filter_err_report.sv
 rtl/filter/eh_filter_init.sv
 rtl/filter/eh_filter_lookup.sv
 rtl/filter/eh_filter_pipe.sv

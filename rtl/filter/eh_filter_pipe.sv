@@ -459,33 +459,22 @@ module eh_filter_pipe
   // ---------------------------------------------------------------------------
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
-  // One event of each kind per lookup, naming the lowest way, however many ways were hit.
-  logic [WAY_W-1:0] ce_way;
-  logic [WAY_W-1:0] ue_way;
-
-  assign ce_way = lowest_way(f2_ce);
-  assign ue_way = lowest_way(f2_ue);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.filt_ce  <= 1'b0;
-      err.filt_ue  <= 1'b0;
-      err.plru_err <= 1'b0;
-    end else begin
-      err.filt_ce  <= f2_valid && |f2_ce;
-      err.filt_ue  <= f2_valid && |f2_ue;
-      err.plru_err <= f2_valid && f2_plru_bad;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (f2_valid) begin
-      err.filt_ce_set  <= f2_set;
-      err.filt_ce_way  <= ce_way;
-      err.filt_ue_set  <= f2_set;
-      err.filt_ue_way  <= ue_way;
-      err.plru_err_set <= f2_set;
-    end
-  end
+  eh_filter_err_report u_err_report (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (f2_valid),
+      .set       (f2_set),
+      .ce        (f2_ce),
+      .ue        (f2_ue),
+      .plru_bad  (f2_plru_bad),
+      .ce_event  (err.filt_ce),
+      .ce_set    (err.filt_ce_set),
+      .ce_way    (err.filt_ce_way),
+      .ue_event  (err.filt_ue),
+      .ue_set    (err.filt_ue_set),
+      .ue_way    (err.filt_ue_way),
+      .plru_event(err.plru_err),
+      .plru_set  (err.plru_err_set)
+  );
 
 endmodule

@@ -561,32 +561,22 @@ module eh_filter_walk
   // ---------------------------------------------------------------------------
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
-  logic [WAY_W-1:0] ce_way;
-  logic [WAY_W-1:0] ue_way;
-
-  assign ce_way = lowest_way(w2_ce);
-  assign ue_way = lowest_way(w2_ue);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.scrub_ce       <= 1'b0;
-      err.scrub_ue       <= 1'b0;
-      err.scrub_plru_err <= 1'b0;
-    end else begin
-      err.scrub_ce       <= w2_advance && |w2_ce;
-      err.scrub_ue       <= w2_advance && |w2_ue;
-      err.scrub_plru_err <= w2_advance && w2_plru_bad;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (w2_advance) begin
-      err.scrub_ce_set       <= w2_set;
-      err.scrub_ce_way       <= ce_way;
-      err.scrub_ue_set       <= w2_set;
-      err.scrub_ue_way       <= ue_way;
-      err.scrub_plru_err_set <= w2_set;
-    end
-  end
+  eh_filter_err_report u_err_report (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (w2_advance),
+      .set       (w2_set),
+      .ce        (w2_ce),
+      .ue        (w2_ue),
+      .plru_bad  (w2_plru_bad),
+      .ce_event  (err.scrub_ce),
+      .ce_set    (err.scrub_ce_set),
+      .ce_way    (err.scrub_ce_way),
+      .ue_event  (err.scrub_ue),
+      .ue_set    (err.scrub_ue_set),
+      .ue_way    (err.scrub_ue_way),
+      .plru_event(err.scrub_plru_err),
+      .plru_set  (err.scrub_plru_err_set)
+  );
 
 endmodule

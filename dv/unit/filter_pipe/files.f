@@ -15,6 +15,7 @@ rtl/filter/eh_filter_pkg.sv
 rtl/filter/eh_filter_bank.sv
 rtl/filter/eh_filter_init.sv
 rtl/filter/eh_filter_decode.sv
+rtl/filter/eh_filter_err_report.sv
 rtl/filter/eh_filter_plru_victim.sv
 rtl/filter/eh_filter_plru_update.sv
 rtl/filter/eh_filter_lookup.sv
