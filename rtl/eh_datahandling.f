@@ -43,6 +43,7 @@ rtl/filter/eh_filter_lookup.sv
 rtl/filter/eh_filter_pipe.sv
 rtl/filter/eh_filter_plru_update.sv
 rtl/filter/eh_filter_plru_victim.sv
+rtl/filter/eh_filter_row_enc.sv
 rtl/filter/eh_filter_walk.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_flow.sv

@@ -389,21 +389,15 @@ module eh_filter_pipe
   end
 
   // Check bits are encoded in F3 to keep the encoders off the F2 decision path.
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_encode
-    logic [FILTER_ECC_W-1:0] ecc;
-
-    eh_secded_enc #(
-        .DATA_W(FILTER_ENTRY_W),
-        .ECC_W (FILTER_ECC_W)
-    ) u_enc (
-        .data(f3_way_entry[w]),
-        .ecc (ecc)
-    );
-
-    assign f3_row_data[w] = {SPARE_W'(0), ecc, f3_way_entry[w]} ^
-                            ((f3_inject && f3_inj_way == WAY_W'(w)) ? f3_flip : '0);
-    assign f3_row_mask[w] = {FILTER_WORD_W{f3_way_write[w]}};
-  end
+  eh_filter_row_enc u_row_enc (
+      .entry    (f3_way_entry),
+      .way_write(f3_way_write),
+      .inject   (f3_inject),
+      .inj_way  (f3_inj_way),
+      .flip     (f3_flip),
+      .data     (f3_row_data),
+      .mask     (f3_row_mask)
+  );
 
   eh_filter_plru_update u_plru_update (
       .tree     (f3_tree),

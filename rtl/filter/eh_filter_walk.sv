@@ -467,25 +467,16 @@ module eh_filter_walk
   end
 
   // check bits in W3, as in F3
-  filter_word_t [NUM_WAYS-1:0] w3_word;
+  eh_filter_row_enc u_row_enc (
+      .entry    (w3_way_entry),
+      .way_write(w3_way_write),
+      .inject   (w3_inject),
+      .inj_way  (w3_inj_way),
+      .flip     (w3_flip),
+      .data     (wr_data),
+      .mask     (wr_mask)
+  );
 
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_encode
-    logic [FILTER_ECC_W-1:0] ecc;
-
-    eh_secded_enc #(
-        .DATA_W(FILTER_ENTRY_W),
-        .ECC_W (FILTER_ECC_W)
-    ) u_enc (
-        .data(w3_way_entry[w]),
-        .ecc (ecc)
-    );
-
-    assign w3_word[w] = {SPARE_W'(0), ecc, w3_way_entry[w]} ^
-                        ((w3_inject && w3_inj_way == WAY_W'(w)) ? w3_flip : '0);
-    assign wr_mask[w*FILTER_WORD_W+:FILTER_WORD_W] = {FILTER_WORD_W{w3_way_write[w]}};
-  end
-
-  assign wr_data     = w3_word;
   assign wr_entry_en = w3_fire && w3_entry_write;
   assign wr_plru_en  = w3_fire && w3_plru_write;
   assign wr_bank     = bank_of(w3_set);

@@ -17,6 +17,7 @@ rtl/filter/eh_filter_init.sv
 rtl/filter/eh_filter_decode.sv
 rtl/filter/eh_filter_err_report.sv
 rtl/filter/eh_filter_plru_victim.sv
+rtl/filter/eh_filter_row_enc.sv
 rtl/filter/eh_filter_plru_update.sv
 rtl/filter/eh_filter_lookup.sv
 rtl/filter/eh_filter_walk.sv
