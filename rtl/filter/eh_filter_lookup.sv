@@ -48,15 +48,7 @@ module eh_filter_lookup
   assign hit = |match;
 
   // FREE WAY
-  always_comb begin
-    free_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (invalid_ways[w]) begin
-        free_way = WAY_W'(w);
-      end
-    end
-  end
-
+  assign free_way   = lowest_way(invalid_ways);
   assign free_valid = |invalid_ways;
 
   // VICTIM

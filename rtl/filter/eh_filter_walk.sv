@@ -404,15 +404,7 @@ module eh_filter_walk
   // RECLAIM
   // One reclaim per read. A set with more U lines of swept clusters, a busy one or no reserved entry is
   // read again later. A reclaim still waiting in W3 holds the reservation.
-  always_comb begin
-    reclaim_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (held_u[w]) begin
-        reclaim_way = WAY_W'(w);
-      end
-    end
-  end
-
+  assign reclaim_way = lowest_way(held_u);
   assign reclaim_go = held_u != '0 && !w2_busy[reclaim_way] && trk.free_valid &&
                       !(w3_valid && w3_reclaim);
   assign pass_row_again = held_u != '0 && !(reclaim_go && $onehot(held_u));
