@@ -37,11 +37,13 @@ rtl/tracker/eh_tracker_table.sv
 rtl/tracker/eh_trk_reissue_arb.sv
 rtl/filter/eh_filter_bank.sv
 rtl/filter/eh_filter_decode.sv
+rtl/filter/eh_filter_err_report.sv
 rtl/filter/eh_filter_init.sv
 rtl/filter/eh_filter_lookup.sv
 rtl/filter/eh_filter_pipe.sv
 rtl/filter/eh_filter_plru_update.sv
 rtl/filter/eh_filter_plru_victim.sv
+rtl/filter/eh_filter_row_enc.sv
 rtl/filter/eh_filter_walk.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_flow.sv

@@ -404,15 +404,7 @@ module eh_filter_walk
   // RECLAIM
   // One reclaim per read. A set with more U lines of swept clusters, a busy one or no reserved entry is
   // read again later. A reclaim still waiting in W3 holds the reservation.
-  always_comb begin
-    reclaim_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (held_u[w]) begin
-        reclaim_way = WAY_W'(w);
-      end
-    end
-  end
-
+  assign reclaim_way = lowest_way(held_u);
   assign reclaim_go = held_u != '0 && !w2_busy[reclaim_way] && trk.free_valid &&
                       !(w3_valid && w3_reclaim);
   assign pass_row_again = held_u != '0 && !(reclaim_go && $onehot(held_u));
@@ -467,25 +459,16 @@ module eh_filter_walk
   end
 
   // check bits in W3, as in F3
-  filter_word_t [NUM_WAYS-1:0] w3_word;
+  eh_filter_row_enc u_row_enc (
+      .entry    (w3_way_entry),
+      .way_write(w3_way_write),
+      .inject   (w3_inject),
+      .inj_way  (w3_inj_way),
+      .flip     (w3_flip),
+      .data     (wr_data),
+      .mask     (wr_mask)
+  );
 
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_encode
-    logic [FILTER_ECC_W-1:0] ecc;
-
-    eh_secded_enc #(
-        .DATA_W(FILTER_ENTRY_W),
-        .ECC_W (FILTER_ECC_W)
-    ) u_enc (
-        .data(w3_way_entry[w]),
-        .ecc (ecc)
-    );
-
-    assign w3_word[w] = {SPARE_W'(0), ecc, w3_way_entry[w]} ^
-                        ((w3_inject && w3_inj_way == WAY_W'(w)) ? w3_flip : '0);
-    assign wr_mask[w*FILTER_WORD_W+:FILTER_WORD_W] = {FILTER_WORD_W{w3_way_write[w]}};
-  end
-
-  assign wr_data     = w3_word;
   assign wr_entry_en = w3_fire && w3_entry_write;
   assign wr_plru_en  = w3_fire && w3_plru_write;
   assign wr_bank     = bank_of(w3_set);
@@ -561,32 +544,22 @@ module eh_filter_walk
   // ---------------------------------------------------------------------------
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
-  logic [WAY_W-1:0] ce_way;
-  logic [WAY_W-1:0] ue_way;
-
-  assign ce_way = lowest_way(w2_ce);
-  assign ue_way = lowest_way(w2_ue);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.scrub_ce       <= 1'b0;
-      err.scrub_ue       <= 1'b0;
-      err.scrub_plru_err <= 1'b0;
-    end else begin
-      err.scrub_ce       <= w2_advance && |w2_ce;
-      err.scrub_ue       <= w2_advance && |w2_ue;
-      err.scrub_plru_err <= w2_advance && w2_plru_bad;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (w2_advance) begin
-      err.scrub_ce_set       <= w2_set;
-      err.scrub_ce_way       <= ce_way;
-      err.scrub_ue_set       <= w2_set;
-      err.scrub_ue_way       <= ue_way;
-      err.scrub_plru_err_set <= w2_set;
-    end
-  end
+  eh_filter_err_report u_err_report (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (w2_advance),
+      .set       (w2_set),
+      .ce        (w2_ce),
+      .ue        (w2_ue),
+      .plru_bad  (w2_plru_bad),
+      .ce_event  (err.scrub_ce),
+      .ce_set    (err.scrub_ce_set),
+      .ce_way    (err.scrub_ce_way),
+      .ue_event  (err.scrub_ue),
+      .ue_set    (err.scrub_ue_set),
+      .ue_way    (err.scrub_ue_way),
+      .plru_event(err.scrub_plru_err),
+      .plru_set  (err.scrub_plru_err_set)
+  );
 
 endmodule
