@@ -24,6 +24,7 @@ enum { RSPD_COMP, RSPD_DBID_RESP, RSPD_RETRY_ACK, RSPD_PCRD_GRANT, RSPD_INV_ACK 
 enum { DATU_SNP_RESP_DATA, DATU_WRITE_DATA, DATU_ATOMIC_DATA, DATU_FWD_DATA };
 enum { DATD_COMP_DATA, DATD_ATOMIC_DATA };
 enum { CST_I, CST_SC, CST_UC, CST_UD };
+enum { BURST_FIXED, BURST_INCR, BURST_WRAP };
 
 /* holder state the home may have granted */
 enum { ST_I, ST_S, ST_U };
@@ -2007,8 +2008,9 @@ int eh_ref_mem_b(int id, int resp) {
 static uint32_t axi_beat_addr(const axi_burst_t *b, int beat) {
   uint32_t bytes = 1u << b->size;
   uint32_t aligned = b->addr & ~(bytes - 1);
-  if (b->burst == 0 || beat == 0) return beat == 0 ? b->addr : aligned;
-  if (b->burst == 2) {
+  /* every beat of a FIXED burst keeps the start address, so an unaligned start keeps its lanes */
+  if (b->burst == BURST_FIXED || beat == 0) return b->addr;
+  if (b->burst == BURST_WRAP) {
     uint32_t total = bytes * (uint32_t)(b->len + 1);
     uint32_t lower = b->addr & ~(total - 1);
     return lower + ((aligned + (uint32_t)beat * bytes - lower) % total);

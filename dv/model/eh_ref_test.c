@@ -534,6 +534,48 @@ static void legal_io_write_before_snoop(void) {
   expect("legal I/O write reaches memory before a credit-stalled SnpInv", 0);
 }
 
+/* unaligned FIXED burst of 8-byte beats at 0x19 of a line owned clean, masked memory write of lanes 9-15 */
+static void io_fixed_to_clean_owner(uint32_t addr, int strobe_lane_8) {
+  uint32_t w[4], last[4], zero[4] = {0, 0, 0, 0};
+  int b;
+  read_unique_miss(3, 0, 2, addr, 120);
+  eh_ref_io_aw(0, 4, addr + 0x19, 3, 3, 0);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(121, b, w);
+    eh_ref_io_w(0, w, 0xffff, b == 3);
+    tick();
+  }
+  eh_ref_snp(3, S_UNIQUE, 12, addr >> 6, 8, 4);
+  tick();
+  eh_ref_rsp_up(3, U_SNP_RESP, 12, 1, 0, 0, 0);
+  tick();
+
+  /* the last beat wins every lane */
+  pattern(121, 3, last);
+  eh_ref_mem_aw(12, addr, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    eh_ref_mem_w(b == 1 ? last : zero, b == 1 ? (strobe_lane_8 ? 0xff00 : 0xfe00) : 0, b == 3, 0);
+    tick();
+  }
+  eh_ref_mem_b(12, 0);
+  tick();
+  eh_ref_io_b(0, 4, 0);
+  tick();
+}
+
+static void legal_io_fixed_unaligned_clean_owner(void) {
+  start(8, 2);
+  io_fixed_to_clean_owner(0xc000, 0);
+  expect("legal unaligned FIXED I/O write to a clean owner keeps its lanes on every beat", 0);
+}
+
+static void bad_io_fixed_lane_below_start(void) {
+  start(8, 2);
+  io_fixed_to_clean_owner(0xc400, 1);
+  expect("error: unaligned FIXED I/O write reaches memory on a lane below its start", 1);
+}
+
 static void legal_victim_names_cluster_zero(void) {
   start(8, 2);
   read_shared_miss(4, 0, 1, 0xb000, 110);
@@ -1290,6 +1332,7 @@ int main(void) {
   legal_io_read_owned_then_read_unique();
   legal_io_write_owned();
   legal_io_write_before_snoop();
+  legal_io_fixed_unaligned_clean_owner();
   legal_victim_names_cluster_zero();
   legal_victim_then_retry();
   legal_victim_answered_then_retry();
@@ -1322,6 +1365,7 @@ int main(void) {
   bad_atomic_value();
   bad_io_read();
   bad_io_write_lost();
+  bad_io_fixed_lane_below_start();
   bad_clean_unique_sharer_missed();
   bad_io_read_owner_missed();
   bad_victim_snp_inv_owner();
