@@ -7,13 +7,7 @@ runs in ``make test``; its failure is reported but does not fail the suite.
 Tests
 -----
 
-- Test ``top:payload:io_random:1``: the reference model takes a partial I/O write that snoops a clean
-  unique owner for a victim, and reports its memory write as one with no transaction. Every byte the testbench checks against the golden
-  memory, and the final memory compare, agree. A model change that kept such a snoop open until the
-  write broke the model's tracking of victims in ``same_set`` and was taken back.
-- Test ``top:payload:io_random:2``: same reason as the first ``io_random`` row.
-- Test ``top:datahandling:io_random:1``: same reason as the first ``io_random`` row.
-- Test ``top:datahandling:io_random:2``: same reason as the first ``io_random`` row.
+No test is listed as a known failure.
 
 Targets
 -------
