@@ -1,20 +1,13 @@
 #!/usr/bin/env python3
 import concurrent.futures
 import os
-import re
 import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from suite import BUILD, JOBS, ROOT, log_path, run, tests  # noqa: E402
+from suite import BUILD, JOBS, ROOT, known_failures, log_path, run, tests  # noqa: E402
 
 WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT_S", "1200"))
-
-
-# known failing tests are listed in doc/known_issues.rst as: - Test ``name``: reason
-def known_failures():
-    with open(os.path.join(ROOT, "doc/known_issues.rst")) as handle:
-        return set(re.findall(r"^- Test ``([^`]+)``", handle.read(), re.M))
 
 
 def main():

@@ -30,6 +30,12 @@ def tests(build=BUILD):
     return result
 
 
+def known_failures():
+    """Names of the runs listed in doc/known_issues.rst as: - Test ``name``: reason"""
+    with open(os.path.join(ROOT, "doc/known_issues.rst")) as handle:
+        return set(re.findall(r"^- Test ``([^`]+)``", handle.read(), re.M))
+
+
 def log_path(folder, name):
     return os.path.join(folder, re.sub(r"[^A-Za-z0-9_.-]", "_", name) + ".log")
 
