@@ -11,7 +11,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from suite import BUILD, JOBS, log_path, rows, run  # noqa: E402
+from suite import BUILD, JOBS, known_failures, log_path, rows, run  # noqa: E402
 
 OUT = os.path.join(ROOT, BUILD, "coverage")
 BUILD_LIMIT_S = int(os.environ.get("COVERAGE_BUILD_LIMIT_S", "2700"))
@@ -53,7 +53,10 @@ def build(name, spec):
     top, files, defines = spec
     shutil.rmtree(os.path.join(OUT, name), ignore_errors=True)
     command = VERILATOR + defines + ["--top-module", top, "--Mdir", os.path.join(OUT, name), "-o", "sim"] + files
-    return run(command, log_path(os.path.join(OUT, "logs"), "build:" + name), BUILD_LIMIT_S) == 0
+    start = time.time()
+    status = run(command, log_path(os.path.join(OUT, "logs"), "build:" + name), BUILD_LIMIT_S)
+    print(f"{'built' if status == 0 else 'FAILED to build'} {name}  {time.time() - start:6.1f} s", flush=True)
+    return status == 0
 
 
 def simulate(test):
@@ -67,7 +70,7 @@ def simulate(test):
         text = handle.read()
     reason = ("time-out" if status is None else f"exit {status}" if status else "error in log" if FAILURE.search(text)
               else "no PASS line" if not pass_line.search(text) else "" if os.path.exists(data) else "no coverage data")
-    return name, reason, time.time() - start, log, data
+    return name, reason, time.time() - start, log, data if status is not None and os.path.exists(data) else None
 
 
 def exclusions(problems):
@@ -189,14 +192,20 @@ def main():
             results = list(pool.map(simulate, [test for test in runs if built[test[1]]]))
         results += [(test[0], "build failed", 0.0, log_path(os.path.join(OUT, "logs"), "build:" + test[1]), None)
                     for test in runs if not built[test[1]]]
+        known, listed = known_failures(), []
         for name, reason, seconds, log, _ in sorted(results):
-            if reason:
-                failed.append(name)
-                print(f"FAIL  {name}  {seconds:6.1f} s  {reason}, see {os.path.relpath(log, ROOT)}", flush=True)
-        print(f"{len(results) - len(failed)} runs passed, {len(failed)} failed, {time.time() - start:.0f} s")
+            if not reason:
+                print(f"PASS  {name}  {seconds:6.1f} s")
+                continue
+            (listed if name in known else failed).append(name)
+            note = "known issue, " if name in known else ""
+            print(f"FAIL  {name}  {seconds:6.1f} s  {note}{reason}, see {os.path.relpath(log, ROOT)}", flush=True)
+        print(f"{len(results) - len(failed) - len(listed)} runs passed, {len(listed)} failed as listed known issues, "
+              f"{len(failed)} failed otherwise, {time.time() - start:.0f} s")
 
-        # Coverage of a failed run still counts, because the code it ran was run.
-        data = sorted(d for *_, d in results if d and os.path.exists(d))
+        # A failed run, a listed one included, counts only when it reached its end, because a failed check does
+        # not undo the code the run went through while a run cut short by a time-out or $fatal has no data.
+        data = sorted(d for *_, d in results if d)
         merged = subprocess.run(["verilator_coverage", "--write", merged_data] + data, cwd=ROOT,
                                 capture_output=True, text=True) if data else None
         if not merged or merged.returncode:
