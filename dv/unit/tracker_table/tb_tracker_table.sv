@@ -416,10 +416,13 @@ module tb_tracker_table;
     in_reissue_next  = m_reissue_choice();
 
     // ENGINE CLOSES
+    // An entry on offer for re-issue still waits for its lookup, so the engine does not close it. Closing it
+    // in the cycle F0 takes it would send a closed tracker down the pipeline.
     n_close          = 0;
     for (int i = 0; i < NUM_TRK; i++) begin
       bit in_pipe;
-      in_pipe = (p_f1_valid && p_f1_trk == i) || (p_f2_valid && p_f2_trk == i);
+      in_pipe = (p_f1_valid && p_f1_trk == i) || (p_f2_valid && p_f2_trk == i) ||
+          (in_reissue_valid && in_reissue_trk == i);
       in_close[i] = m_open[i] && (m_done[i] || m_internal[i]) && !m_waiting(i) && !in_pipe &&
           ($urandom_range(999) < (m_internal[i] ? p_int_close : p_close));
       if (m_pend && m_open[i] && m_done[i] && !m_internal[i] && m_line(
