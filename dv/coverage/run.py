@@ -20,8 +20,9 @@ TARGET_PERCENT = 90.0
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}  # arms of if, case and ?:
 
 # Unrolled loops of the testbench models inline a function call per pass, and tb_tracker_table grew past
-# 500 MB of C++ without the unroll limit.
-VERILATOR = ["verilator", "--cc", "--exe", "--main", "--build", "-j", "2", "--timing", "--assert",
+# 500 MB of C++ without the unroll limit. The two top-level builds outlast the unit builds by far and each
+# compiles about 210 C++ files, so every build gets half the jobs.
+VERILATOR = ["verilator", "--cc", "--exe", "--main", "--build", "-j", str(max(2, JOBS // 2)), "--timing", "--assert",
              "--coverage-line", "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--unroll-count", "4", "dv/coverage/coverage.vlt"]
 
