@@ -97,20 +97,32 @@ def exclusions(problems):
     return rules
 
 
-def figures(merged, rules):
-    """Lines, branches, cover properties and covergroup bins of the merged data. A point is summed over
-    instances, builds and runs, and a line counts as hit when every point on it was hit."""
-    counts, spans = collections.Counter(), {}
-    for text in open(merged):
+def points(data):
+    """Key, count and source lines of every point of a coverage data file."""
+    for text in open(data):
         match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
         if match:
             fields = dict(re.findall("\x01([a-zA-Z]+)\x02([^\x01]*)", match.group(1)))
             names = {"user": fields["h"].rsplit(".", 1)[-1], "covergroup": fields["h"]}
             last = names.get(fields["t"], fields.get("n", ""))
             key = (fields["f"], int(fields["l"]), fields["t"], fields.get("o", ""), last)
-            counts[key] += int(match.group(2))
-            spans[key] = {line for part in fields.get("S", "").split(",") if part
-                          for line in range(int(part.split("-")[0]), int(part.split("-")[-1]) + 1)}
+            yield key, int(match.group(2)), {line for part in fields.get("S", "").split(",") if part
+                                              for line in range(int(part.split("-")[0]), int(part.split("-")[-1]) + 1)}
+
+
+def counted(key, span, rules):
+    path, line, kind = key[:3]
+    return (kind not in ("covergroup", "user") and path.startswith("rtl/") and line not in rules[path]
+            and not (span and span <= rules[path]))
+
+
+def figures(merged, rules):
+    """Lines, branches, cover properties and covergroup bins of the merged data. A point is summed over
+    instances, builds and runs, and a line counts as hit when every point on it was hit."""
+    counts, spans = collections.Counter(), {}
+    for key, count, span in points(merged):
+        counts[key] += count
+        spans[key] = span
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(list)
     covers = collections.defaultdict(int)
@@ -121,13 +133,31 @@ def figures(merged, rules):
             bins[last] += count
         elif kind == "user":
             covers[(path, comment)] += count
-        elif path.startswith("rtl/") and line not in rules[path] and not (spans[key] and spans[key] <= rules[path]):
+        elif counted(key, spans[key], rules):
             for number in spans[key]:
                 lines[path][number] = lines[path].get(number, True) and count > 0
             if comment in BRANCH_KINDS:
                 branches[path].append(count > 0)
     return {path: (sum(lines[path].values()), len(lines[path]), sum(branches[path]), len(branches[path]))
             for path in sorted(set(lines) | set(branches))}, covers, bins
+
+
+def rank(rules):
+    """Order the runs of the last full run by the RTL points each adds to those before it, greedily."""
+    hit = {}
+    for name in sorted(os.listdir(os.path.join(OUT, "data"))):
+        hit[name[:-4]] = {key for key, count, span in points(os.path.join(OUT, "data", name))
+                          if count and counted(key, span, rules)}
+    covered = set()
+    print(f"{'new':>6} {'total':>7}  run")
+    while hit:
+        name = max(sorted(hit), key=lambda run: len(hit[run] - covered))
+        new = hit.pop(name) - covered
+        if not new:
+            break
+        covered |= new
+        print(f"{len(new):>6} {len(covered):>7}  {name}")
+    print(f"{len(hit)} runs add no point to those above: " + " ".join(sorted(hit)))
 
 
 def percent(hit, total):
@@ -171,6 +201,7 @@ def report(per_file, covers, bins):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--report-only", action="store_true", help="recompute the figures from merged.dat")
+    parser.add_argument("--rank", action="store_true", help="order the runs of data/ by the points each adds")
     options = parser.parse_args()
     missing = [tool for tool in ("verilator", "verilator_coverage") if shutil.which(tool) is None]
     if missing:
@@ -178,6 +209,9 @@ def main():
         return 1
     problems, failed = [], []
     rules = exclusions(problems)
+    if options.rank:
+        rank(rules)
+        return 0
     merged_data = os.path.join(OUT, "merged.dat")
 
     if not options.report_only:
