@@ -345,6 +345,9 @@
                  real'(narrow_ports * lines_per_port / 2 * 64) / cycles,
                  real'(narrow_ports * lines_per_port / 2 * 64) / cycles * 64.0);
       end
+      // Give the ports back a half cycle after the last B. In the cycle of that B a master that already
+      // had its port back would see the B too, depending on which process runs first.
+      @(negedge ctl.clk);
       for (int p = 0; p < narrow_ports; p++) io_give_back(p);
       final_check();
     endtask
