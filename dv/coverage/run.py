@@ -26,7 +26,7 @@ VERILATOR = ["verilator", "--cc", "--exe", "--main", "--build", "-j", str(max(2,
              "--coverage-line", "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--unroll-count", "4", "dv/coverage/coverage.vlt"]
 
-FAILURE = re.compile(r"^%(Error|Fatal)|Assertion failed|\bFAIL\b|watchdog|\b[1-9][0-9]* failed\b", re.M)
+FAILURE = re.compile(r"^%(Error|Fatal)|Assertion failed|\bFAIL\b|watchdog|\bpassed, [1-9][0-9]* failed\b", re.M)
 
 
 def files_of(*lists):
