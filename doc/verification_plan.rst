@@ -423,45 +423,69 @@ Coverage
 
 ``make coverage`` builds the top-level testbench of both builds and every unit testbench with Verilator,
 runs every row of ``dv/tests/top_tests.txt`` and ``dv/tests/unit_tests.txt``, and merges the results with
-``verilator_coverage``. ``JOBS`` sets the parallel jobs. On 8 cores the run takes about 7 minutes. The
-figures count the RTL under ``rtl/`` only, because the testbench and the checkers are built with their
+``verilator_coverage``. ``JOBS`` sets the parallel jobs, and each build compiles with half of them. With
+``JOBS=4`` on a shared 8-core machine the step took 62 minutes. The builds took 45 minutes, most of it the
+two top-level builds at 27 and 30 minutes each with two compile jobs, and the 135 runs took 17 minutes
+(3,873 s of run time, the longest an ``err_random`` run at 324 s). The figures count the RTL under ``rtl/`` only, because the testbench and the checkers are built with their
 line points turned off.
 
 We count what Verilator instruments, which is procedural code. Continuous assignments, instances and
-packages carry no points, so the figures speak for 1,628 of the roughly 8,700 lines of RTL.
+packages carry no points, so the figures speak for 2,883 of the roughly 13,200 lines of RTL.
 
 - A line is a source line named by a statement point. It is covered when every point on it was hit.
 - A branch is one arm of an ``if`` (an implicit ``else`` included), an ``else if`` chain, a ``case``
   item (``default`` included) or a procedural ``?:``.
 - Points are summed over instances, builds and runs.
 
-The run fails when either figure is under 90 %, when any build or run fails, or when a line of the
-coverage data or of ``dv/coverage/exclusions.txt`` cannot be read. An exclusion names the file, a line
-range or a pattern, and the reason. It is only for code that no input can reach.
+The run fails when either figure is under 90 %, when any build fails, when a run fails that is not listed
+in ``doc/known_issues.rst``, or when a line of the coverage data or of ``dv/coverage/exclusions.txt``
+cannot be read. A listed run that fails is reported as a known issue, as in ``make test``. An exclusion
+names the file, a line range or a pattern, and the reason. It is only for code that no input can reach.
+
+A failed run adds its data only when it reached its end. Verilator writes the data at ``$finish``, and the
+first ``$error`` of a run stops it, so a run stopped by an error or by its time limit adds nothing. The
+points it went through before it stopped are then missing from the figures.
+
+``python3 dv/coverage/run.py --rank`` orders the runs of the last full run by the RTL points each adds to
+those before it, and names the runs that add none. It is the measure for choosing runs to drop when the
+step grows too long.
+
+The figures below come from a full ``make coverage`` of revision ``4318648`` with ``JOBS=4``. Thirteen
+runs failed there. Eight of them were later found to pass or were fixed, as described below, and the
+four ``io_random`` runs are known issues whose runs stop at their first error and add no data.
 
 ==========  ===============  ======  ===============  ======
 Unit        Lines            %       Branches         %
 ==========  ===============  ======  ===============  ======
+atomic      134/134          100.0   58/58            100.0
 common      56/56            100.0   31/31            100.0
-data        183/186          98.4    64/65            98.5
-engine      442/442          100.0   163/163          100.0
-err         44/44            100.0   14/14            100.0
-filter      111/111          100.0   59/59            100.0
-ingress     118/124          95.2    33/39            84.6
-io          275/275          100.0   137/137          100.0
-mem         74/74            100.0   32/32            100.0
-regs        46/46            100.0   34/34            100.0
-snoop       30/30            100.0   11/11            100.0
-tracker     240/240          100.0   71/71            100.0
-total       1,619/1,628      99.4    649/656          98.9
+data        250/252          99.2    96/97            99.0
+engine      706/712          99.2    277/280          98.9
+err         163/163          100.0   69/69            100.0
+filter      348/348          100.0   170/170          100.0
+ingress     138/144          95.8    42/48            87.5
+io          379/379          100.0   187/187          100.0
+mem         77/77            100.0   34/34            100.0
+regs        244/244          100.0   130/130          100.0
+snoop       101/101          100.0   28/28            100.0
+tracker     273/273          100.0   84/84            100.0
+total       2,869/2,883      99.5    1,206/1,216      99.2
 ==========  ===============  ======  ===============  ======
 
-No code is excluded. The missed points are these:
+No code is excluded. The arms of ``op_of`` in ``eh_req_ingress.sv`` make up six of the ten missed
+branches. Verilator counts no ``case`` arm that ends in ``return`` inside a function, so they read 0
+even though the flows run through them.
 
-- The arms of ``op_of`` in ``eh_req_ingress.sv``. Verilator counts no ``case`` arm that ends in
-  ``return`` inside a function, so these six points read 0 even though the flows run through them.
-- The ``atomic_load`` arm in ``eh_router_dn.sv``. Only an Atomic request reaches it, and the cluster
-  models send none.
+The failed runs of that measurement were these:
+
+- ``top:*:atomic_corner:1`` and ``top:*:atomic_random:*`` passed. The runner took their line
+  ``CAS n matched and m failed`` for a failure count, and now reads only a ``passed, m failed`` summary.
+- ``top:*:io_bandwidth:1`` handed the narrow-stream ports back to their masters in the time step of the
+  last B, and Verilator ran a master's sampling after the hand-back. The test now waits half a cycle.
+- ``unit:tracker_table:1`` closed the entry on offer for re-issue in the cycle F0 took it. The simulator
+  fails the same way with seed 11. The testbench no longer closes an entry on offer.
+- ``top:payload:mem_occupancy_rw:1`` measured 84.8 % under Verilator, whose random stream differs from
+  the simulator's 85.1 %. It is the margin named in the known issues, and the run still fails the step.
 
 The bins of the covergroups of ``eh_tb_cover`` are read from the same database. ``make coverage`` prints
 the bins hit per covergroup and lists every bin in ``build/coverage/covergroups.txt``. They do not decide

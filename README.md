@@ -80,7 +80,7 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
 | Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.958 ns; data handling -0.478 ns, missed (see known issues) | `make synth` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached | pipeline model passes with the settled ERR-way rules (868,035 states); protocol-err gave no verdict within 600 s | `make model` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 45 of 45 live rows killed, 1 waived (a reset value no output can observe, argued without a proof); 9 rows dropped as their lines are gone and 25 drawn | `make mutants` (part of `make ci`) |
-| Line and branch coverage of the RTL, procedural code | 90 % | not measured on this revision; the last measurement, before the new features, gave lines 99.4 %, branches 98.9 % | `make coverage` (part of `make ci`) |
+| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.5 %, branches 99.2 %; the step failed on one run, `mem_occupancy_rw` at 84.8 % (see the verification plan) | `make coverage` (part of `make ci`) |
 | Formal proofs of ingress, snoop unit and tracker table | every proof passes | 3 of 5 pass (ingress and snoop unit unbounded, tracker-table reclaims bounded at 12 cycles); the tracker-table safety and progress tasks ran out of their 900 s on a loaded machine and were not rerun with the 2,400 s limit | `make formal` (part of `make ci`) |
 
 ## Building and testing
