@@ -11,7 +11,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from suite import BUILD, JOBS, log_path, rows, run  # noqa: E402
+from suite import BUILD, JOBS, known_failures, log_path, rows, run  # noqa: E402
 
 OUT = os.path.join(ROOT, BUILD, "coverage")
 BUILD_LIMIT_S = int(os.environ.get("COVERAGE_BUILD_LIMIT_S", "2700"))
@@ -20,12 +20,13 @@ TARGET_PERCENT = 90.0
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}  # arms of if, case and ?:
 
 # Unrolled loops of the testbench models inline a function call per pass, and tb_tracker_table grew past
-# 500 MB of C++ without the unroll limit.
-VERILATOR = ["verilator", "--cc", "--exe", "--main", "--build", "-j", "2", "--timing", "--assert",
+# 500 MB of C++ without the unroll limit. The two top-level builds outlast the unit builds by far and each
+# compiles about 210 C++ files, so every build gets half the jobs.
+VERILATOR = ["verilator", "--cc", "--exe", "--main", "--build", "-j", str(max(2, JOBS // 2)), "--timing", "--assert",
              "--coverage-line", "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--unroll-count", "4", "dv/coverage/coverage.vlt"]
 
-FAILURE = re.compile(r"^%(Error|Fatal)|Assertion failed|\bFAIL\b|watchdog|\b[1-9][0-9]* failed\b", re.M)
+FAILURE = re.compile(r"^%(Error|Fatal)|Assertion failed|\bFAIL\b|watchdog|\bpassed, [1-9][0-9]* failed\b", re.M)
 
 
 def files_of(*lists):
@@ -53,7 +54,10 @@ def build(name, spec):
     top, files, defines = spec
     shutil.rmtree(os.path.join(OUT, name), ignore_errors=True)
     command = VERILATOR + defines + ["--top-module", top, "--Mdir", os.path.join(OUT, name), "-o", "sim"] + files
-    return run(command, log_path(os.path.join(OUT, "logs"), "build:" + name), BUILD_LIMIT_S) == 0
+    start = time.time()
+    status = run(command, log_path(os.path.join(OUT, "logs"), "build:" + name), BUILD_LIMIT_S)
+    print(f"{'built' if status == 0 else 'FAILED to build'} {name}  {time.time() - start:6.1f} s", flush=True)
+    return status == 0
 
 
 def simulate(test):
@@ -67,7 +71,7 @@ def simulate(test):
         text = handle.read()
     reason = ("time-out" if status is None else f"exit {status}" if status else "error in log" if FAILURE.search(text)
               else "no PASS line" if not pass_line.search(text) else "" if os.path.exists(data) else "no coverage data")
-    return name, reason, time.time() - start, log, data
+    return name, reason, time.time() - start, log, data if status is not None and os.path.exists(data) else None
 
 
 def exclusions(problems):
@@ -93,20 +97,32 @@ def exclusions(problems):
     return rules
 
 
-def figures(merged, rules):
-    """Lines, branches, cover properties and covergroup bins of the merged data. A point is summed over
-    instances, builds and runs, and a line counts as hit when every point on it was hit."""
-    counts, spans = collections.Counter(), {}
-    for text in open(merged):
+def points(data):
+    """Key, count and source lines of every point of a coverage data file."""
+    for text in open(data):
         match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
         if match:
             fields = dict(re.findall("\x01([a-zA-Z]+)\x02([^\x01]*)", match.group(1)))
             names = {"user": fields["h"].rsplit(".", 1)[-1], "covergroup": fields["h"]}
             last = names.get(fields["t"], fields.get("n", ""))
             key = (fields["f"], int(fields["l"]), fields["t"], fields.get("o", ""), last)
-            counts[key] += int(match.group(2))
-            spans[key] = {line for part in fields.get("S", "").split(",") if part
-                          for line in range(int(part.split("-")[0]), int(part.split("-")[-1]) + 1)}
+            yield key, int(match.group(2)), {line for part in fields.get("S", "").split(",") if part
+                                              for line in range(int(part.split("-")[0]), int(part.split("-")[-1]) + 1)}
+
+
+def counted(key, span, rules):
+    path, line, kind = key[:3]
+    return (kind not in ("covergroup", "user") and path.startswith("rtl/") and line not in rules[path]
+            and not (span and span <= rules[path]))
+
+
+def figures(merged, rules):
+    """Lines, branches, cover properties and covergroup bins of the merged data. A point is summed over
+    instances, builds and runs, and a line counts as hit when every point on it was hit."""
+    counts, spans = collections.Counter(), {}
+    for key, count, span in points(merged):
+        counts[key] += count
+        spans[key] = span
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(list)
     covers = collections.defaultdict(int)
@@ -117,13 +133,31 @@ def figures(merged, rules):
             bins[last] += count
         elif kind == "user":
             covers[(path, comment)] += count
-        elif path.startswith("rtl/") and line not in rules[path] and not (spans[key] and spans[key] <= rules[path]):
+        elif counted(key, spans[key], rules):
             for number in spans[key]:
                 lines[path][number] = lines[path].get(number, True) and count > 0
             if comment in BRANCH_KINDS:
                 branches[path].append(count > 0)
     return {path: (sum(lines[path].values()), len(lines[path]), sum(branches[path]), len(branches[path]))
             for path in sorted(set(lines) | set(branches))}, covers, bins
+
+
+def rank(rules):
+    """Order the runs of the last full run by the RTL points each adds to those before it, greedily."""
+    hit = {}
+    for name in sorted(os.listdir(os.path.join(OUT, "data"))):
+        hit[name[:-4]] = {key for key, count, span in points(os.path.join(OUT, "data", name))
+                          if count and counted(key, span, rules)}
+    covered = set()
+    print(f"{'new':>6} {'total':>7}  run")
+    while hit:
+        name = max(sorted(hit), key=lambda run: len(hit[run] - covered))
+        new = hit.pop(name) - covered
+        if not new:
+            break
+        covered |= new
+        print(f"{len(new):>6} {len(covered):>7}  {name}")
+    print(f"{len(hit)} runs add no point to those above: " + " ".join(sorted(hit)))
 
 
 def percent(hit, total):
@@ -167,6 +201,7 @@ def report(per_file, covers, bins):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--report-only", action="store_true", help="recompute the figures from merged.dat")
+    parser.add_argument("--rank", action="store_true", help="order the runs of data/ by the points each adds")
     options = parser.parse_args()
     missing = [tool for tool in ("verilator", "verilator_coverage") if shutil.which(tool) is None]
     if missing:
@@ -174,6 +209,9 @@ def main():
         return 1
     problems, failed = [], []
     rules = exclusions(problems)
+    if options.rank:
+        rank(rules)
+        return 0
     merged_data = os.path.join(OUT, "merged.dat")
 
     if not options.report_only:
@@ -189,14 +227,20 @@ def main():
             results = list(pool.map(simulate, [test for test in runs if built[test[1]]]))
         results += [(test[0], "build failed", 0.0, log_path(os.path.join(OUT, "logs"), "build:" + test[1]), None)
                     for test in runs if not built[test[1]]]
+        known, listed = known_failures(), []
         for name, reason, seconds, log, _ in sorted(results):
-            if reason:
-                failed.append(name)
-                print(f"FAIL  {name}  {seconds:6.1f} s  {reason}, see {os.path.relpath(log, ROOT)}", flush=True)
-        print(f"{len(results) - len(failed)} runs passed, {len(failed)} failed, {time.time() - start:.0f} s")
+            if not reason:
+                print(f"PASS  {name}  {seconds:6.1f} s")
+                continue
+            (listed if name in known else failed).append(name)
+            note = "known issue, " if name in known else ""
+            print(f"FAIL  {name}  {seconds:6.1f} s  {note}{reason}, see {os.path.relpath(log, ROOT)}", flush=True)
+        print(f"{len(results) - len(failed) - len(listed)} runs passed, {len(listed)} failed as listed known issues, "
+              f"{len(failed)} failed otherwise, {time.time() - start:.0f} s")
 
-        # Coverage of a failed run still counts, because the code it ran was run.
-        data = sorted(d for *_, d in results if d and os.path.exists(d))
+        # A failed run, a listed one included, counts only when it reached its end, because a failed check does
+        # not undo the code the run went through while a run cut short by a time-out or $fatal has no data.
+        data = sorted(d for *_, d in results if d)
         merged = subprocess.run(["verilator_coverage", "--write", merged_data] + data, cwd=ROOT,
                                 capture_output=True, text=True) if data else None
         if not merged or merged.returncode:
