@@ -96,6 +96,8 @@ module eh_pe_tracker
   logic                         fwd_held;  // owner forwarded the line
   logic                         fwd_write_arm;  // owner's dirty line still to be written
   logic         [    BEATS-1:0] fwd_beats;
+  logic                         fwd_fence;  // owner of an open forward fenced
+  logic                         fwd_fence_q;  // cut or whole decided in this cycle
   logic                         snp_data;  // SnpRespData is in the slot
   logic                         data_write;  // dirty snoop data goes to memory
   logic                         snp_owner;
@@ -150,7 +152,7 @@ module eh_pe_tracker
   assign ev_comp_ack = rsp_valid && (rsp_opcode == RSPU_COMP_ACK);
   assign ev_inv_ack = rsp_valid && (rsp_opcode == RSPU_INV_ACK) && inv_relay;
   assign ev_proxy_inv = proxy && inv_relay;
-  assign ev_fwd_resp = rsp_valid && (rsp_opcode == RSPU_SNP_RESP) && fwd_resp_wait;
+  assign ev_fwd_resp = rsp_valid && (rsp_opcode == RSPU_SNP_RESP) && fwd_resp_wait && !fwd_fence && !fwd_fence_q;
 
   assign ev_fwd_beat = dat_valid && (dat_opcode == DATU_FWD_DATA);
   assign ev_snp_data = dat_valid && (dat_opcode == DATU_SNP_RESP_DATA) && (dat_beat == LAST_BEAT);
@@ -175,16 +177,19 @@ module eh_pe_tracker
   // ---------------------------------------------------------------------------
   // A forward to a fenced owner ends on its behalf unless the whole line is already in the slot. The
   // beats that did not come go out poisoned and memory is written poisoned.
-  logic fwd_fence;
+  // The cut is decided a cycle after the fence is seen, from registered beats only, to keep the upstream
+  // lane grant out of it. The owner's flits are dropped from the fence on, so by then fwd_beats holds
+  // every beat that will come. A SnpResp in either cycle is ignored.
   logic fwd_cut;
   logic fwd_whole;
   logic owner_lost;
   logic wb_cut;
   logic lost_write;
 
-  assign fwd_fence  = active && owner_fenced && (fwd_resp_wait || (fwd_held && (fwd_beats != ALL_BEATS)));
-  assign fwd_cut    = fwd_fence && (fwd_beats_next != ALL_BEATS);
-  assign fwd_whole  = fwd_fence && (fwd_beats_next == ALL_BEATS);
+  assign fwd_fence  = active && owner_fenced && !fwd_fence_q &&
+                      (fwd_resp_wait || (fwd_held && (fwd_beats != ALL_BEATS)));
+  assign fwd_cut    = fwd_fence_q && (fwd_beats != ALL_BEATS);
+  assign fwd_whole  = fwd_fence_q && (fwd_beats == ALL_BEATS);
   assign owner_lost = active && proxy && snp_owner;
   assign wb_cut     = active && req_fenced && wb_wait && !ev_wb_data;
 
@@ -277,6 +282,7 @@ module eh_pe_tracker
       fwd_resp_wait <= 1'b0;
       fwd_held      <= 1'b0;
       fwd_beats     <= '0;
+      fwd_fence_q   <= 1'b0;
       snp_data      <= 1'b0;
     end else if (load) begin
       snp_todo      <= launch.snp;
@@ -286,6 +292,7 @@ module eh_pe_tracker
       fwd_resp_wait <= launch.fwd;
       fwd_held      <= 1'b0;
       fwd_beats     <= '0;
+      fwd_fence_q   <= 1'b0;
       snp_data      <= second_q && snp_data;
     end else begin
       if (snp_grant) begin
@@ -306,7 +313,8 @@ module eh_pe_tracker
         fwd_resp_wait <= 1'b0;
         fwd_held      <= rsp_held && rsp_fwd;
       end
-      fwd_beats <= fwd_beats_next;
+      fwd_beats   <= fwd_beats_next;
+      fwd_fence_q <= fwd_fence;
       if (ev_snp_data) begin
         snp_data <= 1'b1;
       end
@@ -385,7 +393,7 @@ module eh_pe_tracker
         dn_state_q <= dat_state;
       end
       if (fwd_cut) begin
-        dn_poison <= ~fwd_beats_next;
+        dn_poison <= ~fwd_beats;
       end
       if (owner_lost && atomic_flow) begin
         dn_poison <= ALL_BEATS;
@@ -498,7 +506,7 @@ module eh_pe_tracker
         wr_poison <= 1'b1;
       end
       if (fwd_cut) begin
-        wr_poison_beats <= ~fwd_beats_next;
+        wr_poison_beats <= ~fwd_beats;
       end
       if (lost_write || owner_lost) begin
         lost_todo <= 1'b1;
