@@ -1397,6 +1397,23 @@ module tb_pe_flow;
           lost_count(26'h408) == 1);
     readmit_all();
 
+    test = "forward whose whole line is in when the owner is fenced";
+    cache[key(26'h412, 3)] = CST_UD;
+    hang_snoop[3] = 1'b1;
+    fwd_beats_sent[3] = BEATS;
+    fork
+      request(11, TOP_READ_SHARED, 1, 26'h412, hit_lookup(FST_U, 8'h08));
+    join_none
+    repeat (100) @(posedge clk);
+    check("line sent before the owner's answer", !trk_log[11].closed && trk_log[11].grants == 1);
+    fence(3);
+    wait fork;
+    check("line sent as received", trk_log[11].grants == 1 && trk_log[11].grant_poison == '0);
+    check("line written unpoisoned, not logged, no read",
+          trk_log[11].writes == 1 && trk_log[11].poisoned_writes == 0 && trk_log[11].write_poison_beats == '0 &&
+          trk_log[11].reads == 0 && lost_count(26'h412) == 0);
+    readmit_all();
+
     test = "requester withholds CompAck";
     hang_ack[5] = 1'b1;
     timeout_cycle[5] = 0;
