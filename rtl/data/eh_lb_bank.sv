@@ -174,6 +174,14 @@ module eh_lb_bank
   logic [  SLOT_W-1:0] s1_slot_q;
   logic                s1_poison_q;
   logic                s1_nocheck_q;
+  logic [ READERS-1:0] rd_poison_each;
+
+  // Each reader's poison flop is picked from its own address, beside the arbitration rather than behind it.
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      rd_poison_each[r] = poison_q[rd_slot[r]][rd_beat[r]];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -188,7 +196,7 @@ module eh_lb_bank
     if (rd_en) begin
       s1_reader_q  <= rd_idx;
       s1_slot_q    <= rd_addr[SLOT_ROW_W-1:BEAT_W];
-      s1_poison_q  <= poison_q[rd_addr[SLOT_ROW_W-1:BEAT_W]][rd_addr[BEAT_W-1:0]];
+      s1_poison_q  <= (rd_grant & rd_poison_each) != '0;
       s1_nocheck_q <= rd_sel_nocheck;
     end
   end
