@@ -18,14 +18,13 @@ Tests
 Targets
 -------
 
-- Clock. The payload build meets 64 MHz at the slow corner with +0.958 ns (``make synth``). The
-  data-handling build misses it by 0.478 ns in the last run, on the path from an I/O port's write offer
-  through the line buffer's write arbitration and the router's upstream lane to the forward-cut poison
-  flops of a tracker (``dn_poison`` and ``wr_poison_beats`` in ``eh_pe_tracker``). The best figure of
-  the integrated design was -0.077 ns, and slack on unchanged paths moves by about 1 ns between runs.
-  The fix is to give the upstream lanes a write grant that does not wait on the I/O and atomic writers,
-  or to take the cut decision from registered beat state. A try at the first broke the line buffer's
-  fairness bound of its unit test and was not kept.
+- Clock. The data-handling build meets 64 MHz at the slow corner with +0.209 ns (``make synth``), and its
+  worst path is inside the filter pipeline, from the F2 row to the F3 way write. The payload build misses
+  it by 0.267 ns in the last run, on the path from one cluster's downstream DAT FIFO through the router's
+  CompData read choice and the line buffer's read arbitration to the count of another cluster's FIFO. The
+  run before it gave -0.151 ns on the path from the filter's F2 row to the tracker table's ready flags,
+  and slack on unchanged paths moves by about 1 ns between runs. The fix for the first is to register
+  the router's CompData read request, as is done for the I/O write beat.
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on both builds (``make top-test TEST=mem_occupancy_rw``),
   just above the 85 % requirement. The router reads every CompData and every memory write through one
