@@ -70,3 +70,12 @@ Weaknesses found by reading the design or by the model check
   allocated a cycle, so they never reach a table with all 28 agent entries taken, and that case is left
   to simulation. The order task is the longest proof, at 808 seconds on a heavily loaded machine against
   a limit of 1,200 seconds a proof.
+- The reference model takes a line of a multi-line I/O write burst as complete only when the next line's
+  first beat comes or the burst ends, while the port may ask for the line as soon as its own beats are
+  in. A port stopped by a slow owner in its other staging line could then make the model miss the
+  match. No run has shown it.
+- The reference model closes a partial I/O write's SnpUnique to a clean owner as if it were a victim's
+  snoop, and accepts the memory write because it matches a pending I/O write. It does not check that the
+  write uses the tracker of the snoop.
+- The testbench judges a run by the errors the simulator reports through a callback, so its FAIL line
+  counts the testbench's own ``$error`` calls together with failed assertions.
