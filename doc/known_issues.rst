@@ -57,8 +57,8 @@ Weaknesses found by reading the design or by the model check
   twice, first the returned line and then the result.
 - A lookup parked because no internal tracker was free is woken only by the close of an internal tracker,
   not by a close in its own set.
-- The scrubber's count of rows due per bank saturates at 7, so a bank kept busy by lookups for a long time
-  loses due rows and the pass becomes longer.
+- The scrubber's count of rows due per bank saturates at 1,023, a whole pass of the bank. No test keeps
+  a bank from the scrubber for more than seven periods, so the catch-up after a long starve was not run.
 - Two downstream messages of one tracker discarded for a fenced cluster in the same cycle share one sent
   pulse. A flit chosen in the cycle before a fence still leaves in the first fenced cycle.
 - A ReadShared forward whose whole line is in the slot when its owner is fenced writes the line to memory

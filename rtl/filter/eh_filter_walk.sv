@@ -53,6 +53,8 @@ module eh_filter_walk
   localparam int unsigned PASS_SLOT = NUM_BANKS;
   localparam int unsigned COUNT_W = 3;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int unsigned DUE_W = SET_W - BANK_W;  // a whole pass of one bank
+  localparam logic [DUE_W-1:0] DUE_MAX = '1;
   localparam logic [SCRUB_PERIOD_W-1:0] PERIOD_MIN = SCRUB_PERIOD_W'(8);
   localparam int unsigned STARVE_W = 4;  // wait counter of a walk read before it claims its bank
 
@@ -106,7 +108,7 @@ module eh_filter_walk
   logic [SCRUB_PERIOD_W-1:0]              period;
   logic [SCRUB_PERIOD_W-1:0]              timer_q;
   logic                                   tick;
-  logic [     NUM_BANKS-1:0][COUNT_W-1:0] pending_q;  // rows due and not read
+  logic [     NUM_BANKS-1:0][  DUE_W-1:0] pending_q;  // rows due and not read
   logic [     NUM_BANKS-1:0][COUNT_W-1:0] lead_q;  // rows read ahead of the slowest bank
   logic [     NUM_BANKS-1:0][  ROW_W-1:0] row_q;
   logic [         ROW_W-1:0]              rows_done_q;
@@ -286,7 +288,7 @@ module eh_filter_walk
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (!scrub_on) begin
           pending_q[b] <= '0;
-        end else if (tick && !scrub_read[b] && pending_q[b] != COUNT_MAX) begin
+        end else if (tick && !scrub_read[b] && pending_q[b] != DUE_MAX) begin
           pending_q[b] <= pending_q[b] + 1'b1;
         end else if (!tick && scrub_read[b]) begin
           pending_q[b] <= pending_q[b] - 1'b1;
