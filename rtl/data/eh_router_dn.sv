@@ -86,6 +86,11 @@ module eh_router_dn
   logic         dat_full;
   logic         dat_pop;
   dn_msg_t      dat_head;
+  logic         dat_push;
+  logic         tail_empty;
+  logic         tail_push;
+  logic         tail_pop;
+  dn_msg_t      tail_head;
 
   /* verilator lint_off PINCONNECTEMPTY */
   eh_fifo #(
@@ -128,15 +133,41 @@ module eh_router_dn
   ) u_dat_fifo (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (eng_push && is_dat_kind(eng_msg.kind)),
+      .push (tail_push),
       .wdata(eng_msg),
-      .pop  (dat_pop),
-      .rdata(dat_head),
-      .empty(dat_empty),
+      .pop  (tail_pop),
+      .rdata(tail_head),
+      .empty(tail_empty),
       .full (dat_full),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // DAT HEAD REGISTER
+  // The DAT queue keeps its head in a register in front of the FIFO, because the read request
+  // behind the FIFO's read mux, the shared read arbitration and the pop of another cluster did
+  // not fit in one cycle. A push into an empty queue still reaches the head in the next cycle.
+  // The FIFO behind it keeps a power-of-two depth, so the queue holds one message more than before.
+  logic head_free;
+
+  assign dat_push  = eng_push && is_dat_kind(eng_msg.kind);
+  assign head_free = dat_empty || dat_pop;
+  assign tail_push = dat_push && !(head_free && tail_empty);
+  assign tail_pop  = head_free && !tail_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat_empty <= 1'b1;
+    end else if (head_free) begin
+      dat_empty <= tail_empty && !dat_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_free) begin
+      dat_head <= tail_empty ? eng_msg : tail_head;
+    end
+  end
 
   // the engine sees one room bit a cluster, whichever channel its message takes
   assign eng_room   = !eng_rsp_full && !dat_full;
