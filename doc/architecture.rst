@@ -291,8 +291,9 @@ leave. RSP up drains one message a cycle across all clusters, and the drained me
 trackers and the snoop unit from a register in the next cycle. DAT up drains in two lanes, one per line
 buffer bank chosen by ``htid[0]``, so the beats of one tracker always use one lane.
 
-Downstream, each cluster has an engine queue of 4 RSP messages, a retry queue of 4 and a queue of 4 DAT
-descriptors. RSP down takes the two queues in turn. A CompData descriptor reads its four beats from the
+Downstream, each cluster has an engine queue of 4 RSP messages, a retry queue of 4 and a queue of 5 DAT
+descriptors. The DAT queue is a head register in front of a 4-entry FIFO, so the CompData read request
+starts from a flip-flop and the shared read choice fits in the cycle. RSP down takes the two queues in turn. A CompData descriptor reads its four beats from the
 slot, and a DAT down credit is taken when each beat's read is granted, so the beat goes straight onto the
 link when it returns. An AtomicData beat waits until no read of that cluster is in flight. A sent pulse per
 tracker tells the engine when the last flit of each message has left.
@@ -438,7 +439,7 @@ SNP queue, per cluster           4            SNP credits of the cluster
 RSP up FIFO, per cluster         4            engine, one message a cycle
 DAT up FIFO, per cluster         8 beats      line buffer lanes
 RSP down queues, per cluster     4 and 4      RSP down credits
-DAT down queue, per cluster      4 messages   DAT down credits
+DAT down queue, per cluster      5 messages   DAT down credits
 Memory read queue                32           AR handshakes
 Memory AW and W queues           8 each       AW handshakes, slot reads
 Memory write data buffer         4 beats      W handshakes

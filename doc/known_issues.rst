@@ -12,16 +12,16 @@ No test is listed as a known failure.
 Targets
 -------
 
-- Clock. The data-handling build meets 64 MHz at the slow corner with +0.209 ns (``make synth``), and its
-  worst path is inside the filter pipeline, from the F2 row to the F3 way write. The payload build misses
-  it by 0.267 ns in the last run, on the path from one cluster's downstream DAT FIFO through the router's
-  CompData read choice and the line buffer's read arbitration to the count of another cluster's FIFO. The
-  run before it gave -0.151 ns on the path from the filter's F2 row to the tracker table's ready flags,
-  and slack on unchanged paths moves by about 1 ns between runs. The fix for the first is to register
-  the router's CompData read request, as is done for the I/O write beat.
+- Clock. Both builds meet 64 MHz at the slow corner before layout (``make synth``). The payload build
+  has +0.584 ns, on the path from the request ingress's reservation total to its reservation flags, and
+  the data-handling build has +0.855 ns, on the path from the snoop collector to the engine's timer.
+  Slack on unchanged paths moves by about 1 ns between runs. The path that failed the run before, from
+  one cluster's downstream DAT queue through the CompData read choice and the line buffer's read
+  arbitration to another cluster's queue, now starts at the queue's head register and has more than
+  1.5 ns to spare.
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
-  random lines keep the R channel 85.1 % busy on both builds (``make top-test TEST=mem_occupancy_rw``),
-  just above the 85 % requirement. The router reads every CompData and every memory write through one
+  random lines keep the R channel 85.1 % busy on the payload build and 86.3 % on the data-handling build
+  (``make top-test TEST=mem_occupancy_rw``, seed 1), just above the 85 % requirement. The router reads every CompData and every memory write through one
   line buffer read port per bank, which is where the margin goes.
 - Scrub slot use. The 0.00 % and 0.01 % figures of ``scrub_rate`` were measured without correctable
   errors, so they contain no correction writes. Each correction takes one write slot in its bank, and
