@@ -350,6 +350,12 @@ package eh_tb_test_pkg;
       int    most_held;
       start_up();
       for (int tag = 1; tag <= 20; tag++) pool.push_back(line_in_set(12'h2a5, tag));
+
+      // nine lines first, so that a victim is needed whatever the random traffic does
+      for (int tag = 1; tag <= NUM_WAYS + 1; tag++) begin
+        eh_tb_cl_req request;
+        op(tag % num_clusters, REQ_READ_SHARED, line_in_set(12'h2a5, tag), request);
+      end
       fork
         all_traffic(300, 60, pool, 20, 3);
         while (!stop) begin
