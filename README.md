@@ -67,7 +67,7 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
 | Filter-miss read, REQ handshake to ARVALID, read alone, scrubber running | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
 | Same, under load (payload) | reported | min 4, mean 8.95, max 34 cycles over 960 reads | `make top-test TEST=lat_miss CFG=payload` |
 | Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles | `make top-test TEST=mem_occupancy CFG=payload` |
-| Same, clusters reading and writing random lines (dirty evictions) | 85 % or more | 85.1 % on both builds | `make top-test TEST=mem_occupancy_rw CFG=payload` |
+| Same, clusters reading and writing random lines (dirty evictions) | 85 % or more (held to the same figure) | 85.1 % (payload), 86.3 % (data handling), seed 1 | `make top-test TEST=mem_occupancy_rw CFG=payload` |
 | Scrub pass over the whole filter | 40,000 cycles | 36,854 cycles idle, 36,864 under the eight-cluster read load | `make top-test TEST=scrub_rate CFG=payload` |
 | Lookup slots taken by the scrubber | 3 % or less | 0.00 % idle and under load (payload), 0.01 % (data handling), without correction writes | `make top-test TEST=scrub_rate` |
 | Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 27 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound CFG=payload` |
@@ -77,7 +77,7 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
-| Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.958 ns; data handling -0.478 ns, missed (see known issues) | `make synth` (outside CI) |
+| Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.584 ns, data handling +0.855 ns, before layout | `make synth` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached | pipeline model passes with the settled ERR-way rules (868,035 states); protocol-err gave no verdict within 600 s | `make model` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 45 of 45 live rows killed, 1 waived (a reset value no output can observe, argued without a proof); 9 rows dropped as their lines are gone and 25 drawn | `make mutants` (part of `make ci`) |
 | Line and branch coverage of the RTL, procedural code | 90 % | lines 99.5 %, branches 99.2 %; the step failed on one run, `mem_occupancy_rw` at 84.8 % (see the verification plan) | `make coverage` (part of `make ci`) |
