@@ -7,7 +7,9 @@ runs in ``make test``; its failure is reported but does not fail the suite.
 Tests
 -----
 
-No test is listed as a known failure.
+- Test ``top:payload:mem_occupancy_rw:1``: the coverage build, whose random stream differs from the
+  simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
+  fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
 Targets
 -------
