@@ -144,85 +144,38 @@ module eh_io_bridge
   end
 
   // LINE BUFFER WRITES
-  // The picked beat waits in a register before the line buffer, so the ports' offers and this
-  // arbiter stay out of the line buffer's write arbitration and the upstream lanes behind it.
-  logic              stage_take;
-  logic              pick_valid;
-  logic [ TRK_W-1:0] pick_trk;
-  logic [BEAT_W-1:0] pick_beat;
-  logic [DATA_W-1:0] pick_data;
-  logic              pick_poison;
-  logic [STRB_W-1:0] pick_strb;
-  logic              pick_last;
-  logic              stage_valid;
-  logic [ TRK_W-1:0] stage_trk;
-  logic [BEAT_W-1:0] stage_beat;
-  logic [DATA_W-1:0] stage_data;
-  logic              stage_poison;
-  logic [STRB_W-1:0] stage_strb;
-  logic              stage_last;
-
-  assign stage_take = !stage_valid || lbw.ready;
-
   eh_io_rr_arb #(
       .N(NUM_IO_PORTS)
   ) u_warb (
       .clk    (clk),
       .rst_n  (rst_n),
       .request(wbeat_valid),
-      .taken  (stage_take),
+      .taken  (lbw.ready),
       .grant  (wgrant)
   );
 
   always_comb begin
-    pick_valid  = 1'b0;
-    pick_trk    = '0;
-    pick_beat   = '0;
-    pick_data   = '0;
-    pick_poison = 1'b0;
-    pick_strb   = '0;
-    pick_last   = 1'b0;
+    lbw.valid  = 1'b0;
+    lbw.trk    = '0;
+    lbw.beat   = '0;
+    lbw.data   = '0;
+    lbw.poison = 1'b0;
+    wr_strb    = '0;
+    wr_last    = 1'b0;
     for (int p = 0; p < NUM_IO_PORTS; p++) begin
       if (wgrant[p] && wbeat_valid[p]) begin
-        pick_valid  = 1'b1;
-        pick_trk    = wbeat_trk[p];
-        pick_beat   = wbeat_idx[p];
-        pick_data   = wbeat_data[p];
-        pick_poison = wbeat_poison[p];
-        pick_strb   = wbeat_strb[p];
-        pick_last   = wbeat_last[p];
+        lbw.valid  = 1'b1;
+        lbw.trk    = wbeat_trk[p];
+        lbw.beat   = wbeat_idx[p];
+        lbw.data   = wbeat_data[p];
+        lbw.poison = wbeat_poison[p];
+        wr_strb    = wbeat_strb[p];
+        wr_last    = wbeat_last[p];
       end
     end
   end
 
-  assign wbeat_ready = stage_take ? (wgrant & wbeat_valid) : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid <= 1'b0;
-    end else if (stage_take) begin
-      stage_valid <= pick_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_take) begin
-      stage_trk    <= pick_trk;
-      stage_beat   <= pick_beat;
-      stage_data   <= pick_data;
-      stage_poison <= pick_poison;
-      stage_strb   <= pick_strb;
-      stage_last   <= pick_last;
-    end
-  end
-
-  assign lbw.valid  = stage_valid;
-  assign lbw.trk    = stage_trk;
-  assign lbw.beat   = stage_beat;
-  assign lbw.data   = stage_data;
-  assign lbw.poison = stage_poison;
-  assign wr_strb    = stage_strb;
-  assign wr_last    = stage_last;
+  assign wbeat_ready = lbw.ready ? (wgrant & wbeat_valid) : '0;
 
   // The engine may read the slot from the cycle after this pulse, when the last beat is written.
   always_ff @(posedge clk) begin
