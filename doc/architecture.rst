@@ -351,9 +351,6 @@ the request already knows whether the line is whole.
   are.
 - Unstrobed bytes are written as zero, and the byte mask of every slot beat is kept per tracker in
   ``eh_io_mask``, 2,048 flops that the memory write path reads for WSTRB.
-- The beat chosen for the slot waits in a register in front of the line buffer, refilled whenever it is
-  empty or written, so the port's staging logic stays off the buffer's write arbitration at the cost of
-  one cycle of write latency.
 - A write line waits until every earlier write line of its ID has been ordered by the engine.
 
 The read side registers each line entry's data-ready flag, so a read line starts a cycle after the engine
