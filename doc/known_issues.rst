@@ -14,13 +14,11 @@ Tests
 Targets
 -------
 
-- Clock. Both builds meet 64 MHz at the slow corner before layout (``make synth``). The payload build
-  has +0.584 ns, on the path from the request ingress's reservation total to its reservation flags, and
-  the data-handling build has +0.855 ns, on the path from the snoop collector to the engine's timer.
-  Slack on unchanged paths moves by about 1 ns between runs. The path that failed the run before, from
-  one cluster's downstream DAT queue through the CompData read choice and the line buffer's read
-  arbitration to another cluster's queue, now starts at the queue's head register and has more than
-  1.5 ns to spare.
+- Clock. Both builds meet 64 MHz at the slow corner before layout (``make synth``), with little margin.
+  The payload build has +0.357 ns, on the path from the filter's F2 row to the tracker table's park
+  flags, and the data-handling build has +0.391 ns, on the path from a cluster's upstream DAT queue to
+  the atomic unit's operand store. Slack on unchanged paths moves by about 1 ns between runs, and the
+  layout estimate of the payload build leaves +0.046 ns.
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on the payload build and 86.3 % on the data-handling build
   (``make top-test TEST=mem_occupancy_rw``, seed 1). We hold this load to the 85 % that the requirement

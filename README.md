@@ -77,7 +77,7 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
-| Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.584 ns, data handling +0.855 ns, before layout | `make synth` (outside CI) |
+| Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.357 ns, data handling +0.391 ns, before layout | `make synth` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached | pipeline model passes with the settled ERR-way rules (868,035 states); protocol-err gave no verdict within 600 s | `make model` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 45 of 45 live rows killed, 1 waived (a reset value no output can observe, argued without a proof); 9 rows dropped as their lines are gone and 25 drawn | `make mutants` (part of `make ci`) |
 | Line and branch coverage of the RTL, procedural code | 90 % | lines 99.5 %, branches 99.2 %; the step failed on one run, `mem_occupancy_rw` at 84.8 % (see the verification plan) | `make coverage` (part of `make ci`) |
