@@ -861,6 +861,29 @@ static void hung_completion(int cluster, int txn_id) {
   line_lose(line_get(r->addr >> 6), 0xf);
 }
 
+/* an Evict of the hung cluster still open for this line */
+static int hung_evict_open(int cluster, uint32_t line) {
+  int n;
+  for (n = 0; n < NUM_TXN; n++) {
+    const request_t *r = &requests[cluster][n];
+    if (r->valid && r->opcode == REQ_EVICT && (r->addr >> 6) == line) return 1;
+  }
+  return 0;
+}
+
+/*
+ * The Comp of a hung cluster's Evict left the home before the fence, so its lookup had already taken the cluster
+ * out of the filter entry and the clean line in memory is current.
+ */
+static void hung_evict_completion(int cluster, int txn_id) {
+  const request_t *r = &requests[cluster][txn_id];
+  line_t *l;
+  if (!r->valid || r->opcode != REQ_EVICT) return;
+  l = line_get(r->addr >> 6);
+  trace("Evict of cluster %d txn %d completed after its hang, line 0x%07x kept", cluster, txn_id, l->line);
+  l->poison_any = 0;
+}
+
 static void hang_apply(int cluster) {
   uint32_t x;
   int h, n;
@@ -876,7 +899,11 @@ static void hang_apply(int cluster) {
     if (!l->used) continue;
     if (l->owner == cluster || l->state[cluster] == ST_U) {
       if (l->owner == cluster) l->owner = -1;
-      line_lose(l, 0xf);
+
+      /* An open Evict may be looked up before the fence and leave the line clean in memory, so only the next
+       * sight or its Comp decides. The value is kept because the line is clean. */
+      if (hung_evict_open(cluster, l->line)) l->poison_any |= (uint8_t)(0xfu & ~l->lost);
+      else line_lose(l, 0xf);
     }
     l->state[cluster] = ST_I;
   }
@@ -1387,6 +1414,7 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
   r = &requests[cluster][txn_id];
   if (is_hung(cluster)) {
     if (opcode == RSPD_COMP || opcode == RSPD_INV_ACK) hung_completion(cluster, txn_id);
+    if (opcode == RSPD_COMP) hung_evict_completion(cluster, txn_id);
     return call_errors;
   }
 

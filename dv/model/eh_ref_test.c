@@ -1299,6 +1299,30 @@ static void bad_lost_line_clean(void) {
   expect("error: line of a fenced owner served without poison", 1);
 }
 
+static void evict_completed_after_hang(unsigned read_seed) {
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xd400, 141);
+  eh_ref_req(2, EV, 2, 0xd400, 1, 0, 0);
+  tick();
+  hang(2);
+  eh_ref_rsp_dn(2, D_COMP, 2, 5, 0, I);
+  tick();
+  eh_ref_io_ar(0, 3, 0xd400, 3, 4, 1);
+  tick();
+  mem_read(6, 0xd400, 141, -1);
+  io_read_data(0, 3, 0xd400, read_seed);
+}
+
+static void legal_fence_evict_after_hang(void) {
+  evict_completed_after_hang(141);
+  expect("legal Evict completed after its requester hung, line read clean", 0);
+}
+
+static void bad_fence_evict_after_hang_stale(void) {
+  evict_completed_after_hang(142);
+  expect("error: I/O read after a hung cluster's Evict returns other data", 1);
+}
+
 static void bad_fence_err_clean(void) {
   start(8, 2);
   read_unique_miss(2, 1, 4, 0xe000, 125);
@@ -1347,6 +1371,7 @@ int main(void) {
   legal_fence_lost_lines();
   legal_fence_err_broadcast();
   legal_fence_requester_without_compack();
+  legal_fence_evict_after_hang();
 
   bad_ack_count();
   bad_missed_sharer();
@@ -1380,6 +1405,7 @@ int main(void) {
   bad_clean_unique_err_comp();
   bad_lost_line_clean();
   bad_fence_err_clean();
+  bad_fence_evict_after_hang_stale();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
