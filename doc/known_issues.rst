@@ -80,3 +80,7 @@ Weaknesses found by reading the design or by the model check
   write uses the tracker of the snoop.
 - The testbench judges a run by the errors the simulator reports through a callback, so its FAIL line
   counts the testbench's own ``$error`` calls together with failed assertions.
+- When a hung cluster's Evict is looked up after its fence, the home rightly writes the line poisoned,
+  but the testbench's golden memory does not hold such a line as uncertain and could flag it. The
+  reference model keeps the line uncertain until the Evict's Comp leaves the home. No run has hit the
+  case.
