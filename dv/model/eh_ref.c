@@ -106,6 +106,7 @@ typedef struct {
   int snp_any_held;                   /* an answer said held, or brought data */
   int broadcast;                      /* SnpUnique to every live cluster, for a set with an ERR way */
   int served_lost;                    /* data of a lost line went out poisoned without a memory read */
+  int lost_write;                     /* wrote a lost line whole and poisoned, as its next access */
   int requester_fenced;               /* the requester hung, so the home closes this without it */
   int named_cluster;                  /* requester a SnpInv named, before the tracker is bound */
   int named_txn;
@@ -621,11 +622,12 @@ static void check_flow(int htid, trk_t *t) {
   }
   if ((t->req_op == REQ_WRITE_BACK || t->req_op == REQ_EVICT) && t->ar)
     ERR_LINE(requester, t->line, "htid %d %s read memory", htid, req_name[t->req_op]);
-  if (t->req_op == REQ_WRITE_BACK && !t->still_valid && t->aw)
+  if (t->req_op == REQ_WRITE_BACK && !t->still_valid && t->aw && !t->lost_write)
     ERR_LINE(requester, t->line, "htid %d WriteBack with stale data wrote memory", htid);
   if (t->req_op == REQ_WRITE_BACK && t->still_valid && !t->aw)
     ERR_LINE(requester, t->line, "htid %d WriteBack with valid data never wrote memory", htid);
-  if (t->req_op == REQ_EVICT && t->aw) ERR_LINE(requester, t->line, "htid %d Evict wrote memory", htid);
+  if (t->req_op == REQ_EVICT && t->aw && !t->lost_write)
+    ERR_LINE(requester, t->line, "htid %d Evict wrote memory", htid);
 }
 
 /* a grant is checked once the transaction has sent and collected all its snoops, in whatever order */
@@ -1835,6 +1837,8 @@ static void memory_write_done(const mem_aw_t *aw) {
   int i, matched = 0, holder;
   /* the data of a lost beat written poisoned carries no meaning, and memory holds it from now on */
   uint64_t meaningless = beat_bytes((uint8_t)((l->lost | l->poison_any) & write_poison & write_beats_seen));
+
+  if ((l->lost | l->poison_any) && write_poison == 0xf && write_beats_seen == 0xf) t->lost_write = 1;
 
   if (t->open && t->kind == TK_CLUSTER && t->req_op == REQ_ATOMIC) {
     atomic_try_apply(aw->htid, t);
