@@ -451,33 +451,35 @@ points it went through before it stopped are then missing from the figures.
 those before it, and names the runs that add none. It is the measure for choosing runs to drop when the
 step grows too long.
 
-The figures below come from a full ``make coverage`` of revision ``4318648`` with ``JOBS=4``. Thirteen
-runs failed there. Eight of them were later found to pass or were fixed, as described below, and the
-four ``io_random`` runs are known issues whose runs stop at their first error and add no data.
+The figures below come from the ``make coverage`` step of ``make ci`` on a clean clone of revision
+``0c282f5`` (8 cores, ``JOBS`` unset). The 13 testbenches were built in 326 s and the 135 runs took 584 s. One
+run failed, ``top:payload:mem_occupancy_rw:1``, which measures 84.8 % under Verilator, whose random stream
+differs from the simulator's (85.1 %). It is listed as a known issue and adds no data, because its first
+error stops it.
 
 ==========  ===============  ======  ===============  ======
 Unit        Lines            %       Branches         %
 ==========  ===============  ======  ===============  ======
 atomic      134/134          100.0   58/58            100.0
 common      56/56            100.0   31/31            100.0
-data        250/252          99.2    96/97            99.0
-engine      706/712          99.2    277/280          98.9
+data        261/263          99.2    103/104          99.0
+engine      719/722          99.6    281/283          99.3
 err         163/163          100.0   69/69            100.0
-filter      348/348          100.0   170/170          100.0
+filter      320/320          100.0   162/162          100.0
 ingress     138/144          95.8    42/48            87.5
 io          379/379          100.0   187/187          100.0
 mem         77/77            100.0   34/34            100.0
 regs        244/244          100.0   130/130          100.0
 snoop       101/101          100.0   28/28            100.0
 tracker     273/273          100.0   84/84            100.0
-total       2,869/2,883      99.5    1,206/1,216      99.2
+total       2,865/2,876      99.6    1,209/1,218      99.3
 ==========  ===============  ======  ===============  ======
 
-No code is excluded. The arms of ``op_of`` in ``eh_req_ingress.sv`` make up six of the ten missed
+No code is excluded. The arms of ``op_of`` in ``eh_req_ingress.sv`` make up six of the nine missed
 branches. Verilator counts no ``case`` arm that ends in ``return`` inside a function, so they read 0
 even though the flows run through them.
 
-The failed runs of that measurement were these:
+An earlier full run, of the tree before the I/O and fence fixes of this revision, also failed these runs:
 
 - ``top:*:atomic_corner:1`` and ``top:*:atomic_random:*`` passed. The runner took their line
   ``CAS n matched and m failed`` for a failure count, and now reads only a ``passed, m failed`` summary.
@@ -485,8 +487,10 @@ The failed runs of that measurement were these:
   last B, and Verilator ran a master's sampling after the hand-back. The test now waits half a cycle.
 - ``unit:tracker_table:1`` closed the entry on offer for re-issue in the cycle F0 took it. The simulator
   fails the same way with seed 11. The testbench no longer closes an entry on offer.
-- ``top:payload:mem_occupancy_rw:1`` measured 84.8 % under Verilator, whose random stream differs from
-  the simulator's 85.1 %. It is the margin named in the known issues, and the run still fails the step.
+- ``top:datahandling:io_dma:1`` and ``top:datahandling:io_random:1`` read a line whose I/O write beat
+  still waited in a register in front of the line buffer. That register was taken out of the design.
+- ``top:payload:fence_random:1`` expected poison for a line whose Evict completed between its owner's
+  hang and fence. The reference model now keeps such a line uncertain until the Evict's Comp.
 
 The bins of the covergroups of ``eh_tb_cover`` are read from the same database. ``make coverage`` prints
 the bins hit per covergroup and lists every bin in ``build/coverage/covergroups.txt``. They do not decide
