@@ -24,7 +24,7 @@ Targets
   (``make top-test TEST=mem_occupancy_rw``, seed 1). We hold this load to the 85 % that the requirement
   sets for reads alone, and the payload build clears it by 0.1 %. The router reads every CompData and
   every memory write through one line buffer read port per bank, which is where the margin goes.
-- Scrub slot use. The 0.00 % and 0.01 % figures of ``scrub_rate`` were measured without correctable
+- Scrub slot use. The 0.00 % figures of ``scrub_rate`` were measured without correctable
   errors, so they contain no correction writes. Each correction takes one write slot in its bank, and
   errors at the rate of a radiation environment add far less than the 3 % budget, but that was not
   measured at the top level.

@@ -69,11 +69,11 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
 | Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles | `make top-test TEST=mem_occupancy CFG=payload` |
 | Same, clusters reading and writing random lines (dirty evictions) | 85 % or more (held to the same figure) | 85.1 % (payload), 86.3 % (data handling), seed 1 | `make top-test TEST=mem_occupancy_rw CFG=payload` |
 | Scrub pass over the whole filter | 40,000 cycles | 36,854 cycles idle, 36,864 under the eight-cluster read load | `make top-test TEST=scrub_rate CFG=payload` |
-| Lookup slots taken by the scrubber | 3 % or less | 0.00 % idle and under load (payload), 0.01 % (data handling), without correction writes | `make top-test TEST=scrub_rate` |
-| Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 27 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound CFG=payload` |
+| Lookup slots taken by the scrubber | 3 % or less | 0.00 % idle and under load on both builds, without correction writes | `make top-test TEST=scrub_rate` |
+| Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 27 cycles (payload), 23 cycles (data handling) | `make top-test TEST=fence_bound CFG=payload` |
 | Sweep after a fence | reported | 14,743 cycles | `make top-test TEST=fence_bound` |
-| Far atomic that misses in the filter, operand at the home to AtomicData | reported | 44 cycles | `make top-test TEST=atomic_basic` |
-| Atomics on distinct lines | reported | 22.5 per 100 cycles (8 clusters), 21.2 (4 clusters) | `make top-test TEST=atomic_basic` |
+| Far atomic that misses in the filter, operand at the home to AtomicData | reported | 45 cycles | `make top-test TEST=atomic_basic` |
+| Atomics on distinct lines | reported | 22.5 per 100 cycles (8 clusters), 21.1 (4 clusters) | `make top-test TEST=atomic_basic` |
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
