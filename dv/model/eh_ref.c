@@ -1837,8 +1837,10 @@ static void memory_write_done(const mem_aw_t *aw) {
   int i, matched = 0, holder;
   /* the data of a lost beat written poisoned carries no meaning, and memory holds it from now on */
   uint64_t meaningless = beat_bytes((uint8_t)((l->lost | l->poison_any) & write_poison & write_beats_seen));
+  /* the whole line written poisoned over a lost or uncertain line, as its next access */
+  int lost_whole = (l->lost | l->poison_any) && write_poison == 0xf && write_beats_seen == 0xf;
 
-  if ((l->lost | l->poison_any) && write_poison == 0xf && write_beats_seen == 0xf) t->lost_write = 1;
+  if (lost_whole) t->lost_write = 1;
 
   if (t->open && t->kind == TK_CLUSTER && t->req_op == REQ_ATOMIC) {
     atomic_try_apply(aw->htid, t);
@@ -1893,8 +1895,7 @@ static void memory_write_done(const mem_aw_t *aw) {
   }
 
   /* a reclaim of a fenced cluster's line is the one write that opens its own transaction */
-  if (!matched && t->aw_alone &&
-      !((l->lost | l->poison_any) && write_poison == 0xf && write_beats_seen == 0xf))
+  if (!matched && t->aw_alone && !lost_whole)
     ERR_LINE(-1, l->line, "memory write by htid %d, whose transaction had closed or never needed one", aw->htid);
   if (!matched) {
     if (!value_known(l)) {
