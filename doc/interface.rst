@@ -796,7 +796,13 @@ Memory port (AXI4 master)
   waiting. ARVALID then rises in the fourth cycle after the REQ handshake.
 - WSTRB is all ones, except on the masked write of a partial I/O write that no owner returned data for.
   Each beat's WSTRB then names the bytes the I/O write wrote, and may be zero. The memory must keep the
-  other bytes, and takes the beat's WUSER as its poison when any strobe is set.
+  other bytes.
+- The memory keeps poison per byte. WUSER poisons the bytes a beat writes, and the bytes it does not
+  write keep their poison, as the read-modify-write of a DDR controller's ECC does. A read beat carries
+  RUSER 1 when any of its bytes is poisoned. The written bytes of a masked write are I/O data, so they go
+  with WUSER 0 unless the line is lost, and a poisoned beat reads clean again only once all 16 of its
+  bytes have been written clean. A memory that keeps poison in coarser granules, such as the 8-byte ECC
+  word, must keep a granule poisoned until one write covers all of it with WUSER 0.
 
 Errors
 ------

@@ -1914,15 +1914,21 @@ static void memory_write_done(const mem_aw_t *aw) {
     }
   }
 
-  /* poison travels per beat */
+  /*
+   * Poison travels per beat, and memory keeps it per byte. WUSER of a masked beat is the poison of the
+   * bytes written, which are I/O data unless the line is lost, and the bytes left out keep theirs.
+   */
   for (i = 0; i < BEATS; i++) {
-    int expected_poison;
+    int expected_poison, whole = ((write_mask >> (i * BEAT_BYTES)) & 0xffff) == 0xffff;
+    uint8_t kept = (uint8_t)(whole ? 0u : l->val.poison & (1u << i));
     if (!((write_beats_seen >> i) & 1)) continue;
     if ((l->lost >> i) & 1) l->val.poison |= (uint8_t)(1u << i);
-    expected_poison = poison_expected(l, i, (l->val.poison >> i) & 1, (write_poison >> i) & 1);
+    expected_poison = poison_expected(l, i, whole ? (l->val.poison >> i) & 1 : (l->lost >> i) & 1,
+                                      (write_poison >> i) & 1);
     if (((write_poison >> i) & 1) != expected_poison)
       ERR_LINE(-1, l->line, "memory write by htid %d beat %d WUSER %d, expected %d", aw->htid, i,
                (write_poison >> i) & 1, expected_poison);
+    l->val.poison |= kept;
   }
   for (i = 0; i < LINE_BYTES; i++) {
     if (!(write_mask & (1ull << i))) continue;
@@ -1933,9 +1939,11 @@ static void memory_write_done(const mem_aw_t *aw) {
       l->val.known |= 1ull << i;
     }
   }
-  for (i = 0; i < BEATS; i++)
+  for (i = 0; i < BEATS; i++) {
+    uint8_t kept = (uint8_t)(((write_mask >> (i * BEAT_BYTES)) & 0xffff) == 0xffff ? 0u : l->mem.poison & (1u << i));
     if ((write_beats_seen >> i) & 1)
-      l->mem.poison = (uint8_t)((l->mem.poison & ~(1u << i)) | (((write_poison >> i) & 1) << i));
+      l->mem.poison = (uint8_t)((l->mem.poison & ~(1u << i)) | (((write_poison >> i) & 1) << i) | kept);
+  }
 }
 
 static void memory_write_drain(void) {

@@ -576,6 +576,83 @@ static void bad_io_fixed_lane_below_start(void) {
   expect("error: unaligned FIXED I/O write reaches memory on a lane below its start", 1);
 }
 
+/* 8-byte I/O write into lanes 8-15 of beat 1 of a line memory holds with beat 1 poisoned, then a read */
+static void io_partial_over_poison(uint32_t addr, int wuser, int read_poison) {
+  uint32_t w[4], old[4], merged[4], zero[4] = {0, 0, 0, 0};
+  int b;
+  eh_ref_req(0, RS, 0, addr, 1, 0, 0);
+  tick();
+  mem_read(2, addr, 130, 1);
+  comp_data(0, 0, 2, SC, 0, 130, 1);
+  eh_ref_rsp_up(0, U_COMP_ACK, 2, 0, 0, 0, 0);
+  tick();
+
+  pattern(131, 0, w);
+  eh_ref_io_aw(0, 3, addr + 0x18, 0, 3, 1);
+  tick();
+  eh_ref_io_w(0, w, 0xff00, 1);
+  tick();
+  eh_ref_snp(0, S_INV, 12, addr >> 6, 8, 3);
+  tick();
+  eh_ref_rsp_up(0, U_INV_ACK, 12, 1, 0, 0, 0);
+  tick();
+  eh_ref_mem_aw(12, addr, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    eh_ref_mem_w(b == 1 ? w : zero, b == 1 ? 0xff00 : 0, b == 3, b == 1 && wuser);
+    tick();
+  }
+  eh_ref_mem_b(12, 0);
+  tick();
+  eh_ref_io_b(0, 3, 0);
+  tick();
+
+  /* the written lanes are new, the rest of the beat and its poison are kept */
+  eh_ref_req(4, RS, 0, addr, 1, 0, 0);
+  tick();
+  eh_ref_mem_ar(5, addr, 3, 4, 1);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(130, b, old);
+    memcpy(merged, old, sizeof merged);
+    if (b == 1) {
+      merged[2] = w[2];
+      merged[3] = w[3];
+    }
+    eh_ref_mem_r(5, merged, 0, b == 3, b == 1);
+    tick();
+  }
+  for (b = 0; b < 4; b++) {
+    pattern(130, b, old);
+    memcpy(merged, old, sizeof merged);
+    if (b == 1) {
+      merged[2] = w[2];
+      merged[3] = w[3];
+    }
+    eh_ref_dat_dn(4, DD_COMP_DATA, 0, 5, b, SC, 0, 0, b == 1 && read_poison, merged);
+    tick();
+  }
+  eh_ref_rsp_up(4, U_COMP_ACK, 5, 0, 0, 0, 0);
+  tick();
+}
+
+static void legal_io_partial_keeps_poison(void) {
+  start(8, 2);
+  io_partial_over_poison(0xd000, 0, 1);
+  expect("legal masked write of I/O data over a poisoned beat, which stays poisoned", 0);
+}
+
+static void bad_io_partial_poisons_written_bytes(void) {
+  start(8, 2);
+  io_partial_over_poison(0xd400, 1, 1);
+  expect("error: masked write of I/O data with WUSER 1 on a line that is not lost", 1);
+}
+
+static void bad_io_partial_clears_poison(void) {
+  start(8, 2);
+  io_partial_over_poison(0xd800, 0, 0);
+  expect("error: beat delivered clean after a masked write left poisoned bytes in it", 1);
+}
+
 static void legal_victim_names_cluster_zero(void) {
   start(8, 2);
   read_shared_miss(4, 0, 1, 0xb000, 110);
@@ -1357,6 +1434,9 @@ int main(void) {
   legal_io_write_owned();
   legal_io_write_before_snoop();
   legal_io_fixed_unaligned_clean_owner();
+  legal_io_partial_keeps_poison();
+  bad_io_partial_poisons_written_bytes();
+  bad_io_partial_clears_poison();
   legal_victim_names_cluster_zero();
   legal_victim_then_retry();
   legal_victim_answered_then_retry();

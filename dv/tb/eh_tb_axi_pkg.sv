@@ -421,7 +421,8 @@ package eh_tb_axi_pkg;
     bit out_of_order = 0;  // pick any due ID, not the oldest
 
     line_data_t image[line_t];
-    logic [3:0] image_poison[line_t];
+    logic [3:0] image_poison[line_t];  // a beat reads poisoned when any of its bytes is
+    line_mask_t poison_bytes[line_t];
     logic [3:0] inject[line_t];  // RUSER[0] forced on these beats
     int unsigned latency_of[line_t];  // read latency of chosen lines
     int unsigned reads_of[line_t];  // AR handshakes by line
@@ -462,6 +463,16 @@ package eh_tb_axi_pkg;
       logic [3:0] bits = image_poison.exists(line) ? image_poison[line] : 4'b0;
       if (inject.exists(line)) bits |= inject[line];
       return bits;
+    endfunction
+
+    // Byte poison behind image_poison. A beat whose bit was set or cleared elsewhere is taken as
+    // poisoned or clean in every byte.
+    function line_mask_t poison_bytes_of(line_t line);
+      line_mask_t bytes = poison_bytes.exists(line) ? poison_bytes[line] : '0;
+      logic [3:0] bits = image_poison.exists(line) ? image_poison[line] : 4'b0;
+      for (int beat = 0; beat < BEATS; beat++)
+        if ((|bytes[beat*STRB_W+:STRB_W]) != bits[beat]) bytes[beat*STRB_W+:STRB_W] = {STRB_W{bits[beat]}};
+      return bytes;
     endfunction
 
     // Pending transfers are dropped. A write whose last W beat was taken is already in the image.
@@ -511,6 +522,7 @@ package eh_tb_axi_pkg;
       eh_tb_mem_txn       txn;
       line_data_t         value;
       logic         [3:0] bits;
+      line_mask_t         bytes;
       int                 index;
 
       if (measuring) begin
@@ -588,7 +600,7 @@ package eh_tb_axi_pkg;
       if (aw_queue.size() > 0 && w_data.size() >= BEATS) begin
         txn   = aw_queue.pop_front();
         value = line_of_image(txn.line);
-        bits  = image_poison.exists(txn.line) ? image_poison[txn.line] : 4'b0;
+        bytes = poison_bytes_of(txn.line);
         for (int beat = 0; beat < BEATS; beat++) begin
           logic [DATA_W-1:0] word = w_data.pop_front();
           logic [STRB_W-1:0] strb = w_strb.pop_front();
@@ -597,11 +609,15 @@ package eh_tb_axi_pkg;
           if (last != (beat == BEATS - 1))
             fail($sformatf("memory: WLAST %0d on beat %0d", last, beat));
           for (int byte_index = 0; byte_index < STRB_W; byte_index++)
-          if (strb[byte_index]) value[beat*DATA_W+byte_index*8+:8] = word[byte_index*8+:8];
-          if (strb != 0) bits[beat] = user;
+          if (strb[byte_index]) begin
+            value[beat*DATA_W+byte_index*8+:8] = word[byte_index*8+:8];
+            bytes[beat*STRB_W+byte_index] = user;
+          end
+          bits[beat] = |bytes[beat*STRB_W+:STRB_W];
         end
         image[txn.line] = value;
         image_poison[txn.line] = bits;
+        poison_bytes[txn.line] = bytes;
         txn.due = cycle + write_latency;
         b_queue.push_back(txn);
       end

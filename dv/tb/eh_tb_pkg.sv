@@ -128,6 +128,7 @@ package eh_tb_pkg;
   class eh_tb_golden;
     line_data_t          data       [line_t];
     logic          [3:0] poison     [line_t];
+    line_mask_t          poison_bytes[line_t];
     eh_tb_io_write       writes     [     $];
     eh_tb_atomic         atomics    [     $];
     eh_tb_window         windows    [     $];
@@ -161,6 +162,7 @@ package eh_tb_pkg;
       touch(line);
       data[line]   = value;
       poison[line] = poison_bits;
+      poison_bytes.delete(line);
       note_windows(line);
     endfunction
 
@@ -199,15 +201,26 @@ package eh_tb_pkg;
       return write;
     endfunction
 
+    // Poison is kept per byte, so the bytes an I/O write leaves out keep theirs and a beat stays
+    // poisoned until every byte of it has been written.
+    function line_mask_t get_poison_bytes(line_t line);
+      line_mask_t bytes = poison_bytes.exists(line) ? poison_bytes[line] : '0;
+      logic [3:0] bits = get_poison(line);
+      for (int beat = 0; beat < BEATS; beat++)
+        if ((|bytes[beat*STRB_W+:STRB_W]) != bits[beat]) bytes[beat*STRB_W+:STRB_W] = {STRB_W{bits[beat]}};
+      return bytes;
+    endfunction
+
     function void io_apply(eh_tb_io_write write, int steps);
       line_data_t value = write.after(get(write.line), steps);
-      logic [3:0] bits = get_poison(write.line);
-      for (int i = write.applied; i < steps; i++)
-      for (int beat = 0; beat < BEATS; beat++)
-      if (write.step_mask[i][beat*STRB_W+:STRB_W] != 0) bits[beat] = 1'b0;
+      line_mask_t bytes = get_poison_bytes(write.line);
+      logic [3:0] bits;
+      for (int i = write.applied; i < steps; i++) bytes &= ~write.step_mask[i];
+      for (int beat = 0; beat < BEATS; beat++) bits[beat] = |bytes[beat*STRB_W+:STRB_W];
       write.applied = steps;
       write.committed = steps == write.step_data.size();
       set_line(write.line, value, bits);
+      poison_bytes[write.line] = bytes;
     endfunction
 
     function void io_write_end(eh_tb_io_write write);
@@ -365,6 +378,7 @@ package eh_tb_pkg;
     function void reset_to(line_data_t image[line_t], logic [3:0] image_poison[line_t]);
       data.delete();
       poison.delete();
+      poison_bytes.delete();
       writes.delete();
       atomics.delete();
       windows.delete();

@@ -125,16 +125,26 @@
     function void io_golden_write(io_shape_t s, logic [DATA_W-1:0] data[$], logic [STRB_W-1:0] strb[$],
                                   ref eh_tb_io_write pending[$]);
       line_data_t value[line_t];
+      line_mask_t mask[line_t];
       for (int unsigned n = 0; n <= s.len; n++) begin
         int unsigned addr = io_beat_addr(s, n);
         line_t line = line_t'(addr >> OFFSET_W);
         logic [STRB_W-1:0] bytes = strb[n] & io_beat_lanes(s, n);
-        if (!value.exists(line)) value[line] = golden.get(line);
+        if (!value.exists(line)) begin
+          value[line] = golden.get(line);
+          mask[line] = '0;
+        end
         for (int l = 0; l < STRB_W; l++) begin
           if (bytes[l]) value[line][(addr % 64 / 16) * DATA_W + 8 * l+:8] = data[n][8*l+:8];
         end
+        mask[line][(addr%64/16)*STRB_W+:STRB_W] |= bytes;
       end
-      foreach (value[line]) pending.push_back(golden.io_write_begin(line, value[line]));
+      foreach (value[line]) begin
+        eh_tb_io_write write = new();
+        write.line = line;
+        write.add_step(value[line], mask[line]);
+        pending.push_back(golden.io_write_steps(write));
+      end
     endfunction
 
     // Compares every byte a read returned in its lanes with the golden copy.
@@ -446,4 +456,125 @@
           end
         end
       join
+    endtask
+
+    // PARTIAL WRITES OVER POISONED MEMORY
+    // Memory holds beats 1 and 2 poisoned. One write fills beat 1 and the low half of beat 2, so
+    // beat 1 reads clean with the new bytes and beat 2 keeps the poison of its high half until a
+    // second write fills that half too. Over a dirty owner the first write is merged and beat 2 is
+    // written whole and poisoned, so it stays poisoned after the second write.
+    function void expect_bytes(string what, line_t line, line_data_t value, line_mask_t written);
+      line_data_t held = memory.line_of_image(line);
+      for (int i = 0; i < BEATS * STRB_W; i++)
+        if (written[i] && held[i*8+:8] !== value[i*8+:8])
+          fail($sformatf("%s: memory byte %0d of line 0x%07h is %h, expected %h", what, i, line,
+                         held[i*8+:8], value[i*8+:8]));
+    endfunction
+
+    task automatic io_write_bytes(int p, string what, line_t line, int unsigned beat,
+                                  logic [STRB_W-1:0] first, logic [STRB_W-1:0] second,
+                                  output line_data_t value, output line_mask_t written);
+      io_shape_t s = '{addr: line * 64 + beat * STRB_W, len: 1, size: 4, burst: IO_INCR};
+      logic [DATA_W-1:0] data[$];
+      logic [STRB_W-1:0] strb[$];
+      logic [1:0] resp;
+      eh_tb_io_write pending[$];
+      io_random_beats(s, 0, data, strb);
+      strb[0] = first;
+      strb[1] = second;
+      value = '0;
+      written = '0;
+      for (int n = 0; n < 2; n++) begin
+        value[(beat+n)*DATA_W+:DATA_W] = data[n];
+        written[(beat+n)*STRB_W+:STRB_W] = strb[n];
+      end
+      io_golden_write(s, data, strb, pending);
+      io_send_write(p, 1, s, data, strb, resp);
+      foreach (pending[k]) golden.io_write_end(pending[k]);
+      if (resp != RESP_OKAY) fail($sformatf("%s: BRESP %0d", what, resp));
+      wait_quiet();
+    endtask
+
+    task automatic test_io_part_poison();
+      int          p = 0;
+      int          holder = 0;
+      int          reader = 1;
+      logic  [3:0] bits = 4'b0110;
+      io_shape_t   whole = '{addr: 0, len: 3, size: 4, burst: IO_INCR};
+      start_up();
+      io_take_port(p);
+
+      for (int kind = 0; kind < 4; kind++) begin
+        automatic line_t line = fresh_line();
+        automatic eh_tb_cl_req request;
+        automatic string what;
+        automatic line_data_t value;
+        automatic line_mask_t written;
+        automatic logic [DATA_W-1:0] rdata[$];
+        automatic logic [1:0] rresp[$];
+        automatic logic [3:0] expected = bits;
+        whole.addr = line * 64;
+
+        memory.image_poison[line] = bits;
+        golden.poison[line] = bits;
+        golden.touch(line);
+        case (kind)
+          0: what = "line not held";
+          1: begin
+            what = "line shared";
+            op(holder, REQ_READ_SHARED, line, request);
+          end
+          2: begin
+            what = "line unique clean";
+            op(holder, REQ_READ_UNIQUE, line, request);
+          end
+          default: begin
+            what = "line unique dirty";
+            op(holder, REQ_READ_UNIQUE, line, request);
+            clusters[holder].store(line, 3);
+          end
+        endcase
+        if (kind != 0 && request.poison !== bits)
+          fail($sformatf("%s: holder got poison %b, expected %b", what, request.poison, bits));
+        wait_quiet();
+
+        // beat 1 whole, low half of beat 2
+        io_write_bytes(p, {what, ", first write"}, line, 1, '1, 16'h00FF, value, written);
+        expected[1] = 1'b0;
+
+        // The owner's line came back, so beat 2 was merged and written whole with the owner's poison.
+        if (kind == 3) golden.set_line(line, golden.get(line), golden.get_poison(line));
+        expect_bytes({what, ", first write"}, line, value, written);
+        if (memory.poison_of_image(line) !== expected)
+          fail($sformatf("%s: memory poison %b after the first write, expected %b", what,
+                         memory.poison_of_image(line), expected));
+        io_send_read(p, 2, whole, rdata, rresp);
+        io_check_read({what, ", read after the first write"}, whole, rdata, rresp);
+        if (rresp[1] != RESP_OKAY || rresp[2] != RESP_SLVERR)
+          fail($sformatf("%s: RRESP %0d %0d on beats 1 and 2, expected OKAY and SLVERR", what,
+                         rresp[1], rresp[2]));
+        op(reader, REQ_READ_SHARED, line, request);
+        if (request.poison !== expected)
+          fail($sformatf("%s: reader got poison %b, expected %b", what, request.poison, expected));
+        void'(clusters[reader].load(line));
+        op(reader, REQ_EVICT, line, request);
+
+        // high half of beat 2, and nothing of beat 3
+        io_write_bytes(p, {what, ", second write"}, line, 2, 16'hFF00, '0, value, written);
+        if (kind != 3) expected[2] = 1'b0;
+        expect_bytes({what, ", second write"}, line, value, written);
+        if (memory.poison_of_image(line) !== expected)
+          fail($sformatf("%s: memory poison %b after the second write, expected %b", what,
+                         memory.poison_of_image(line), expected));
+        io_send_read(p, 3, whole, rdata, rresp);
+        io_check_read({what, ", read after the second write"}, whole, rdata, rresp);
+        op(reader, REQ_READ_SHARED, line, request);
+        if (request.poison !== expected)
+          fail($sformatf("%s: reader got poison %b after the second write, expected %b", what,
+                         request.poison, expected));
+        void'(clusters[reader].load(line));
+      end
+
+      io_give_back(p);
+      final_check();
     endtask
