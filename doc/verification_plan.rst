@@ -150,8 +150,10 @@ Test                  Purpose
 ``victim_dirty``      A miss whose victim is dirty at an owner that answers 300 cycles late must finish
                       within 200 cycles, and a read of the victim's line gets the written-back data
 ``fence_hang``        A hung sharer, an owner hung after two FwdData beats, a requester hung before
-                      CompAck, a requester hung with full RSP down buffers, a WriteBack without data and
-                      a retried requester hung on its unused credit. Only the hung cluster is fenced, with
+                      CompAck, a requester hung with full RSP down buffers, a WriteBack without data, a
+                      retried requester hung on its unused credit, and an atomic granted over a dirty
+                      owner whose operand never comes, with reads of its line and of others waiting
+                      behind it and ERR_FENCE_LINE naming the line. Only the hung cluster is fenced, with
                       its cause, nothing reaches it once FENCE_STATUS shows it, every healthy request
                       completes, and the cluster is re-admitted. The suite runs case n on its own
                       with ``+fence_case=n`` and seed n + 1
@@ -162,6 +164,11 @@ Test                  Purpose
 ``fence_err``         A dirty line lost with its way whose owner is then fenced, and a line never cached
                       in that set, both served poisoned until software clears the ERR ways
 ``fence_bound``       Fenced work and sweep time, see `Measurements`_
+``io_part_poison``    Partial I/O writes over beats that memory returns poisoned, on a line held by no
+                      cluster, shared, unique clean and unique dirty. A beat written whole reads clean
+                      with the new data, and a beat written in part stays poisoned in memory, on CompData
+                      and on AXI R until its other bytes are written, except where a dirty owner's line
+                      was merged
 ====================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report

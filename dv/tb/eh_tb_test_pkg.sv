@@ -60,6 +60,7 @@ package eh_tb_test_pkg;
         "fence_random":   test_fence_random();
         "fence_err":      test_fence_err();
         "fence_bound":    test_fence_bound();
+        "io_part_poison": test_io_part_poison();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -485,6 +486,7 @@ package eh_tb_test_pkg;
       wait fork;
       wait_cycles(4);
       golden.reset_to(memory.image, memory.image_poison);
+      golden.poison_bytes = memory.poison_bytes;
       stop = 0;
       for (int c = 0; c < num_clusters; c++)
         first.push_back(clusters[c].start(REQ_READ_SHARED, pool[c]));

@@ -596,7 +596,7 @@
       start_up();
       csr_write(REG_IRQ_ENABLE, 32'h7);
       csr_write(REG_TIMEOUT, 32'd512);
-      for (int index = 0; index < 6; index++) begin
+      for (int index = 0; index < 7; index++) begin
         eh_tb_cl_req request, first, second;
         line_t line = fresh_line();
         line_t other = fresh_line();
@@ -700,6 +700,38 @@
             foreach (reads[i]) wait_done(reads[i], "read while a reservation is held by a hung cluster");
             memory.read_latency = 24;
             clusters[hung].resend_hold = 0;
+          end
+
+          // Atomic granted but its operand never sent. The snoops still go out and the owner's dirty
+          // line is written as it was, with no operation, while others use the line and other lines.
+          6: begin
+            eh_tb_cl_req others[$];
+            logic [31:0] value;
+            int unsigned start = cycle;
+            cause = 1;
+            op(healthy, REQ_READ_UNIQUE, line, request);
+            clusters[healthy].store(line, 0);
+            clusters[hung].hang_at = HANG_OPERAND;
+            first = clusters[hung].start_atomic(line, 8, ATOM_ADD, 1, 128'(64'h0123_4567_89AB_CDEF));
+            while (!clusters[hung].hung && cycle - start < 4000) @(negedge ctl.clk);
+            if (!clusters[hung].hung) fail("the atomic was never granted, so its requester never hung");
+            second = clusters[third].start(REQ_READ_SHARED, line);
+            for (int c = 0; c < num_clusters; c++)
+              if (c != hung)
+                for (int i = 0; i < 3; i++)
+                  others.push_back(clusters[c].start(i == 1 ? REQ_READ_UNIQUE : REQ_READ_SHARED, fresh_line()));
+            wait_fenced(hung, 8000, seen);
+            csr_read(REG_FENCE_LINE, value);
+            if (value[25:0] != line)
+              fail($sformatf("ERR_FENCE_LINE 0x%07h, expected the atomic's line 0x%07h", value[25:0], line));
+            wait_done(second, "read of the line behind an atomic without its operand");
+            foreach (others[i]) wait_done(others[i], "request of another line while an operand is withheld");
+            expect_state("atomic without its operand", healthy, line, CST_I);
+            if (memory.line_of_image(line) !== golden.get(line))
+              fail("memory does not hold the owner's line after the atomic without its operand");
+            op(healthy, REQ_READ_UNIQUE, line, request);
+            clusters[healthy].store(line, 1);
+            io_read(0, line);
           end
         endcase
         wait_fenced(hung, 8000, seen);
