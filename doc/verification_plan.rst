@@ -169,6 +169,16 @@ Test                  Purpose
                       with the new data, and a beat written in part stays poisoned in memory, on CompData
                       and on AXI R until its other bytes are written, except where a dirty owner's line
                       was merged
+``scrub_corr``        Scrub slots with correctable errors, see `Measurements`_. Every single-bit flip
+                      must be counted once in FILT_CE by the end of the next pass, and none as FILT_UE
+                      or PLRU
+``scrub_starve``      Every cluster reads lines of bank 0 only for 330 scrub periods. The rows read must
+                      be back on the scrub grid within 1,000 cycles of the end of the load, and the pass
+                      must read every row within 40,000 cycles, with at most 3 % of lookup slots taken
+``lb_ce_burst``       Single-bit flips put into slot beats while the reads are held, eight lines of
+                      several clusters released together, then sixteen rounds in which a cluster's
+                      CompData and two I/O reads, every beat flipped, leave the line buffer side by side
+                      at different offsets. ERR_LB_CE_COUNT must equal the flips read in every round
 ====================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report
@@ -541,6 +551,13 @@ within 2,000 cycles    of a hung sharer. We time from the fence    ``CFG=datahan
                        to the completion of the last request
                        that waited on it. The sweep is timed from
                        the fence to FENCE_STATUS.SWEPT
+Scrub slots with       The ``scrub_rate`` load runs on half of     ``make top-test TEST=scrub_corr CFG=payload`` and
+correctable errors     the sets for one pass while a single-bit    ``CFG=datahandling``
+within 3 %, pass       flip is put into a set of the other half
+within 40,000 cycles   every 64 cycles (``+inject_gap=n``). The
+                       probe of ``scrub_rate`` counts the
+                       correction writes and held lookups, which
+                       no port or register shows
 =====================  ==========================================  ===================================================
 
 The under-load miss latency is reported as minimum, mean and maximum only. A histogram is not printed yet.

@@ -425,6 +425,7 @@ package eh_tb_axi_pkg;
     line_mask_t poison_bytes[line_t];
     logic [3:0] inject[line_t];  // RUSER[0] forced on these beats
     int unsigned latency_of[line_t];  // read latency of chosen lines
+    int unsigned beat_gap_of[line_t];  // cycles between the R beats of chosen lines
     int unsigned reads_of[line_t];  // AR handshakes by line
     int unsigned writes_of[line_t];  // AW handshakes by line
     eh_tb_mem_txn reads[$];
@@ -626,6 +627,7 @@ package eh_tb_axi_pkg;
       if (r_shown && vif.rready) begin
         r_shown = 0;
         r_current.beat++;
+        if (beat_gap_of.exists(r_current.line)) r_current.due = cycle + beat_gap_of[r_current.line];
         if (r_current.beat == BEATS) begin
           reads_open[r_current.line]--;
           if (reads_open[r_current.line] == 0) reads_open.delete(r_current.line);
@@ -639,7 +641,7 @@ package eh_tb_axi_pkg;
           reads.delete(index);
         end
       end
-      if (r_current != null && !r_shown && !chance(ready_low)) r_shown = 1;
+      if (r_current != null && !r_shown && r_current.due <= cycle && !chance(ready_low)) r_shown = 1;
       vif.rvalid <= r_shown;
       if (r_shown) begin
         value = line_of_image(r_current.line);

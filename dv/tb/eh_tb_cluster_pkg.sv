@@ -133,6 +133,7 @@ package eh_tb_cluster_pkg;
     int unsigned fwd_resp_delay = 0;  // SnpResp held back after the last FwdData beat
     int unsigned resend_hold = 0;  // cycles a granted credit waits before the re-send
     bit hold_rspd_credits = 0;  // RSP down credits are not returned
+    bit hold_datd_credits = 0;  // DAT down credits are not returned
     int unsigned rspd_delay = 0;  // cycles an RSP down message waits in its buffer before it is seen
     bit log_snoops = 0;
 
@@ -860,7 +861,7 @@ package eh_tb_cluster_pkg;
       // credits to the home
       snp_pulse  = pulse(snp_due);
       rspd_pulse = hold_rspd_credits ? 1'b0 : pulse(rspd_due);
-      datd_pulse = pulse(datd_due);
+      datd_pulse = hold_datd_credits ? 1'b0 : pulse(datd_due);
       snp_home_credits += snp_pulse;
       rspd_home_credits += rspd_pulse;
       datd_home_credits += datd_pulse;

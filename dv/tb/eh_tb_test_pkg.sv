@@ -61,6 +61,9 @@ package eh_tb_test_pkg;
         "fence_err":      test_fence_err();
         "fence_bound":    test_fence_bound();
         "io_part_poison": test_io_part_poison();
+        "scrub_corr":     test_scrub_corr();
+        "scrub_starve":   test_scrub_starve();
+        "lb_ce_burst":    test_lb_ce_burst();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask

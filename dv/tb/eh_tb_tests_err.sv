@@ -22,7 +22,12 @@
     localparam logic [11:0] REG_LOST_COUNT = 12'h154;
     localparam logic [11:0] REG_INJ_FILT_TARGET = 12'h180;
     localparam logic [11:0] REG_INJ_FILT_BITS = 12'h184;
+    localparam logic [11:0] REG_INJ_LB_TARGET = 12'h188;
+    localparam logic [11:0] REG_INJ_LB_BITS = 12'h18C;
     localparam logic [11:0] REG_INJ_CTRL = 12'h190;
+    localparam logic [11:0] REG_LB_UE_COUNT = 12'h128;
+    localparam logic [11:0] REG_LB_CE_COUNT = 12'h140;
+    localparam logic [11:0] REG_LB_CE_FIRST = 12'h144;
 
     localparam int unsigned IRQ_BIT_CE = 0;
     localparam int unsigned IRQ_BIT_UE = 1;
@@ -1052,5 +1057,162 @@
       $display("MEASURE fence_sweep: %0d cycles from the fence to the end of the sweep", swept - fenced_at);
       if (last_done - (fenced_at - 4) > 2000) fail("the fenced cluster's work took more than 2,000 cycles");
       readmitted_traffic(hung);
+      final_check();
+    endtask
+
+    // LINE BUFFER ERROR BURSTS
+    // Reads are held in their slots while single-bit flips are put into chosen beats, then released
+    // together. Every flipped beat is read exactly once, so LB_CE must count each of them.
+    function int memory_read_id(line_t line);
+      foreach (memory.reads[i]) if (memory.reads[i].line == line) return memory.reads[i].id;
+      if (memory.r_current != null && memory.r_current.line == line) return memory.r_current.id;
+      return -1;
+    endfunction
+
+    task automatic wait_read_id(line_t line, output int id);
+      int unsigned start = cycle;
+      id = memory_read_id(line);
+      while (id < 0 && cycle - start < 2000) begin
+        @(negedge ctl.clk);
+        id = memory_read_id(line);
+      end
+      if (id < 0) fail($sformatf("line 0x%07h was never read from memory", line));
+    endtask
+
+    // One flip into a slot beat, waited for until the beat has been written.
+    task automatic flip_slot_beat(int trk, int beat, int unsigned bit_index, ref int unsigned flipped);
+      logic [31:0] value;
+      int unsigned start = cycle;
+      csr_write(REG_INJ_LB_TARGET, 32'(trk) | 32'(beat) << 8);
+      csr_write(REG_INJ_LB_BITS, 32'(bit_index));
+      csr_write(REG_INJ_CTRL, 32'd2);
+      do csr_read(REG_INJ_CTRL, value); while (value[1] && cycle - start < 2000);
+      if (value[1]) fail($sformatf("line buffer injection into slot %0d beat %0d was never applied", trk, beat));
+      else flipped++;
+    endtask
+
+    task automatic expect_lb_count(string what, int unsigned flipped, int trackers[$]);
+      logic [31:0] count, first, ue;
+      wait_cycles(8);
+      csr_read(REG_LB_CE_COUNT, count);
+      csr_read(REG_LB_CE_FIRST, first);
+      csr_read(REG_LB_UE_COUNT, ue);
+      $display("MEASURE lb_ce_burst %s: ERR_LB_CE_COUNT %0d of %0d flips read, FIRST 0x%08h, ERR_LB_UE_COUNT %0d",
+               what, count[15:0], flipped, first, ue[15:0]);
+      if (count[15:0] != flipped)
+        fail($sformatf("%s: ERR_LB_CE_COUNT %0d, expected %0d", what, count[15:0], flipped));
+      if (ue[15:0] != 0) fail($sformatf("%s: ERR_LB_UE_COUNT %0d after single-bit flips", what, ue[15:0]));
+      if (!first[31] || first[30] != (flipped > 1))
+        fail($sformatf("%s: ERR_LB_CE_FIRST 0x%08h, expected VALID and OVERFLOW %0d", what, first, flipped > 1));
+      if (!(int'(first[4:0]) inside {trackers}))
+        fail($sformatf("%s: ERR_LB_CE_FIRST names tracker %0d, which had no flip", what, first[4:0]));
+    endtask
+
+    // Port cycles of the DAT down beats of one tracker and of the AXI R beats of every port, so the
+    // log shows how close together the flipped beats left the line buffer.
+    task automatic record_beats(int trk, int unsigned cycles, ref int unsigned dat_cycles[$],
+                                ref int unsigned r_cycles[$]);
+      repeat (cycles) begin
+        @(posedge ctl.clk);
+        for (int c = 0; c < num_clusters; c++)
+          if (clusters[c].vif.datd_valid === 1'b1 && clusters[c].vif.datd_htid == trk) dat_cycles.push_back(cycle);
+        for (int p = 0; p < num_io; p++)
+          if (masters[p].vif.rvalid === 1'b1 && masters[p].vif.rready === 1'b1) r_cycles.push_back(cycle);
+      end
+    endtask
+
+    task automatic test_lb_ce_burst();
+      eh_tb_cl_req requests[$];
+      eh_tb_io_txn reads[$];
+      int          trackers[$];
+      int unsigned flipped;
+      int          last = num_clusters - 1;
+      int          held;
+      for (int c = 0; c < num_clusters; c++) clusters[c].hold_datd_credits = 1;
+      start_up();
+      csr_write(REG_TIMEOUT, 32'hFFFF);
+      csr_write(REG_ERR_CLEAR, 32'hFFFF_FFFF);
+      memory.read_latency = 80;
+
+      // eight lines read by every cluster but the last, one flip each in a different beat
+      for (int i = 0; i < 8; i++) begin
+        line_t line = fresh_line();
+        int id;
+        requests.push_back(clusters[i % last].start(REQ_READ_SHARED, line));
+        wait_read_id(line, id);
+        if (id < 0) break;
+        flip_slot_beat(id, i % BEATS, (37 * i) % 144, flipped);
+        trackers.push_back(id);
+      end
+      for (int c = 0; c < last; c++) clusters[c].hold_datd_credits = 0;
+      foreach (requests[i]) wait_done(requests[i], "read with a flipped slot beat");
+      expect_lb_count("eight clusters' reads", flipped, trackers);
+
+      // Every beat of the last cluster's line and of two I/O reads, one of them in the other bank, is
+      // flipped. The I/O reads wait behind a plain read that fills their port's 4-beat R buffer, so
+      // their beats leave the slot only once RREADY rises. The cluster's credits are let go from 4
+      // cycles before RREADY to 11 after it, so that in some round DAT down and AXI R read flipped
+      // beats of both banks in the same cycles.
+      for (int offset = -4; offset < 12; offset++) begin
+        eh_tb_cl_req plain;
+        int unsigned dat_cycles[$], r_cycles[$];
+        int          port = (offset + 4) % num_io;
+        bit          other_bank;
+        csr_write(REG_ERR_CLEAR, 32'hFFFF_FFFF);
+        requests.delete();
+        reads.delete();
+        trackers.delete();
+        flipped = 0;
+
+        // Two plain reads take the eight DAT down credits that the home got back in the last round.
+        // The cluster has held them since reset before the first.
+        clusters[last].hold_datd_credits = 1;
+        if (offset > -4) for (int i = 0; i < 2; i++) op(last, REQ_READ_SHARED, fresh_line(), plain);
+        for (int p = 0; p < num_io; p++) masters[p].ready_low = 100;
+        reads.push_back(masters[port].start_read(fresh_line(), 0));
+        begin
+          line_t line = fresh_line();
+          int id;
+          memory.beat_gap_of[line] = 40;
+          requests.push_back(clusters[last].start(REQ_READ_SHARED, line));
+          wait_read_id(line, id);
+          for (int beat = 0; beat < BEATS && id >= 0; beat++) flip_slot_beat(id, beat, 5 + 40 * beat, flipped);
+          trackers.push_back(id);
+          held = id;
+        end
+        for (int k = 1; k <= 2; k++) begin
+          line_t line = fresh_line();
+          int id;
+          memory.beat_gap_of[line] = 40;
+          reads.push_back(masters[port].start_read(line, k));
+          wait_read_id(line, id);
+          if (id < 0) break;
+          for (int beat = 0; beat < BEATS; beat++) flip_slot_beat(id, beat, 130 + 4 * k + beat, flipped);
+          trackers.push_back(id);
+          if (id % 2 != held % 2) other_bank = 1;
+        end
+        if (!other_bank) fail("neither I/O read was given a slot in the other bank");
+        wait_cycles(100);
+
+        @(negedge ctl.clk);
+        fork
+          record_beats(held, 48, dat_cycles, r_cycles);
+          begin
+            wait_cycles(offset < 0 ? -offset : 0);
+            for (int p = 0; p < num_io; p++) masters[p].ready_low = 0;
+          end
+          begin
+            wait_cycles(offset > 0 ? offset : 0);
+            clusters[last].hold_datd_credits = 0;
+          end
+        join
+        $display("lb_ce_burst: credits %0d cycles after RREADY, DAT down beats of slot %0d in cycles %p, AXI R beats in cycles %p",
+                 offset, held, dat_cycles, r_cycles);
+        foreach (requests[i]) wait_done(requests[i], "read with four flipped slot beats");
+        foreach (reads[i]) wait_io(reads[i], "I/O read with four flipped slot beats");
+        expect_lb_count($sformatf("three slots of four flipped beats, credits %0d cycles after RREADY", offset), flipped,
+                        trackers);
+      end
+      memory.read_latency = 24;
       final_check();
     endtask
