@@ -49,7 +49,8 @@ Top-level testbench
   random strobes, several at once with random IDs, and hold VALID back on AW, W and AR and READY low on R
   and B. Every byte of a read beat in its lanes is checked against the golden memory.
 - The memory slave answers reads after 24 cycles by default and writes after 4, optionally out of order and
-  with READY held low, and can poison chosen beats through RUSER.
+  with READY held low, and can poison chosen beats through RUSER. It keeps poison per byte, so a masked
+  write leaves the poison of the bytes it does not write.
 - The golden memory keeps the last value and poison of every byte the test touched. It applies a far
   atomic when its AtomicData returns, or earlier when another reader sees the result, and applies each run
   of beats of an I/O write in one line as one step.
