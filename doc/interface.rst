@@ -6,8 +6,7 @@ AXI4 master and the memory controller connect to it and to nothing else, so ever
 coherence protocol passes through it. The home keeps an inclusive snoop filter of 4,096 sets of 8 ways,
 serves requests on 32 transaction trackers, and talks to memory through one AXI4 master port.
 
-This document covers everything seen at the ports and registers. Where a feature is specified but not
-built yet, its section says so in one line and states what the block does meanwhile.
+This document covers everything seen at the ports and registers.
 
 Builds
 ------
@@ -409,7 +408,7 @@ exactly this.
 - A clean line waiting in the eviction buffer for its Evict's Comp answers every snoop as not held, with
   no data, and is dropped. The home may already have closed the Evict and cleared the cluster's bit, so a
   held answer could release an ERR way that stands for another line (found by the model check). Memory
-  holds the line, so every flow built now serves the request from memory after such an answer.
+  holds the line, so every flow serves the request from memory after such an answer.
 - The still_valid bit of WriteData is 1 only if the copy was still dirty unique when the data was sent,
   that is, no snoop has invalidated or downgraded it since the WriteBack was sent.
 - Every ReadShared, ReadUnique and CleanUnique ends with one CompAck, sent after the CompData or Comp and
@@ -873,8 +872,7 @@ clear would release the way while the cluster still holds the line (the model ch
 
 The sequence always completes. No lookup waits for the clear itself, only for trackers of its set that
 are already decided, so no tracker is held for good, and the flush's WriteBack, Evict and CleanUnique
-requests always find one. This settles the open issue of the model check, where lookups parked on a set
-of ERR ways kept their trackers until the clear and could hold up the flush.
+requests always find one.
 
 Agent timeout and fencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
