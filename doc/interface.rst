@@ -247,7 +247,8 @@ DAT down   home, cluster  cluster          chosen by the cluster, 1-15   ``cl_da
 =========  =============  ===============  ============================  ========================
 
 - After reset the home holds no credit for SNP, RSP down or DAT down. The cluster returns its full count
-  on each, one pulse a cycle. Pulses while ``rst_n`` is low are lost. A cluster never has more than 15
+  on each, one pulse a cycle. Pulses while ``rst_n`` is low are lost. Pulses from the first cycle with
+  ``rst_n`` high are counted, also during the filter initialization. A cluster never has more than 15
   credits outstanding on a channel.
 - After reset and the filter initialization the home returns 4 REQ, 4 RSP up and 8 DAT up credits to each
   cluster, one pulse a cycle on each channel. No credit is returned before that (see `Reset`_).
