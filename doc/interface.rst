@@ -697,6 +697,8 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
 
 - Requests of one line, from any agents, are served in allocation order. A request allocated while another
   tracker of its line is open waits until that tracker closes, and is looked up then.
+- Heads of different agents that reached the heads of their queues in the same cycle are of equal age.
+  The order in which they are allocated or retried is free.
 - A victim is entered in the line CAM in the cycle its set is written. A request for the victim's line that
   is allocated but not yet decided is put back to wait and is looked up after the victim closes.
 - Lookups of one set are serialized, and each sees the entry written by the one before. Lookups that wait
@@ -712,6 +714,11 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
   came first, O answers the forward from its eviction buffer, and its WriteData then carries still_valid 0
   and is not written. If the WriteBack came first, it completes and writes memory, and R's request then
   misses and reads memory. O always still holds the line when a forward reaches it.
+- Any other snoop of the line (from a victim, an atomic, a broadcast or an I/O request) that crosses a
+  WriteBack or Evict of O is decided the same way. A victim goes ahead of a WriteBack or Evict that is
+  not yet decided. When the snooping tracker is served first, O answers from its eviction buffer as the
+  cluster obligations require, a WriteBack's data carries still_valid 0 and is not written, and the
+  snooping flow writes any dirty data it was given.
 - FwdData and the owner's SnpResp arrive in either order. The forward completes when both are in.
 - InvAcks and the CompData or Comp reach R in either order. R sends CompAck after both.
 - A snoop to a cluster that has its own request outstanding for the line is answered from the cluster's
@@ -726,6 +733,10 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
   so a read that overlaps a write without waiting for its B may return the old or the new bytes. A read
   whose AR follows the B of a write returns the written bytes.
 - Two I/O writes, or an I/O write and a cluster request, to one line are served in allocation order.
+  Writes of one ID on one port are allocated in AW order. For writes of different IDs or ports, which is
+  allocated first is free while neither has had its B, and a write whose AW follows the B of the other is
+  allocated after it. A byte written by both ends with the later write's value, and within one line every
+  such byte comes from the same write.
 - The line requests of one WRAP burst may name one line twice, first and last. They are served in order,
   like two requests of one line.
 - Memory reads and writes of one line never overlap, because a tracker holds its line until its write
