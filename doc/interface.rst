@@ -902,10 +902,11 @@ cluster never gets a healthy one fenced:
 - An unused reservation and a blocked PCrdGrant are timed as in `Retries and protocol credits`_. Using a
   reservation starts the timer again.
 
-The timers count a shared tick that comes every quarter of the limit, rounded up, so a timer expires after
-at least the limit and at most 1.25 times the limit plus 16 cycles. The cluster is fenced in the cycle
-after the expiry. At most one cluster is fenced per cycle, and others wait a cycle each. A timeout of a
-cluster that is already fenced is ignored.
+The timers count a shared tick that comes every quarter of the limit, rounded up. A CompAck, WriteData or
+operand timer runs out between limit + 1 and 1.25 x limit + 7 cycles after its wait starts, and every other
+timer after at least the limit and at most 1.25 times the limit plus 16 cycles. The cluster is fenced in
+the cycle after the expiry. At most one cluster is fenced per cycle, and the others wait a cycle each, in
+no fixed order. A timeout of a cluster that is already fenced is ignored.
 
 The FENCE record holds the cluster, the cause and the line of the overdue wait:
 
@@ -918,9 +919,8 @@ Cause  Expired wait                                                 Line
 3      FENCE_FORCE                                                  0
 =====  ===========================================================  ======================================
 
-The CompAck, WriteData and operand timers share a tick of a quarter of the limit, rounded up. Each runs
-out between limit + 1 and 1.25 x limit + 7 cycles after its wait starts. Timers that run out on the same
-tick are reported one a cycle.
+When several waits of one cluster run out before it is fenced, the FENCE record may name the cause and
+line of any of them.
 
 When cluster F is fenced:
 
