@@ -795,7 +795,7 @@ Memory port (AXI4 master)
 - Every access is one line: AxLEN 3, AxSIZE 4, INCR, line-aligned address, AxLOCK 0, AxCACHE 0b0011,
   AxPROT 0.
 - Reads complete in any order across IDs, and R beats of different IDs may interleave. Beats of one ID come
-  in order.
+  in order. Write responses may also come in any order across IDs.
 - RREADY and BREADY are high in every cycle after the first cycle out of reset. The memory never needs to
   wait, because every read has its slot.
 - W beats follow AW order and may be sent before their AW.
@@ -1005,7 +1005,7 @@ Poison
 - An uncorrectable error found in a line slot poisons that beat and is counted in the LB_UE record.
   A correctable slot error is corrected on the read and counted in the LB_CE record with its tracker.
   Reads of both banks in one cycle can report two events, and a third event within the next cycle may
-  drop one of them from the count.
+  drop one of them from the count. Which of two events of one cycle the FIRST register names is free.
 - For tests, INJ_LB_TARGET and INJ_LB_BITS choose a tracker's beat and one or two stored bits (0 to 127
   data, 128 to 143 check bits, low half first), and INJ_CTRL.LB_ARM flips them at the next write of that
   beat. The arm falls when the flipped beat has been written, and each arming flips one write only.
