@@ -978,6 +978,7 @@ lookup uses the set's bank, and stays inside the set interlock like the scrubber
   are never held for it.
 - A cluster fenced while a pass runs gets a whole pass of its own after it. FENCE_STATUS.SWEEP_BUSY reads
   1 while a pass runs or waits, and a cluster's SWEPT bit is set once a whole pass has run for it.
+- When a sweep pass and an ERR-way clear pass are both due, the order in which they read the sets is free.
 
 A pass reads at most one set every three cycles, so it takes at least 12,288 cycles, plus the time its
 reclaims wait for trackers. The sweep is not part of the 2,000-cycle bound.
