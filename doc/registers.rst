@@ -303,8 +303,11 @@ The rules for a record are:
 - OVERFLOW is set when a further event of the kind arrives while VALID is set.
 - A lookup and a scrub read that report the same kind in one cycle count as two events. The lookup's
   is the first, and OVERFLOW is set.
-- An event that arrives in the cycle its record is cleared starts the new record.
-- An event sets its IRQ_STATUS bit. If a write clears that bit in the same cycle, the bit stays set.
+- Take an event reported in cycle n, which a read first sees when its setup phase is in cycle n+2. An
+  ERR_CLEAR of its record whose access phase is in cycle n+1 keeps it, and the event starts the new
+  record. A clear whose access phase is in cycle n+2 or later removes it.
+- An event sets its IRQ_STATUS bit. A W1C of that bit whose access phase is in cycle n+1 leaves it set,
+  and one in cycle n+2 or later clears it.
 
 IRQ_STATUS.UE is also set in the cycle after a lookup first parks on a set whose free ways are all ERR
 (ERR_WAY_STATUS.PARKED rises). This has no record.
