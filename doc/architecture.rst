@@ -359,6 +359,11 @@ buffer read never waits for RREADY. A narrow beat inside the slot beat of the be
 data, and the shared line buffer port is read once per slot beat. No lane shift is needed, because AXI
 carries each byte on the lane of its address, which is where the slot beat holds it.
 
+Both sides ask the line buffer from registers, slot writes and R beat reads through two-entry offer
+queues. The line buffer's read choice and poison flops follow a request in the same cycle, so the request
+must leave from flops, and the grant reaches only the queue heads. For the same reason reset gates only
+the READY outputs of a port.
+
 Far atomics
 -----------
 
@@ -413,11 +418,6 @@ new value is in.
 
 The operand store and the old values take about 6,200 flops without check bits. They hold a value for the life
 of one atomic, as the tracker flow flops hold their state.
-=======
-Both sides ask the line buffer from registers, slot writes and R beat reads through two-entry offer
-queues. The line buffer's read choice and poison flops follow a request in the same cycle, so the request
-must leave from flops, and the grant reaches only the queue heads. For the same reason reset gates only
-the READY outputs of a port.
 
 Errors and registers
 --------------------
