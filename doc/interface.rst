@@ -756,7 +756,7 @@ beats in one line, and each line request is served as in `I/O requests`_.
 - Strobes outside a write beat's lanes are ignored. When beats of one burst write the same byte, as in a
   FIXED burst, the later beat wins.
 - Read data returns in order per ID, and so do B responses. Each port answers its bursts in the order of
-  their addresses, and order across IDs is free.
+  their address handshakes, but a master must not rely on order across IDs, which AXI4 leaves free.
 - Exclusive accesses (AxLOCK 1) are served as normal accesses and answered OKAY, never EXOKAY. AxCACHE and
   AxPROT are ignored.
 - A poisoned read beat is answered SLVERR. A write answers SLVERR if any of its memory writes got an error
