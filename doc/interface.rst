@@ -735,8 +735,8 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
 - Two I/O writes, or an I/O write and a cluster request, to one line are served in allocation order.
   Writes of one ID on one port are allocated in AW order. For writes of different IDs or ports, which is
   allocated first is free while neither has had its B, and a write whose AW follows the B of the other is
-  allocated after it. A byte written by both ends with the later write's value, and within one line every
-  such byte comes from the same write.
+  allocated after it. A byte written by both holds the value of the write allocated later, and within one
+  line every such byte comes from the same write.
 - The line requests of one WRAP burst may name one line twice, first and last. They are served in order,
   like two requests of one line.
 - Memory reads and writes of one line never overlap, because a tracker holds its line until its write
