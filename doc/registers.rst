@@ -586,8 +586,9 @@ Counting follows these rules:
   a clear the counter holds exactly the events from the clear's access cycle on.
 - A read whose setup phase is in cycle n+4 or later includes the events of cycle n. FREEZE therefore gives
   stable values to reads whose setup phase is at least three cycles after the access phase of its write.
-- A counter that passes 2^48 - 1 wraps to the remainder and sets its CNT_OVERFLOW bit. A wrap in the cycle
-  of a write that clears the bit leaves it set.
+- A counter that passes 2^48 - 1 wraps to the remainder and sets its CNT_OVERFLOW bit. When the wrap comes
+  from the events of cycle n, a write that clears the bit with its access phase in cycle n+3 or earlier
+  leaves it set, and a read whose setup phase is in cycle n+4 or later sees it.
 
 The two halves are read in order, CNTn_LO first. The setup phase of a CNTn_LO read copies bits 47:32 of
 that counter into a holding register, and CNTn_HI returns the copy. The two words therefore belong to the
