@@ -5,9 +5,7 @@ The plan was reviewed before design work began. Each fault kept here was shown w
 case, and each fix is part of the interface specification and the architecture. DR-01 to DR-12 come from
 the first review of the plan and DR-13 to DR-18 from a second one.
 
-The last column names the test or run written for the case, from ``make test`` or ``make model``. A case
-without one is marked not yet covered. Where a fix depends on a feature that is not built yet, the row says
-so.
+The last column names the test or run written for the case, from ``make test`` or ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -65,7 +63,7 @@ so.
      - Hang of healthy agents
      - Every wait on a cluster's message runs the agent timer, and expiry fences that cluster.
      - CompAck withheld: top ``fence_hang`` case 2. WriteData withheld: case 4. An atomic operand withheld:
-       unit ``pe_flow``, no top-level test yet
+       unit ``pe_flow`` and top ``fence_hang`` case 6
    * - DR-07
      - Requester R hangs with its RSP down buffers full. A sharer's InvAck to R cannot move, blocks that
        sharer's RSP up, and the timeout fences the healthy sharer. An owner fenced after two of four
@@ -89,8 +87,9 @@ so.
      - Target missed
      - Scrub reads use free banks with their own decoder on a fixed grid of one row per bank every 36
        cycles, 36,864 cycles a pass, and take lookup slots only for corrections.
-     - Top ``scrub_rate``: a pass of 36,864 cycles and 0.00 % of lookup slots under the eight-cluster read
-       load, measured without correction writes
+     - Top ``scrub_rate``: 0.00 % of lookup slots under the eight-cluster read load without errors. Top
+       ``scrub_corr``: a flip every 64 cycles, correction writes included. Top ``scrub_starve``: one bank
+       kept busy for 330 scrub periods
    * - DR-10
      - The stage sum was exactly 6 cycles. A scrub slot, a same-cycle arrival or a bank conflict made about
        a quarter of loaded misses take 7.
@@ -100,7 +99,7 @@ so.
      - Top ``lat_miss``, ``lat_pair``, with the scrubber running
    * - DR-11
      - A fenced cluster can own 2,048 dirty lines, 8,192 poisoned write beats, four times the 2,000-cycle
-       budget. The sweep alone takes about 1,900 cycles.
+       budget. The review estimated the sweep alone at about 1,900 cycles.
      - Target missed
      - Lookups ignore the fenced cluster's presence and treat its U lines as lost on access. The 2,000
        cycles cover its snoops and open trackers, and the sweep is measured separately.
