@@ -865,8 +865,8 @@ Rules for the corner cases:
   way.
 - Software clears the ERR ways after a flush of every cluster's cache, by writing ERR_WAY_CLEAR.START.
   A clear pass then reads every set in order, inside the set interlock, and writes each ERR way as I.
-  ERR_WAY_STATUS.BUSY reads 1 from the write until the pass ends. A START written during a pass starts
-  another pass after it.
+  ERR_WAY_STATUS.BUSY reads 1 for every read whose setup phase follows the access phase of the write,
+  until the pass has ended. A START written during a pass starts another pass after it.
 - ERR_WAY_STATUS.PARKED reads 1 while a lookup waits on a set whose ways not busy are all ERR. Such a
   lookup is looked up again when a tracker of its set closes or when a clear pass ends.
 

@@ -177,8 +177,8 @@ back the value written, including a value below the minimum.
 
 ERR_WAY_CLEAR starts a pass of the filter that turns every ERR way into I. Software must first run the
 sequence given under `Broadcast recovery`_, because the pass releases the ways without snooping. BUSY
-reads 1 from the first read after the write until the pass has ended, and a lookup parked on an all-ERR set
-goes on after that.
+reads 1 for every read whose setup phase follows the access phase of the write, until the pass has ended,
+and a lookup that PARKED stands for goes on after that.
 
 TIMEOUT (0x040)
 ^^^^^^^^^^^^^^^
@@ -228,12 +228,12 @@ Bits  Field  Access  Reset  Description
 ERR_WAY_STATUS (0x064)
 ^^^^^^^^^^^^^^^^^^^^^^
 
-====  ======  ======  =====  ===================================================
+====  ======  ======  =====  =======================================================
 Bits  Field   Access  Reset  Description
-====  ======  ======  =====  ===================================================
+====  ======  ======  =====  =======================================================
 0     BUSY    RO      0      A clear pass is running
-1     PARKED  RO      0      A lookup waits on a set whose free ways are all ERR
-====  ======  ======  =====  ===================================================
+1     PARKED  RO      0      A lookup waits on a set whose ways not busy are all ERR
+====  ======  ======  =====  =======================================================
 
 Fencing and re-admission
 ~~~~~~~~~~~~~~~~~~~~~~~~
