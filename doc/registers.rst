@@ -153,7 +153,7 @@ IRQ_STATUS (0x020)
 Bits  Field  Access  Reset  Description
 ====  =====  ======  =====  ================================================================================================
 0     CE     W1C     0      A correctable error was recorded
-1     UE     W1C     0      An uncorrectable error, poison or a lost line was recorded, or a lookup parked on an all-ERR set
+1     UE     W1C     0      An uncorrectable error, poison or a lost line was recorded, or ERR_WAY_STATUS.PARKED rose
 2     FENCE  W1C     0      A cluster was fenced
 ====  =====  ======  =====  ================================================================================================
 
@@ -309,8 +309,11 @@ The rules for a record are:
 - An event sets its IRQ_STATUS bit. A W1C of that bit whose access phase is in cycle n+1 leaves it set,
   and one in cycle n+2 or later clears it.
 
-IRQ_STATUS.UE is also set in the cycle after a lookup first parks on a set whose free ways are all ERR
-(ERR_WAY_STATUS.PARKED rises). This has no record.
+IRQ_STATUS.UE is also set when ERR_WAY_STATUS.PARKED rises, with no record. Take the first cycle n in
+which PARKED is 1, so a read whose setup phase is in cycle n returns it. UE then follows the rule of an
+event reported in cycle n: a read whose setup phase is in cycle n+2 or later sees it, a W1C whose access
+phase is in cycle n+1 leaves it set, and one in cycle n+2 or later clears it. UE is not set again while
+PARKED stays 1.
 
 An event reported on the error interface in cycle n reaches its record and IRQ_STATUS in cycle n+2, so a
 read whose setup phase is in cycle n+2 or later sees it. The interrupt outputs follow in cycle n+3.
