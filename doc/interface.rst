@@ -1019,6 +1019,14 @@ SCRUB_CTRL.EN is 1, a row of every bank falls due every SCRUB_PERIOD cycles (res
 as 8), counted from the end of the initialization. A pass over the 1,024 rows therefore takes 1,024
 periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes completed.
 
+The 36,864 cycles are the spacing of the grid. Every row falls due exactly 1,024 periods after the same row
+of the pass before, and a row that no lookup delays is read at the same offset from its due time in every
+pass. The last row reads of two passes that no lookup delays are therefore exactly 36,864 cycles apart,
+and so are the two PASSES increments they make. The first pass is timed from the initialization in the
+same way. At the reset values and with no lookup in its way, a read whose setup phase is in cycle 37,896
+(counted as under `Reset`_) is the first to return PASSES 1, which is 1,024 periods and 8 cycles after the
+last cycle of the initialization.
+
 - A row is read in a cycle in which no lookup reads or writes its bank. A row that cannot go at its due
   time goes in the next free cycle, and the rows after it keep their due times.
 - A single-bit error is corrected and the way written back. A double-bit error writes the way as ERR, and a
