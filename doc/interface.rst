@@ -1037,6 +1037,14 @@ last cycle of the initialization.
 - A write takes its bank for one cycle, which is the only lookup slot the scrubber takes in normal
   operation. A write that waits for its bank, and a read that has waited 16 cycles, keep lookups out of
   that bank until they go, so a set or bank that lookups use in every cycle cannot starve the scrubber.
+- A SCRUB_PERIOD write does not restart the grid, and rows already due still go. The interval after a row
+  that falls due in cycle t is the value in force in cycle t, so the interval running at the write ends as
+  it would have and the following ones take the new value.
+- A write of SCRUB_CTRL.EN to 0 stops the grid from the cycle after its access phase. Rows due and not yet
+  read are no longer owed, and a row already read still gets its write. Each bank keeps its place in the
+  pass, so no row is skipped. After a write of EN to 1 with its access phase in cycle n, the next rows fall
+  due in cycle n + SCRUB_PERIOD and the pass goes on from where it stopped. PASSES counts the interrupted
+  pass once, when its last row has been read.
 
 Filter error injection
 ~~~~~~~~~~~~~~~~~~~~~~
