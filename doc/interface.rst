@@ -1076,7 +1076,8 @@ in 1,024 cycles.
 - A request or AXI address presented earlier waits and is served from the first cycle it can be accepted.
   A REQ flit cannot be sent before its credit.
 - APB answers from the first cycle after reset. A transfer whose setup phase is in cycle 1 completes in its
-  access phase in cycle 2. STATUS.INIT_DONE reads 0 until the initialization is over.
+  access phase in cycle 2. STATUS.INIT_DONE reads 0 for a read whose setup phase is in cycle 1,024 or
+  earlier and 1 for one whose setup phase is in cycle 1,025 or later.
 - After reset every line misses in the filter, every error record and interrupt is clear, and every
   register has its reset value.
 - The scrubber starts when the initialization ends, and its first rows fall due one scrub period later.
