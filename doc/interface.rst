@@ -906,7 +906,9 @@ The timers count a shared tick that comes every quarter of the limit, rounded up
 operand timer runs out between limit + 1 and 1.25 x limit + 7 cycles after its wait starts, and every other
 timer after at least the limit and at most 1.25 times the limit plus 16 cycles. The cluster is fenced in
 the cycle after the expiry. At most one cluster is fenced per cycle, and the others wait a cycle each, in
-no fixed order. A timeout of a cluster that is already fenced is ignored.
+no fixed order. A timeout or FENCE_FORCE of a cluster that is already fenced, or that waits for its fence
+cycle, is ignored. It adds no event to the FENCE record or the FENCE event count, sets no interrupt and
+leaves the cause already taken.
 
 The FENCE record holds the cluster, the cause and the line of the overdue wait:
 
