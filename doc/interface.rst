@@ -910,6 +910,11 @@ no fixed order. A timeout or FENCE_FORCE of a cluster that is already fenced, or
 cycle, is ignored. It adds no event to the FENCE record or the FENCE event count, sets no interrupt and
 leaves the cause already taken.
 
+A TIMEOUT write sets the period of the ticks that follow it, and a running wait keeps the ticks it has
+counted. A wait that runs across the write therefore runs out within the bounds above, taken with the
+smaller of the old and new limits for the earliest expiry and with the larger for the latest. A wait that
+starts after the write is timed by the new limit alone.
+
 The FENCE record holds the cluster, the cause and the line of the overdue wait:
 
 =====  ===========================================================  ======================================
