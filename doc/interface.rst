@@ -985,7 +985,9 @@ lookup uses the set's bank, and stays inside the set interlock like the scrubber
   are never held for it.
 - A cluster fenced while a pass runs gets a whole pass of its own after it. FENCE_STATUS.SWEEP_BUSY reads
   1 while a pass runs or waits, and a cluster's SWEPT bit is set once a whole pass has run for it.
-- When a sweep pass and an ERR-way clear pass are both due, the order in which they read the sets is free.
+- A sweep and an ERR-way clear share one pass when both are due as the pass starts, and that pass does
+  the work of both at each set it reads. A sweep or clear that falls due while a pass runs waits for the
+  next pass, which starts as soon as the running one ends.
 
 A pass reads at most one set every three cycles, so it takes at least 12,288 cycles, plus the time its
 reclaims wait for trackers. The sweep is not part of the 2,000-cycle bound.
