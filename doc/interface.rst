@@ -869,6 +869,13 @@ Rules for the corner cases:
   until the pass has ended. A START written during a pass starts another pass after it.
 - ERR_WAY_STATUS.PARKED reads 1 while a lookup waits on a set whose ways not busy are all ERR. Such a
   lookup is looked up again when a tracker of its set closes or when a clear pass ends.
+- A clear pass can cross a broadcast, because the clear sequence does not stop I/O requests. The set
+  interlock makes the second lookup see the set either before or after the pass's write of it. If the
+  pass has already written the set's ERR ways as I, the request is served as a normal miss even when an
+  answer said held 1. An I/O request then writes no entry and goes to memory as on a miss, with the dirty
+  data the broadcast brought. The fence rule that poisons a miss with no live holder (see `Agent timeout
+  and fencing`_) is also taken at the second lookup. It applies only if the set still holds an ERR way at
+  that lookup and the rule has not ended, whenever the broadcast was decided.
 
 Software clears the ERR ways with this sequence:
 
