@@ -643,8 +643,10 @@ Code  Event                 Agent  Counted when
 31    RECLAIM               no     The sweep opens a reclaim of a line a fenced cluster held in U
 ====  ====================  =====  ===========================================================================
 
-Snoops, RetryAck and PCrdGrant for a fenced cluster are not counted, because they never leave on its link.
-Every snoop counted leaves on its target link, in issue order.
+Snoops, RetryAck and PCrdGrant issued while their cluster is fenced are not counted, because they never
+leave on its link. One issued before the fence is counted even when the fence then discards it from the
+cluster's queue, so for a fenced cluster these counts can exceed the flits its link carried. Counted snoops
+that leave go out on the target link in issue order.
 
 CNT_CTRL (0x200)
 ^^^^^^^^^^^^^^^^
