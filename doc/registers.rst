@@ -243,6 +243,14 @@ and ignore writes. SWEPT is set when the sweep reports a full pass for a fenced 
 when the cluster is re-admitted. A READMIT bit of a cluster whose SWEPT bit is 0 is ignored, so software
 polls SWEPT before it writes READMIT.
 
+FENCED is read from the fence state itself and does not follow the cycle rule of the error records. A
+read whose setup phase is in the first fenced cycle returns it set. The fence is reported on the error
+interface in the cycle after that, so IRQ_STATUS.FENCE and the FENCE record are seen by reads three cycles
+later than FENCED. After a FENCE_FORCE write whose access phase is in cycle n, the first fenced cycle is
+n+2, or later by a cycle for each other cluster fenced first. A READMIT write that is taken, with its
+access phase in cycle n, clears FENCED for reads whose setup phase is in cycle n+2 or later, and SWEPT for
+those in cycle n+3 or later.
+
 FENCE_STATUS (0x080)
 ^^^^^^^^^^^^^^^^^^^^
 
