@@ -1036,10 +1036,11 @@ as 8), counted from the end of the initialization. A pass over the 1,024 rows th
 periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes completed.
 
 The 36,864 cycles are the spacing of the grid. Every row falls due exactly 1,024 periods after the same row
-of the pass before, and a row that no lookup delays is read at the same offset from its due time in every
-pass. The last row reads of two passes that no lookup delays are therefore exactly 36,864 cycles apart,
-and so are the two PASSES increments they make. The first pass is timed from the initialization in the
-same way. At the reset values and with no lookup in its way, a read whose setup phase is in cycle 37,896
+of the pass before, and a row that nothing holds up (a lookup, a correction write or a clear or sweep
+read) is read at the same offset from its due time in every pass. The last row reads of two passes that
+nothing holds up are therefore exactly 36,864 cycles apart, and so are the two PASSES increments they
+make. The first pass is timed from the initialization in the same way. At the reset values and with
+nothing in its way, a read whose setup phase is in cycle 37,896
 (counted as under `Reset`_) is the first to return PASSES 1, which is 1,024 periods and 8 cycles after the
 last cycle of the initialization.
 
