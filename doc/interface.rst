@@ -865,10 +865,17 @@ Rules for the corner cases:
   way.
 - Software clears the ERR ways after a flush of every cluster's cache, by writing ERR_WAY_CLEAR.START.
   A clear pass then reads every set in order, inside the set interlock, and writes each ERR way as I.
-  ERR_WAY_STATUS.BUSY reads 1 from the write until the pass ends. A START written during a pass starts
-  another pass after it.
+  ERR_WAY_STATUS.BUSY reads 1 for every read whose setup phase follows the access phase of the write,
+  until the pass has ended. A START written during a pass starts another pass after it.
 - ERR_WAY_STATUS.PARKED reads 1 while a lookup waits on a set whose ways not busy are all ERR. Such a
   lookup is looked up again when a tracker of its set closes or when a clear pass ends.
+- A clear pass can cross a broadcast, because the clear sequence does not stop I/O requests. The set
+  interlock makes the second lookup see the set either before or after the pass's write of it. If the
+  pass has already written the set's ERR ways as I, the request is served as a normal miss even when an
+  answer said held 1. An I/O request then writes no entry and goes to memory as on a miss, with the dirty
+  data the broadcast brought. The fence rule that poisons a miss with no live holder (see `Agent timeout
+  and fencing`_) is also taken at the second lookup. It applies only if the set still holds an ERR way at
+  that lookup and the rule has not ended, whenever the broadcast was decided.
 
 Software clears the ERR ways with this sequence:
 
@@ -906,7 +913,14 @@ The timers count a shared tick that comes every quarter of the limit, rounded up
 operand timer runs out between limit + 1 and 1.25 x limit + 7 cycles after its wait starts, and every other
 timer after at least the limit and at most 1.25 times the limit plus 16 cycles. The cluster is fenced in
 the cycle after the expiry. At most one cluster is fenced per cycle, and the others wait a cycle each, in
-no fixed order. A timeout of a cluster that is already fenced is ignored.
+no fixed order. A timeout or FENCE_FORCE of a cluster that is already fenced, or that waits for its fence
+cycle, is ignored. It adds no event to the FENCE record or the FENCE event count, sets no interrupt and
+leaves the cause already taken.
+
+A TIMEOUT write sets the period of the ticks that follow it, and a running wait keeps the ticks it has
+counted. A wait that runs across the write therefore runs out within the bounds above, taken with the
+smaller of the old and new limits for the earliest expiry and with the larger for the latest. A wait that
+starts after the write is timed by the new limit alone.
 
 The FENCE record holds the cluster, the cause and the line of the overdue wait:
 
@@ -978,7 +992,9 @@ lookup uses the set's bank, and stays inside the set interlock like the scrubber
   are never held for it.
 - A cluster fenced while a pass runs gets a whole pass of its own after it. FENCE_STATUS.SWEEP_BUSY reads
   1 while a pass runs or waits, and a cluster's SWEPT bit is set once a whole pass has run for it.
-- When a sweep pass and an ERR-way clear pass are both due, the order in which they read the sets is free.
+- A sweep and an ERR-way clear share one pass when both are due as the pass starts, and that pass does
+  the work of both at each set it reads. A sweep or clear that falls due while a pass runs waits for the
+  next pass, which starts as soon as the running one ends.
 
 A pass reads at most one set every three cycles, so it takes at least 12,288 cycles, plus the time its
 reclaims wait for trackers. The sweep is not part of the 2,000-cycle bound.
@@ -1019,6 +1035,15 @@ SCRUB_CTRL.EN is 1, a row of every bank falls due every SCRUB_PERIOD cycles (res
 as 8), counted from the end of the initialization. A pass over the 1,024 rows therefore takes 1,024
 periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes completed.
 
+The 36,864 cycles are the spacing of the grid. Every row falls due exactly 1,024 periods after the same row
+of the pass before, and a row that nothing holds up (a lookup, a correction write or a clear or sweep
+read) is read at the same offset from its due time in every pass. The last row reads of two passes that
+nothing holds up are therefore exactly 36,864 cycles apart, and so are the two PASSES increments they
+make. The first pass is timed from the initialization in the same way. At the reset values and with
+nothing in its way, a read whose setup phase is in cycle 37,896
+(counted as under `Reset`_) is the first to return PASSES 1, which is 1,024 periods and 8 cycles after the
+last cycle of the initialization.
+
 - A row is read in a cycle in which no lookup reads or writes its bank. A row that cannot go at its due
   time goes in the next free cycle, and the rows after it keep their due times.
 - A single-bit error is corrected and the way written back. A double-bit error writes the way as ERR, and a
@@ -1029,6 +1054,14 @@ periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes
 - A write takes its bank for one cycle, which is the only lookup slot the scrubber takes in normal
   operation. A write that waits for its bank, and a read that has waited 16 cycles, keep lookups out of
   that bank until they go, so a set or bank that lookups use in every cycle cannot starve the scrubber.
+- A SCRUB_PERIOD write does not restart the grid, and rows already due still go. The interval after a row
+  that falls due in cycle t is the value in force in cycle t, so the interval running at the write ends as
+  it would have and the following ones take the new value.
+- A write of SCRUB_CTRL.EN to 0 stops the grid from the cycle after its access phase. Rows due and not yet
+  read are no longer owed, and a row already read still gets its write. Each bank keeps its place in the
+  pass, so no row is skipped. After a write of EN to 1 with its access phase in cycle n, the next rows fall
+  due in cycle n + SCRUB_PERIOD and the pass goes on from where it stopped. PASSES counts the interrupted
+  pass once, when its last row has been read.
 
 Filter error injection
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1060,7 +1093,8 @@ in 1,024 cycles.
 - A request or AXI address presented earlier waits and is served from the first cycle it can be accepted.
   A REQ flit cannot be sent before its credit.
 - APB answers from the first cycle after reset. A transfer whose setup phase is in cycle 1 completes in its
-  access phase in cycle 2. STATUS.INIT_DONE reads 0 until the initialization is over.
+  access phase in cycle 2. STATUS.INIT_DONE reads 0 for a read whose setup phase is in cycle 1,024 or
+  earlier and 1 for one whose setup phase is in cycle 1,025 or later.
 - After reset every line misses in the filter, every error record and interrupt is clear, and every
   register has its reset value.
 - The scrubber starts when the initialization ends, and its first rows fall due one scrub period later.
