@@ -303,6 +303,8 @@ The rules for a record are:
 - OVERFLOW is set when a further event of the kind arrives while VALID is set.
 - A lookup and a scrub read that report the same kind in one cycle count as two events. The lookup's
   is the first, and OVERFLOW is set.
+- Each line buffer bank reads one beat a cycle, so up to two line buffer errors of a kind can come in one
+  cycle. Both are counted, the one of the even tracker (bank 0) is the first, and OVERFLOW is set.
 - An event that arrives in the cycle its record is cleared starts the new record.
 - An event sets its IRQ_STATUS bit. If a write clears that bit in the same cycle, the bit stays set.
 

@@ -106,6 +106,15 @@ module eh_line_buffer_sva
   assert property (@(posedge clk) disable iff (!rst_n) inj.lb_done |-> $past(inj.lb_arm && (wr_fire != '0)))
   else failed("a_inject_at_write");
 
+  // A BANK REPORTS ITS OWN TRACKERS, ONE KIND AT A TIME
+  for (genvar b = 0; b < LB_BANKS; b++) begin : g_report
+    a_report_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (err.lb_ue[b] -> err.lb_ue_trk[b][0] == 1'(b)) &&
+                     (err.lb_ce[b] -> err.lb_ce_trk[b][0] == 1'(b)) && !(err.lb_ue[b] && err.lb_ce[b]))
+    else failed("a_report_bank");
+  end
+
   // KNOWN CONTROL
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -22,11 +22,11 @@ interface eh_err_if;
   logic             scrub_plru_err;
   logic [SET_W-1:0] scrub_plru_err_set;
 
-  // line buffer
-  logic             lb_ue;  // uncorrectable line buffer error, beat poisoned
-  logic [TRK_W-1:0] lb_ue_trk;
-  logic             lb_ce;  // correctable line buffer error, corrected on the read
-  logic [TRK_W-1:0] lb_ce_trk;
+  // line buffer, one report a bank
+  logic [LB_BANKS-1:0]            lb_ue;  // uncorrectable line buffer error, beat poisoned
+  logic [LB_BANKS-1:0][TRK_W-1:0] lb_ue_trk;
+  logic [LB_BANKS-1:0]            lb_ce;  // correctable line buffer error, corrected on the read
+  logic [LB_BANKS-1:0][TRK_W-1:0] lb_ce_trk;
 
   // memory
   logic             mem_poison;  // poisoned beat or error response from memory

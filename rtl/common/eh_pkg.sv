@@ -48,6 +48,7 @@ package eh_pkg;
   localparam int unsigned FILTER_ECC_W = 6;
   localparam int unsigned FILTER_WORD_W = 32;  // entry, check bits, two spare
   localparam int unsigned LB_ECC_W = 8;  // per 64-bit half beat
+  localparam int unsigned LB_BANKS = 2;  // line buffer banks on trk[0], one RAM read a bank a cycle
 
   localparam int unsigned TIMEOUT_W = 16;  // agent timer limit
   localparam int unsigned SCRUB_PERIOD_W = 10;

@@ -17,7 +17,7 @@ module eh_line_buffer
           eh_err_if.lbuf     err
 );
 
-  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANKS = LB_BANKS;
   localparam int unsigned WRITERS = 5;
   localparam int unsigned READERS = 4;
   localparam int unsigned READER_W = 2;
@@ -214,55 +214,33 @@ module eh_line_buffer
   // ---------------------------------------------------------------------------
   // ERROR REPORTS
   // ---------------------------------------------------------------------------
-  // Both banks can fail in one cycle: bank 1 then waits one cycle in a holding register. A third
-  // failure before it is reported overwrites it, so a log entry can be lost, never the poison.
-  localparam int unsigned KINDS = 2;  // uncorrectable, correctable
+  // Each bank reads one beat a cycle, so a cycle brings at most one event a bank. Every bank keeps its
+  // own report register, and the error manager counts both.
+  logic [BANKS-1:0]            ue_q;
+  logic [BANKS-1:0]            ce_q;
+  logic [BANKS-1:0][TRK_W-1:0] event_trk_q;
 
-  logic [KINDS-1:0][BANKS-1:0] bank_event;
-  logic [BANKS-1:0][TRK_W-1:0] event_trk;
-  logic [KINDS-1:0]            report_q;
-  logic [KINDS-1:0][TRK_W-1:0] report_trk_q;
-
-  assign bank_event[0] = out_ue;
-  assign bank_event[1] = out_ce;
-  assign event_trk[0]  = {out_slot[0], 1'b0};
-  assign event_trk[1]  = {out_slot[1], 1'b1};
-
-  for (genvar k = 0; k < KINDS; k++) begin : g_report
-    logic             held_q;
-    logic [TRK_W-1:0] held_trk_q;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        report_q[k] <= 1'b0;
-        held_q      <= 1'b0;
-      end else begin
-        report_q[k] <= (bank_event[k] != '0) || held_q;
-        if (bank_event[k] == 2'b11) begin
-          held_q <= 1'b1;
-        end else if (bank_event[k] == '0) begin
-          held_q <= 1'b0;
-        end
-      end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ue_q <= '0;
+      ce_q <= '0;
+    end else begin
+      ue_q <= out_ue;
+      ce_q <= out_ce;
     end
+  end
 
+  for (genvar b = 0; b < BANKS; b++) begin : g_report
     always_ff @(posedge clk) begin
-      if (bank_event[k][0]) begin
-        report_trk_q[k] <= event_trk[0];
-      end else if (bank_event[k][1]) begin
-        report_trk_q[k] <= event_trk[1];
-      end else begin
-        report_trk_q[k] <= held_trk_q;
-      end
-      if (bank_event[k] == 2'b11) begin
-        held_trk_q <= event_trk[1];
+      if (out_valid[b]) begin
+        event_trk_q[b] <= {out_slot[b], 1'(b)};
       end
     end
   end
 
-  assign err.lb_ue     = report_q[0];
-  assign err.lb_ue_trk = report_trk_q[0];
-  assign err.lb_ce     = report_q[1];
-  assign err.lb_ce_trk = report_trk_q[1];
+  assign err.lb_ue     = ue_q;
+  assign err.lb_ue_trk = event_trk_q;
+  assign err.lb_ce     = ce_q;
+  assign err.lb_ce_trk = event_trk_q;
 
 endmodule

@@ -13,7 +13,8 @@ module eh_err_mgr
     output logic irq_fence
 );
 
-  localparam int unsigned NEW_W = 2;  // a lookup and a scrub read can report the same kind together
+  // A lookup and a scrub read can report the same kind together, and so can the two line buffer banks.
+  localparam int unsigned NEW_W = $clog2(LB_BANKS + 1);
 
   logic        [ERR_KINDS-1:0][     NEW_W-1:0] new_q;
   logic        [ERR_KINDS-1:0][ERR_INFO_W-1:0] info_q;
@@ -37,9 +38,9 @@ module eh_err_mgr
       new_q[ERR_FILT_CE] <= NEW_W'(err.filt_ce) + NEW_W'(err.scrub_ce);
       new_q[ERR_FILT_UE] <= NEW_W'(err.filt_ue) + NEW_W'(err.scrub_ue);
       new_q[ERR_PLRU]    <= NEW_W'(err.plru_err) + NEW_W'(err.scrub_plru_err);
-      new_q[ERR_LB_UE]   <= NEW_W'(err.lb_ue);
+      new_q[ERR_LB_UE]   <= NEW_W'($countones(err.lb_ue));
       new_q[ERR_POISON]  <= NEW_W'(err.mem_poison);
-      new_q[ERR_LB_CE]   <= NEW_W'(err.lb_ce);
+      new_q[ERR_LB_CE]   <= NEW_W'($countones(err.lb_ce));
       new_q[ERR_FENCE]   <= NEW_W'(err.fence);
       new_q[ERR_LOST]    <= NEW_W'(err.lost);
       parked_q           <= err_parked;
@@ -47,16 +48,17 @@ module eh_err_mgr
     end
   end
 
-  // The lookup's error is the first when a scrub read reports the same kind in the same cycle.
+  // The lookup's error is the first when a scrub read reports the same kind in the same cycle, and bank
+  // 0 is the first of two line buffer reports.
   always_ff @(posedge clk) begin
     info_q[ERR_FILT_CE] <= err.filt_ce ? ERR_INFO_W'({err.filt_ce_way, err.filt_ce_set})
                                        : ERR_INFO_W'({err.scrub_ce_way, err.scrub_ce_set});
     info_q[ERR_FILT_UE] <= err.filt_ue ? ERR_INFO_W'({err.filt_ue_way, err.filt_ue_set})
                                        : ERR_INFO_W'({err.scrub_ue_way, err.scrub_ue_set});
     info_q[ERR_PLRU]    <= err.plru_err ? ERR_INFO_W'(err.plru_err_set) : ERR_INFO_W'(err.scrub_plru_err_set);
-    info_q[ERR_LB_UE]   <= ERR_INFO_W'(err.lb_ue_trk);
+    info_q[ERR_LB_UE]   <= err.lb_ue[0] ? ERR_INFO_W'(err.lb_ue_trk[0]) : ERR_INFO_W'(err.lb_ue_trk[1]);
     info_q[ERR_POISON]  <= ERR_INFO_W'(err.mem_poison_trk);
-    info_q[ERR_LB_CE]   <= ERR_INFO_W'(err.lb_ce_trk);
+    info_q[ERR_LB_CE]   <= err.lb_ce[0] ? ERR_INFO_W'(err.lb_ce_trk[0]) : ERR_INFO_W'(err.lb_ce_trk[1]);
     info_q[ERR_FENCE]   <= ERR_INFO_W'({err.fence_cause, 1'b0, err.fence_cluster});
     info_q[ERR_LOST]    <= ERR_INFO_W'(err.lost_line);
     fence_line_q        <= err.fence_line;

@@ -2,6 +2,7 @@
 
 module tb_line_buffer;
   import eh_pkg::*;
+  import eh_csr_pkg::*;
 
   localparam int unsigned WRITERS = 5;
   localparam int unsigned READERS = 4;
@@ -49,6 +50,7 @@ module tb_line_buffer;
   eh_lb_rd_if rd_if[READERS] ();
   eh_err_if err_if ();
   eh_inject_if inj_if ();
+  eh_csr_if csr_if ();
 
   eh_line_buffer dut (
       .clk      (clk),
@@ -65,6 +67,54 @@ module tb_line_buffer;
       .inj      (inj_if.lbuf),
       .err      (err_if.lbuf)
   );
+
+  // The error manager counts the reports, so a lost or merged report shows in its record.
+  logic irq_ce;
+  logic irq_ue;
+  logic irq_fence;
+
+  eh_err_mgr u_mgr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .err       (err_if.mgr),
+      .csr       (csr_if.mgr),
+      .err_parked(1'b0),
+      .irq_ce    (irq_ce),
+      .irq_ue    (irq_ue),
+      .irq_fence (irq_fence)
+  );
+
+  // error sources other than the line buffer are quiet
+  assign err_if.filt_ce            = 1'b0;
+  assign err_if.filt_ce_set        = '0;
+  assign err_if.filt_ce_way        = '0;
+  assign err_if.filt_ue            = 1'b0;
+  assign err_if.filt_ue_set        = '0;
+  assign err_if.filt_ue_way        = '0;
+  assign err_if.plru_err           = 1'b0;
+  assign err_if.plru_err_set       = '0;
+  assign err_if.scrub_ce           = 1'b0;
+  assign err_if.scrub_ce_set       = '0;
+  assign err_if.scrub_ce_way       = '0;
+  assign err_if.scrub_ue           = 1'b0;
+  assign err_if.scrub_ue_set       = '0;
+  assign err_if.scrub_ue_way       = '0;
+  assign err_if.scrub_plru_err     = 1'b0;
+  assign err_if.scrub_plru_err_set = '0;
+  assign err_if.mem_poison         = 1'b0;
+  assign err_if.mem_poison_trk     = '0;
+  assign err_if.lost               = 1'b0;
+  assign err_if.lost_line          = '0;
+  assign err_if.broadcast          = 1'b0;
+  assign err_if.fence              = 1'b0;
+  assign err_if.fence_cluster      = '0;
+  assign err_if.fence_cause        = '0;
+  assign err_if.fence_line         = '0;
+  assign csr_if.irq_enable         = '0;
+  assign csr_if.irq_clear          = '0;
+
+  logic [ERR_KINDS-1:0] err_clear;
+  assign csr_if.err_clear = err_clear;
 
   // the filter side of the injection interface is not part of this unit
   assign inj_if.filt_arm     = 1'b0;
@@ -119,14 +169,17 @@ module tb_line_buffer;
   ue_expect_t  ue_pending          [      $];
   ue_expect_t  ce_pending          [      $];
   int unsigned ce_reports;
+  int unsigned ce_since_reset;  // reports the manager must have counted
+  int unsigned ue_since_reset;
+  int unsigned busy_pairs;  // cycles with reports from both banks
+  int unsigned busy_runs;  // three or more reports within two cycles
+  int unsigned reports_last;
   int unsigned ce_expected;
-  int unsigned ce_exact_checks;
   int unsigned inj_flips_written;
   int unsigned inj_done_due;
   bit          inj_done_expected;
   bit          inj_used;
   int unsigned inj_disarm_cycle;
-  bit          ce_exact;  // directed part: every correctable read is reported exactly
   mode_e       mode;
   int unsigned cycle;
   int unsigned errors;
@@ -137,6 +190,7 @@ module tb_line_buffer;
   int unsigned reads_forced;
   int unsigned ue_reports;
   int unsigned ue_dropped;
+  int unsigned ce_dropped;
   int unsigned writes_done;
   int unsigned write_conflicts;
   int unsigned read_conflicts;
@@ -250,8 +304,12 @@ module tb_line_buffer;
         others_granted_wr[w] = 0;
       end
       ue_dropped += ue_pending.size();
+      ce_dropped += ce_pending.size();
       ue_pending.delete();
       ce_pending.delete();
+      ce_since_reset = 0;
+      ue_since_reset = 0;
+      reports_last   = 0;
       inj_if.lb_arm = 1'b0;
       inj_done_expected = 1'b0;
       // the RAM keeps its words through reset, the poison flops are cleared
@@ -273,6 +331,17 @@ module tb_line_buffer;
     end
     drive_next();
   end
+
+  function automatic bit take_report(ref ue_expect_t queue[$], input logic [TRK_W-1:0] trk, input int bank);
+    if (trk[0] != 1'(bank)) return 1'b0;
+    foreach (queue[i]) begin
+      if (queue[i].trk == trk && queue[i].due == cycle) begin
+        queue.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   task automatic check_outputs();
     for (int r = 0; r < READERS; r++) begin
@@ -301,52 +370,43 @@ module tb_line_buffer;
       end
     end
 
-    if ($isunknown(err_if.lb_ue)) begin
-      fail("lb_ue unknown");
-    end else if (err_if.lb_ue) begin
-      int found = -1;
-      foreach (ue_pending[i]) begin
-        if (found < 0 && ue_pending[i].trk == err_if.lb_ue_trk && ue_pending[i].due <= cycle &&
-            cycle <= ue_pending[i].due + 1) begin
-          found = i;
+    // Every read of a flipped beat is reported by its bank in the cycle its data comes out.
+    if ($isunknown(err_if.lb_ue) || $isunknown(err_if.lb_ce)) begin
+      fail("line buffer report unknown");
+    end else begin
+      int unsigned reports = $countones(err_if.lb_ue) + $countones(err_if.lb_ce);
+      for (int b = 0; b < LB_BANKS; b++) begin
+        if (err_if.lb_ue[b] && err_if.lb_ce[b]) fail($sformatf("bank %0d reports both kinds", b));
+        if (err_if.lb_ue[b]) begin
+          if (take_report(ue_pending, err_if.lb_ue_trk[b], b)) begin
+            ue_reports++;
+            ue_since_reset++;
+          end else begin
+            fail($sformatf("unexpected lb_ue for tracker %0d from bank %0d", err_if.lb_ue_trk[b], b));
+          end
+        end
+        if (err_if.lb_ce[b]) begin
+          if (take_report(ce_pending, err_if.lb_ce_trk[b], b)) begin
+            ce_reports++;
+            ce_since_reset++;
+          end else begin
+            fail($sformatf("unexpected lb_ce for tracker %0d from bank %0d", err_if.lb_ce_trk[b], b));
+          end
         end
       end
-      if (found < 0) begin
-        fail($sformatf("unexpected lb_ue for tracker %0d", err_if.lb_ue_trk));
-      end else begin
-        ue_pending.delete(found);
-        ue_reports++;
-      end
+      busy_pairs += (reports == 2);
+      busy_runs += (reports + reports_last >= 3);
+      reports_last = reports;
     end
     for (int i = ue_pending.size() - 1; i >= 0; i--) begin
-      if (ue_pending[i].due + 1 < cycle) begin
+      if (ue_pending[i].due < cycle) begin
         fail($sformatf("lb_ue for tracker %0d missing", ue_pending[i].trk));
         ue_pending.delete(i);
       end
     end
-
-    // Under random load a report can be lost to the holding register, never invented. In the
-    // directed part every report is checked to arrive.
-    if ($isunknown(err_if.lb_ce)) begin
-      fail("lb_ce unknown");
-    end else if (err_if.lb_ce) begin
-      int found = -1;
-      foreach (ce_pending[i]) begin
-        if (found < 0 && ce_pending[i].trk == err_if.lb_ce_trk && ce_pending[i].due <= cycle &&
-            cycle <= ce_pending[i].due + 2) begin
-          found = i;
-        end
-      end
-      if (found < 0) begin
-        fail($sformatf("unexpected lb_ce for tracker %0d", err_if.lb_ce_trk));
-      end else begin
-        ce_pending.delete(found);
-        ce_reports++;
-      end
-    end
     for (int i = ce_pending.size() - 1; i >= 0; i--) begin
-      if (ce_pending[i].due + 2 < cycle) begin
-        if (ce_exact) fail($sformatf("lb_ce for tracker %0d missing", ce_pending[i].trk));
+      if (ce_pending[i].due < cycle) begin
+        fail($sformatf("lb_ce for tracker %0d missing", ce_pending[i].trk));
         ce_pending.delete(i);
       end
     end
@@ -406,7 +466,6 @@ module tb_line_buffer;
           ce.trk = rtrk[r];
           ce_pending.push_back(ce);
           ce_expected++;
-          ce_exact_checks += ce_exact;
         end
         for (int o = 0; o < READERS; o++) begin
           if (o != r && rv[o] && !rready[o] && rtrk[o][0] == rtrk[r][0]) begin
@@ -653,7 +712,6 @@ module tb_line_buffer;
   task automatic directed_injection();
     int unsigned ce_before = ce_reports;
     int unsigned ue_before = ue_reports;
-    ce_exact = 1'b1;
 
     // another beat of the slot leaves the arm alone, the chosen beat takes one data bit
     @(negedge clk);
@@ -688,7 +746,107 @@ module tb_line_buffer;
     if (ce_reports != ce_before + 3) fail($sformatf("%0d lb_ce reports, expected 3", ce_reports - ce_before));
     if (ue_reports != ue_before + 1) fail($sformatf("%0d lb_ue reports, expected 1", ue_reports - ue_before));
     if (inj_flips_written != 4) fail($sformatf("%0d injected writes, expected 4", inj_flips_written));
-    ce_exact = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // BACK-TO-BACK REPORTS FROM BOTH BANKS
+  // ---------------------------------------------------------------------------
+  task automatic clear_records();
+    @(negedge clk);
+    err_clear[ERR_LB_CE] = 1'b1;
+    err_clear[ERR_LB_UE] = 1'b1;
+    ce_since_reset = 0;
+    ue_since_reset = 0;
+    @(negedge clk);
+    err_clear = '0;
+  endtask
+
+  task automatic expect_record(input string what, input int kind, input int unsigned count,
+                               input logic [TRK_W-1:0] first, input bit overflow);
+    err_record_t record = csr_if.record[kind];
+    if (!record.valid || record.count != ERR_COUNT_W'(count) || record.overflow != overflow ||
+        record.info != ERR_INFO_W'(first)) begin
+      fail($sformatf("%s record: valid %b count %0d overflow %b first %0d, expected count %0d overflow %b first %0d",
+                     what, record.valid, record.count, record.overflow, record.info, count, overflow, first));
+    end
+  endtask
+
+  task automatic expect_counted();
+    if (csr_if.record[ERR_LB_CE].count != ERR_COUNT_W'(ce_since_reset > 16'hFFFF ? 16'hFFFF : ce_since_reset))
+      fail($sformatf("LB_CE count %0d, %0d reports", csr_if.record[ERR_LB_CE].count, ce_since_reset));
+    if (csr_if.record[ERR_LB_UE].count != ERR_COUNT_W'(ue_since_reset > 16'hFFFF ? 16'hFFFF : ue_since_reset))
+      fail($sformatf("LB_UE count %0d, %0d reports", csr_if.record[ERR_LB_UE].count, ue_since_reset));
+  endtask
+
+  // reads the four beats of a slot in order, each held until it is taken
+  task automatic read_run(input int r, input logic [TRK_W-1:0] trk);
+    for (int b = 0; b < BEATS; b++) begin
+      @(negedge clk);
+      read_at(r, trk, BEAT_W'(b));
+      @(posedge clk);
+      while (!rready[r]) @(posedge clk);
+    end
+  endtask
+
+  // One reader a bank reads four flipped beats back to back, so both banks report in every cycle.
+  // Then two readers share bank 0 beside one in bank 1, and every report still arrives.
+  task automatic directed_bursts();
+    int unsigned ce_before = ce_reports;
+    int unsigned ue_before = ue_reports;
+    int unsigned runs_before = busy_runs;
+
+    clear_records();
+    for (int b = 0; b < BEATS; b++) begin
+      write_one(1, 5'd12, BEAT_W'(b));
+      write_one(2, 5'd13, BEAT_W'(b));
+      write_one(3, 5'd20, BEAT_W'(b));
+    end
+    @(negedge clk);
+    for (int b = 0; b < BEATS; b++) begin
+      inject(5'd12, BEAT_W'(b), (b == 2) ? 2 : 0);
+      inject(5'd13, BEAT_W'(b), (b == 1) ? 1 : 0);
+      inject(5'd20, BEAT_W'(b), 0);
+    end
+    for (int b = 0; b < BEATS; b++) begin
+      if (b != 0) @(negedge clk);
+      read_at(0, 5'd12, BEAT_W'(b));
+      read_at(1, 5'd13, BEAT_W'(b));
+      @(posedge clk);
+      if (!rready[0] || !rready[1]) fail("burst read not granted at once");
+    end
+    @(negedge clk);
+    rv = '0;
+    wait_quiet();
+    if (ce_reports != ce_before + 7 || ue_reports != ue_before + 1) begin
+      fail($sformatf("%0d lb_ce and %0d lb_ue reports from the burst, expected 7 and 1",
+                     ce_reports - ce_before, ue_reports - ue_before));
+    end
+    if (busy_runs < runs_before + 3) fail("the burst did not bring three reports within two cycles");
+    // bank 0 is first in the cycle both banks report
+    expect_record("burst LB_CE", ERR_LB_CE, 7, 5'd12, 1'b1);
+    expect_record("burst LB_UE", ERR_LB_UE, 1, 5'd13, 1'b0);
+
+    // the same beats again, with a second reader in bank 0
+    fork
+      read_run(0, 5'd12);
+      read_run(2, 5'd20);
+      read_run(1, 5'd13);
+    join
+    @(negedge clk);
+    rv = '0;
+    wait_quiet();
+    if (ce_reports != ce_before + 18 || ue_reports != ue_before + 2) begin
+      fail($sformatf("%0d lb_ce and %0d lb_ue reports from both bursts, expected 18 and 2",
+                     ce_reports - ce_before, ue_reports - ue_before));
+    end
+    expect_record("second burst LB_CE", ERR_LB_CE, 18, 5'd12, 1'b1);
+    expect_record("second burst LB_UE", ERR_LB_UE, 2, 5'd13, 1'b1);
+
+    for (int b = 0; b < BEATS; b++) begin
+      write_one(1, 5'd12, BEAT_W'(b));
+      write_one(2, 5'd13, BEAT_W'(b));
+      write_one(3, 5'd20, BEAT_W'(b));
+    end
   endtask
 
   // one bit in each half at most, so random injection never makes a beat uncorrectable
@@ -705,7 +863,7 @@ module tb_line_buffer;
     inj_if.lb_bit0 = '0;
     inj_if.lb_bit1 = '0;
     inj_if.lb_two  = 1'b0;
-    ce_exact       = 1'b1;
+    err_clear      = '0;
     mode   = MODE_QUIET;
     rst_n  = 1'b0;
     cycle  = 0;
@@ -744,6 +902,7 @@ module tb_line_buffer;
 
     directed_ecc();
     directed_injection();
+    directed_bursts();
 
     // random traffic with error injection and one reset in the middle
     mode = MODE_RANDOM;
@@ -796,9 +955,13 @@ module tb_line_buffer;
         ue_reports, write_conflicts, read_conflicts, max_write_wait, max_read_wait);
     $display("tb_line_buffer: %0d lb_ce reports of %0d correctable reads, %0d injected writes",
              ce_reports, ce_expected, inj_flips_written);
+    $display("tb_line_buffer: %0d cycles with reports from both banks, %0d with three or more in two cycles",
+             busy_pairs, busy_runs);
     if (ue_pending.size() != 0) fail("lb_ue reports missing at the end");
     if (inj_flips_written < 100) fail("too few injected writes");
-    if (ce_reports * 2 < ce_expected) fail("fewer than half the correctable reads reported");
+    if (ce_reports + ce_dropped != ce_expected) fail("lb_ce count differs from correctable reads");
+    if (busy_pairs < 8) fail("too few cycles with reports from both banks");
+    expect_counted();
     if (reads_corrected < 20) fail("too few corrected reads");
     if (reads_uncorrectable < 10) fail("too few uncorrectable reads");
     if (reads_forced < 100) fail("too few forced poison reads");
@@ -811,7 +974,7 @@ module tb_line_buffer;
         first_cycle_reads[1] != 2) begin
       fail("wrong number of accesses in the first cycle after a reset");
     end
-    errors += dut.u_sva.failures;
+    errors += dut.u_sva.failures + u_mgr.u_err_mgr_sva.failures;
     if (errors == 0) begin
       $display("PASS tb_line_buffer");
     end else begin

@@ -51,9 +51,11 @@ module tb_regs;
     logic                   scrub_ue;
     logic                   plru_err;
     logic                   scrub_plru_err;
-    logic                   lb_ue;
+    logic                   lb_ue;  // bank 0
+    logic                   lb_ue1;  // bank 1
     logic                   mem_poison;
     logic                   lb_ce;
+    logic                   lb_ce1;
     logic                   fence;
     logic                   lost;
     logic                   broadcast;
@@ -156,10 +158,10 @@ module tb_regs;
     assign err_if.scrub_ue_way       = es[b].way1;
     assign err_if.scrub_plru_err     = es[b].scrub_plru_err;
     assign err_if.scrub_plru_err_set = es[b].set1;
-    assign err_if.lb_ue              = es[b].lb_ue;
-    assign err_if.lb_ue_trk          = es[b].trk0;
-    assign err_if.lb_ce              = es[b].lb_ce;
-    assign err_if.lb_ce_trk          = es[b].trk1;
+    assign err_if.lb_ue              = {es[b].lb_ue1, es[b].lb_ue};
+    assign err_if.lb_ue_trk          = {es[b].trk1, es[b].trk0};
+    assign err_if.lb_ce              = {es[b].lb_ce1, es[b].lb_ce};
+    assign err_if.lb_ce_trk          = {es[b].trk0, es[b].trk1};
     assign err_if.mem_poison         = es[b].mem_poison;
     assign err_if.mem_poison_trk     = es[b].trk2;
     assign err_if.lost               = es[b].lost;
@@ -599,8 +601,8 @@ module tb_regs;
     slots[event_code["POISON_BEAT"]] = (u.datd_poison & clusters) |
         ((u.io_poison & ((1 << PORTS[b]) - 1)) << CLUSTERS[b]);
     slots[event_code["MEM_POISON"]] = e.mem_poison;
-    slots[event_code["LB_CE"]] = e.lb_ce;
-    slots[event_code["LB_UE"]] = e.lb_ue;
+    slots[event_code["LB_CE"]] = e.lb_ce + e.lb_ce1;
+    slots[event_code["LB_UE"]] = e.lb_ue + e.lb_ue1;
     slots[event_code["FENCE"]] = e.fence ? agent_bit(e.cluster) : 0;
     slots[event_code["LOST"]] = e.lost;
     slots[event_code["RECLAIM"]] = u.reclaim;
@@ -760,9 +762,9 @@ module tb_regs;
             es[b].filt_ce + es[b].scrub_ce,
             es[b].filt_ue + es[b].scrub_ue,
             es[b].plru_err + es[b].scrub_plru_err,
-            es[b].lb_ue,
+            es[b].lb_ue + es[b].lb_ue1,
             es[b].mem_poison,
-            es[b].lb_ce,
+            es[b].lb_ce + es[b].lb_ce1,
             es[b].fence,
             es[b].lost
         };
@@ -771,9 +773,9 @@ module tb_regs;
         stage_info[b][1].info[0] = es[b].filt_ue ? es[b].set0 : es[b].set1;
         stage_info[b][1].info[1] = es[b].filt_ue ? es[b].way0 : es[b].way1;
         stage_info[b][2].info[0] = es[b].plru_err ? es[b].set0 : es[b].set1;
-        stage_info[b][3].info[2] = es[b].trk0;
+        stage_info[b][3].info[2] = es[b].lb_ue ? es[b].trk0 : es[b].trk1;
         stage_info[b][4].info[2] = es[b].trk2;
-        stage_info[b][5].info[2] = es[b].trk1;
+        stage_info[b][5].info[2] = es[b].lb_ce ? es[b].trk1 : es[b].trk0;
         stage_info[b][6].info[3] = es[b].cluster;
         stage_info[b][6].info[4] = es[b].cause;
         stage_info[b][6].line = es[b].line1;
@@ -904,8 +906,10 @@ module tb_regs;
       e.plru_err       = chance(percent);
       e.scrub_plru_err = chance(percent);
       e.lb_ue          = chance(percent);
+      e.lb_ue1         = chance(percent);
       e.mem_poison     = chance(percent);
       e.lb_ce          = chance(percent);
+      e.lb_ce1         = chance(percent);
       e.fence          = chance(percent);
       e.lost           = chance(percent);
       e.broadcast      = chance(percent);
@@ -1073,6 +1077,32 @@ module tb_regs;
       apb(0, 1'b0, reg_offset[first_reg[k]], 0, 4'b0000, rdata, slverr);
       check((rdata & overflow_mask[k]) != 0 && ((rdata >> info_shift[k][0]) & 12'hFFF) == 12'h123,
             $sformatf("%s FIRST 0x%08x after lookup and scrub", kind_name[k], rdata));
+    end
+    check_all(0);
+  endtask
+
+  // Both line buffer banks report in two cycles running, which makes four events of each kind. The
+  // first is bank 0's.
+  task automatic banks_together();
+    int unsigned rdata;
+    bit          slverr;
+    int          kinds[2] = '{3, 5};
+    write_reg(0, reg_offset[err_clear_reg], '1);
+    idle_stimulus();
+    es[0] = '{lb_ue: 1, lb_ue1: 1, lb_ce: 1, lb_ce1: 1, trk0: 5'd6, trk1: 5'd19, default: 0};
+    @(negedge clk);
+    es[0] = '{lb_ue: 1, lb_ue1: 1, lb_ce: 1, lb_ce1: 1, trk0: 5'd8, trk1: 5'd21, default: 0};
+    @(negedge clk);
+    idle_stimulus();
+    repeat (3) @(negedge clk);
+    foreach (kinds[i]) begin
+      int k = kinds[i];
+      int unsigned trk = (k == 3) ? 6 : 19;
+      apb(0, 1'b0, reg_offset[count_reg[k]], 0, 4'b0000, rdata, slverr);
+      check(rdata == 4 << count_shift[k], $sformatf("%s COUNT 0x%08x after both banks twice", kind_name[k], rdata));
+      apb(0, 1'b0, reg_offset[first_reg[k]], 0, 4'b0000, rdata, slverr);
+      check((rdata & overflow_mask[k]) != 0 && ((rdata >> info_shift[k][2]) & 5'h1F) == trk,
+            $sformatf("%s FIRST 0x%08x after both banks", kind_name[k], rdata));
     end
     check_all(0);
   endtask
@@ -1500,6 +1530,7 @@ module tb_regs;
     $display("error records and interrupts");
     directed_events();
     lookup_meets_scrub();
+    banks_together();
     event_meets_clear();
     saturate();
     parked_rise();
