@@ -396,6 +396,10 @@ module tb_pe_flow;
   logic [NUM_TRK-1:0] sent_pending;
   int unsigned sent_cycle[NUM_TRK];
   int unsigned cycle;
+  logic [NUM_CLUSTERS-1:0] hold_sent;  // sent pulses wait for sent_release
+  event        sent_release;
+  int unsigned posted[NUM_TRK];
+  int unsigned sent_pulses[NUM_TRK];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -405,6 +409,7 @@ module tb_pe_flow;
     int unsigned t;
     t = int'(m.trk);
     repeat (SENT_DELAY) @(posedge clk);
+    if (hold_sent[c]) @(sent_release);
     sent_pending[t] = 1'b1;
     sent_cycle[t]   = cycle;
     if (fenced_tb[c]) begin
@@ -451,6 +456,12 @@ module tb_pe_flow;
     end
   endtask
 
+  always @(posedge clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (rst_n && dn_if.sent[t]) sent_pulses[t]++;
+    end
+  end
+
   always @(negedge clk) begin
     dn_if.room   = ($urandom_range(4) != 0) ? '1 : 8'($urandom_range(255));
     dn_if.sent   = sent_pending;
@@ -461,6 +472,7 @@ module tb_pe_flow;
     if (rst_n && dn_if.valid && dn_if.room[dn_if.cluster]) begin
       check("message to the requester",
             AGENT_W'(dn_if.cluster) == trk_if.entry[dn_if.msg.trk].agent);
+      posted[dn_if.msg.trk]++;
       fork
         automatic int unsigned cc = int'(dn_if.cluster);
         automatic dn_msg_t     mm = dn_if.msg;
@@ -1502,6 +1514,60 @@ module tb_pe_flow;
   endtask
 
   // ---------------------------------------------------------------------------
+  // MERGED SENT PULSES
+  // ---------------------------------------------------------------------------
+  // Messages queued for a cluster that is then fenced are discarded together, and two of one tracker can
+  // be reported by one sent pulse. The tracker must close all the same, and its next request must be
+  // timed as usual.
+  task automatic merged_sent();
+    int unsigned start;
+    int unsigned posted_before;
+    int unsigned pulses_before;
+    int unsigned timeouts_before;
+
+    test = "sent pulses of a fenced requester merged";
+    cache[key(26'h420, 1)] = CST_SC;
+    cache[key(26'h420, 2)] = CST_SC;
+    hold_sent[5]  = 1'b1;
+    hang_ack[5]   = 1'b1;
+    posted_before = posted[12];
+    pulses_before = sent_pulses[12];
+    start         = cycle;
+    fork
+      request(12, TOP_READ_UNIQUE, 5, 26'h420, hit_lookup(FST_S, 8'h06));
+    join_none
+    @(posedge clk);
+    wait (posted[12] >= posted_before + 3 || cycle > start + 400);
+    check("CompData and two InvAcks posted", posted[12] == posted_before + 3);
+    fence(5);
+    repeat (4) @(posedge clk);
+    hold_sent = '0;
+    ->sent_release;
+    wait fork;
+    check("closed, every message discarded", trk_log[12].closed && trk_log[12].discarded == 3);
+    check("one pulse for the three messages", sent_pulses[12] == pulses_before + 1);
+    readmit_all();
+
+    test = "next request of a tracker after merged pulses";
+    fence_if.limit = TIMEOUT_W'(64);
+    hang_ack[6] = 1'b1;
+    timeout_cycle[6] = 0;
+    timeouts_before = timeouts[6];
+    fork
+      request(12, TOP_READ_SHARED, 6, 26'h421, miss_lookup());
+    join_none
+    @(posedge clk);
+    wait (timeouts[6] != timeouts_before || cycle > sent_cycle[12] + 400 && trk_log[12].grants != 0);
+    check("one timeout of the requester", timeouts[6] == timeouts_before + 1);
+    check("timed from the CompData", in_timer_window(sent_cycle[12], timeout_cycle[6], 64));
+    fence(6);
+    wait fork;
+    check("closed without CompAck", trk_log[12].closed && !trk_log[12].ack_sent);
+    readmit_all();
+    fence_if.limit = TIMEOUT_W'(1024);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // ATOMICS AND PARTIAL WRITES IN RECOVERY AND FENCING
   // ---------------------------------------------------------------------------
   // start pulse, then the pass as the walker shows it
@@ -1763,6 +1829,7 @@ module tb_pe_flow;
       timeout_cycle[c]  = 0;
     end
     sent_pending        = '0;
+    hold_sent           = '0;
     wdata_pending       = '0;
     taken_pending       = '0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -1775,6 +1842,7 @@ module tb_pe_flow;
     end
     directed();
     recovery();
+    merged_sent();
     atomic_recovery();
     races();
     load();
