@@ -38,10 +38,10 @@ interface eh_err_if;
   logic                   broadcast;  // a broadcast recovery snoop went out
 
   // fence control
-  logic                    fence;  // a cluster was fenced
-  logic [2:0]              fence_cluster;
-  logic [1:0]              fence_cause;  // 0 snoop answer, 1 tracker wait, 2 link credit, 3 register
-  logic [LINE_ADDR_W-1:0]  fence_line;  // line of the overdue wait, 0 for a register fence
+  logic                       fence;  // a cluster was fenced
+  logic [CLUSTER_INDEX_W-1:0] fence_cluster;
+  logic [  FENCE_CAUSE_W-1:0] fence_cause;  // 0 snoop answer, 1 tracker wait, 2 link credit, 3 register
+  logic [    LINE_ADDR_W-1:0] fence_line;  // line of the overdue wait, 0 for a register fence
 
   modport filter(
       output filt_ce,

@@ -5,6 +5,7 @@ package eh_pkg;
   // SIZES
   // ---------------------------------------------------------------------------
   localparam int unsigned MAX_CLUSTERS = 8;  // presence vector width
+  localparam int unsigned CLUSTER_INDEX_W = $clog2(MAX_CLUSTERS);
   localparam int unsigned NUM_AGENTS = 10;  // clusters plus I/O ports, both builds
   localparam int unsigned AGENT_W = 4;
 
@@ -57,11 +58,32 @@ package eh_pkg;
 
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
+
+  // AXI4 fields of the I/O and memory ports
+  localparam int unsigned AXLEN_W = 8;
+  localparam int unsigned AXSIZE_W = 3;
+  localparam int unsigned AXBURST_W = 2;
+  localparam int unsigned AXCACHE_W = 4;
+  localparam int unsigned AXPROT_W = 3;
+  localparam int unsigned XRESP_W = 2;
+
+  localparam int unsigned FENCE_CAUSE_W = 2;  // snoop answer, tracker wait, link credit, register
 
   // ---------------------------------------------------------------------------
   // LINK MESSAGES
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
+  localparam int unsigned REQ_OP_W = 3;
+  localparam int unsigned ATOMIC_OP_W = 3;
+  localparam int unsigned SNP_OP_W = 3;
+  localparam int unsigned RSP_UP_OP_W = 2;
+  localparam int unsigned RSP_DN_OP_W = 3;
+  localparam int unsigned DAT_UP_OP_W = 2;
+  localparam int unsigned DAT_DN_OP_W = 1;
+  localparam int unsigned STATE_W = 2;  // cache state on the links
+
+  typedef enum logic [REQ_OP_W-1:0] {
     REQ_READ_SHARED  = 3'd0,
     REQ_READ_UNIQUE  = 3'd1,
     REQ_CLEAN_UNIQUE = 3'd2,
@@ -70,7 +92,7 @@ package eh_pkg;
     REQ_ATOMIC       = 3'd5
   } req_op_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [ATOMIC_OP_W-1:0] {
     ATOM_ADD  = 3'd0,
     ATOM_SWAP = 3'd1,
     ATOM_CAS  = 3'd2,
@@ -80,7 +102,7 @@ package eh_pkg;
     ATOM_UMAX = 3'd6
   } atomic_op_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [SNP_OP_W-1:0] {
     SNP_INV        = 3'd0,
     SNP_UNIQUE     = 3'd1,
     SNP_SHARED     = 3'd2,
@@ -88,13 +110,13 @@ package eh_pkg;
     SNP_FWD_UNIQUE = 3'd4
   } snp_op_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [RSP_UP_OP_W-1:0] {
     RSPU_SNP_RESP = 2'd0,
     RSPU_COMP_ACK = 2'd1,
     RSPU_INV_ACK  = 2'd2
   } rsp_up_op_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [RSP_DN_OP_W-1:0] {
     RSPD_COMP       = 3'd0,
     RSPD_DBID_RESP  = 3'd1,
     RSPD_RETRY_ACK  = 3'd2,
@@ -102,20 +124,20 @@ package eh_pkg;
     RSPD_INV_ACK    = 3'd4
   } rsp_dn_op_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [DAT_UP_OP_W-1:0] {
     DATU_SNP_RESP_DATA = 2'd0,
     DATU_WRITE_DATA    = 2'd1,
     DATU_ATOMIC_DATA   = 2'd2,
     DATU_FWD_DATA      = 2'd3
   } dat_up_op_e;
 
-  typedef enum logic {
+  typedef enum logic [DAT_DN_OP_W-1:0] {
     DATD_COMP_DATA   = 1'b0,
     DATD_ATOMIC_DATA = 1'b1
   } dat_dn_op_e;
 
   // cache state granted to, or kept by, a cluster
-  typedef enum logic [1:0] {
+  typedef enum logic [STATE_W-1:0] {
     CST_I  = 2'd0,
     CST_SC = 2'd1,
     CST_UC = 2'd2,

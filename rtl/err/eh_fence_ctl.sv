@@ -20,7 +20,7 @@ module eh_fence_ctl
   localparam logic [TIMEOUT_W-1:0] LIMIT_MIN = TIMEOUT_W'(16);
   localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [FENCE_CAUSE_W-1:0] {
     CAUSE_SNOOP    = 2'd0,
     CAUSE_TRACKER  = 2'd1,
     CAUSE_LINK     = 2'd2,
@@ -183,11 +183,11 @@ module eh_fence_ctl
   // ---------------------------------------------------------------------------
   // The cause and tracker of the fenced cluster are registered first, and the line is read from the
   // tracker entry a cycle later, so the record follows fence_now by one cycle.
-  logic               last_valid_q;
-  logic [        2:0] last_cluster_q;
-  cause_e             last_cause_q;
-  logic [  TRK_W-1:0] last_trk_q;
-  logic               last_has_line_q;
+  logic                       last_valid_q;
+  logic [CLUSTER_INDEX_W-1:0] last_cluster_q;
+  cause_e                     last_cause_q;
+  logic [          TRK_W-1:0] last_trk_q;
+  logic                       last_has_line_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -200,7 +200,7 @@ module eh_fence_ctl
   always_ff @(posedge clk) begin
     for (int c = 0; c < MAX_CLUSTERS; c++) begin
       if (pick[c]) begin
-        last_cluster_q  <= 3'(c);
+        last_cluster_q  <= CLUSTER_INDEX_W'(c);
         last_cause_q    <= asked_q[c] ? cause_q[c] : ask_cause[c];
         last_trk_q      <= asked_q[c] ? trk_q[c] : ask_trk[c];
         last_has_line_q <= asked_q[c] ? has_line_q[c] : ask_line[c];

@@ -18,8 +18,8 @@ module eh_regs
     input  logic                           apb_pwrite,
     input  logic          [APB_ADDR_W-1:0] apb_paddr,
     input  logic          [APB_DATA_W-1:0] apb_pwdata,
-    input  logic          [           3:0] apb_pstrb,
-    input  logic          [           2:0] apb_pprot,
+    input  logic          [APB_STRB_W-1:0] apb_pstrb,
+    input  logic          [APB_PROT_W-1:0] apb_pprot,
     output logic          [APB_DATA_W-1:0] apb_prdata,
     output logic                           apb_pready,
     output logic                           apb_pslverr
