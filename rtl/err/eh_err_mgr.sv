@@ -13,8 +13,8 @@ module eh_err_mgr
     output logic irq_fence
 );
 
-  // A lookup and a scrub read can report the same kind together, and so can the two line buffer banks.
-  localparam int unsigned NEW_W = $clog2(LB_BANKS + 1);
+  // A lookup and a scrub read can report the same kind together, and so can both line buffer banks.
+  localparam int unsigned NEW_W = 2;
 
   logic        [ERR_KINDS-1:0][     NEW_W-1:0] new_q;
   logic        [ERR_KINDS-1:0][ERR_INFO_W-1:0] info_q;
