@@ -5,6 +5,7 @@ module eh_err_mgr_sva
 (
     input logic         clk,
     input logic         rst_n,
+          eh_err_if.mgr err,
           eh_csr_if.mgr csr,
     input logic         irq_ce,
     input logic         irq_ue,
@@ -38,6 +39,28 @@ module eh_err_mgr_sva
                    $past(rst_n) && csr.record[ERR_FENCE].count != $past(csr.record[ERR_FENCE].count) &&
                    !$past(csr.err_clear[ERR_FENCE]) |-> csr.irq_status[IRQ_FENCE])
   else failed("a_fence_sets_irq");
+
+  // EVERY LINE BUFFER EVENT COUNTED
+  // An event on the error interface reaches COUNT two cycles later, and both banks can report at once.
+  localparam int unsigned LB_KINDS = 2;
+  localparam int unsigned LB_KIND[LB_KINDS] = '{ERR_LB_CE, ERR_LB_UE};
+
+  function automatic int unsigned saturated(input int unsigned count);
+    return (count > int'({ERR_COUNT_W{1'b1}})) ? int'({ERR_COUNT_W{1'b1}}) : count;
+  endfunction
+
+  for (genvar i = 0; i < LB_KINDS; i++) begin : g_lb_count
+    logic [LB_BANKS-1:0] events;
+
+    assign events = (i == 0) ? err.lb_ce : err.lb_ue;
+
+    a_lb_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(rst_n, 2) && $past(rst_n, 3) |->
+                     int'(csr.record[LB_KIND[i]].count) ==
+                     saturated(($past(csr.err_clear[LB_KIND[i]]) ? 0 : int'($past(csr.record[LB_KIND[i]].count))) +
+                               $countones($past(events, 2))))
+    else failed("a_lb_counted");
+  end
 
   // RECORDS
   for (genvar k = 0; k < ERR_KINDS; k++) begin : g_record
