@@ -1021,8 +1021,8 @@ Poison
   LB_CE event and goes out with zero data.
 - An uncorrectable error found in a line slot poisons that beat and is counted in the LB_UE record.
   A correctable slot error is corrected on the read and counted in the LB_CE record with its tracker.
-  Reads of both banks in one cycle can report two events, and a third event within the next cycle may
-  drop one of them from the count. Which of two events of one cycle the FIRST register names is free.
+  Reads of both banks in one cycle report two events, and both are counted. The FIRST register then
+  names the one of bank 0, the even tracker.
 - For tests, INJ_LB_TARGET and INJ_LB_BITS choose a tracker's beat and one or two stored bits (0 to 127
   data, 128 to 143 check bits, low half first), and INJ_CTRL.LB_ARM flips them at the next write of that
   beat. The arm falls when the flipped beat has been written, and each arming flips one write only.

@@ -22,11 +22,11 @@ interface eh_err_if;
   logic             scrub_plru_err;
   logic [SET_W-1:0] scrub_plru_err_set;
 
-  // line buffer
-  logic             lb_ue;  // uncorrectable line buffer error, beat poisoned
-  logic [TRK_W-1:0] lb_ue_trk;
-  logic             lb_ce;  // correctable line buffer error, corrected on the read
-  logic [TRK_W-1:0] lb_ce_trk;
+  // line buffer, one report a bank
+  logic [LB_BANKS-1:0]            lb_ue;  // uncorrectable line buffer error, beat poisoned
+  logic [LB_BANKS-1:0][TRK_W-1:0] lb_ue_trk;
+  logic [LB_BANKS-1:0]            lb_ce;  // correctable line buffer error, corrected on the read
+  logic [LB_BANKS-1:0][TRK_W-1:0] lb_ce_trk;
 
   // memory
   logic             mem_poison;  // poisoned beat or error response from memory
@@ -38,10 +38,10 @@ interface eh_err_if;
   logic                   broadcast;  // a broadcast recovery snoop went out
 
   // fence control
-  logic                    fence;  // a cluster was fenced
-  logic [2:0]              fence_cluster;
-  logic [1:0]              fence_cause;  // 0 snoop answer, 1 tracker wait, 2 link credit, 3 register
-  logic [LINE_ADDR_W-1:0]  fence_line;  // line of the overdue wait, 0 for a register fence
+  logic                       fence;  // a cluster was fenced
+  logic [CLUSTER_INDEX_W-1:0] fence_cluster;
+  logic [  FENCE_CAUSE_W-1:0] fence_cause;  // 0 snoop answer, 1 tracker wait, 2 link credit, 3 register
+  logic [    LINE_ADDR_W-1:0] fence_line;  // line of the overdue wait, 0 for a register fence
 
   modport filter(
       output filt_ce,
