@@ -97,6 +97,65 @@ def exclusions(problems):
     return rules
 
 
+def excluded_bins(problems):
+    """Bins that no legal stimulus can reach, each with its reason."""
+    listed = {}
+    for number, text in enumerate(open(os.path.join(ROOT, "dv/coverage/bins_excluded.txt")), 1):
+        fields = [field.strip() for field in text.rstrip("\n").split("\t") if field.strip()]
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) != 2 or fields[0] in listed:
+            problems.append(f"bins_excluded.txt:{number}: want one bin name, a tab and a reason")
+            continue
+        listed[fields[0]] = fields[1]
+    return listed
+
+
+def check_bins(bins, listed, problems):
+    """Every bin is hit or listed, and every listed bin exists and was missed."""
+    if not bins:
+        problems.append("no covergroup bins in the data")
+        return
+    for name in sorted(set(listed) - set(bins)):
+        problems.append(f"bins_excluded.txt names {name}, which is no bin of the data")
+    hit = sorted(name for name in listed if bins.get(name, 0) > 0)
+    if hit:
+        problems.append(f"{len(hit)} listed bins were hit: {' '.join(hit)}")
+    missed = sorted(name for name, count in bins.items() if count == 0 and name not in listed)
+    if missed:
+        problems.append(f"{len(missed)} bins missed and not listed: {' '.join(missed)}")
+
+
+def check_cover_points(problems):
+    """The status of every cover point of the plan names a test of the suite, or says why none is needed."""
+    suites = {fields[0] for path in ("dv/tests/top_tests.txt", "dv/tests/unit_tests.txt") for fields in rows(path)}
+    text = open(os.path.join(ROOT, "doc/verification_plan.rst")).read()
+    section = re.search(r"^Cover points\n-+\n(.*?)^\S[^\n]*\n-+\n", text, re.M | re.S)
+    status = {}
+    point, column = None, None
+    for line in (section.group(1) if section else "").splitlines():
+        border = re.match(r"^=+ +=+ +(=+)\s*$", line)
+        if border:
+            column, point = border.start(1), None
+        elif line.startswith("="):
+            column, point = None, None
+        elif column and line[:column].strip().startswith("CP-"):
+            point = line.split()[0]
+            status[point] = line[column:].strip()
+        elif column and point and line.strip():
+            status[point] += " " + line[column:].strip()
+    if not status:
+        problems.append("no cover point read from the Cover points section of doc/verification_plan.rst")
+    for point, words in sorted(status.items()):
+        tests = re.findall(r"``([a-z0-9_]+)``", words)
+        unknown = [test for test in tests if test not in suites]
+        if "not yet covered" in words or not (tests or "not required" in words or "unreachable" in words):
+            problems.append(f"cover point {point} has no test: {words}")
+        elif unknown:
+            problems.append(f"cover point {point} names tests outside the suites: {' '.join(unknown)}")
+    return len(status)
+
+
 def points(data):
     """Key, count and source lines of every point of a coverage data file."""
     for text in open(data):
@@ -164,7 +223,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(per_file, covers, bins):
+def report(per_file, covers, bins, listed):
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     for path, values in per_file.items():
         units[path.split("/")[1]] = [a + b for a, b in zip(units[path.split("/")[1]], values)]
@@ -187,7 +246,8 @@ def report(per_file, covers, bins):
     groups = collections.defaultdict(lambda: [0, 0])
     with open(os.path.join(OUT, "covergroups.txt"), "w") as handle:
         for name, count in sorted(bins.items()):
-            handle.write(f"{'hit' if count else 'MISSED':<7} {count:>9}  {name}\n")
+            mark = "hit" if count else "listed" if name in listed else "MISSED"
+            handle.write(f"{mark:<7} {count:>9}  {name}{'  ' + listed[name] if name in listed else ''}\n")
             group = groups[name.split(".")[0]]
             group[0] += count > 0
             group[1] += 1
@@ -202,6 +262,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--report-only", action="store_true", help="recompute the figures from merged.dat")
     parser.add_argument("--rank", action="store_true", help="order the runs of data/ by the points each adds")
+    parser.add_argument("--only", metavar="REGEX", help="build and run only the runs whose name matches")
     options = parser.parse_args()
     missing = [tool for tool in ("verilator", "verilator_coverage") if shutil.which(tool) is None]
     if missing:
@@ -209,6 +270,7 @@ def main():
         return 1
     problems, failed = [], []
     rules = exclusions(problems)
+    unreachable = excluded_bins(problems)
     if options.rank:
         rank(rules)
         return 0
@@ -217,6 +279,9 @@ def main():
     if not options.report_only:
         start = time.time()
         benches, runs = testbenches()
+        if options.only:
+            runs = [test for test in runs if re.search(options.only, test[0])]
+            benches = {name: benches[name] for name in sorted({test[1] for test in runs})}
         shutil.rmtree(os.path.join(OUT, "data"), ignore_errors=True)
         for folder in ("logs", "data"):
             os.makedirs(os.path.join(OUT, folder), exist_ok=True)
@@ -251,17 +316,22 @@ def main():
         return 1
 
     per_file, covers, bins = figures(merged_data, rules)
-    total = report(per_file, covers, bins)
+    total = report(per_file, covers, bins, unreachable)
+    check_bins(bins, unreachable, problems)
+    cover_points = check_cover_points(problems)
     print(f"{sum(len(lines) for lines in rules.values())} lines excluded by dv/coverage/exclusions.txt")
     print(f"cover properties: {sum(count > 0 for count in covers.values())} of {len(covers)} hit, "
           f"see {os.path.relpath(os.path.join(OUT, 'cover_properties.txt'), ROOT)}")
     print(f"covergroup bins: {sum(count > 0 for count in bins.values())} of {len(bins)} hit, "
+          f"{sum(name in bins and not bins[name] for name in unreachable)} listed in dv/coverage/bins_excluded.txt, "
           f"see {os.path.relpath(os.path.join(OUT, 'covergroups.txt'), ROOT)}")
+    print(f"cover points of the plan: {cover_points} read")
     reasons = [f"{kind} {percent(hit, all_):.1f} % under {TARGET_PERCENT:.0f} %"
                for kind, hit, all_ in (("lines", total[0], total[1]), ("branches", total[2], total[3]))
                if percent(hit, all_) < TARGET_PERCENT]
     reasons += [f"{len(failed)} runs failed"] if failed else []
     reasons += ["figures recomputed from an earlier run"] if options.report_only else []
+    reasons += [f"only the runs matching {options.only}"] if options.only else []
     if reasons + problems:
         print("COVERAGE FAIL: " + "; ".join(reasons + problems))
         return 1
