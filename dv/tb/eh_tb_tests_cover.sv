@@ -6,6 +6,8 @@
     int unsigned cover_comp_ack[MAX_CLUSTERS];  // cycle of the last CompAck
     logic [STRB_W-1:0] cover_mem_strb[$];  // WSTRB of every memory W beat
     int unsigned cover_w_beats[NUM_AGENTS];  // I/O W handshakes by port
+    int unsigned cover_comp_data[MAX_CLUSTERS];  // cycle of the last CompData beat
+    int unsigned cover_inv_acks[MAX_CLUSTERS][$];  // cycles of relayed InvAcks
     bit cover_watching;
 
     // Link, memory and I/O port flits as the home sees them, sampled where the models' outputs are stable.
@@ -18,6 +20,11 @@
           if (clusters[c].vif.rspu_valid && clusters[c].vif.rspu_opcode == RSPU_SNP_RESP) cover_snoop_resp[c]++;
           if (clusters[c].vif.rspu_valid && clusters[c].vif.rspu_opcode == RSPU_COMP_ACK)
             cover_comp_ack[c] = cycle;
+          if (clusters[c].vif.datd_valid && clusters[c].vif.datd_opcode == DATD_COMP_DATA &&
+              clusters[c].vif.datd_beat == BEATS - 1)
+            cover_comp_data[c] = cycle;
+          if (clusters[c].vif.rspd_valid && clusters[c].vif.rspd_opcode == RSPD_INV_ACK)
+            cover_inv_acks[c].push_back(cycle);
         end
         if (memory.vif.wvalid && memory.vif.wready) cover_mem_strb.push_back(memory.vif.wstrb);
         for (int p = 0; p < num_io; p++)
@@ -39,6 +46,8 @@
       fork
         cover_watch();
       join_none
+      cover_victims();
+      cover_inv_ack_order();
       cover_clean_unique_lost();
       io_take_port(0);
       cover_partial_write(0);
@@ -48,6 +57,61 @@
       cover_watching = 0;
       wait_cycles(2);
       final_check();
+    endtask
+
+    // VICTIMS BY LINE STATE
+    // Eight lines fill a set in one cluster, so the ninth miss must take one of them. It runs first,
+    // while no other line is held.
+    task automatic cover_victims();
+      int holder = 0;
+      int reader = 1;
+      for (int kind = 0; kind < 3; kind++) begin
+        automatic int unsigned set = 12'h0c3 + kind * 12'h111;
+        automatic string step = kind == 0 ? "victim of an S line" : kind == 1 ? "victim of a clean U line" :
+                                "victim of a dirty U line";
+        automatic int held = 0;
+        eh_tb_cl_req request;
+        for (int tag = 1; tag <= NUM_WAYS; tag++) begin
+          op(holder, kind == 0 ? REQ_READ_SHARED : REQ_READ_UNIQUE, line_in_set(set, 'h200 + tag), request);
+          if (kind == 2) clusters[holder].store(line_in_set(set, 'h200 + tag), tag % BEATS);
+        end
+        wait_quiet();
+        mark();
+        op(reader, REQ_READ_SHARED, line_in_set(set, 'h200 + NUM_WAYS + 1), request);
+        expect_grant(step, request, CST_SC, 0, 1);
+        expect_step(step, 1, kind == 2, holder, kind == 0 ? SNP_INV : SNP_UNIQUE);
+        for (int tag = 1; tag <= NUM_WAYS; tag++)
+          held += clusters[holder].state_of(line_in_set(set, 'h200 + tag)) != CST_I;
+        expect_value({step, ": lines of the set left in the holder"}, held, NUM_WAYS - 1);
+      end
+    endtask
+
+    // INVACKS BEFORE AND AFTER THE COMPDATA
+    // Memory answers in 24 cycles, so prompt sharers' InvAcks come first. Sharers that hold their
+    // snoops for 200 cycles put them after it.
+    task automatic cover_inv_ack_order();
+      int requester = 0;
+      int sharers[2] = '{1, 2};
+      for (int late = 0; late < 2; late++) begin
+        automatic line_t line = fresh_line();
+        automatic string step = late ? "InvAcks after the CompData" : "InvAcks before the CompData";
+        eh_tb_cl_req request;
+        foreach (sharers[i]) op(sharers[i], REQ_READ_SHARED, line, request);
+        wait_quiet();
+        mark();
+        foreach (sharers[i]) clusters[sharers[i]].snoop_wait = late ? 200 : 0;
+        cover_inv_acks[requester].delete();
+        op(requester, REQ_READ_UNIQUE, line, request);
+        foreach (sharers[i]) clusters[sharers[i]].snoop_wait = 0;
+        expect_grant(step, request, CST_UC, 2, 1);
+        expect_step(step, 1, 0, sharers[0], SNP_INV, sharers[1], SNP_INV);
+        expect_value({step, ": InvAcks relayed"}, cover_inv_acks[requester].size(), 2);
+        for (int i = 0; i < cover_inv_acks[requester].size(); i++)
+          if (late ? cover_inv_acks[requester][i] <= cover_comp_data[requester] :
+                     cover_inv_acks[requester][i] >= cover_comp_data[requester])
+            fail($sformatf("%s: InvAck in cycle %0d, last CompData beat in cycle %0d", step,
+                           cover_inv_acks[requester][i], cover_comp_data[requester]));
+      end
     endtask
 
     // CLEANUNIQUE WITHOUT A COPY, LINE U ELSEWHERE
