@@ -204,23 +204,64 @@ Cover points
 ------------
 
 A cover point counts only where a test fails when it is not reached, or where a covergroup records it in
-the coverage database. The status below names the test that requires the point, or says that a test only
-reaches it by chance.
+the coverage database. The status below names the tests that require the point, or says why no test is
+needed. ``make coverage`` fails when a status names no test of ``dv/tests/top_tests.txt`` or
+``dv/tests/unit_tests.txt`` and gives no such reason.
+
+The directed test ``cover_points`` requires the points that other tests reached only by chance or not at
+all. It fills a set with S, clean U and dirty U lines to force each kind of victim, and holds back the
+sharers' snoops so that InvAcks are relayed after the CompData. It lets a CleanUnique lose its copy to a
+ReadUnique sent a cycle earlier, writes part of a line in each line state and checks the WSTRB of the
+memory write, reads and writes FIXED bursts at unaligned addresses, and sends two writes of one AXI ID
+while a cluster holds back the CompAck of the first line.
 
 The covergroups of ``eh_tb_cover`` are sampled from the ports and the cluster models' view of each line.
-Each test prints their figures on a ``COVER`` line.
+The requester's own state is taken when its REQ flit is sent, and the target's state when the SNP flit
+arrives. Each test prints the figures on a ``COVER`` line in the simulator. Verilator returns 0 from
+``get_coverage()`` and does not apply ``ignore_bins``, so ``make coverage`` reads every bin from the
+coverage database instead.
 
-================  =====================================  ===============================================
-Covergroup        Sampled at                             Crosses
-================  =====================================  ===============================================
-``cg_request``    Every REQ flit                         Opcode by line state (I, S, U clean, U dirty),
-                                                         opcode by the requester's own state
-``cg_atomic``     Every Atomic REQ flit                  Operation by size, line state by alignment
-``cg_snoop``      Every SNP flit                         Snoop by the target's state
-``cg_io_burst``   Every AR and AW handshake              Direction by burst type by size, burst type by
-                                                         alignment
-``cg_io_state``   Every AR and AW handshake              Direction by whole or part line by line state
-================  =====================================  ===============================================
+================  =========================  ==========================================  =====  ===========
+Covergroup        Sampled at                 Crosses                                     Bins   Unreachable
+================  =========================  ==========================================  =====  ===========
+``cg_request``    Every REQ flit             Opcode by line state (I, S, U clean,        62     9
+                                             U dirty), opcode by the requester's own
+                                             state
+``cg_atomic``     Every Atomic REQ flit      Operation by size, line state by alignment  37     0
+``cg_snoop``      Every SNP flit             Snoop by the target's state                 29     6
+``cg_io_burst``   Every AR and AW handshake  Direction by burst type by size, burst      51     1
+                                             type by alignment
+``cg_io_state``   Every AR and AW handshake  Direction by whole or part line by line     24     4
+                                             state
+================  =========================  ==========================================  =====  ===========
+
+A bin that no legal stimulus can reach is listed in ``dv/coverage/bins_excluded.txt`` with its reason.
+``make coverage`` fails on a bin that is neither hit nor listed, and on a listed bin that was hit.
+
+=============================================  ============================================================
+Unreachable bins                               Reason
+=============================================  ============================================================
+``cg_request``, ReadShared from SC, UC, UD     A cluster sends ReadShared only for a line it does not hold
+``cg_request``, ReadUnique from UC, UD         ReadUnique is sent only for a line not held or held SC
+``cg_request``, CleanUnique from UC, UD        CleanUnique is sent only for a line held SC, and a snoop can
+                                               only take that copy to I before it leaves
+``cg_request``, WriteBack from UC              A WriteBack leaves a UD line, and a snoop takes a dirty copy
+                                               to SC or I, never to UC
+``cg_request``, Evict from UD                  An Evict leaves a clean line, and a line in the eviction
+                                               buffer is never written
+``cg_snoop``, SnpShared to I and SC            SnpShared goes only to the U owner, which holds UC or UD until
+                                               its own WriteBack or Evict completes
+``cg_snoop``, SnpFwdShared and SnpFwdUnique    A forward goes only to the U owner, which still holds the line
+to I and SC                                    when the forward arrives
+``cg_io_state``, reads of part of a line in    Reads are sampled as whole lines. The cross names these bins
+every state                                    in ``ignore_bins``, which Verilator does not apply
+``cg_io_burst``, WRAP not aligned              An unaligned WRAP breaks an AXI4 rule and is answered SLVERR
+                                               by the port. Only legal bursts are sampled
+=============================================  ============================================================
+
+Some bins are still reached only by the random tests, for example a misaligned Atomic on a line held U
+dirty, or a WriteBack sent after a snoop took its line to SC. If one of them is missed, the step fails
+and a directed test is due.
 
 Flows
 ~~~~~
@@ -236,17 +277,16 @@ CP-F05   ReadUnique of I, of S, of S held by the requester         ``flows``
 CP-F06   ReadUnique forwarded, UC and UD granted                   ``flows``
 CP-F07   CleanUnique with a copy, n other sharers                  ``flows``
 CP-F08   CleanUnique without a copy, line I and line S             ``flows``
-CP-F09   CleanUnique without a copy, line U elsewhere              not yet covered
+CP-F09   CleanUnique without a copy, line U elsewhere              ``cover_points``
 CP-F10   WriteBack with still_valid 1 and 0                        ``flows``, ``fwd_wb_cross``
 CP-F11   Evict of UC and of SC                                     ``flows``
 CP-F12   Atomic, every operation and size, aligned                 ``atomic_random``, ``atomic_corner``
 CP-F13   Atomic misaligned                                         ``atomic_corner``
 CP-F14   I/O read of I, S, U clean, U dirty                        ``flows``
 CP-F15   I/O write of a whole line to I, S, U dirty                ``flows``
-CP-F16   I/O partial write, owner returns data, owner returns      not yet covered
+CP-F16   I/O partial write, owner returns data, owner returns      ``cover_points``, ``io_partial``
          none, line I or S
-CP-F17   Victim of an S line, a clean U line, a dirty U line       dirty U: ``pe_flow``. Others reached by
-                                                                   ``same_set``, not required
+CP-F17   Victim of an S line, a clean U line, a dirty U line       ``cover_points``, dirty U also ``pe_flow``
 CP-F18   Lookup parked with every way busy, parked for want of an  ``tracker_table``
          internal tracker, released
 =======  ========================================================  ==========================================
@@ -260,17 +300,18 @@ ID       Point                                                     Status
 CP-C01   Owner's WriteBack crossing a forwarded snoop              ``fwd_wb_cross``
 CP-C02   Back-invalidation of a dirty line while a read to the     ``victim_dirty``
          same set waits
-CP-C03   RetryAck and PCrdGrant to one cluster in flight together  not required in simulation
+CP-C03   RetryAck and PCrdGrant to one cluster in flight together  not required in simulation, left to the
+                                                                   request ingress proof
 CP-C04   Far atomic on a line dirty in another cluster             ``atomic_corner``, ``atomic_basic``
 CP-C05   Uncorrectable filter error on a dirty line                ``err_ue``, ``fence_err``
 CP-C06   FwdData before SnpResp and after it                       ``fwd_order``
-CP-C07   InvAcks before and after the CompData                     reached by ``flows``, not required
+CP-C07   InvAcks before and after the CompData                     ``cover_points``
 CP-C08   Victim entered ahead of a waiting chain and of a          ``tracker_table``
          released head
 CP-C09   New request retried while its cluster holds a             ``req_ingress``
          reservation
 CP-C10   I/O head using its reservation, port at its limit         ``req_ingress``
-CP-C11   Two I/O writes of one ID, the first behind an open        not yet covered
+CP-C11   Two I/O writes of one ID, the first behind an open        ``cover_points``
          cluster request
 CP-C12   Poison from memory to a cluster, through a forward, to    ``poison``
          an I/O read
@@ -439,7 +480,8 @@ packages carry no points, so the figures speak for 2,883 of the roughly 13,200 l
 - Points are summed over instances, builds and runs.
 
 The run fails when either figure is under 90 %, when any build fails, when a run fails that is not listed
-in ``doc/known_issues.rst``, or when a line of the coverage data or of ``dv/coverage/exclusions.txt``
+in ``doc/known_issues.rst``, when a covergroup bin or a cover point is left open as described below, or
+when a line of the coverage data, of ``dv/coverage/exclusions.txt`` or of ``dv/coverage/bins_excluded.txt``
 cannot be read. A listed run that fails is reported as a known issue, as in ``make test``. An exclusion
 names the file, a line range or a pattern, and the reason. It is only for code that no input can reach.
 
@@ -450,6 +492,9 @@ points it went through before it stopped are then missing from the figures.
 ``python3 dv/coverage/run.py --rank`` orders the runs of the last full run by the RTL points each adds to
 those before it, and names the runs that add none. It is the measure for choosing runs to drop when the
 step grows too long.
+
+``python3 dv/coverage/run.py --only REGEX`` builds only the testbenches of the runs whose name matches and
+runs only those, to read the bins of a few tests. Its figures are partial, so the step then always fails.
 
 The figures below come from the ``make coverage`` step of ``make ci`` on a clean clone of revision
 ``0c282f5`` (8 cores, ``JOBS`` unset). The 13 testbenches were built in 326 s and the 135 runs took 584 s. One
@@ -493,9 +538,10 @@ An earlier full run, of the tree before the I/O and fence fixes of this revision
   hang and fence. The reference model now keeps such a line uncertain until the Evict's Comp.
 
 The bins of the covergroups of ``eh_tb_cover`` are read from the same database. ``make coverage`` prints
-the bins hit per covergroup and lists every bin in ``build/coverage/covergroups.txt``. They do not decide
-the run, because several bins (for example a misaligned Atomic on a line held U dirty) are reached only by
-chance.
+the bins hit per covergroup and lists every bin in ``build/coverage/covergroups.txt``, each unreachable one
+with its reason. The step fails on a bin that is neither hit nor listed in
+``dv/coverage/bins_excluded.txt``, on a listed bin that was hit or that the data does not hold, and on a
+cover point whose status names no test (see `Cover points`_).
 
 Every cover property in the checkers is hit. ``c_b_slverr`` and ``c_error_response`` are hit only in the
 ``io_bridge`` and ``regs`` unit testbenches. Under Verilator a ``START=random`` run randomizes the
