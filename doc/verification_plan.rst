@@ -466,9 +466,9 @@ Coverage
 ``make coverage`` builds the top-level testbench of both builds and every unit testbench with Verilator,
 runs every row of ``dv/tests/top_tests.txt`` and ``dv/tests/unit_tests.txt``, and merges the results with
 ``verilator_coverage``. ``JOBS`` sets the parallel jobs, and each build compiles with half of them. With
-``JOBS=4`` on a shared 8-core machine the step took 62 minutes. The builds took 45 minutes, most of it the
-two top-level builds at 27 and 30 minutes each with two compile jobs, and the 135 runs took 17 minutes
-(3,873 s of run time, the longest an ``err_random`` run at 324 s). The figures count the RTL under ``rtl/`` only, because the testbench and the checkers are built with their
+``JOBS=3`` on the shared 8-core machine (load average above 20) the step took 39 minutes. The builds ran
+one at a time and took 24 minutes, the two top-level builds 351 s and 358 s with two compile jobs each.
+The 137 runs took 15 minutes (2,698 s of run time, the longest an ``err_random`` run at 199 s). The figures count the RTL under ``rtl/`` only, because the testbench and the checkers are built with their
 line points turned off.
 
 We count what Verilator instruments, which is procedural code. Continuous assignments, instances and
@@ -496,11 +496,9 @@ step grows too long.
 ``python3 dv/coverage/run.py --only REGEX`` builds only the testbenches of the runs whose name matches and
 runs only those, to read the bins of a few tests. Its figures are partial, so the step then always fails.
 
-The figures below come from the ``make coverage`` step of ``make ci`` on a clean clone of revision
-``0c282f5`` (8 cores, ``JOBS`` unset). The 13 testbenches were built in 326 s and the 135 runs took 584 s. One
-run failed, ``top:payload:mem_occupancy_rw:1``, which measures 84.8 % under Verilator, whose random stream
-differs from the simulator's (85.1 %). It is listed as a known issue and adds no data, because its first
-error stops it.
+The figures below come from ``make coverage JOBS=3`` on revision ``6bdfbdb``. One run failed,
+``top:payload:mem_occupancy_rw:1``, which measures 84.8 % under Verilator, whose random stream differs
+from the simulator's. It is listed as a known issue and adds no data, because its first error stops it.
 
 ==========  ===============  ======  ===============  ======
 Unit        Lines            %       Branches         %
@@ -524,7 +522,7 @@ No code is excluded. The arms of ``op_of`` in ``eh_req_ingress.sv`` make up six 
 branches. Verilator counts no ``case`` arm that ends in ``return`` inside a function, so they read 0
 even though the flows run through them.
 
-An earlier full run, of the tree before the I/O and fence fixes of this revision, also failed these runs:
+An earlier full run, of the tree before the I/O and fence fixes of revision ``0c282f5``, also failed these runs:
 
 - ``top:*:atomic_corner:1`` and ``top:*:atomic_random:*`` passed. The runner took their line
   ``CAS n matched and m failed`` for a failure count, and now reads only a ``passed, m failed`` summary.
@@ -536,6 +534,10 @@ An earlier full run, of the tree before the I/O and fence fixes of this revision
   still waited in a register in front of the line buffer. That register was taken out of the design.
 - ``top:payload:fence_random:1`` expected poison for a line whose Evict completed between its owner's
   hang and fence. The reference model now keeps such a line uncertain until the Evict's Comp.
+
+In that run 183 of the 203 covergroup bins were hit. The other 20 are the unreachable bins listed under
+`Cover points`_, so no bin was left open. Every cover point of the plan named a test of the suites or a
+reason, and ``cover_points`` passed on both builds.
 
 The bins of the covergroups of ``eh_tb_cover`` are read from the same database. ``make coverage`` prints
 the bins hit per covergroup and lists every bin in ``build/coverage/covergroups.txt``, each unreachable one
