@@ -64,6 +64,7 @@ package eh_tb_test_pkg;
         "scrub_corr":     test_scrub_corr();
         "scrub_starve":   test_scrub_starve();
         "lb_ce_burst":    test_lb_ce_burst();
+        "cover_points":   test_cover_points();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1177,6 +1178,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_regs.sv"
 `include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_err.sv"
+`include "eh_tb_tests_cover.sv"
   endclass
 
   eh_tb_tests tests = new();
