@@ -231,10 +231,22 @@ module eh_filter_pipe
   assign busy.f1_valid = f1_valid;
   assign busy.f1_set   = f1_set;
 
+  // SYNDROMES
+  // The syndromes are taken from the macro outputs here, to keep their XOR trees off the F2 decision.
+  filter_word_t  [NUM_WAYS-1:0] f1_word;
+  filter_check_t [NUM_WAYS-1:0] f1_check;
+
+  assign f1_word = bank_entry_rd[bank_of(f1_set)];
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_check
+    assign f1_check[w] = check_of(f1_word[w].entry, f1_word[w].ecc);
+  end
+
   // ---------------------------------------------------------------------------
-  // F2: DECODE, COMPARE, VICTIM
+  // F2: CORRECTION, COMPARE, VICTIM
   // ---------------------------------------------------------------------------
-  logic          [ROW_BITS-1:0] f2_row;
+  filter_entry_t [NUM_WAYS-1:0] f2_raw;
+  filter_check_t [NUM_WAYS-1:0] f2_check;
   plru_word_t                   f2_plru;
   filter_entry_t [NUM_WAYS-1:0] f2_entry;
   logic          [NUM_WAYS-1:0] f2_ce;
@@ -242,7 +254,6 @@ module eh_filter_pipe
   logic                         f2_plru_bad;
   logic          [  PLRU_W-1:0] f2_tree;
 
-  // macro outputs registered before the decoders
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       f2_valid <= 1'b0;
@@ -256,17 +267,19 @@ module eh_filter_pipe
       f2_set  <= f1_set;
       f2_trk  <= f1_trk;
       f2_req  <= f1_req;
-      f2_row  <= bank_entry_rd[bank_of(f1_set)];
       f2_plru <= bank_plru_rd[bank_of(f1_set)];
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        f2_raw[w]   <= f1_word[w].entry;
+        f2_check[w] <= f1_check[w];
+      end
     end
   end
 
-  eh_filter_decode u_decode (
-      .row  (f2_row),
-      .entry(f2_entry),
-      .ce   (f2_ce),
-      .ue   (f2_ue)
-  );
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_correct
+    assign f2_entry[w] = corrected(f2_raw[w], f2_check[w]);
+    assign f2_ce[w]    = f2_check[w].parity;
+    assign f2_ue[w]    = !f2_check[w].parity && (f2_check[w].syndrome != '0);
+  end
 
   // A tree with bad parity is used as all zeros and written back with good parity.
   assign f2_plru_bad = ^f2_plru;
