@@ -50,6 +50,8 @@ module eh_atomic_unit
   // ---------------------------------------------------------------------------
   // The operand is copied from the router lane as it is written into beat 0 of the slot. The line
   // read into the slot later overwrites that beat, so the operation takes its operand from here.
+  // The copy is registered before the store, because the lane comes late through the router's
+  // arbitration. The store is read only after the line is in, many cycles after the operand.
   logic [ LANES-1:0][DATA_W-1:0] lane_data;
   logic [ BANKS-1:0]             store_rd_en;
   logic [SLOT_W-1:0]             store_rd_slot;
@@ -62,6 +64,9 @@ module eh_atomic_unit
     logic              wr_en;
     logic [SLOT_W-1:0] wr_slot;
     logic [DATA_W-1:0] wr_data;
+    logic              wr_en_q;
+    logic [SLOT_W-1:0] wr_slot_q;
+    logic [DATA_W-1:0] wr_data_q;
 
     always_comb begin
       wr_en   = 1'b0;
@@ -77,14 +82,29 @@ module eh_atomic_unit
       end
     end
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wr_en_q <= 1'b0;
+      end else begin
+        wr_en_q <= wr_en;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        wr_slot_q <= wr_slot;
+        wr_data_q <= wr_data;
+      end
+    end
+
     eh_sram_2p #(
         .DEPTH(1 << SLOT_W),
         .WIDTH(DATA_W)
     ) u_store (
         .clk    (clk),
-        .wr_en  (wr_en),
-        .wr_addr(wr_slot),
-        .wr_data(wr_data),
+        .wr_en  (wr_en_q),
+        .wr_addr(wr_slot_q),
+        .wr_data(wr_data_q),
         .rd_en  (store_rd_en[b]),
         .rd_addr(store_rd_slot),
         .rd_data(store_rd_data[b])
@@ -107,11 +127,10 @@ module eh_atomic_unit
 
   // The pick is a prefix OR and the fields are taken with the one-hot grant, which keeps the path from
   // the trackers' flops to the request register short enough for the slow corner.
-  // The pointer moves a cycle after the take, from a copy registered with it, because the load
-  // waits on the line buffer's ready. The tracker just taken is left out of that cycle's pick.
+  // The pointer moves a cycle after the take, spread from the registered grant, because the load waits
+  // on the line buffer's ready. The tracker just taken is left out of that cycle's pick.
   logic        [ NUM_TRK-1:0] after_q;  // requesters past the last one taken
   logic        [ NUM_TRK-1:0] taken_q;
-  logic        [ NUM_TRK-1:0] taken_after_q;
   atomic_op_e                 pick_op;
   logic                       pick_wide;
 
@@ -138,13 +157,9 @@ module eh_atomic_unit
     end else begin
       taken_q <= atomic.take;
       if (taken_q != '0) begin
-        after_q <= taken_after_q;
+        after_q <= spread_up(taken_q << 1);
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    taken_after_q <= spread_up(pick_grant << 1);
   end
 
   assign atomic.take = pick_load ? pick_grant : '0;
