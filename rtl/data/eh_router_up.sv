@@ -71,8 +71,22 @@ module eh_router_up
   // ---------------------------------------------------------------------------
   // DAT UP
   // ---------------------------------------------------------------------------
+  // The head is a register in front of the FIFO, so the lane arbitration and everything behind it
+  // start from flops rather than from the FIFO's read mux. A flit that arrives at an empty queue
+  // still shows at the head in the next cycle.
   logic dat_empty;
   logic dat_drop;
+  logic dat_push;
+  logic head_free;
+  logic tail_empty;
+  logic tail_push;
+  logic tail_pop;
+  dat_up_flit_t tail_head;
+
+  assign dat_push  = datu_valid && !fenced;
+  assign head_free = dat_empty || dat_pop || dat_drop;
+  assign tail_push = dat_push && !(head_free && tail_empty);
+  assign tail_pop  = head_free && !tail_empty;
 
   /* verilator lint_off PINCONNECTEMPTY */
   eh_fifo #(
@@ -81,15 +95,29 @@ module eh_router_up
   ) u_dat_fifo (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (datu_valid && !fenced),
+      .push (tail_push),
       .wdata(datu_flit),
-      .pop  (dat_pop || dat_drop),
-      .rdata(dat_head),
-      .empty(dat_empty),
+      .pop  (tail_pop),
+      .rdata(tail_head),
+      .empty(tail_empty),
       .full (),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat_empty <= 1'b1;
+    end else if (head_free) begin
+      dat_empty <= tail_empty && !dat_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_free) begin
+      dat_head <= tail_empty ? datu_flit : tail_head;
+    end
+  end
 
   assign dat_head_valid = !dat_empty && !fenced;
   assign dat_drop       = !dat_empty && fenced;
