@@ -151,7 +151,6 @@ module eh_pe_issue
   // out the tracker on offer, so the router's queue counts reach neither the pick nor its pointer. A
   // dropped offer therefore waits one extra cycle before it is chosen again. The pointer moves past the
   // tracker on offer, a cycle after the choice, to keep the pick off its own feedback path.
-  logic         [MAX_CLUSTERS-1:0] dn_room_q;
   logic         [  NUM_TRK-1:0] dn_ready;
   logic         [  NUM_TRK-1:0] dn_open;
   logic         [  NUM_TRK-1:0] dn_after_q;
@@ -173,8 +172,22 @@ module eh_pe_issue
   dn_msg_t                      dn_offer_msg_q;
   logic                         dn_post;
 
+  // The room of each tracker's cluster is registered per tracker, so the pick starts from flops. An
+  // entry's agent changes only when it opens, long before its first message is asked for.
+  logic [NUM_TRK-1:0] dn_trk_room_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dn_trk_room_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TRK; t++) begin
+        dn_trk_room_q[t] <= dn.room[entry[t].agent[2:0]];
+      end
+    end
+  end
+
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_dn_ready
-    assign dn_ready[t] = dn_req[t] && dn_room_q[entry[t].agent[2:0]];
+    assign dn_ready[t] = dn_req[t] && dn_trk_room_q[t];
   end
 
   assign dn_post = dn_offer_q && dn.room[dn_offer_cluster_q];
@@ -213,9 +226,7 @@ module eh_pe_issue
       dn_offer_cluster_q <= '0;
       dn_offer_msg_q     <= '0;
       dn_after_q         <= '0;
-      dn_room_q          <= '0;
     end else begin
-      dn_room_q                <= dn.room;
       dn_offer_q               <= dn_any;
       dn_offer_pick_q          <= dn_pick;
       dn_offer_main_q          <= dn_main_sel;
@@ -251,7 +262,8 @@ module eh_pe_issue
   // Tracker reads are chosen a cycle ahead into an offer register. The F2 read has the port whenever
   // it issues. An offer it displaces moves to a held register and posts from there ahead of the next
   // offer, so neither register nor the pointer waits on the F2 decision. Trackers in either register
-  // are kept out of the next choice.
+  // are kept out of the next choice. The pointer moves past the offer a cycle after it is loaded, from
+  // the offer register, so the spread is not behind the pick.
   logic                   rd_offer_q;
   logic [    NUM_TRK-1:0] rd_offer_pick_q;
   logic [      TRK_W-1:0] rd_offer_trk_q;
@@ -261,6 +273,7 @@ module eh_pe_issue
   logic [      TRK_W-1:0] rd_held_trk_q;
   logic [LINE_ADDR_W-1:0] rd_held_line_q;
   logic [    NUM_TRK-1:0] rd_after_q;
+  logic                   rd_fresh_q;  // the offer was loaded with a pick in the cycle before
   logic                   rd_waiting;
   logic                   rd_post;
   logic                   rd_load;
@@ -292,14 +305,22 @@ module eh_pe_issue
       rd_offer_pick_q <= '0;
       rd_offer_trk_q  <= '0;
       rd_offer_line_q <= '0;
-      rd_after_q      <= '0;
     end else if (rd_load) begin
       rd_offer_q      <= rd_any;
       rd_offer_pick_q <= rd_pick;
       rd_offer_trk_q  <= index_of(rd_pick);
       rd_offer_line_q <= rd_line_sel;
-      if (rd_any) begin
-        rd_after_q <= spread_up(rd_pick << 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_fresh_q <= 1'b0;
+      rd_after_q <= '0;
+    end else begin
+      rd_fresh_q <= rd_load && rd_any;
+      if (rd_fresh_q) begin
+        rd_after_q <= spread_up(rd_offer_pick_q << 1);
       end
     end
   end
@@ -400,7 +421,10 @@ module eh_pe_issue
   // ---------------------------------------------------------------------------
   // LOST LINES
   // ---------------------------------------------------------------------------
+  // The pointer moves a cycle after the grant, from the registered grant, to keep the spread off the
+  // pick. The granted tracker drops its request at once, so the late pointer cannot grant it twice.
   logic [    NUM_TRK-1:0] lost_after_q;
+  logic [    NUM_TRK-1:0] lost_grant_q;
   logic [LINE_ADDR_W-1:0] lost_line_sel;
 
   assign lost_grant = rr_pick(lost_req, lost_after_q);
@@ -415,13 +439,15 @@ module eh_pe_issue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lost_after_q <= '0;
+      lost_grant_q <= '0;
       lost         <= 1'b0;
       lost_line    <= '0;
     end else begin
-      lost      <= lost_req != '0;
-      lost_line <= lost_line_sel;
-      if (lost_req != '0) begin
-        lost_after_q <= spread_up(lost_grant << 1);
+      lost         <= lost_req != '0;
+      lost_line    <= lost_line_sel;
+      lost_grant_q <= lost_grant;
+      if (lost_grant_q != '0) begin
+        lost_after_q <= spread_up(lost_grant_q << 1);
       end
     end
   end
