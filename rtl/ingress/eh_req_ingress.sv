@@ -173,29 +173,36 @@ module eh_req_ingress
   logic                                    slots_spare;
   logic                                    unreserved_ok;
   logic [   NUM_AGENT-1:0]                 use_reserved;
-  logic [   NUM_AGENT-1:0]                 offer_ok;
+  logic [   NUM_AGENT-1:0]                 offer_spare_ok;  // eligible if slots_spare is high
+  logic [   NUM_AGENT-1:0]                 offer_held_ok;  // eligible if it is low
   logic [   NUM_AGENT-1:0]                 retry_ok;
   logic [   NUM_AGENT-1:0]                 owe_join;
-  logic [   NUM_AGENT-1:0]                 grant_ok;
+  logic [   NUM_AGENT-1:0]                 grant_owed_ok;  // eligible for a grant if slots_spare is high
 
   // a tracker beyond the reservations, and nobody waiting for one
   assign slots_spare   = alloc.agent_slots > reserved_total_q;
   assign unreserved_ok = owed_none_q && slots_spare;
 
   // A head with allow_retry set never takes a cluster reservation, which belongs to a retried request.
+  // The offers are also formed for either value of slots_spare, so the picks below run beside its
+  // compare and the compare only selects their results.
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       use_reserved[c] = !head[c].allow_retry && (reserved_q[c] != '0);
-      offer_ok[c] = alloc.init_done && head_valid[c] && (use_reserved[c] || unreserved_ok);
+      offer_spare_ok[c] = alloc.init_done && head_valid[c] && (use_reserved[c] || owed_none_q);
+      offer_held_ok[c] = alloc.init_done && head_valid[c] && use_reserved[c];
       retry_ok[c]     = alloc.init_done && head_valid[c] && head[c].allow_retry && !unreserved_ok &&
                         retry.room[c];
       owe_join[c] = 1'b0;
     end
     for (int p = 0; p < NUM_IO_PORTS; p++) begin
       use_reserved[NUM_CLUSTERS+p] = reserved_q[NUM_CLUSTERS+p] != '0;
-      offer_ok[NUM_CLUSTERS+p]     = alloc.init_done && head_valid[NUM_CLUSTERS+p] &&
-                                     (port_held_q[p] < PORT_CNT_W'(IO_PORT_TRK)) &&
-                                     (use_reserved[NUM_CLUSTERS+p] || unreserved_ok);
+      offer_spare_ok[NUM_CLUSTERS+p] = alloc.init_done && head_valid[NUM_CLUSTERS+p] &&
+                                       (port_held_q[p] < PORT_CNT_W'(IO_PORT_TRK)) &&
+                                       (use_reserved[NUM_CLUSTERS+p] || owed_none_q);
+      offer_held_ok[NUM_CLUSTERS+p]  = alloc.init_done && head_valid[NUM_CLUSTERS+p] &&
+                                       (port_held_q[p] < PORT_CNT_W'(IO_PORT_TRK)) &&
+                                       use_reserved[NUM_CLUSTERS+p];
       retry_ok[NUM_CLUSTERS+p] = 1'b0;
       owe_join[NUM_CLUSTERS+p]     = alloc.init_done && head_valid[NUM_CLUSTERS+p] && !head_owed_q[p] &&
                                      (port_held_q[p] < PORT_CNT_W'(IO_PORT_TRK)) &&
@@ -205,8 +212,8 @@ module eh_req_ingress
 
   always_comb begin
     for (int a = 0; a < NUM_AGENT; a++) begin
-      grant_ok[a] = alloc.init_done && (owed_q[a] != '0) && slots_spare &&
-                    ((a >= NUM_CLUSTERS) || (retry.room[a] && !fenced_agent[a]));
+      grant_owed_ok[a] = alloc.init_done && (owed_q[a] != '0) &&
+                         ((a >= NUM_CLUSTERS) || (retry.room[a] && !fenced_agent[a]));
     end
   end
 
@@ -214,19 +221,32 @@ module eh_req_ingress
   // ARBITRATION
   // ---------------------------------------------------------------------------
   logic [NUM_AGENT-1:0] offer_sel;
+  logic [NUM_AGENT-1:0] offer_spare_sel;
+  logic [NUM_AGENT-1:0] offer_held_sel;
   logic [NUM_AGENT-1:0] retry_pick;
   logic [NUM_AGENT-1:0] grant;
+  logic [NUM_AGENT-1:0] grant_owed;
   logic [NUM_AGENT-1:0] retry_sel;
   logic [NUM_AGENT-1:0] taken;
   logic                 grant_cluster;
 
   eh_oldest_pick #(
       .NUM(NUM_AGENT)
-  ) u_offer_pick (
-      .request(offer_ok),
+  ) u_offer_spare_pick (
+      .request(offer_spare_ok),
       .older  (head_older),
-      .grant  (offer_sel)
+      .grant  (offer_spare_sel)
   );
+
+  eh_oldest_pick #(
+      .NUM(NUM_AGENT)
+  ) u_offer_held_pick (
+      .request(offer_held_ok),
+      .older  (head_older),
+      .grant  (offer_held_sel)
+  );
+
+  assign offer_sel = slots_spare ? offer_spare_sel : offer_held_sel;
 
   eh_oldest_pick #(
       .NUM(NUM_AGENT)
@@ -239,10 +259,12 @@ module eh_req_ingress
   eh_oldest_pick #(
       .NUM(NUM_AGENT)
   ) u_grant_pick (
-      .request(grant_ok),
+      .request(grant_owed_ok),
       .older  (owed_older),
-      .grant  (grant)
+      .grant  (grant_owed)
   );
+
+  assign grant = slots_spare ? grant_owed : '0;
 
   // A grant to a cluster takes the retry path before any RetryAck, so owed credits keep moving.
   assign grant_cluster = |grant[NUM_CLUSTERS-1:0];
@@ -254,7 +276,7 @@ module eh_req_ingress
   // The age order is total, so some head is picked whenever one is eligible. Valid is taken from the
   // eligible heads to keep the pick off the allocation path.
   always_comb begin
-    alloc.valid = |offer_ok;
+    alloc.valid = slots_spare ? |offer_spare_ok : |offer_held_ok;
     alloc.req   = '0;
     for (int a = 0; a < NUM_AGENT; a++) begin
       alloc.req = alloc.req | (offer_sel[a] ? head[a] : '0);
