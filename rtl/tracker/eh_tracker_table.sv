@@ -185,7 +185,8 @@ module eh_tracker_table
   logic [NUM_TRK-1:0] park_sel;
   logic [NUM_TRK-1:0] decided_sel;
   logic [NUM_TRK-1:0] holders_q;  // entries holding a busy way of the set now in F2
-  logic [NUM_TRK-1:0] watch_all;
+  logic               close_watched;
+  logic               close_holder;
   logic               way_park;
   logic               release_parked;
 
@@ -202,9 +203,10 @@ module eh_tracker_table
 
   // Any close of a watched holder releases every lookup parked on busy ways. A lookup of another set
   // finds its ways still busy and parks again, which costs an F0 slot but saves a set compare per pair
-  // of entries.
-  assign watch_all      = watch_q | (way_park ? holders_q : '0);
-  assign release_parked = |(ctl.close & watch_all);
+  // of entries. Both closes are reduced before the late park decision selects them.
+  assign close_watched  = |(ctl.close & watch_q);
+  assign close_holder   = |(ctl.close & holders_q);
+  assign release_parked = close_watched || (way_park && close_holder);
 
   // WAKE FOR AN INTERNAL ENTRY
   // One lookup is woken for each internal close. A woken lookup that reaches F2 and takes no internal
