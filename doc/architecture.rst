@@ -93,15 +93,16 @@ take F0 in that cycle.
 Stage  Work
 =====  ======================================================================================
 F0     Allocation cycle. Set interlock, bank check, SRAM address and read enable.
-F1     SRAM read of the set's row in its bank. Macro outputs registered. The set is sent to the
-       tracker table for its busy ways.
-F2     SECDED decode and correction of 8 ways, tag compare, free way, busy mask, PLRU victim
+F1     SRAM read of the set's row in its bank. SECDED syndromes of the 8 ways from the macro
+       outputs, registered with the row. The set is sent to the tracker table for its busy ways.
+F2     SECDED correction of 8 ways, tag compare, free way, busy mask, PLRU victim
        choice, protocol engine decision, filter write data, memory read issue.
 F3     Write of the changed ways (bit mask), corrections folded in, new check bits, PLRU update.
 =====  ======================================================================================
 
-The check bits for F3 are encoded in F3 to keep the encoders off the F2 decision path. F0 sees only
-registered stage valids and sets, so F2's outcome never reaches the SRAM enables in one cycle.
+The check bits for F3 are encoded in F3 to keep the encoders off the F2 decision path, and the syndromes
+are taken in F1 for the same reason. F0 sees only registered stage valids and sets, so F2's outcome never
+reaches the SRAM enables in one cycle.
 
 Cycle budget of a filter miss read alone:
 
@@ -289,7 +290,9 @@ Router
 Each cluster has a 4-entry RSP up FIFO and an 8-beat DAT up FIFO. Their credits are returned as entries
 leave. RSP up drains one message a cycle across all clusters, and the drained message reaches the
 trackers and the snoop unit from a register in the next cycle. DAT up drains in two lanes, one per line
-buffer bank chosen by ``htid[0]``, so the beats of one tracker always use one lane.
+buffer bank chosen by ``htid[0]``, so the beats of one tracker always use one lane. The DAT up head is a
+register in front of the FIFO, so the lane choice starts from flip-flops. A beat that arrives at an empty
+queue is at the head in the next cycle, and the queue holds one beat more than its credits.
 
 Downstream, each cluster has an engine queue of 4 RSP messages, a retry queue of 4 and a queue of 5 DAT
 descriptors. The DAT queue is a head register in front of a 4-entry FIFO, so the CompData read request
@@ -368,9 +371,11 @@ operation and writes the beat back. The memory write then takes the whole line f
 old value waits in the unit for the AtomicData message.
 
 The operand is the hazard. The router writes it into beat 0 of the slot, where the line will land later.
-The unit copies it from the router lane in the same cycle into an operand store of one 128-bit entry per
-tracker, two 16-entry RAMs by ``trk[0]`` like the lanes. The engine posts the snoops and the memory read
-only after the operand, so the line always overwrites it and the operation never looks for it in the slot.
+The unit copies it from the router lane into an operand store of one 128-bit entry per tracker, two
+16-entry RAMs by ``trk[0]`` like the lanes. The copy is registered and written one cycle after the lane
+carries it, which keeps the router's lane choice off the store's write enables. The engine posts the
+snoops and the memory read only after the operand, so the line always overwrites it and the operation
+never looks for it in the slot. The store is read many cycles after that write.
 
 =====  ==============================================================================================
 Cycle  Work
