@@ -37,6 +37,19 @@ module tb_fence_ctl;
       .timer_tick            (timer_tick)
   );
 
+  // one agent wait timer on the shared tick, as the snoop unit keeps per cluster
+  logic wait_run;
+  logic wait_expired;
+
+  eh_agent_timer u_wait (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .run    (wait_run),
+      .restart(1'b0),
+      .tick   (timer_tick),
+      .expired(wait_expired)
+  );
+
   int unsigned errors;
   int unsigned checks;
   longint      cycle;
@@ -78,6 +91,60 @@ module tb_fence_ctl;
   function automatic logic [LINE_ADDR_W-1:0] line_of_trk(int t);
     return LINE_ADDR_W'(26'h0123400 + t * 3);
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // TIMEOUT WRITTEN DURING A WAIT
+  // ---------------------------------------------------------------------------
+  // Both offsets count from a tick of the old limit. The wait runs from start_at until its timer
+  // expires, and the new limit is seen from write_at on.
+  task automatic wait_across_write(input int old_limit, input int new_limit, input int start_at,
+                                   input int write_at, output longint waited);
+    longint tick_at;
+    longint started;
+    fence_if.limit = TIMEOUT_W'(old_limit);
+    wait_run = 1'b0;
+    for (int seen = 0; seen < 2;) begin
+      step();
+      if (timer_tick) seen++;
+    end
+    tick_at = cycle;
+    started = -1;
+    waited  = -1;
+    for (int n = 0; n < 4 * 65536; n++) begin
+      if (cycle - tick_at == write_at) fence_if.limit = TIMEOUT_W'(new_limit);
+      if (cycle - tick_at == start_at) begin
+        wait_run = 1'b1;
+        started  = cycle;
+      end
+      step();
+      if (wait_expired) begin
+        waited = cycle - started;
+        break;
+      end
+    end
+    wait_run = 1'b0;
+    step();
+  endtask
+
+  // The earliest expiry is bounded by the smaller limit and the latest by the larger one when the
+  // wait runs across the write, and by the new limit alone when it starts with the write or later.
+  task automatic check_wait_bounds(input int old_limit, input int new_limit, input int start_at,
+                                   input int write_at);
+    longint waited;
+    int     low;
+    int     high;
+    wait_across_write(old_limit, new_limit, start_at, write_at, waited);
+    if (start_at < write_at) begin
+      low  = (old_limit < new_limit) ? old_limit : new_limit;
+      high = (old_limit > new_limit) ? old_limit : new_limit;
+    end else begin
+      low  = new_limit;
+      high = new_limit;
+    end
+    check($sformatf("limit %0d to %0d written at %0d, wait from %0d ran %0d cycles, bounds %0d to %0d",
+                    old_limit, new_limit, write_at, start_at, waited, low, high + high / 4 + 16),
+          waited >= low && waited <= high + high / 4 + 16);
+  endtask
 
   // ---------------------------------------------------------------------------
   // EXPECTED FENCES
@@ -134,6 +201,7 @@ module tb_fence_ctl;
     cycle        = 0;
     records_seen = 0;
     rst_n        = 1'b0;
+    wait_run     = 1'b0;
     idle();
     fence_if.limit = TIMEOUT_W'(1024);
     trk_if.open    = '0;
@@ -166,6 +234,34 @@ module tb_fence_ctl;
       end
     end
     fence_if.limit = TIMEOUT_W'(1024);
+
+    // TIMEOUT WRITES
+    // A snoop waits from 10 cycles before a tick of a 4096 limit, TIMEOUT drops to 1024 in the cycle
+    // after that tick and the answer comes 900 cycles after the snoop. The wait must not run out.
+    begin
+      longint waited;
+      wait_across_write(4096, 1024, 1024 - 10, 1024 + 1, waited);
+      check($sformatf("wait across a lowered limit ran out after %0d cycles, before the answer at 900",
+                      waited), waited > 900);
+    end
+    begin
+      automatic int limits[8][2] = '{'{4096, 1024}, '{1024, 4096}, '{1024, 16}, '{16, 1024},
+                                    '{101, 64}, '{64, 101}, '{4096, 4000}, '{20, 17}};
+      for (int p = 0; p < 8; p++) begin
+        int old_quarter;
+        old_quarter = (limits[p][0] + 3) / 4;
+        for (int w = 0; w < 6; w++) begin
+          int write_at;
+          write_at = old_quarter + (w * old_quarter) / 5 + ((w == 5) ? old_quarter / 5 - 1 : 0);
+          for (int a = 0; a < 5; a++) begin
+            automatic int starts[5] = '{0, write_at - old_quarter, write_at - 1, write_at, write_at + 3};
+            if (starts[a] >= 0) check_wait_bounds(limits[p][0], limits[p][1], starts[a], write_at);
+          end
+        end
+      end
+    end
+    fence_if.limit = TIMEOUT_W'(1024);
+    repeat (2 * 1024) step();
 
     // ONE FENCE A CYCLE, CAUSES AND LINES
     // Five clusters time out in one cycle through every source. The first is fenced in the next cycle
