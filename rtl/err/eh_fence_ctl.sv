@@ -31,8 +31,8 @@ module eh_fence_ctl
   // SHARED TICK
   // ---------------------------------------------------------------------------
   logic [QUARTER_W-1:0] quarter;
-  logic [QUARTER_W-1:0] prescale_q;
-  logic                 reload;
+  logic [QUARTER_W-1:0] since_tick_q;  // cycles since the last tick
+  logic                 due;
 
   // a quarter of the limit, rounded up, so five ticks never come short of it
   always_comb begin
@@ -43,16 +43,17 @@ module eh_fence_ctl
     end
   end
 
-  // a count left over from a longer limit is cut short
-  assign reload = (prescale_q == '0) || (prescale_q >= quarter);
+  // Count up from the last tick and compare with the quarter of the current limit. A TIMEOUT write
+  // then sets the period from the last tick on, and two ticks are never closer than the new quarter.
+  assign due = since_tick_q >= quarter - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prescale_q <= '0;
-      timer_tick <= 1'b0;
+      since_tick_q <= '0;
+      timer_tick   <= 1'b0;
     end else begin
-      timer_tick <= reload;
-      prescale_q <= reload ? quarter - 1'b1 : prescale_q - 1'b1;
+      timer_tick   <= due;
+      since_tick_q <= due ? '0 : since_tick_q + 1'b1;
     end
   end
 
