@@ -11,6 +11,7 @@ dv/sva/eh_mem_if_sva.sv
 dv/sva/eh_protocol_engine_sva.sv
 dv/sva/eh_regs_sva.sv
 dv/sva/eh_event_counters_sva.sv
+dv/sva/eh_fence_ctl_sva.sv
 dv/sva/eh_req_ingress_sva.sv
 dv/sva/eh_rsp_router_sva.sv
 dv/sva/eh_snoop_unit_sva.sv

@@ -341,6 +341,7 @@ module tb_fence_ctl;
     repeat (3) step();
     check("every record seen", expected_records.size() == 0);
 
+    check("tick checker clean", u_dut.u_fence_ctl_sva.failures == 0);
     if (errors == 0) $display("tb_fence_ctl: PASS (%0d checks)", checks);
     else begin
       $display("tb_fence_ctl: FAIL (%0d of %0d checks)", errors, checks);
