@@ -11,6 +11,7 @@ interface eh_walk_if;
   // ERR way clear, from the registers
   logic                        clear_start;   // pulse
   logic                        clear_busy;
+  logic                        clear_pass;    // an ERR way clear pass runs, low between two passes
   logic                        err_parked;    // a lookup waits on a set whose free ways are all ERR
 
   // sweep, from the fence control
@@ -25,6 +26,7 @@ interface eh_walk_if;
       output scrub_pass,
       input clear_start,
       output clear_busy,
+      output clear_pass,
       output err_parked,
       input sweep_req,
       output sweep_busy,
@@ -49,6 +51,7 @@ interface eh_walk_if;
       input scrub_pass,
       input clear_start,
       input clear_busy,
+      input clear_pass,
       input err_parked,
       input sweep_req,
       input sweep_busy,

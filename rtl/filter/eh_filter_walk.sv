@@ -541,6 +541,7 @@ module eh_filter_walk
   assign trk.sweeping    = (pass_active_q && pass_mask_q != '0) || (w3_valid && w3_reclaim);
   assign walk.sweep_busy = (pass_active_q && pass_mask_q != '0) || sweep_pend != '0;
   assign walk.clear_busy = clear_pend_q || (pass_active_q && pass_clear_q);
+  assign walk.clear_pass = pass_active_q && pass_clear_q;
   assign walk.err_parked = trk.err_parked;
 
   // ---------------------------------------------------------------------------

@@ -1579,10 +1579,92 @@ module tb_pe_flow;
     @(negedge clk);
     walk_if.clear_start = 1'b0;
     walk_if.clear_busy  = 1'b1;
+    @(negedge clk);
+    walk_if.clear_pass = 1'b1;
     repeat (4) @(negedge clk);
     if (suspect) check("ERR ways still suspect during the clear pass", u_protocol_engine.fenced_err_q);
     walk_if.clear_busy = 1'b0;
+    walk_if.clear_pass = 1'b0;
     @(negedge clk);
+  endtask
+
+  // A START written during a pass queues a second pass, so BUSY stays 1 from the first pass to the end
+  // of the second, and clear_pass drops for a cycle between them.
+  task automatic start_clear();
+    @(negedge clk);
+    walk_if.clear_start = 1'b1;
+    @(negedge clk);
+    walk_if.clear_start = 1'b0;
+    walk_if.clear_busy  = 1'b1;
+  endtask
+
+  task automatic run_clear_pass(input int unsigned cycles, input logic last);
+    walk_if.clear_pass = 1'b1;
+    repeat (cycles) @(negedge clk);
+    walk_if.clear_pass = 1'b0;
+    if (last) walk_if.clear_busy = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // an ERR miss whose broadcast finds no holder, served from memory unless the fence rule holds
+  task automatic err_miss(input logic [LINE_ADDR_W-1:0] line, input logic poisoned);
+    second_lk[9] = err_lookup(8'h30, 1'b1, 2);
+    request(9, TOP_READ_SHARED, 0, line, err_lookup(8'h30, 1'b1, 2));
+    if (poisoned) begin
+      check("poisoned CompData and write, logged, no read",
+            trk_log[9].grant_poison == 4'hf && trk_log[9].poisoned_writes == 1 && trk_log[9].reads == 0 &&
+            lost_count(line) == 1);
+    end else begin
+      check("read from memory, not poisoned, not logged",
+            trk_log[9].grant_poison == '0 && trk_log[9].poisoned_writes == 0 && trk_log[9].reads == 1 &&
+            lost_count(line) == 0);
+    end
+  endtask
+
+  task automatic clear_passes();
+    test = "second of two clear passes starts with no cluster fenced";
+    fence(2);
+    start_clear();
+    repeat (3) @(negedge clk);
+    readmit_all();
+    start_clear();
+    run_clear_pass(6, 1'b0);
+    run_clear_pass(6, 1'b1);
+    err_miss(26'h430, 1'b0);
+
+    test = "clear pass shared with the sweep of a fenced cluster";
+    fence(5);
+    err_miss(26'h431, 1'b1);
+    start_clear();
+    run_clear_pass(6, 1'b1);
+    readmit_all();
+    err_miss(26'h432, 1'b1);
+
+    test = "clear pass with a fence on the way";
+    start_clear();
+    repeat (3) @(negedge clk);
+    fence(6);
+    readmit_all();
+    run_clear_pass(3, 1'b1);
+    err_miss(26'h433, 1'b1);
+
+    test = "second of two queued passes starts with a cluster fenced";
+    start_clear();
+    walk_if.clear_pass = 1'b1;
+    repeat (3) @(negedge clk);
+    start_clear();
+    run_clear_pass(3, 1'b0);
+    fence(1);
+    walk_if.clear_pass = 1'b1;
+    repeat (3) @(negedge clk);
+    readmit_all();
+    run_clear_pass(3, 1'b1);
+    err_miss(26'h434, 1'b1);
+
+    test = "clean pass after it";
+    start_clear();
+    run_clear_pass(6, 1'b1);
+    err_miss(26'h435, 1'b0);
   endtask
 
   task automatic atomic_recovery();
@@ -1815,6 +1897,7 @@ module tb_pe_flow;
     fence_if.fence_now   = '0;
     walk_if.clear_start  = 1'b0;
     walk_if.clear_busy   = 1'b0;
+    walk_if.clear_pass   = 1'b0;
     hang_snoop           = '0;
     hang_ack             = '0;
     hang_data            = '0;
@@ -1842,6 +1925,7 @@ module tb_pe_flow;
     end
     directed();
     recovery();
+    clear_passes();
     merged_sent();
     atomic_recovery();
     races();
