@@ -17,7 +17,8 @@ module eh_protocol_engine_sva
           eh_io_if.engine      io,
           eh_fence_if.engine   fence,
           eh_walk_if.monitor   walk,
-          eh_err_if.engine     err
+          eh_err_if.engine     err,
+    input logic                fenced_err
 );
 
   localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
@@ -380,6 +381,39 @@ module eh_protocol_engine_sva
     (fence.trk_timeout != '0) |-> $onehot(fence.trk_timeout) && ((fence.trk_timeout & ~CLUSTER_MASK) == '0));
 
 
+  // ---------------------------------------------------------------------------
+  // ERR WAYS AFTER A FENCE
+  // ---------------------------------------------------------------------------
+  logic any_fenced;
+  logic any_fenced_q;
+  logic clear_pass_q;
+  logic pass_fenced_q;  // a cluster was fenced in the clear pass or in the cycle it started
+
+  assign any_fenced = (fence.fenced & CLUSTER_MASK) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_fenced_q  <= 1'b0;
+      clear_pass_q  <= 1'b0;
+      pass_fenced_q <= 1'b0;
+    end else begin
+      any_fenced_q  <= any_fenced;
+      clear_pass_q  <= walk.clear_pass;
+      if (walk.clear_pass && !clear_pass_q) begin
+        pass_fenced_q <= any_fenced || any_fenced_q;
+      end else begin
+        pass_fenced_q <= any_fenced || pass_fenced_q;
+      end
+    end
+  end
+
+  a_err_mark_while_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n) any_fenced |=> fenced_err);
+
+  a_err_mark_ends_with_clean_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(fenced_err) |-> $past(walk.clear_pass, 2) && !$past(walk.clear_pass) && !$past(pass_fenced_q));
+
   a_filter_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     f2.wr_valid |-> proceed && (f2.wr_entry.tag == tag_of(
@@ -391,17 +425,18 @@ endmodule
 bind eh_protocol_engine eh_protocol_engine_sva #(
     .NUM_CLUSTERS(NUM_CLUSTERS)
 ) u_protocol_engine_sva (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .alloc(alloc),
-    .f2   (f2),
-    .trk  (trk),
-    .snp  (snp),
-    .up   (up),
-    .dn   (dn),
-    .mem  (mem),
-    .io   (io),
-    .fence(fence),
-    .walk (walk),
-    .err  (err)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .alloc     (alloc),
+    .f2        (f2),
+    .trk       (trk),
+    .snp       (snp),
+    .up        (up),
+    .dn        (dn),
+    .mem       (mem),
+    .io        (io),
+    .fence     (fence),
+    .walk      (walk),
+    .err       (err),
+    .fenced_err(fenced_err_q)
 );

@@ -33,26 +33,31 @@ module eh_protocol_engine
   // Any ERR way may hold a dirty line of a fenced cluster until software clears the ERR ways, even
   // after that cluster is re-admitted. The mark goes only when a clear pass that started with no
   // cluster fenced has finished, because ERR ways the pass has not reached yet are still suspect.
+  // Each pass is judged on its own edges of clear_pass. BUSY stays 1 across a pass queued behind
+  // another, and a pass shared with a sweep always starts with its swept cluster fenced.
   logic [MAX_CLUSTERS-1:0] fenced;
   logic                    fenced_err_q;
-  logic                    clear_busy_q;
+  logic                    any_fenced_q;   // the pass start cycle is one before clear_pass rises
+  logic                    clear_pass_q;
   logic                    clear_clean_q;  // clear pass started with no cluster fenced, none since
   logic                    clear_done;
 
   assign fenced     = fence.fenced & CLUSTER_MASK;
-  assign clear_done = clear_busy_q && !walk.clear_busy && clear_clean_q;
+  assign clear_done = clear_pass_q && !walk.clear_pass && clear_clean_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fenced_err_q  <= 1'b0;
-      clear_busy_q  <= 1'b0;
+      any_fenced_q  <= 1'b0;
+      clear_pass_q  <= 1'b0;
       clear_clean_q <= 1'b0;
     end else begin
-      clear_busy_q <= walk.clear_busy;
+      any_fenced_q <= fenced != '0;
+      clear_pass_q <= walk.clear_pass;
       if (fenced != '0) begin
         clear_clean_q <= 1'b0;
-      end else if (walk.clear_busy && !clear_busy_q) begin
-        clear_clean_q <= 1'b1;
+      end else if (walk.clear_pass && !clear_pass_q) begin
+        clear_clean_q <= !any_fenced_q;
       end
       fenced_err_q <= (fenced != '0) || (fenced_err_q && !clear_done);
     end
