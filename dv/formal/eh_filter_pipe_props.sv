@@ -1,0 +1,203 @@
+// Formal harness of the filter pipeline and its walker over free RAM contents and free neighbours.
+module eh_filter_pipe_props
+  import eh_pkg::*;
+#(
+    parameter bit INVARIANTS = 1'b1  // invariants that make the induction close
+) (
+    input logic                               clk,
+    input logic                               alloc_valid,
+    input trk_req_t                           alloc_req,
+    input logic          [         TRK_W-1:0] alloc_trk,
+    input logic                               reissue_valid,
+    input logic          [         TRK_W-1:0] reissue_trk,
+    input trk_req_t                           reissue_req,
+    input logic          [      NUM_WAYS-1:0] f2_busy_ways,
+    input f2_outcome_e                        outcome,
+    input logic                               wr_valid,
+    input logic          [         WAY_W-1:0] wr_way,
+    input filter_entry_t                      wr_entry,
+    input logic                               plru_valid,
+    input logic          [         WAY_W-1:0] plru_way,
+    input logic                               scrub_en,
+    input logic          [SCRUB_PERIOD_W-1:0] scrub_period,
+    input logic                               clear_start,
+    input logic          [  MAX_CLUSTERS-1:0] sweep_req,
+    input logic          [      NUM_WAYS-1:0] walk_busy_ways,
+    input logic                               free_valid,
+    input logic                               victim_open,
+    input logic                               err_parked,
+    input logic                               filt_arm,
+    input logic                               filt_any_set,
+    input logic          [         SET_W-1:0] filt_set,
+    input logic          [         WAY_W-1:0] filt_way,
+    input logic          [  FILTER_BIT_W-1:0] filt_bit0,
+    input logic          [  FILTER_BIT_W-1:0] filt_bit1,
+    input logic                               filt_two
+);
+
+  // ---------------------------------------------------------------------------
+  // RESET AND WATCHED SET
+  // ---------------------------------------------------------------------------
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  // A register without reset that keeps its value acts as a free constant.
+  logic [SET_W-1:0] watched;
+
+  always_ff @(posedge clk) watched <= watched;
+
+  // ---------------------------------------------------------------------------
+  // DEVICE
+  // ---------------------------------------------------------------------------
+  // Every input is left free. The tracker, the engine, the registers and the fence control give the
+  // filter nothing that the interlock relies on, and the RAM stand-in returns any contents.
+  eh_alloc_if alloc ();
+  eh_reissue_if reissue ();
+  eh_busy_if busy ();
+  eh_f2_if f2 ();
+  eh_err_if err ();
+  eh_walk_if walk ();
+  eh_walk_trk_if walk_trk ();
+  eh_inject_if inject ();
+
+  assign alloc.valid          = alloc_valid;
+  assign alloc.req            = alloc_req;
+  assign alloc.trk            = alloc_trk;
+  assign reissue.valid        = reissue_valid;
+  assign reissue.trk          = reissue_trk;
+  assign reissue.req          = reissue_req;
+  assign busy.f2_busy_ways    = f2_busy_ways;
+  assign f2.outcome           = outcome;
+  assign f2.wr_valid          = wr_valid;
+  assign f2.wr_way            = wr_way;
+  assign f2.wr_entry          = wr_entry;
+  assign f2.plru_valid        = plru_valid;
+  assign f2.plru_way          = plru_way;
+  assign walk.scrub_en        = scrub_en;
+  assign walk.scrub_period    = scrub_period;
+  assign walk.clear_start     = clear_start;
+  assign walk.sweep_req       = sweep_req;
+  assign walk_trk.busy_ways   = walk_busy_ways;
+  assign walk_trk.free_valid  = free_valid;
+  assign walk_trk.victim_open = victim_open;
+  assign walk_trk.err_parked  = err_parked;
+  assign inject.filt_arm      = filt_arm;
+  assign inject.filt_any_set  = filt_any_set;
+  assign inject.filt_set      = filt_set;
+  assign inject.filt_way      = filt_way;
+  assign inject.filt_bit0     = filt_bit0;
+  assign inject.filt_bit1     = filt_bit1;
+  assign inject.filt_two      = filt_two;
+
+  eh_filter_pipe u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .alloc   (alloc.filter),
+      .reissue (reissue.filter),
+      .busy    (busy.filter),
+      .f2      (f2.filter),
+      .err     (err.filter),
+      .walk    (walk.filter),
+      .walk_trk(walk_trk.walker),
+      .inject  (inject.filter)
+  );
+
+  // ---------------------------------------------------------------------------
+  // READS AND WRITES OF THE WATCHED SET
+  // ---------------------------------------------------------------------------
+  // A lookup reads its set in F0 and writes it back in F3, three cycles later. A walk row reads in
+  // its issue cycle and ends with its write in W3, or in W2 when it has nothing to write.
+  logic [          1:0] lookup_read;  // re-issue, allocation
+  logic                 walk_read;
+  logic                 walk_write;
+  logic                 walk_retire;
+  logic                 set_write;  // any write of the watched set after initialization
+
+  logic [NUM_BANKS-1:0] bank_write;
+
+  assign lookup_read[0] = reissue.valid && reissue.ready && set_of(line_of(reissue.req.addr)) == watched;
+  assign lookup_read[1] = alloc.fire && set_of(line_of(alloc.req.addr)) == watched;
+  assign walk_read      = u_dut.walk_rd_valid && {u_dut.walk_rd_row, u_dut.walk_rd_bank} == watched;
+  assign walk_write     = (u_dut.walk_wr_entry_en || u_dut.walk_wr_plru_en) &&
+                          {u_dut.walk_wr_row, u_dut.walk_wr_bank} == watched;
+  assign walk_retire    = u_dut.u_walk.w2_advance && !u_dut.u_walk.w2_write && u_dut.u_walk.w2_set == watched;
+  assign bank_write     = u_dut.bank_entry_wr_en | u_dut.bank_plru_wr_en;
+  assign set_write      = !u_dut.init_busy && bank_write[bank_of(watched)] &&
+                          u_dut.wr_row[bank_of(watched)] == row_of(watched);
+
+  // Open windows on the watched set: lookups by age (F1, F2, F3) and walk rows by count.
+  logic [2:0] lookup_open_q;
+  logic [1:0] walk_open_q;
+  logic       lookup_closed_q;  // a lookup of the set was in F3 in the cycle before
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_open_q   <= '0;
+      walk_open_q     <= '0;
+      lookup_closed_q <= 1'b0;
+    end else begin
+      lookup_open_q   <= {lookup_open_q[1:0], lookup_read != '0};
+      walk_open_q     <= walk_open_q + 2'(walk_read) - 2'(walk_write || walk_retire);
+      lookup_closed_q <= lookup_open_q[2];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROPERTIES
+  // ---------------------------------------------------------------------------
+  // one bit per rule, so each property is one expression
+  logic lookup_alone;
+  logic walk_alone;
+  logic write_owned;
+
+  assign lookup_alone = lookup_read == '0 ||
+                        (lookup_read != 2'b11 && !walk_read && lookup_open_q == '0 && walk_open_q == '0);
+  assign walk_alone   = !walk_read || (lookup_open_q == '0 && walk_open_q == '0);
+  assign write_owned  = !set_write || (walk_write && walk_open_q != '0) || (!walk_write && lookup_open_q[2]);
+
+  logic [2:0] lookup_stages;
+  logic [1:0] walk_stages;
+
+  assign lookup_stages = {
+    u_dut.f3_valid && u_dut.f3_set == watched,
+    u_dut.f2_valid && u_dut.f2_set == watched,
+    u_dut.f1_valid && u_dut.f1_set == watched
+  };
+  assign walk_stages   = 2'(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == watched) +
+                         2'(u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == watched) +
+                         2'(u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == watched);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      // DR-04: no read of a set while another operation has read it and not yet written it back
+      lookup_read_alone : assert (lookup_alone);
+      walk_read_alone : assert (walk_alone);
+      // every write of the set after initialization closes an open window
+      write_in_window : assert (write_owned);
+      one_window : assert (3'($countones(lookup_open_q)) + 3'(walk_open_q) <= 3'd1);
+      if (INVARIANTS) begin
+        lookup_open_exact : assert (lookup_open_q == lookup_stages);
+        walk_open_exact : assert (walk_open_q == walk_stages);
+        // a walk row enters W1 only when W2 will be free for it
+        walk_room : assert (!(u_dut.u_walk.w1_valid && u_dut.u_walk.w2_valid && u_dut.u_walk.w3_valid));
+        walk_w3_writes :
+        assert (!u_dut.u_walk.w3_valid || u_dut.u_walk.w3_entry_write || u_dut.u_walk.w3_plru_write);
+      end
+
+      // REACHABILITY
+      scrub_row_written : cover (walk_write && !u_dut.u_walk.w3_reclaim && walk_open_q != '0);
+      pass_read : cover (walk_read && u_dut.u_walk.pick[NUM_BANKS]);
+      lookup_written : cover (set_write && !walk_write);
+      alloc_held_by_walk :
+      cover (alloc.valid && set_of(line_of(alloc.req.addr)) == watched && walk_open_q != '0);
+      reissue_held_by_lookup :
+      cover (reissue.valid && set_of(line_of(reissue.req.addr)) == watched && lookup_open_q != '0);
+      walk_after_lookup : cover (walk_read && lookup_closed_q);
+      walk_row_retired : cover (walk_retire);
+    end
+  end
+
+endmodule
