@@ -15,6 +15,7 @@ WALL_LIMIT_S = int(os.environ.get("MUTANT_WALL_LIMIT_S", "900"))
 sys.path[:0] = [os.path.join(ROOT, "tools"), os.path.join(ROOT, "dv")]
 from sim_log import ERROR_KIND, REPORT, RUNTIME  # noqa: E402
 from suite import JOBS, rows, run, tests  # noqa: E402
+from equiv import PROOFS, prove  # noqa: E402
 
 HANG = re.compile(r"watchdog|timeout|time-out|hang", re.IGNORECASE)
 
@@ -138,6 +139,15 @@ def main():
         note = detail
         if outcome == "killed":
             passed += 1
+        elif outcome == "survived" and row["id"] in PROOFS:
+            # a survivor with an equivalence proof counts only while the proof passes
+            status, proof, _ = prove(row["id"], os.path.join(build, "equiv"))
+            if status == "PASS" and row["id"] in waived:
+                skipped += 1
+                note = f"equivalent: {proof}"
+            else:
+                failed += 1
+                note = f"equivalence {status}: {proof}"
         elif outcome == "survived" and row["id"] in waived:
             skipped += 1
             note = "waived: " + waived[row["id"]].split(". ")[0][:70]
