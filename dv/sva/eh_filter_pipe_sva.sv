@@ -50,6 +50,9 @@ module eh_filter_pipe_sva
     input logic                                   walk_wr_entry_en,
     input logic                                   walk_wr_plru_en,
     input logic       [    BANK_W-1:0]            walk_wr_bank,
+    input logic       [     ROW_W-1:0]            walk_wr_row,
+    input logic                                   walk_w2_write,
+    input logic       [     SET_W-1:0]            walk_w2_set,
     input logic                                   f3_bank_write,
     input logic       [    BANK_W-1:0]            f3_bank,
     input logic                                   reclaim_open,
@@ -172,6 +175,98 @@ module eh_filter_pipe_sva
     assert property (disable iff (!rst_n) walk_rd_valid && walk_lock_valid[s] |-> walk_rd_set != walk_lock_set[s])
     else $error("walk read of set %h while another walk of it was in W%0d", walk_rd_set, s + 1);
   end
+
+  // DR-04
+  // A lookup holds its set from the F0 read to the F3 write. A walk row holds its set from its read to
+  // its W3 write, or to W2 when it has nothing to write. Nothing else reads a held set.
+  localparam int unsigned WALK_ROWS = 4;  // more than the walker can have in flight
+
+  logic                                   lookup_rd;
+  logic [          SET_W-1:0]             lookup_rd_set;
+  logic                                   walk_wr;
+  logic [          SET_W-1:0]             walk_wr_set;
+  logic                                   walk_retire;  // nothing to write, the row ends in W2
+  logic [LOCK_SLOTS-1:0]                  lookup_held_q;  // F1 to F3
+  logic [LOCK_SLOTS-1:0][SET_W-1:0]       lookup_held_set_q;
+  logic [ WALK_ROWS-1:0]                  walk_held_q;
+  logic [ WALK_ROWS-1:0][SET_W-1:0]       walk_held_set_q;
+  logic [ WALK_ROWS-1:0]                  walk_held_next;
+  logic [           1:0]                  walk_place;
+  logic                                   walk_overflow;
+  logic                                   lookup_rd_held;
+  logic                                   walk_rd_held;
+
+  assign lookup_rd     = (reissue_valid && reissue_ready) || alloc_fire;
+  assign lookup_rd_set = (reissue_valid && reissue_ready) ? reissue_set : set_of(line_of(alloc_req.addr));
+  assign walk_wr       = walk_wr_entry_en || walk_wr_plru_en;
+  assign walk_wr_set   = {walk_wr_row, walk_wr_bank};
+  assign walk_retire   = walk_w2_advance && !walk_w2_write;
+
+  always_comb begin
+    lookup_rd_held = 1'b0;
+    walk_rd_held   = 1'b0;
+    for (int s = 0; s < LOCK_SLOTS; s++) begin
+      if (lookup_held_q[s] && lookup_held_set_q[s] == lookup_rd_set) begin
+        lookup_rd_held = 1'b1;
+      end
+      if (lookup_held_q[s] && lookup_held_set_q[s] == walk_rd_set) begin
+        walk_rd_held = 1'b1;
+      end
+    end
+    for (int r = 0; r < WALK_ROWS; r++) begin
+      if (walk_held_q[r] && walk_held_set_q[r] == lookup_rd_set) begin
+        lookup_rd_held = 1'b1;
+      end
+      if (walk_held_q[r] && walk_held_set_q[r] == walk_rd_set) begin
+        walk_rd_held = 1'b1;
+      end
+    end
+  end
+
+  // a row ends and frees its place before a new read takes the lowest free one
+  always_comb begin
+    walk_held_next = walk_held_q;
+    for (int r = 0; r < WALK_ROWS; r++) begin
+      if (walk_held_q[r] && ((walk_wr && walk_held_set_q[r] == walk_wr_set) ||
+                             (walk_retire && walk_held_set_q[r] == walk_w2_set))) begin
+        walk_held_next[r] = 1'b0;
+      end
+    end
+    walk_place = '0;
+    for (int r = WALK_ROWS - 1; r >= 0; r--) begin
+      if (!walk_held_next[r]) begin
+        walk_place = 2'(r);
+      end
+    end
+    walk_overflow = walk_rd_valid && walk_held_next == '1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_held_q <= '0;
+      walk_held_q   <= '0;
+    end else begin
+      lookup_held_q     <= {lookup_held_q[LOCK_SLOTS-2:0], lookup_rd};
+      lookup_held_set_q <= {lookup_held_set_q[LOCK_SLOTS-2:0], lookup_rd_set};
+      walk_held_q       <= walk_held_next;
+      if (walk_rd_valid) begin
+        walk_held_q[walk_place]     <= 1'b1;
+        walk_held_set_q[walk_place] <= walk_rd_set;
+      end
+    end
+  end
+
+  a_lookup_read_alone :
+  assert property (disable iff (!rst_n) lookup_rd |-> !lookup_rd_held && !(walk_rd_valid && walk_rd_set == lookup_rd_set))
+  else $error("lookup read set %h while another operation held it", lookup_rd_set);
+
+  a_walk_read_alone :
+  assert property (disable iff (!rst_n) walk_rd_valid |-> !walk_rd_held)
+  else $error("walk read set %h while another operation held it", walk_rd_set);
+
+  a_walk_rows_known :
+  assert property (disable iff (!rst_n) !walk_overflow)
+  else $error("more walk rows in flight than the checker keeps");
 
   a_walk_w2_free :
   assert property (disable iff (!rst_n) walk_w1_valid |-> !walk_w2_valid || walk_w2_advance)
@@ -314,6 +409,9 @@ bind eh_filter_pipe eh_filter_pipe_sva #(
     .walk_wr_entry_en(walk_wr_entry_en),
     .walk_wr_plru_en (walk_wr_plru_en),
     .walk_wr_bank    (walk_wr_bank),
+    .walk_wr_row     (walk_wr_row),
+    .walk_w2_write   (u_walk.w2_write),
+    .walk_w2_set     (u_walk.w2_set),
     .f3_bank_write   (f3_bank_write),
     .f3_bank         (bank_of(f3_set)),
     .reclaim_open    (walk_trk.open),
