@@ -561,8 +561,12 @@ left because timing changes rewrote their lines, and five more were drawn.
 ``make mutants`` applies every row to a copy of the tree and runs its test, after that test has passed once
 on the unchanged copy. A failure reported by the testbench, an assertion or the cycle watchdog kills the
 fault; a build error or a wall-clock time-out does not. Its last run killed all 29 live rows. One row is
-waived as equivalent: it widens a test of ``held && fwd`` to ``held || fwd`` on the answer to a forward, where
-the link rule makes the two bits equal, and eqy proved the tracker equal before and after under that rule.
+waived as equivalent. Row m51 resets ``data_write`` of a protocol-engine tracker to 1 instead of 0, and no
+output can see the difference, because the load that makes a tracker active rewrites the register.
+``dv/mutants/equiv.py`` proves it with eqy. The original and the mutated tracker are each wrapped so that
+reset is applied in the first cycle and the outputs are compared from the second on. Only the ports are
+matched, so every output's partition holds its whole cone, and abc pdr proved all 27 partitions in 49 s.
+``make mutants`` runs the proof whenever the row survives and counts the row as failed unless it passes.
 
 Formal
 ------
@@ -579,6 +583,7 @@ Unit             Size                                                Method
 Request ingress  2 clusters, 1 I/O port, 4 REQ credits, 28 slots     k-induction, unbounded
 Snoop unit       2 clusters, 32 trackers                             k-induction, unbounded
 Tracker table    32 entries, four lines in two sets                  bounded, 16 cycles after reset
+Filter pipeline  4,096 sets with the walker, RAM contents free       k-induction, unbounded
 ===============  ==================================================  ===============================
 
 The tracker table's sizes are fixed by the package, so it is checked at full size to a bounded depth.
@@ -600,11 +605,27 @@ Properties:
   reservation count equals grants less the re-sends allocated.
 - Snoop unit: an outstanding bit is set only by a post and cleared only by that cluster's answer.
   Pending is high exactly while an answer is owed.
+- Filter pipeline (DR-04): a lookup holds its set from its F0 read to its F3 write, and a scrub, ERR way
+  clear or sweep row holds its set from its read to its W3 write, or to W2 if it writes nothing. No
+  lookup or walk row reads a set that another operation holds, in either order. Every write of a set
+  after initialization ends a hold of that set.
 
 The harnesses assume the neighbours' rules. A cluster sends only with a credit, a RetryAck'd request
 comes back only with a protocol credit, and a cluster answers only a snoop it was sent. The engine
 cancels a waiting lookup in F2 and takes victims only from proceeding lookups, and the filter keeps
 the set interlock. Reset is applied once at the start. Reset in mid-traffic is left to simulation.
+
+The filter pipeline's harness assumes nothing, because the interlock must hold whatever the tracker
+table, the engine, the registers and the fence control do. It watches one set chosen freely at the
+start, so the proof covers every set. The RAM wrapper is replaced by a stand-in whose read data is free
+in every cycle, which covers every content of the arrays, and the initialization sequencer by one that
+ends after any number of cycles, so the proof reaches traffic soon after reset. The proof script drives
+both free values before any optimization, because the reader gives them x, which later passes may fold
+to a constant. The reader also lacks ``$onehot``, so the script rewrites the walker's one use of it as a
+count of ones in its own copy of the file. A cover task shows that lookups and walk rows of the watched
+set are read, written and held off by each other within 16 cycles. The induction closes in one step
+with invariants that tie the harness's count of holds to F1 to F3 and W1 to W3. Yices gave no verdict
+on that step within 10 minutes, and bitwuzla decides it in seconds.
 
 The 6-cycle progress bound holds only within the 16 checked cycles, where few entries wait for
 re-issue at once. In simulation the same assertion allows 512 cycles, because the filter also holds
@@ -623,7 +644,12 @@ Proof                               Mode    Depth  Engine            Time (s)
 ``eh_tracker_table_order``          bmc     16     smtbmc bitwuzla   808
 ``eh_tracker_table_progress``       bmc     16     smtbmc bitwuzla   134
 ``eh_tracker_table_reclaim``        bmc     12     smtbmc bitwuzla   145
+``eh_filter_pipe_prove``            prove   2      smtbmc bitwuzla   10
+``eh_filter_pipe_cover``            cover   16     smtbmc bitwuzla   32
 ==================================  ======  =====  ================  ==========
+
+The two filter pipeline tasks were timed with ``python3 dv/formal/run.py --jobs 2 eh_filter_pipe``, with
+both proofs at once on the same loaded machine.
 
 Before the split, the tracker table's safety and progress tasks each asserted every property and took
 1,481 s and 1,378 s under the same kind of load. Yices, boolector and ABC's bmc3 were slower than bitwuzla
@@ -634,6 +660,11 @@ did not decide its 4-step induction within 10 minutes, so the tracker table stay
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of the RTL in the build
 folder and requires every property to fail on at least one copy. All 17 copies fail. The 7 tracker-table
 rows were run again after the split, each on the task that asserts its property, and all 7 still fail.
+Two rows break the filter interlock, one in each direction: the walker checks only F1 for lookups of
+its candidate, or F0 checks only W1 for walk rows of an allocation. Both fail their BMC at 16 cycles
+(``run.py --faults eh_filter_pipe``), and each fires the new assertions of the bound checker in
+``make unit U=filter_pipe``. A third candidate, dropping the W3 check for allocations, was not kept,
+because the bank hold of a waiting walk write already keeps those lookups out.
 
 Model check
 -----------
