@@ -624,8 +624,8 @@ both free values before any optimization, because the reader gives them x, which
 to a constant. The reader also lacks ``$onehot``, so the script rewrites the walker's one use of it as a
 count of ones in its own copy of the file. A cover task shows that lookups and walk rows of the watched
 set are read, written and held off by each other within 16 cycles. The induction closes in one step
-with invariants that tie the harness's count of holds to F1 to F3 and W1 to W3. Yices gave no verdict
-on that step within 10 minutes, and bitwuzla decides it in seconds.
+with invariants that tie the harness's count of holds to F1 to F3 and W1 to W3. On an earlier version
+of the harness, yices gave no verdict on that step within 10 minutes. Bitwuzla decides it in seconds.
 
 The 6-cycle progress bound holds only within the 16 checked cycles, where few entries wait for
 re-issue at once. In simulation the same assertion allows 512 cycles, because the filter also holds
