@@ -649,7 +649,8 @@ Proof                               Mode    Depth  Engine            Time (s)
 ==================================  ======  =====  ================  ==========
 
 The two filter pipeline tasks were timed with ``python3 dv/formal/run.py --jobs 2 eh_filter_pipe``, with
-both proofs at once on the same loaded machine.
+both proofs at once on the same loaded machine. All eight tasks together took 5 min 28 s with
+``python3 dv/formal/run.py --jobs 2`` at a load average near 20, the order task alone 301 s.
 
 Before the split, the tracker table's safety and progress tasks each asserted every property and took
 1,481 s and 1,378 s under the same kind of load. Yices, boolector and ABC's bmc3 were slower than bitwuzla
