@@ -178,6 +178,8 @@ module eh_filter_pipe_props
       // every write of the set after initialization closes an open window
       write_in_window : assert (write_owned);
       one_window : assert (3'($countones(lookup_open_q)) + 3'(walk_open_q) <= 3'd1);
+      // the bank gives a walk read its own row, not the row of a lookup read beside it
+      walk_read_own_bank : assert (!u_dut.walk_rd_valid || !u_dut.f0_banks[u_dut.walk_rd_bank]);
       if (INVARIANTS) begin
         lookup_open_exact : assert (lookup_open_q == lookup_stages);
         walk_open_exact : assert (walk_open_q == walk_stages);
