@@ -608,7 +608,7 @@ Properties:
 - Filter pipeline (DR-04): a lookup holds its set from its F0 read to its F3 write, and a scrub, ERR way
   clear or sweep row holds its set from its read to its W3 write, or to W2 if it writes nothing. No
   lookup or walk row reads a set that another operation holds, in either order. Every write of a set
-  after initialization ends a hold of that set.
+  after initialization ends a hold of that set, and a walk read never shares its bank with a lookup read.
 
 The harnesses assume the neighbours' rules. A cluster sends only with a credit, a RetryAck'd request
 comes back only with a protocol credit, and a cluster answers only a snoop it was sent. The engine
