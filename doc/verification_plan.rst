@@ -180,6 +180,16 @@ Test                  Purpose
                       several clusters released together, then sixteen rounds in which a cluster's
                       CompData and two I/O reads, every beat flipped, leave the line buffer side by side
                       at different offsets. ERR_LB_CE_COUNT must equal the flips read in every round
+``timeout_write``     TIMEOUT lowered from 512 to 128 a few cycles into a slow snoop and raised back in a
+                      second one, 128 trials that step the write across every phase of the tick, then
+                      4,096 lowered to 1,024 during 900-cycle answers at eight phases. No healthy cluster
+                      may be fenced. A cluster hung at a snoop across a drop from 4,096 to 1,024 and across
+                      a rise from 1,024 to 4,096 must run out between the smaller limit and 1.25 times the
+                      larger plus 16 cycles, while the other clusters and the I/O ports run traffic
+``clear_twice``       A cluster fenced by FENCE_FORCE, an ERR-way clear started while it is fenced and
+                      the cluster re-admitted during the pass. A later miss with no live holder in a new
+                      ERR set must still be poisoned and logged. Then the same with a second START after
+                      the re-admission, after which such a miss must read memory clean with no LOST event
 ====================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report

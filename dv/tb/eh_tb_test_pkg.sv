@@ -64,6 +64,8 @@ package eh_tb_test_pkg;
         "scrub_corr":     test_scrub_corr();
         "scrub_starve":   test_scrub_starve();
         "lb_ce_burst":    test_lb_ce_burst();
+        "timeout_write":  test_timeout_write();
+        "clear_twice":    test_clear_twice();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask

@@ -34,10 +34,16 @@
     localparam int unsigned IRQ_BIT_FENCE = 2;
 
     // APB ACCESSES
+    // A register poll may run beside a sequence that writes registers, so transfers take turns.
+    semaphore apb_lock = new(1);
+    int unsigned last_setup;  // setup cycle of the last transfer, counted from reset
+
     task automatic csr_transfer(logic [11:0] address, bit write, logic [31:0] value,
                                 output logic [31:0] read_value, output bit error);
       int unsigned waited = 0;
+      apb_lock.get(1);
       @(negedge ctl.clk);
+      last_setup = cycle + 1 - reset_cycle;
       ctl.psel    <= 1'b1;
       ctl.penable <= 1'b0;
       ctl.pwrite  <= write;
@@ -58,6 +64,7 @@
       ctl.psel    <= 1'b0;
       ctl.penable <= 1'b0;
       ctl.pwrite  <= 1'b0;
+      apb_lock.put(1);
     endtask
 
     task automatic csr_write(logic [11:0] address, logic [31:0] value);
@@ -1057,6 +1064,350 @@
       $display("MEASURE fence_sweep: %0d cycles from the fence to the end of the sweep", swept - fenced_at);
       if (last_done - (fenced_at - 4) > 2000) fail("the fenced cluster's work took more than 2,000 cycles");
       readmitted_traffic(hung);
+      final_check();
+    endtask
+
+    // TIMEOUT WRITTEN WHILE WAITS RUN
+    // A snoop answer waited on across one TIMEOUT write runs out no earlier than the smaller of the two
+    // limits and no later than 1.25 times the larger plus 16 cycles. Each wait below spans exactly one
+    // write.
+    localparam int unsigned SWEEP_HIGH = 512;
+    localparam int unsigned SWEEP_LOW = 128;
+    localparam int unsigned SWEEP_ANSWER = 110;  // snoop_wait of the slow cluster, answer before SWEEP_LOW
+    localparam int unsigned WIDE_HIGH = 4096;
+    localparam int unsigned WIDE_LOW = 1024;
+    localparam int unsigned WIDE_ANSWER = 900;
+
+    function int unsigned snoop_latest(int unsigned limit);
+      return limit + limit / 4 + 16;
+    endfunction
+
+    // Cycle the snoop of the line was on the slow cluster's link.
+    task automatic wait_snoop(int slow, line_t line, output int unsigned start);
+      int unsigned begin_cycle = cycle;
+      start = 0;
+      while (start == 0 && cycle - begin_cycle < 400) begin
+        @(negedge ctl.clk);
+        foreach (clusters[slow].snoops[i])
+          if (clusters[slow].snoops[i].line == line) start = clusters[slow].snoops[i].arrival;
+      end
+      if (start == 0) fail($sformatf("no snoop of line 0x%07h reached cluster %0d", line, slow));
+    endtask
+
+    task automatic wait_until(int unsigned target, string what);
+      if (cycle > target) fail($sformatf("%s: cycle %0d already passed, now %0d", what, target, cycle));
+      while (cycle < target) @(negedge ctl.clk);
+    endtask
+
+    // Back-to-back FENCE_STATUS reads until the cluster shows fenced or the cycle limit passes. The
+    // first fenced cycle is after the setup of the last read that missed it, and no later than the
+    // setup of the first read that saw it.
+    task automatic poll_fence(int cluster, int unsigned deadline, output int unsigned prior,
+                              output int unsigned seen);
+      logic [31:0] value;
+      bit          error;
+      int unsigned setup;
+      prior = cycle;
+      seen  = 0;
+      apb_lock.get(1);
+      @(negedge ctl.clk);
+      while (cycle < deadline) begin
+        apb_read(REG_FENCE_STATUS, value, error, setup);
+        if (value[cluster]) begin
+          seen = setup;
+          break;
+        end
+        prior = setup;
+      end
+      apb_lock.put(1);
+    endtask
+
+    // A healthy cluster fenced by mistake is stopped in the model too and brought back, so the rest of
+    // the test still runs.
+    task automatic expect_no_fence(string what, output bit fenced);
+      logic [31:0] status;
+      int unsigned swept;
+      csr_read(REG_FENCE_STATUS, status);
+      fenced = fenced_mask(status) != 0;
+      if (!fenced) return;
+      fail($sformatf("%s: FENCE_STATUS.FENCED 0x%02h, no cluster should be fenced", what,
+                     fenced_mask(status)));
+      for (int c = 0; c < num_clusters; c++) if (status[c]) clusters[c].hang_at = HANG_NOW;
+      wait_cycles(4);
+      for (int c = 0; c < num_clusters; c++) if (status[c]) readmit_cluster(c, swept);
+      clear_records();
+    endtask
+
+    // The slow cluster takes the line shared before the reader's ReadUnique snoops it.
+    task automatic healthy_answer(string what, int slow, line_t line, int unsigned start,
+                                  int unsigned smaller);
+      int unsigned took;
+      if (!clusters[slow].answer_sent.exists(line)) begin
+        fail($sformatf("%s: cluster %0d never answered its snoop", what, slow));
+        return;
+      end
+      took = clusters[slow].answer_sent[line] - start;
+      if (took >= smaller)
+        fail($sformatf("%s: the answer came %0d cycles after the snoop, not before the limit %0d", what,
+                       took, smaller));
+    endtask
+
+    // A cluster hung at a snoop and a slow one both wait across one TIMEOUT write, while other clusters
+    // and the I/O ports run traffic. Only the hung cluster may be fenced, within the bounds.
+    task automatic fence_across_write(int hung, int slow, int reader, int unsigned old_limit,
+                                      int unsigned new_limit, int unsigned delay);
+      eh_tb_cl_req request, held, answered;
+      line_t       hung_line = fresh_line();
+      line_t       slow_line = fresh_line();
+      int unsigned hung_start, slow_start, written, prior, seen, swept;
+      int unsigned smaller = old_limit < new_limit ? old_limit : new_limit;
+      int unsigned larger = old_limit < new_limit ? new_limit : old_limit;
+      string       what = $sformatf("TIMEOUT %0d to %0d, %0d cycles into the wait", old_limit,
+                                    new_limit, delay);
+      csr_write(REG_TIMEOUT, old_limit);
+      op(hung, REQ_READ_SHARED, hung_line, request);
+      op(slow, REQ_READ_SHARED, slow_line, request);
+      clear_records();
+      clusters[slow].snoop_wait = WIDE_ANSWER;
+      clusters[hung].hang_at = HANG_SNOOP;
+      answered = clusters[reader].start(REQ_READ_UNIQUE, slow_line);
+      wait_snoop(slow, slow_line, slow_start);
+      held = clusters[reader].start(REQ_READ_UNIQUE, hung_line);
+      wait_snoop(hung, hung_line, hung_start);
+      wait_until(hung_start + delay, what);
+      csr_write(REG_TIMEOUT, new_limit);
+      written = last_setup + reset_cycle + 1;
+      poll_fence(hung, hung_start + snoop_latest(larger) + 400, prior, seen);
+
+      // the expiry is the cycle before the first fenced one
+      if (seen == 0)
+        fail($sformatf("%s: the hung cluster was not fenced within %0d cycles of its snoop", what,
+                       cycle - hung_start));
+      else begin
+        $display("MEASURE timeout_write %s: write in cycle %0d, wait from %0d, expiry %0d to %0d cycles after the wait started (bounds %0d to %0d)",
+                 what, written, hung_start, prior - hung_start, seen - 1 - hung_start, smaller,
+                 snoop_latest(larger));
+        if (seen - 1 < hung_start + smaller)
+          fail($sformatf("%s: the hung cluster's snoop ran out at most %0d cycles after it was sent, before the limit %0d",
+                         what, seen - 1 - hung_start, smaller));
+        if (prior > hung_start + snoop_latest(larger))
+          fail($sformatf("%s: the hung cluster's snoop ran out at least %0d cycles after it was sent, after %0d",
+                         what, prior - hung_start, snoop_latest(larger)));
+      end
+      wait_done(answered, "ReadUnique waiting on the slow cluster");
+      wait_done(held, "ReadUnique waiting on the hung cluster");
+      healthy_answer(what, slow, slow_line, slow_start, smaller);
+      if (seen != 0) begin
+        expect_fence_record(what, hung, 0);
+        readmit_cluster(hung, swept);
+      end
+      clusters[slow].snoop_wait = 0;
+    endtask
+
+    task automatic test_timeout_write();
+      int          slow = num_clusters - 2;
+      int          other_slow = num_clusters - 1;
+      int unsigned slot, trials, mistakes;
+      line_t       pool[$];
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+
+      // Fine sweep. Every trial lowers TIMEOUT a few cycles into one slow snoop and raises it again
+      // during a second one, and both answer before the smaller limit. Trials start 640 cycles apart,
+      // a multiple of the tick period before the lowering, and the snoop goes one cycle later in each,
+      // so the writes meet every phase of the tick whether it runs from reset or from a write.
+      clusters[slow].snoop_wait = SWEEP_ANSWER;
+      clusters[other_slow].snoop_wait = SWEEP_ANSWER;
+      csr_write(REG_TIMEOUT, SWEEP_HIGH);
+      slot = cycle + 200;
+      for (int i = 0; i < SWEEP_HIGH / 4 && mistakes < 3; i++) begin
+        eh_tb_cl_req request, first, second;
+        line_t       first_line = fresh_line();
+        line_t       second_line = fresh_line();
+        int unsigned first_start, second_start, lowered, raised;
+        string       what = $sformatf("sweep trial %0d", i);
+        bit          fenced;
+        op(slow, REQ_READ_SHARED, first_line, request);
+        op(other_slow, REQ_READ_SHARED, second_line, request);
+        while (slot < cycle + 100) slot += 640;
+        wait_until(slot, what);
+        csr_write(REG_TIMEOUT, SWEEP_HIGH);
+        wait_until(slot + 16 + i, what);
+        first = clusters[0].start(REQ_READ_UNIQUE, first_line);
+        wait_snoop(slow, first_line, first_start);
+        csr_write(REG_TIMEOUT, SWEEP_LOW);
+        lowered = last_setup + reset_cycle + 1;
+        wait_done(first, "ReadUnique across a lowered TIMEOUT");
+        healthy_answer({what, ", lowered"}, slow, first_line, first_start, SWEEP_LOW);
+        wait_cycles(i % 32);
+        second = clusters[1].start(REQ_READ_UNIQUE, second_line);
+        wait_snoop(other_slow, second_line, second_start);
+        csr_write(REG_TIMEOUT, SWEEP_HIGH);
+        raised = last_setup + reset_cycle + 1;
+        wait_done(second, "ReadUnique across a raised TIMEOUT");
+        healthy_answer({what, ", raised"}, other_slow, second_line, second_start, SWEEP_LOW);
+        expect_no_fence($sformatf("%s, cluster %0d snooped in cycle %0d, TIMEOUT %0d to %0d with its access phase in cycle %0d, cluster %0d snooped in cycle %0d, back to %0d in cycle %0d, each answer due %0d cycles after its snoop",
+                                  what, slow, first_start, SWEEP_HIGH, SWEEP_LOW, lowered, other_slow,
+                                  second_start, SWEEP_HIGH, raised, SWEEP_ANSWER + 1), fenced);
+        mistakes += fenced;
+        trials++;
+        slot += 640;
+      end
+      clusters[slow].snoop_wait = 0;
+      clusters[other_slow].snoop_wait = 0;
+      $display("timeout_write: %0d of %0d sweep trials run, TIMEOUT %0d to %0d and back, %0d fenced a healthy cluster%s",
+               trials, SWEEP_HIGH / 4, SWEEP_HIGH, SWEEP_LOW, mistakes,
+               mistakes < 3 ? "" : ", sweep stopped after the third");
+
+      // Wide limits. A 900-cycle answer across a drop from 4,096 to 1,024 at spread phases.
+      clusters[slow].snoop_wait = WIDE_ANSWER;
+      slot = cycle + 200;
+      for (int j = 0; j < 8; j++) begin
+        eh_tb_cl_req request, reading;
+        line_t       line = fresh_line();
+        int unsigned start, lowered;
+        string       what = $sformatf("wide trial %0d", j);
+        bit          fenced;
+        op(slow, REQ_READ_SHARED, line, request);
+        while (slot < cycle + 100) slot += 2 * WIDE_HIGH;
+        wait_until(slot, what);
+        csr_write(REG_TIMEOUT, WIDE_HIGH);
+        wait_until(slot + 16 + 131 * j, what);
+        reading = clusters[0].start(REQ_READ_UNIQUE, line);
+        wait_snoop(slow, line, start);
+        wait_cycles(j % 4 * 40);
+        csr_write(REG_TIMEOUT, WIDE_LOW);
+        lowered = last_setup + reset_cycle + 1;
+        wait_done(reading, "ReadUnique across a lowered TIMEOUT");
+        healthy_answer(what, slow, line, start, WIDE_LOW);
+        expect_no_fence($sformatf("%s, cluster %0d snooped in cycle %0d, TIMEOUT %0d to %0d with its access phase in cycle %0d, answer due %0d cycles after the snoop",
+                                  what, slow, start, WIDE_HIGH, WIDE_LOW, lowered, WIDE_ANSWER + 1), fenced);
+        slot += 2 * WIDE_HIGH;
+      end
+      clusters[slow].snoop_wait = 0;
+
+      // A hung cluster fenced within the bounds, with traffic of the other clusters around it
+      for (int i = 0; i < 40; i++) pool.push_back(fresh_line());
+      for (int c = 1; c < num_clusters - 2; c++) begin
+        automatic int index = c;
+        fork
+          guarded_traffic(index, 100000, pool, 80);
+        join_none
+      end
+      for (int p = 0; p < num_io; p++) begin
+        automatic int index = p;
+        fork
+          guarded_io(index, 100000, pool, 160);
+        join_none
+      end
+      fence_across_write(other_slow, slow, 0, WIDE_HIGH, WIDE_LOW, 600);
+      fence_across_write(other_slow, slow, 0, WIDE_LOW, WIDE_HIGH, 400);
+      stop = 1;
+      wait fork;
+      stop = 0;
+      readmitted_traffic(other_slow);
+      final_check();
+    endtask
+
+    // ERR-WAY CLEARS AROUND A RE-ADMISSION
+    // A clear pass that starts while a cluster is fenced leaves the fence poison rule in force, even
+    // when the cluster is re-admitted during it. A pass queued behind it, which starts with no cluster
+    // fenced and sees no fence, ends the rule. Each outcome is judged by a miss with no live holder in
+    // a set whose ERR way was made after the clears.
+    task automatic fence_idle(int cluster);
+      int unsigned seen;
+      clusters[cluster].hang_at = HANG_NOW;
+      wait_cycles(4);
+      csr_write(REG_FENCE_FORCE, 32'(1) << cluster);
+      wait_fenced(cluster, 200, seen);
+      wait_csr("sweep done", REG_FENCE_STATUS, 32'(1) << (16 + cluster), 32'(1) << (16 + cluster),
+               60000);
+    endtask
+
+    // A double-bit flip into the last way of the set, found by the next lookup of the set.
+    task automatic make_err_way(int unsigned set, line_t kick_line, int first, int second);
+      logic [31:0] count_before, count_after;
+      bit          applied;
+      csr_read(REG_FILT_UE_COUNT, count_before);
+      eh_ref_err_set(set);
+      arm_filter(set, NUM_WAYS - 1, 1);
+      for (int attempt = 0; attempt < 4 && !applied; attempt++) begin
+        kick(kick_line, first, second);
+        arm_applied(applied);
+      end
+      if (!applied) fail($sformatf("injection into set 0x%03h was never applied", set));
+      kick(kick_line, first, second);
+      csr_read(REG_FILT_UE_COUNT, count_after);
+      if (count_after[15:0] == count_before[15:0])
+        fail($sformatf("no uncorrectable error was found in set 0x%03h", set));
+    endtask
+
+    task automatic miss_without_holder(string what, line_t line, int reader, bit poisoned);
+      eh_tb_cl_req request;
+      logic [31:0] lost_before, lost_after;
+      int unsigned previous = unique_snoops();
+      csr_read(REG_LOST_COUNT, lost_before);
+      if (poisoned) golden.set_line(line, golden.get(line), 4'hF);
+      op(reader, REQ_READ_SHARED, line, request);
+      wait_quiet();
+      csr_read(REG_LOST_COUNT, lost_after);
+      $display("clear_twice %s: line 0x%07h read with poison %b, ERR_LOST_COUNT %0d to %0d", what, line,
+               request.poison, lost_before[15:0], lost_after[15:0]);
+      if (unique_snoops() == previous) fail($sformatf("%s: the miss did not broadcast", what));
+      if (request.poison != (poisoned ? 4'hF : 4'h0))
+        fail($sformatf("%s: the miss returned poison %b, expected %b", what, request.poison,
+                       poisoned ? 4'hF : 4'h0));
+      if (lost_after[15:0] - lost_before[15:0] != 16'(poisoned))
+        fail($sformatf("%s: ERR_LOST_COUNT went from %0d to %0d, expected %0d more", what,
+                       lost_before[15:0], lost_after[15:0], poisoned));
+    endtask
+
+    task automatic expect_clear_busy(string what);
+      expect_csr({what, ": ERR_WAY_STATUS.BUSY"}, REG_ERR_WAY_STATUS, 32'h1, 32'h1);
+    endtask
+
+    task automatic test_clear_twice();
+      int          fenced = 1;
+      int          reader = 0;
+      int          first = num_clusters - 1;
+      int          second = num_clusters - 2;
+      int unsigned swept, started;
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+
+      // one clear, started while F is fenced, with F re-admitted during the pass
+      fence_idle(fenced);
+      flush_caches();
+      csr_write(REG_ERR_WAY_CLEAR, 32'd1);
+      eh_ref_err_clear();
+      expect_clear_busy("clear started while fenced");
+      readmit_cluster(fenced, swept);
+      expect_clear_busy("re-admission during the clear");
+      wait_csr("single clear pass", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 60000);
+      make_err_way(12'h3c5, line_in_set(12'h3c5, 1), first, second);
+      miss_without_holder("after one clear started while fenced", line_in_set(12'h3c5, 2), reader, 1);
+
+      // the same, with a second START after the re-admission
+      fence_idle(fenced);
+      flush_caches();
+      csr_write(REG_ERR_WAY_CLEAR, 32'd1);
+      started = cycle;
+      eh_ref_err_clear();
+      expect_clear_busy("first clear started while fenced");
+      readmit_cluster(fenced, swept);
+      expect_clear_busy("re-admission during the first clear");
+      csr_write(REG_ERR_WAY_CLEAR, 32'd1);
+      expect_clear_busy("second START during the first pass");
+      wait_csr("two clear passes", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 80000);
+      $display("clear_twice: ERR_WAY_STATUS.BUSY fell %0d cycles after the first START", cycle - started);
+      if (cycle - started < 2 * NUM_SETS * 3)
+        fail($sformatf("BUSY fell %0d cycles after the first START, too soon for two passes",
+                       cycle - started));
+      eh_ref_err_clear();
+      make_err_way(12'h6e2, line_in_set(12'h6e2, 1), first, second);
+      miss_without_holder("after a second clear started with no cluster fenced", line_in_set(12'h6e2, 2),
+                          reader, 0);
+      readmitted_traffic(fenced);
       final_check();
     endtask
 

@@ -1,19 +1,48 @@
+    // SCRUB GRID
+    // The last row of a pass falls due 1,024 periods after the same row of the pass before, and a read
+    // set up 8 cycles after that is the first to show the pass.
+    localparam int unsigned INIT_CYCLES = 1024;
+    localparam int unsigned SCRUB_PERIOD = 36;  // reset value of SCRUB_PERIOD
+    localparam int unsigned PASS_CYCLES = ROWS * SCRUB_PERIOD;
+    localparam int unsigned FIRST_PASSES_READ = INIT_CYCLES + PASS_CYCLES + 8;
+
     // MEASUREMENT: SCRUB PASS AND LOOKUP SLOTS TAKEN BY THE WALKER
-    // The first pass runs idle from the end of the initialization, the second under reads from every
-    // cluster. A slot counts as taken when the walker writes or keeps a lookup out of F0 that could
-    // otherwise have entered.
+    // Two passes run idle from the end of the initialization, the third under reads from every
+    // cluster. A pass is timed from the end of the pass before, by the probe's pass pulses and by the
+    // first SCRUB_STATUS read that shows the new count. A slot counts as taken when the walker writes
+    // or keeps a lookup out of F0 that could otherwise have entered.
     task automatic test_scrub_rate();
       line_t           pools[MAX_CLUSTERS][$];
-      longint unsigned start;
+      int unsigned     prior, seen;
+      int unsigned     edge_reads[4] = '{FIRST_PASSES_READ - 1, FIRST_PASSES_READ + 1,
+                                         FIRST_PASSES_READ + PASS_CYCLES - 2, FIRST_PASSES_READ + PASS_CYCLES};
+      int unsigned     edge_values[4];
+      longint unsigned spacing;
 
       start_up();
       eh_tb_walk_pkg::clear();
       eh_tb_walk_pkg::measuring = 1;
-      start = eh_tb_walk_pkg::now;
-      while (eh_tb_walk_pkg::pass_cycle.size() < 1 && eh_tb_walk_pkg::now < start + 60000)
-        wait_cycles(100);
+
+      // Idle passes, read on both sides of each PASSES increment. Reads are two cycles apart at best,
+      // so the first increment is bracketed from one side and the second from the other, and the
+      // exact pass spacing ties the two together.
+      foreach (edge_reads[i]) passes_at(edge_reads[i], edge_values[i]);
       eh_tb_walk_pkg::measuring = 0;
-      report_scrub("idle", start);
+      $display("MEASURE scrub_passes idle: PASSES reads %0d, %0d, %0d, %0d in reads set up in cycles %0d, %0d, %0d, %0d (expected 0, 1, 1, 2)",
+               edge_values[0], edge_values[1], edge_values[2], edge_values[3], edge_reads[0],
+               edge_reads[1], edge_reads[2], edge_reads[3]);
+      foreach (edge_reads[i])
+        if (edge_values[i] != (i + 1) / 2)
+          fail($sformatf("SCRUB_STATUS.PASSES reads %0d in a read set up in cycle %0d, expected %0d",
+                         edge_values[i], edge_reads[i], (i + 1) / 2));
+      if (eh_tb_walk_pkg::pass_cycle.size() != 2) begin
+        fail($sformatf("%0d scrub pass pulses in the first two idle passes",
+                       eh_tb_walk_pkg::pass_cycle.size()));
+        final_check();
+        return;
+      end
+      spacing = eh_tb_walk_pkg::pass_cycle[1] - eh_tb_walk_pkg::pass_cycle[0];
+      report_scrub("idle", spacing, 1);
 
       for (int c = 0; c < num_clusters; c++) begin
         clusters[c].max_outstanding = 32 / num_clusters + 2;
@@ -28,39 +57,94 @@
       end
       eh_tb_walk_pkg::clear();
       eh_tb_walk_pkg::measuring = 1;
-      start = eh_tb_walk_pkg::pass_cycle.size() > 0 ? eh_tb_walk_pkg::pass_cycle[0] : eh_tb_walk_pkg::now;
-      while (eh_tb_walk_pkg::pass_cycle.size() < 2 && eh_tb_walk_pkg::now < start + 60000)
+      passes_edge(3, FIRST_PASSES_READ + 2 * PASS_CYCLES - 1000, 6000, prior, seen);
+      while (eh_tb_walk_pkg::pass_cycle.size() < 3 &&
+             eh_tb_walk_pkg::now < FIRST_PASSES_READ + 2 * PASS_CYCLES + 8000)
         wait_cycles(100);
       eh_tb_walk_pkg::measuring = 0;
       stop = 1;
       wait fork;
       stop = 0;
       wait_quiet();
-      report_scrub("under load", start);
+      if (seen != 0) begin
+        $display("MEASURE scrub_passes under load: PASSES 3 first read in cycle %0d, last read of 2 in cycle %0d, %0d cycles after the PASSES 2 read (requirement 40000)",
+                 seen, prior, seen - (FIRST_PASSES_READ + PASS_CYCLES));
+        if (seen - (FIRST_PASSES_READ + PASS_CYCLES) > 40000)
+          fail("PASSES took more than 40000 cycles to count the pass under load");
+      end
+      if (eh_tb_walk_pkg::pass_cycle.size() < 3) fail("no scrub pass ended under load");
+      else
+        report_scrub("under load", eh_tb_walk_pkg::pass_cycle[2] - eh_tb_walk_pkg::pass_cycle[1], 0);
       final_check();
     endtask
 
-    task automatic report_scrub(string label, longint unsigned start);
-      int              passes;
-      longint unsigned length;
-      real             share;
+    // Rows and slot share of the last pass the probe saw, and the pass length the caller measured.
+    // Only an idle pass has to match the grid exactly.
+    task automatic report_scrub(string label, longint unsigned length, bit exact);
+      int  passes;
+      real share;
       passes = eh_tb_walk_pkg::pass_cycle.size();
-      if (passes == 0 || eh_tb_walk_pkg::pass_cycle[passes-1] <= start) begin
+      if (passes == 0) begin
         fail($sformatf("no scrub pass ended %s", label));
         return;
       end
-      length = eh_tb_walk_pkg::pass_cycle[passes-1] - start;
-      share  = eh_tb_walk_pkg::cycles == 0 ? 0.0 :
-               100.0 * eh_tb_walk_pkg::taken / eh_tb_walk_pkg::cycles;
-      $display("MEASURE scrub_pass %s: %0d cycles, %0d rows of every bank (requirement 40000 cycles)",
-               label, length, eh_tb_walk_pkg::pass_rows[passes-1]);
+      share = eh_tb_walk_pkg::cycles == 0 ? 0.0 :
+              100.0 * eh_tb_walk_pkg::taken / eh_tb_walk_pkg::cycles;
+      $display("MEASURE scrub_pass %s: %0d cycles, %0d rows of every bank (%s)", label, length,
+               eh_tb_walk_pkg::pass_rows[passes-1],
+               exact ? "specification 36864 exactly" : "requirement 40000 cycles");
       $display(
           "MEASURE scrub_slots %s: %0.2f %% (%0d of %0d cycles, %0d walk writes, %0d lookups held, %0d cycles with a lookup ready, requirement 3 %%)",
           label, share, eh_tb_walk_pkg::taken, eh_tb_walk_pkg::cycles, eh_tb_walk_pkg::walk_writes,
           eh_tb_walk_pkg::blocked, eh_tb_walk_pkg::offered);
+      if (exact && length != PASS_CYCLES)
+        fail($sformatf("idle scrub pass %s took %0d cycles, not %0d", label, length, PASS_CYCLES));
       if (length > 40000) fail($sformatf("scrub pass %s took more than 40000 cycles", label));
       if (eh_tb_walk_pkg::pass_rows[passes-1] != ROWS) fail($sformatf("scrub pass %s did not read %0d rows", label, ROWS));
       if (share > 3.0) fail($sformatf("walker took more than 3 %% of lookup slots %s", label));
+    endtask
+
+    // SCRUB_STATUS ON THE GRID
+    // Cycles here count from reset as the specification does, the first cycle with rst_n high being 1.
+    // One read of SCRUB_STATUS set up in the given cycle. Called on a falling edge, so that a read can
+    // follow the one before without an idle cycle.
+    task automatic passes_at(int unsigned setup, output int unsigned passes);
+      logic [31:0] value;
+      bit          error;
+      int unsigned setup_cycle;
+      passes = '1;
+      while (cycle + 1 - reset_cycle < setup) @(negedge ctl.clk);
+      if (cycle + 1 - reset_cycle > setup) begin
+        fail($sformatf("SCRUB_STATUS read for cycle %0d could only be set up in cycle %0d", setup,
+                       cycle + 1 - reset_cycle));
+        return;
+      end
+      apb_lock.get(1);
+      apb_read(REG_SCRUB_STATUS, value, error, setup_cycle);
+      apb_lock.put(1);
+      if (error || setup_cycle - reset_cycle != setup)
+        fail($sformatf("SCRUB_STATUS read meant for cycle %0d was set up in cycle %0d", setup,
+                       setup_cycle - reset_cycle));
+      else passes = value[15:0];
+    endtask
+
+    // Reads of SCRUB_STATUS from cycle `from` until PASSES reaches `count`. Returns the setup cycles
+    // of the last read below the count and of the first at it.
+    task automatic passes_edge(int unsigned count, int unsigned from, int unsigned limit,
+                               output int unsigned prior, output int unsigned seen);
+      logic [31:0] value;
+      prior  = 0;
+      seen   = 0;
+      while (cycle - reset_cycle < from) @(negedge ctl.clk);
+      while (cycle - reset_cycle < from + limit) begin
+        csr_read(REG_SCRUB_STATUS, value);
+        if (value[15:0] >= count) begin
+          seen = last_setup;
+          return;
+        end
+        prior = last_setup;
+      end
+      fail($sformatf("SCRUB_STATUS.PASSES did not reach %0d by cycle %0d", count, from + limit));
     endtask
 
     // SCRUB SLOTS WITH CORRECTABLE ERRORS
@@ -70,9 +154,6 @@
     // flip. That cluster drops its clean lines without an Evict, so no lookup reads the set again and
     // the scrubber finds and corrects every flip. After a second, idle pass every flip must have been
     // counted exactly once in FILT_CE, and none as FILT_UE or PLRU.
-    localparam int unsigned INIT_CYCLES = 1024;
-    localparam int unsigned SCRUB_PERIOD = 36;  // reset value of SCRUB_PERIOD
-
     bit inject_stop;
 
     task automatic inject_stream(int unsigned gap, ref int unsigned armed, ref int unsigned applied);
@@ -105,7 +186,7 @@
     task automatic test_scrub_corr();
       line_t           pools[MAX_CLUSTERS][$];
       longint unsigned start;
-      int unsigned     gap, armed, applied;
+      int unsigned     gap, armed, applied, prior, seen;
       logic     [31:0] ce_count, ue_count, plru_count, passes;
       if (!$value$plusargs("inject_gap=%d", gap)) gap = 64;
       for (int c = 0; c < num_clusters; c++) begin
@@ -132,6 +213,7 @@
       end
       fork
         inject_stream(gap, armed, applied);
+        passes_edge(1, FIRST_PASSES_READ - 2000, 8000, prior, seen);
       join_none
       while (eh_tb_walk_pkg::pass_cycle.size() < 1 && eh_tb_walk_pkg::now < start + 60000)
         wait_cycles(100);
@@ -142,7 +224,9 @@
       stop = 0;
       inject_stop = 0;
       csr_read(REG_FILT_CE_COUNT, ce_count);
-      report_scrub("with correctable errors", start);
+      $display("MEASURE scrub_passes with correctable errors: PASSES 1 first read in cycle %0d, last read of 0 in cycle %0d (idle grid %0d)",
+               seen, prior, FIRST_PASSES_READ);
+      report_scrub("with correctable errors", seen - (INIT_CYCLES + 8), 0);
       $display("MEASURE scrub_corr: %0d single-bit flips applied, one every %0d cycles, %0d counted by the end of the pass, %0d walk writes in the pass",
                applied, gap, ce_count[15:0], eh_tb_walk_pkg::walk_writes);
       if (eh_tb_walk_pkg::walk_writes == 0) fail("the scrubber made no correction write");
@@ -152,6 +236,12 @@
       while (eh_tb_walk_pkg::pass_cycle.size() < 2 && eh_tb_walk_pkg::now < start + 120000)
         wait_cycles(100);
       if (eh_tb_walk_pkg::pass_cycle.size() < 2) fail("the second scrub pass did not end");
+      else begin
+        longint unsigned length = eh_tb_walk_pkg::pass_cycle[1] - eh_tb_walk_pkg::pass_cycle[0];
+        $display("MEASURE scrub_pass after correctable errors: %0d cycles from the end of the first pass (requirement 40000 cycles)",
+                 length);
+        if (length > 40000) fail("the second scrub pass took more than 40000 cycles");
+      end
       wait_cycles(16);
       csr_read(REG_FILT_CE_COUNT, ce_count);
       csr_read(REG_FILT_UE_COUNT, ue_count);
@@ -185,6 +275,7 @@
       int unsigned     requests, window;
       longint unsigned offered;
       int              behind, worst;
+      int unsigned     prior, seen;
       logic     [31:0] passes;
       for (int c = 0; c < num_clusters; c++) begin
         clusters[c].max_outstanding = 64 / num_clusters;
@@ -227,10 +318,13 @@
       behind = rows_behind();
       $display("MEASURE scrub_starve: %0d rows behind the grid 1000 cycles after the release", behind);
       if (behind > 2) fail($sformatf("the scrubber is still %0d rows behind 1000 cycles after the release", behind));
+      passes_edge(1, FIRST_PASSES_READ - 2000, 8000, prior, seen);
       while (eh_tb_walk_pkg::pass_cycle.size() < 1 && eh_tb_walk_pkg::now < start + 60000)
         wait_cycles(100);
       eh_tb_walk_pkg::measuring = 0;
-      report_scrub("after a starve of bank 0", start);
+      $display("MEASURE scrub_passes after a starve of bank 0: PASSES 1 first read in cycle %0d, last read of 0 in cycle %0d (idle grid %0d)",
+               seen, prior, FIRST_PASSES_READ);
+      report_scrub("after a starve of bank 0", seen - (INIT_CYCLES + 8), 0);
       csr_read(REG_SCRUB_STATUS, passes);
       if (passes[15:0] != 1) fail($sformatf("SCRUB_STATUS.PASSES reads %0d after one pass", passes[15:0]));
       memory.read_latency = 24;
