@@ -552,10 +552,15 @@ R channel at least     Every cluster reads distinct random lines   ``make top-te
 R channel at least     As above, but half the reads are            ``make top-test TEST=mem_occupancy_rw CFG=payload``
 85 % busy with         ReadUnique and their lines are stored to,
 writes                 so most evictions are WriteBacks
-Scrub pass within      The testbench records the end of each       ``make top-test TEST=scrub_rate CFG=payload`` and
-40,000 cycles, at      scrub pass and each lookup slot the         ``CFG=datahandling``
-most 3 % of slots      walker takes or holds, idle and then under
-                       the occupancy read load
+Scrub pass within      A pass is timed from the end of the pass    ``make top-test TEST=scrub_rate CFG=payload`` and
+40,000 cycles, at      before, by the probe's pass pulses and by   ``CFG=datahandling``
+most 3 % of slots      the first SCRUB_STATUS read that shows it.
+                       Two idle passes must be exactly 36,864
+                       cycles, with PASSES read on both sides of
+                       cycles 37,896 and 74,760, then one pass
+                       runs under the occupancy read load. Each
+                       lookup slot the walker takes or holds is
+                       counted
 Fenced work done       Every agent tracker waits for the InvAck    ``make top-test TEST=fence_bound CFG=payload`` and
 within 2,000 cycles    of a hung sharer. We time from the fence    ``CFG=datahandling``
                        (IRQ_STATUS.FENCE polled, less 4 cycles)

@@ -1138,7 +1138,7 @@
       clear_records();
     endtask
 
-    // The slow cluster takes the line shared before the reader's ReadUnique snoops it.
+    // The slow answer must reach the home before the smaller limit, or the trial shows nothing.
     task automatic healthy_answer(string what, int slow, line_t line, int unsigned start,
                                   int unsigned smaller);
       int unsigned took;
