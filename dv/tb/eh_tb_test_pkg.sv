@@ -60,12 +60,12 @@ package eh_tb_test_pkg;
         "fence_random":   test_fence_random();
         "fence_err":      test_fence_err();
         "fence_bound":    test_fence_bound();
+        "timeout_write":  test_timeout_write();
+        "clear_twice":    test_clear_twice();
         "io_part_poison": test_io_part_poison();
         "scrub_corr":     test_scrub_corr();
         "scrub_starve":   test_scrub_starve();
         "lb_ce_burst":    test_lb_ce_burst();
-        "timeout_write":  test_timeout_write();
-        "clear_twice":    test_clear_twice();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
