@@ -234,10 +234,14 @@ module eh_snoop_unit_sva
   // ANSWER AND CREDIT TIMERS
   // ---------------------------------------------------------------------------
   // A timeout names a cluster that was not fenced and a tracker whose wait there is at least the limit.
-  // A wait past 1.25 times the limit and 16 cycles has been reported or fenced.
+  // A wait past 1.25 times the limit and 16 cycles has been reported or fenced. A wait that spans a
+  // TIMEOUT write is held to the smallest limit in force during it for the first rule and to the
+  // largest for the second.
   int unsigned limit;
   longint unsigned now;
   longint unsigned sent_at[NUM_TRK][NUM_CLUSTERS];
+  int unsigned low_limit[NUM_TRK][NUM_CLUSTERS];
+  int unsigned high_limit[NUM_TRK][NUM_CLUSTERS];
   logic [NUM_CLUSTERS-1:0] told_q;  // reported since the cluster was last unfenced
 
   assign limit = (fence.limit < 16) ? 16 : int'(fence.limit);
@@ -252,7 +256,12 @@ module eh_snoop_unit_sva
       for (int t = 0; t < NUM_TRK; t++) begin
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           if (on_link[t][c]) begin
-            sent_at[t][c] <= now;
+            sent_at[t][c]    <= now;
+            low_limit[t][c]  <= limit;
+            high_limit[t][c] <= limit;
+          end else begin
+            low_limit[t][c]  <= (limit < low_limit[t][c]) ? limit : low_limit[t][c];
+            high_limit[t][c] <= (limit > high_limit[t][c]) ? limit : high_limit[t][c];
           end
         end
       end
@@ -266,13 +275,15 @@ module eh_snoop_unit_sva
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_timer
     a_timeout_late_enough :
     assert property (@(posedge clk) disable iff (!rst_n) fence.snp_timeout[c] |->
-      !fenced_q[c] && (now - sent_at[fence.snp_timeout_trk][c] >= longint'(limit)))
+      !fenced_q[c] && (now - sent_at[fence.snp_timeout_trk][c] >=
+                       longint'(low_limit[fence.snp_timeout_trk][c])))
     else $error("cluster %0d timed out on tracker %0d too early", c, $sampled(fence.snp_timeout_trk));
 
     for (genvar t = 0; t < NUM_TRK; t++) begin : g_trk
       a_timeout_in_time :
       assert property (@(posedge clk) disable iff (!rst_n)
-        on_link_q[t][c] && !fenced[c] && (now - sent_at[t][c] > longint'(limit + limit / 4 + 16)) |->
+        on_link_q[t][c] && !fenced[c] &&
+          (now - sent_at[t][c] > longint'(high_limit[t][c] + high_limit[t][c] / 4 + 16)) |->
           told_q[c] || fence.snp_timeout[c])
       else $error("tracker %0d waits on cluster %0d past its limit without a timeout", t, c);
     end
