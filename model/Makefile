@@ -8,7 +8,7 @@ RFLAGS  ?= --threads $(THREADS)
 
 # CONFIGURATIONS
 # name: source model and constant overrides
-CONFIGS := protocol-core protocol-atomic protocol-io protocol-err protocol-fence pipeline
+CONFIGS := protocol-core protocol-atomic protocol-io protocol-err protocol-err2 protocol-fence pipeline
 
 protocol-core.src     := eh_protocol.m
 protocol-core.set     := USE_IO=false USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=false MAX_REQ=4
@@ -17,10 +17,12 @@ protocol-atomic.set   := USE_IO=false USE_ATOM=true USE_UE=false USE_HANG=false 
 protocol-io.src       := eh_protocol.m
 protocol-io.set       := USE_IO=true USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=2 ONE_REQ=true NV=2 RSPD_CAP=1 REQ_CAP=1 NW=2
 protocol-err.src      := eh_protocol.m
-protocol-err.set      := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=false AGENT_TRK=1 ONE_REQ=true RSPD_CAP=1 NV=2 NW=2 MAX_UE=2 REQ_CAP=1 USE_DROP=false
+protocol-err.set      := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=false AGENT_TRK=1 ONE_REQ=true RSPD_CAP=1 NV=2 NW=2 MAX_UE=1 REQ_CAP=1 USE_DROP=false
+protocol-err2.src     := eh_protocol.m
+protocol-err2.set     := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=false AGENT_TRK=2 ONE_REQ=true RSPD_CAP=1 NV=2 NW=2 MAX_UE=2 REQ_CAP=1 USE_DROP=false MAX_REQ=2
 protocol-fence.src    := eh_protocol.m
-protocol-fence.set    := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true AGENT_TRK=1 ONE_REQ=true NW=2 RSPD_CAP=1 NV=2
-protocol.rflags       := --deadlock-detection stuck
+protocol-fence.set    := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true USE_READMIT=true AGENT_TRK=1 ONE_REQ=true NW=2 RSPD_CAP=1 NV=2
+protocol.rflags       := --deadlock-detection stuck --symmetry-reduction heuristic
 pipeline.src          := eh_pipeline.m
 pipeline.rflags       := --deadlock-detection off
 pipeline.set          :=

@@ -31,6 +31,7 @@ const
   PLAN_EVICT_HELD  : false;  -- an Evict's buffered clean line answers snoops as held
   PLAN_ERR_PARK    : false;  -- no ERR way taken for room, a held answer takes the last one, park until the clear
   PLAN_FLUSH_RUN   : false;  -- clusters go on reading while software flushes and clears
+  PLAN_READMIT     : false;  -- misses in ERR sets are poisoned only while a cluster is fenced
 
   -- feature set of one run, the Makefile picks these per configuration
   USE_IO    : true;
@@ -38,11 +39,11 @@ const
   USE_UE    : true;
   USE_HANG  : true;
   USE_DROP  : true;   -- clusters drop shared lines silently, not only to flush a set with ERR ways
+  USE_READMIT : false; -- software re-admits a fenced cluster once it is swept
 
 type
-  Clu    : 0..NC-1;
-  Agent  : 0..NC;                -- NC is the I/O port
-  Line   : 0..NL-1;
+  Clu    : scalarset(NC);   -- clusters are alike, and the I/O port is kept apart from them
+  Line   : scalarset(NL);  -- every line is in the one set, so lines are symmetric
   Way    : 0..NW-1;
   Trk    : 0..NT-1;
   Val    : 0..NV-1;
@@ -165,7 +166,8 @@ type
   Tracker : record
     valid     : boolean;
     op        : TOp;
-    agent     : Agent;
+    fromIo    : boolean;
+    agent     : Clu;         -- requesting cluster, undefined for I/O and victims
     line      : Line;
     pool      : Pool;
     stage     : TStage;
@@ -173,7 +175,7 @@ type
     hasWay    : boolean;
     way       : Way;
     bcastDone : boolean;
-    held      : boolean;     -- a snoop response said held, in the ERR broadcast
+    held      : boolean;     -- an answer to the ERR broadcast said held
     fromErr   : boolean;     -- entry written into an ERR way
     reqGone   : boolean;     -- requester fenced
     snpOp     : SnpOp;
@@ -182,9 +184,8 @@ type
     countInv  : boolean;
     owner     : Clu;
     ownerSnp  : boolean;
-    wasOwner  : boolean;     -- WriteBack from the U owner
+    lossPoison: boolean;     -- WriteBack from the U owner, or missed in a set with an ERR way
     fwdResp   : boolean;
-    fwdHeld   : boolean;
     fwdDirty  : boolean;
     fwdData   : boolean;
     slot      : boolean;
@@ -194,7 +195,6 @@ type
     dataPend  : boolean;
     compPend  : boolean;
     dbidPend  : boolean;
-    atPend    : boolean;
     dataSent  : boolean;
     grantSt   : CState;
     ack       : Cnt;
@@ -216,9 +216,14 @@ type
     age    : IoIdx;
   end;
 
+  Owed : record
+    io : boolean;
+    c  : Clu;
+  end;
+
   OwedQ : record
     n : 0..NC * NL + IO_OPS;
-    q : array [0..NC * NL + IO_OPS - 1] of Agent;
+    q : array [0..NC * NL + IO_OPS - 1] of Owed;
   end;
 
 var
@@ -228,7 +233,8 @@ var
   trk     : array [Trk] of Tracker;
   chain   : array [Line] of record n : 0..NT; q : array [Trk] of Trk; end;
   mem     : array [Line] of record v : Val; p : boolean; end;
-  resv    : array [Agent] of 0..AGENT_TRK;
+  resv    : array [Clu] of 0..AGENT_TRK;
+  resvIo  : 0..AGENT_TRK;
   owed    : OwedQ;
   pcrd    : array [Clu] of 0..MAX_CRED;
   io      : array [IoIdx] of IoReq;
@@ -241,6 +247,7 @@ var
   swFlush : boolean;                   -- software runs the ERR way clear sequence
   swUE    : 0..MAX_UE;                 -- FILT_UE count when the flush began
   swDone  : array [Clu] of boolean;    -- cluster has flushed its cache
+  gFencePoison : boolean;              -- a fence has happened since the last clear with none fenced
 
 -- QUEUE HELPERS
 procedure PopReq(var x : ReqQ);
@@ -315,8 +322,8 @@ begin
   assert lk[c].rspDn.n < RSPD_CAP "RSP down overflow";
   undefine m;
   m.op := op;
-  if op != D_PCRD then m.line := l; endif;
-  if op != D_PCRD & op != D_RETRY then m.trk := t; endif;
+  m.line := l;
+  if op != D_RETRY then m.trk := t; endif;
   if op = D_COMP then m.ack := ack; endif;
   lk[c].rspDn.q[lk[c].rspDn.n] := m;
   lk[c].rspDn.n := lk[c].rspDn.n + 1;
@@ -345,6 +352,15 @@ begin
   if op = D_COMPDATA then m.st := st; m.ack := ack; endif;
   lk[c].datDn.q[lk[c].datDn.n] := m;
   lk[c].datDn.n := lk[c].datDn.n + 1;
+end;
+
+procedure SendPcrd(c : Clu);
+begin
+  if cl[c].fenced then return; endif;
+  assert lk[c].rspDn.n < RSPD_CAP "RSP down overflow";
+  undefine lk[c].rspDn.q[lk[c].rspDn.n];
+  lk[c].rspDn.q[lk[c].rspDn.n].op := D_PCRD;
+  lk[c].rspDn.n := lk[c].rspDn.n + 1;
 end;
 
 -- PREDICATES
@@ -409,7 +425,8 @@ function Reserved() : 0..NT * 2;
 var n : 0..NT * 2;
 begin
   n := 0;
-  for a : Agent do n := n + resv[a]; endfor;
+  for c : Clu do n := n + resv[c]; endfor;
+  n := n + resvIo;
   return n;
 end;
 
@@ -475,12 +492,12 @@ begin
   trk[t].valid := false;
 end;
 
-procedure OpenTrk(t : Trk; op : TOp; a : Agent; l : Line);
+procedure OpenTrk(t : Trk; op : TOp; l : Line);
 begin
   undefine trk[t];
   trk[t].valid := true;
   trk[t].op := op;
-  trk[t].agent := a;
+  trk[t].fromIo := false;
   trk[t].line := l;
   trk[t].pool := (op = T_VIC) ? P_INT : P_AGENT;
   trk[t].stage := T_ALLOC;
@@ -492,9 +509,8 @@ begin
   for c : Clu do trk[t].snpPend[c] := false; trk[t].snpWait[c] := false; endfor;
   trk[t].countInv := false;
   trk[t].ownerSnp := false;
-  trk[t].wasOwner := false;
+  trk[t].lossPoison := false;
   trk[t].fwdResp := true;
-  trk[t].fwdHeld := false;
   trk[t].fwdDirty := false;
   trk[t].fwdData := true;
   trk[t].slot := false;
@@ -502,7 +518,6 @@ begin
   trk[t].dataPend := false;
   trk[t].compPend := false;
   trk[t].dbidPend := false;
-  trk[t].atPend := false;
   trk[t].dataSent := false;
   trk[t].ack := 0;
   trk[t].invRelay := 0;
@@ -564,14 +579,21 @@ begin
   trk[t].sp := mem[l].p;
 end;
 
+-- Poisoned data is kept as value 0, as the home sends it, so that values under poison add no states.
+procedure PoisonMem(l : Line);
+begin
+  mem[l].v := 0;
+  mem[l].p := true;
+end;
+
 procedure PoisonLine(t : Trk);
 var l : Line;
 begin
   l := trk[t].line;
   trk[t].slot := true;
-  trk[t].sv := mem[l].v;
+  trk[t].sv := 0;
   trk[t].sp := true;
-  mem[l].p := true;
+  PoisonMem(l);
 end;
 
 procedure SlotToMem(t : Trk);
@@ -590,10 +612,24 @@ begin
   trk[t].compAck := true;
 end;
 
-procedure OwedPush(a : Agent);
+procedure OwedPush(m : Owed);
 begin
-  owed.q[owed.n] := a;
+  owed.q[owed.n] := m;
   owed.n := owed.n + 1;
+end;
+
+procedure OwedPushClu(c : Clu);
+var m : Owed;
+begin
+  m.io := false; m.c := c;
+  OwedPush(m);
+end;
+
+procedure OwedPushIo();
+var m : Owed;
+begin
+  m.io := true; undefine m.c;
+  OwedPush(m);
 end;
 
 procedure OwedPop();
@@ -607,20 +643,30 @@ end;
 
 -- Gives a freed agent tracker to the oldest owed agent.
 procedure GrantOwed();
-var a : Agent;
+var m : Owed;
 begin
   if owed.n > 0 & FreeAgentTrk() then
-    a := owed.q[0];
+    m := owed.q[0];
     OwedPop();
-    resv[a] := resv[a] + 1;
-    if a != NC then pcrd[a] := pcrd[a] + 1; endif;
+    if m.io then
+      resvIo := resvIo + 1;
+    else
+      resv[m.c] := resv[m.c] + 1;
+      pcrd[m.c] := pcrd[m.c] + 1;
+    endif;
   endif;
+end;
+
+-- the requester of an agent tracker
+function IsAgent(t : Trk; c : Clu) : boolean;
+begin
+  return trk[t].pool = P_AGENT & !trk[t].fromIo & trk[t].agent = c;
 end;
 
 -- LOOKUP DECISION
 -- Allocates a way for a read-type miss. Returns false when the lookup must park.
 function Allocate(t : Trk; st : FState) : boolean;
-var l : Line; a : Agent; v : Trk; w : 0..NW; e : 0..NW; victim : 0..NW;
+var l : Line; a : Clu; v : Trk; w : 0..NW; e : 0..NW; victim : 0..NW;
 begin
   l := trk[t].line;
   a := trk[t].agent;
@@ -646,10 +692,9 @@ begin
       return false;
     endif;
     v := FreeTrk();
-    OpenTrk(v, T_VIC, a, fw[victim].tag);
+    OpenTrk(v, T_VIC, fw[victim].tag);
     ChainToFront(v);
     trk[v].stage := T_ACTIVE;
-    trk[v].owner := 0;
     if fw[victim].st = F_U then
       for c : Clu do
         if fw[victim].pres[c] then
@@ -694,7 +739,8 @@ end;
 procedure MissData(t : Trk);
 begin
   if trk[t].slot then return; endif;
-  if trk[t].bcastDone & !trk[t].held & AnyFenced() & !PLAN_FENCE_ERR then
+  if trk[t].bcastDone & !trk[t].held & !PLAN_FENCE_ERR
+     & (PLAN_READMIT ? AnyFenced() : gFencePoison) then
     PoisonLine(t);
   else
     MemToSlot(t);
@@ -702,28 +748,25 @@ begin
 end;
 
 procedure StartBroadcast(t : Trk; withRequester : boolean);
-var a : Agent;
 begin
-  a := trk[t].agent;
   trk[t].stage := T_BCAST;
   for c : Clu do
-    if Live(c) & (a != c | withRequester) then Snoop(t, c, S_UNIQUE); endif;
+    if Live(c) & (!IsAgent(t, c) | withRequester) then Snoop(t, c, S_UNIQUE); endif;
   endfor;
   if PLAN_CU_ERR & trk[t].op = T_CU then trk[t].held := true; endif;
 end;
 
 -- One F2 decision. Filter writes take effect at once, as F3 follows with no other lookup of the set between.
 procedure Decide(t : Trk);
-var l : Line; a : Agent; h : 0..NW; o : Clu; uLost : boolean; n : Cnt; self : boolean;
+var l : Line; a : Clu; h : 0..NW; o : Clu; uLost : boolean; n : Cnt; self : boolean;
 begin
   l := trk[t].line;
-  a := trk[t].agent;
+  if !trk[t].fromIo then a := trk[t].agent; endif;
   h := Find(l);
   trk[t].stage := T_ACTIVE;
 
   -- owner, ignoring fenced clusters
   uLost := false;
-  o := 0;
   if h != NW then
     if fw[h].st = F_U then
       for c : Clu do if fw[h].pres[c] then o := c; endif; endfor;
@@ -808,10 +851,11 @@ begin
   case T_WB:
     trk[t].dbidPend := true;
     trk[t].opWait := true;
+    trk[t].lossPoison := h = NW & ErrSet();
     if h != NW then
       trk[t].hasWay := true; trk[t].way := h;
       if fw[h].st = F_U & fw[h].pres[a] then
-        trk[t].wasOwner := true;
+        trk[t].lossPoison := true;
         fw[h].st := F_I; undefine fw[h].tag; undefine fw[h].pres;
       else
         fw[h].pres[a] := false;
@@ -914,6 +958,7 @@ procedure Fence(f : Clu);
 var l : Line; kept : OwedQ;
 begin
   cl[f].fenced := true;
+  gFencePoison := true;
   undefine lk[f];
   lk[f].req.n := 0; lk[f].snp.n := 0; lk[f].rspUp.n := 0;
   lk[f].rspDn.n := 0; lk[f].datUp.n := 0; lk[f].datDn.n := 0;
@@ -924,7 +969,7 @@ begin
   owed.n := 0;
   for i : 0..NC * NL + IO_OPS - 1 do
     if i < kept.n then
-      if kept.q[i] != f then OwedPush(kept.q[i]); endif;
+      if kept.q[i].io | kept.q[i].c != f then OwedPush(kept.q[i]); endif;
     endif;
   endfor;
 
@@ -954,28 +999,27 @@ begin
           trk[t].fwdData := true;
           PoisonLine(t);
           Grant(t, (trk[t].snpOp = S_FWDS) ? CSC : CUC);
-        else
+        elsif trk[t].snpOp = S_FWDS then
           SlotToMem(t);
         endif;
         trk[t].fwdResp := true;
       endif;
 
       -- the fenced cluster's own requests
-      if trk[t].agent = f then
+      if IsAgent(t, f) then
         trk[t].reqGone := true;
         if trk[t].stage = T_ALLOC | trk[t].stage = T_PARK then
           ChainRemove(t);
           ClearTrk(t);
         else
-          if trk[t].op = T_WB & trk[t].opWait & trk[t].wasOwner then
-            mem[l].p := true;
+          if trk[t].op = T_WB & trk[t].opWait & trk[t].lossPoison then
+            PoisonMem(l);
           endif;
           trk[t].opWait := false;
           trk[t].compAck := false;
           trk[t].dataPend := false;
           trk[t].compPend := false;
           trk[t].dbidPend := false;
-          trk[t].atPend := false;
           trk[t].invRelay := 0;
         endif;
       endif;
@@ -1015,7 +1059,8 @@ begin
     gLast[l] := 0;
     gAccept[l] := false;
   endfor;
-  for a : Agent do resv[a] := 0; endfor;
+  for c : Clu do resv[c] := 0; endfor;
+  resvIo := 0;
   undefine owed;
   owed.n := 0;
   for k : IoIdx do undefine io[k]; io[k].active := false; endfor;
@@ -1026,6 +1071,7 @@ begin
   swFlush := false;
   swUE := 0;
   for c : Clu do swDone[c] := false; endfor;
+  gFencePoison := false;
 end;
 
 -- CLUSTER REQUESTS
@@ -1374,7 +1420,7 @@ ruleset c : Clu do
     elsif m.retry then
       PopReq(lk[c].req);
       SendRspDn(c, D_RETRY, m.line, 0, 0);
-      OwedPush(c);
+      OwedPushClu(c);
       return;
     else
       error "re-sent request found no reservation";
@@ -1390,24 +1436,25 @@ ruleset c : Clu do
     case R_EV: op := T_EV;
     case R_AT: op := T_AT;
     endswitch;
-    OpenTrk(t, op, c, m.line);
+    OpenTrk(t, op, m.line);
+    trk[t].agent := c;
   end;
 endruleset;
 
 ruleset k : IoIdx do
   rule "ingress takes an I/O request"
-    io[k].active & (io[k].stage = IO_QUEUED | (io[k].stage = IO_OWED & resv[NC] > 0))
+    io[k].active & (io[k].stage = IO_QUEUED | (io[k].stage = IO_OWED & resvIo > 0))
     & forall j : IoIdx do
         (io[j].active & io[j].age < io[k].age) -> (io[j].stage = IO_ALLOC | io[j].stage = IO_ORDERED)
       endforall
   ==>
   var t : 0..NT;
   begin
-    if resv[NC] > 0 then
-      resv[NC] := resv[NC] - 1;
+    if resvIo > 0 then
+      resvIo := resvIo - 1;
     elsif io[k].stage = IO_QUEUED & FreeAgentTrk() & owed.n = 0 then
     elsif io[k].stage = IO_QUEUED then
-      OwedPush(NC);
+      OwedPushIo();
       io[k].stage := IO_OWED;
       return;
     else
@@ -1415,7 +1462,8 @@ ruleset k : IoIdx do
     endif;
     t := FreeTrk();
     assert t != NT "no tracker for an accepted I/O request";
-    OpenTrk(t, (io[k].op = IO_RD) ? T_IOR : T_IOW, NC, io[k].line);
+    OpenTrk(t, (io[k].op = IO_RD) ? T_IOR : T_IOW, io[k].line);
+    trk[t].fromIo := true;
     trk[t].io := k;
     if io[k].op = IO_WR then trk[t].wv := io[k].v; endif;
     io[k].stage := IO_ALLOC;
@@ -1428,7 +1476,7 @@ ruleset c : Clu do
   ==>
   begin
     pcrd[c] := pcrd[c] - 1;
-    SendRspDn(c, D_PCRD, 0, 0, 0);
+    SendPcrd(c);
   end;
 endruleset;
 
@@ -1469,7 +1517,7 @@ ruleset t : Trk do
   end;
 
   rule "home sends CompData"
-    trk[t].valid & trk[t].dataPend & trk[t].slot & trk[t].agent != NC
+    trk[t].valid & trk[t].dataPend & trk[t].slot & !trk[t].fromIo
     & lk[trk[t].agent].datDn.n < DATD_CAP
   ==>
   begin
@@ -1479,7 +1527,7 @@ ruleset t : Trk do
   end;
 
   rule "home sends Comp"
-    trk[t].valid & trk[t].compPend & trk[t].agent != NC & lk[trk[t].agent].rspDn.n < RSPD_CAP
+    trk[t].valid & trk[t].compPend & !trk[t].fromIo & lk[trk[t].agent].rspDn.n < RSPD_CAP
   ==>
   begin
     SendRspDn(trk[t].agent, D_COMP, trk[t].line, t, trk[t].ack);
@@ -1488,7 +1536,7 @@ ruleset t : Trk do
   end;
 
   rule "home sends DBIDResp"
-    trk[t].valid & trk[t].dbidPend & trk[t].agent != NC & lk[trk[t].agent].rspDn.n < RSPD_CAP
+    trk[t].valid & trk[t].dbidPend & !trk[t].fromIo & lk[trk[t].agent].rspDn.n < RSPD_CAP
   ==>
   begin
     SendRspDn(trk[t].agent, D_DBID, trk[t].line, t, 0);
@@ -1496,7 +1544,7 @@ ruleset t : Trk do
   end;
 
   rule "home relays an InvAck"
-    trk[t].valid & trk[t].invRelay > 0 & trk[t].agent != NC & lk[trk[t].agent].rspDn.n < RSPD_CAP
+    trk[t].valid & trk[t].invRelay > 0 & !trk[t].fromIo & lk[trk[t].agent].rspDn.n < RSPD_CAP
   ==>
   begin
     SendRspDn(trk[t].agent, D_INVACK, trk[t].line, t, 0);
@@ -1591,7 +1639,7 @@ ruleset c : Clu do
     assert trk[t].valid "response to a free tracker";
     switch m.op
     case U_COMPACK:
-      assert trk[t].compAck & trk[t].agent = c & trk[t].dataSent "unexpected CompAck";
+      assert trk[t].compAck & IsAgent(t, c) & trk[t].dataSent "unexpected CompAck";
       assert trk[t].invRelay = 0 "CompAck before every InvAck was relayed";
       trk[t].compAck := false;
     case U_INVACK:
@@ -1601,11 +1649,10 @@ ruleset c : Clu do
     case U_SNPRESP:
       assert trk[t].snpWait[c] & trk[t].snpOp != S_INV "unexpected SnpResp";
       trk[t].snpWait[c] := false;
-      if m.held then trk[t].held := true; endif;
+      if m.held & trk[t].stage = T_BCAST then trk[t].held := true; endif;
       if trk[t].snpOp = S_FWDS | trk[t].snpOp = S_FWDU then
         assert !trk[t].fwdResp "second SnpResp to a forward";
         trk[t].fwdResp := true;
-        trk[t].fwdHeld := m.fwd;
         trk[t].fwdDirty := m.dirty;
         if !m.fwd then
           assert !trk[t].fwdData "forwarded data without a forward";
@@ -1632,7 +1679,7 @@ ruleset c : Clu do
     case U_SNPDATA:
       assert trk[t].snpWait[c] & (trk[t].snpOp = S_UNIQUE | trk[t].snpOp = S_SHARED) "unexpected SnpRespData";
       trk[t].snpWait[c] := false;
-      trk[t].held := true;
+      if trk[t].stage = T_BCAST then trk[t].held := true; endif;
       trk[t].slot := true; trk[t].sv := m.v; trk[t].sp := m.poison;
       SlotToMem(t);
     case U_FWDDATA:
@@ -1643,11 +1690,11 @@ ruleset c : Clu do
       if !trk[t].reqGone then Grant(t, m.st); endif;
       if trk[t].fwdResp & trk[t].fwdDirty & trk[t].snpOp = S_FWDS then SlotToMem(t); endif;
     case U_WRDATA:
-      assert trk[t].op = T_WB & trk[t].agent = c & trk[t].opWait "unexpected WriteBack data";
+      assert trk[t].op = T_WB & IsAgent(t, c) & trk[t].opWait "unexpected WriteBack data";
       trk[t].opWait := false;
       if m.still then mem[trk[t].line].v := m.v; mem[trk[t].line].p := m.poison; endif;
     case U_ATDATA:
-      assert trk[t].op = T_AT & trk[t].agent = c & trk[t].opWait "unexpected atomic operand";
+      assert trk[t].op = T_AT & IsAgent(t, c) & trk[t].opWait "unexpected atomic operand";
       trk[t].opWait := false;
     endswitch;
   end;
@@ -1675,7 +1722,7 @@ ruleset w : Way do
   begin
     l := fw[w].tag;
     if fw[w].st = F_U then
-      mem[l].p := true;
+      PoisonMem(l);
       fw[w].st := F_I; undefine fw[w].tag; undefine fw[w].pres;
     else
       for c : Clu do if cl[c].fenced then fw[w].pres[c] := false; endif; endfor;
@@ -1714,9 +1761,12 @@ begin
   for w : Way do
     if fw[w].st = F_ERR then fw[w].st := F_I; endif;
   endfor;
-  if AnyFenced() then
-    for l : Line do if Find(l) = NW then gAccept[l] := true; endif; endfor;
+  if gFencePoison then
+    for l : Line do if Find(l) = NW then gAccept[l] := true; gLast[l] := 0; endif; endfor;
   endif;
+
+  -- The pass is one step here, so no fence can fall inside it.
+  if !AnyFenced() then gFencePoison := false; endif;
   for t : Trk do
     if trk[t].valid & trk[t].stage = T_PARK then trk[t].stage := T_ALLOC; endif;
   endfor;
@@ -1725,8 +1775,31 @@ begin
     for c : Clu do swDone[c] := false; endfor;
   else
     swFlush := false;
+    swUE := 0;
+    for c : Clu do swDone[c] := false; endfor;
   endif;
 end;
+
+-- Re-admission after the sweep, with no request of the cluster open. It comes back empty and without
+-- credits, and does not stop again.
+ruleset c : Clu do
+  rule "software re-admits a fenced cluster"
+    USE_READMIT & cl[c].fenced
+    & forall w : Way do (fw[w].st = F_S | fw[w].st = F_U) -> !fw[w].pres[c] endforall
+    & forall t : Trk do trk[t].valid -> !IsAgent(t, c) endforall
+  ==>
+  begin
+    for l : Line do
+      undefine cl[c].line[l];
+      cl[c].line[l].st := CI;
+      cl[c].line[l].ebSt := CI;
+      cl[c].line[l].active := false;
+    endfor;
+    cl[c].credits := 0;
+    cl[c].hung := false;
+    cl[c].fenced := false;
+  end;
+endruleset;
 
 -- A timer may expire only on a cluster that has stopped, except that under PLAN_TIMER the CompAck
 -- timer also runs while the requester itself still waits on a stopped sharer.
@@ -1735,9 +1808,9 @@ ruleset t : Trk; c : Clu do
     trk[t].valid & !cl[c].fenced
     & ( (cl[c].hung
          & (trk[t].snpPend[c] | trk[t].snpWait[c]
-            | (trk[t].agent = c & (trk[t].compAck | trk[t].opWait | trk[t].dataPend
+            | (IsAgent(t, c) & (trk[t].compAck | trk[t].opWait | trk[t].dataPend
                                    | trk[t].compPend | trk[t].dbidPend | trk[t].invRelay > 0))))
-      | (PLAN_TIMER & !cl[c].hung & trk[t].agent = c & trk[t].compAck & trk[t].dataSent & trk[t].countInv
+      | (PLAN_TIMER & !cl[c].hung & IsAgent(t, c) & trk[t].compAck & trk[t].dataSent & trk[t].countInv
          & exists h : Clu do cl[h].hung & (trk[t].snpPend[h] | trk[t].snpWait[h]) endexists))
   ==>
   begin
@@ -1862,13 +1935,19 @@ cover "second I/O write looked up while the first waits"
 cover "fenced cluster with an ERR way in the set"
   !USE_UE | !USE_HANG | ErrSet() & AnyFenced();
 
+cover "miss in an ERR set served poisoned after the fenced cluster is re-admitted"
+  !USE_READMIT | !AnyFenced() & gFencePoison & exists t : Trk do
+    trk[t].valid & trk[t].bcastDone & !trk[t].held & trk[t].slot & trk[t].sp
+  endexists;
+
 cover "held miss takes an ERR way"
   !USE_UE | MAX_UE < 2 | exists t : Trk do trk[t].valid & trk[t].fromErr & trk[t].held endexists;
 
 cover "miss without a holder takes an ERR way for room"
   !USE_UE | MAX_UE < 2 | exists t : Trk do trk[t].valid & trk[t].fromErr & !trk[t].held endexists;
 
+-- The other way must be held by a decided agent tracker, so the cover needs two of them.
 cover "lookup parked beside the last ERR way, no holder found"
-  !USE_UE | exists t : Trk do
+  !USE_UE | AGENT_TRK < 2 | exists t : Trk do
     trk[t].valid & trk[t].stage = T_PARK & trk[t].bcastDone & !trk[t].held & ErrCount() = 1
   endexists;
