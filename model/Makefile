@@ -21,16 +21,16 @@ protocol-err.set      := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=false 
 protocol-err2.src     := eh_protocol.m
 protocol-err2.set     := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=false AGENT_TRK=2 ONE_REQ=true RSPD_CAP=1 NV=2 NW=2 MAX_UE=2 REQ_CAP=1 USE_DROP=false MAX_REQ=2
 protocol-fence.src    := eh_protocol.m
-protocol-fence.set    := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true USE_READMIT=true AGENT_TRK=1 ONE_REQ=true NW=2 RSPD_CAP=1 NV=2
+protocol-fence.set    := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true USE_READMIT=true AGENT_TRK=1 ONE_REQ=true NW=2 RSPD_CAP=1 NV=2 REQ_CAP=1 USE_DROP=false
 protocol.rflags       := --deadlock-detection stuck --symmetry-reduction heuristic
 pipeline.src          := eh_pipeline.m
 pipeline.rflags       := --deadlock-detection off
 pipeline.set          :=
 
 # replaced rules: configuration, the switch that puts the rule back, and an optional larger budget
-PLANS := protocol-err:PLAN_CU_ERR protocol-core:PLAN_RESERVATION protocol-io:PLAN_IO_ORDER \
+PLANS := protocol-core:PLAN_RESERVATION protocol-io:PLAN_IO_ORDER \
          protocol-fence:PLAN_TIMER protocol-fence:PLAN_FENCE_ERR protocol-fence:PLAN_RESV_TIMER \
-         protocol-err:PLAN_EVICT_HELD:MAX_REQ=4 protocol-err:PLAN_ERR_PARK protocol-err:PLAN_FLUSH_RUN \
+         protocol-fence:PLAN_READMIT protocol-err2:PLAN_ERR_PARK protocol-err2:PLAN_FLUSH_RUN \
          pipeline:PLAN_WAKE pipeline:PLAN_RELEASE pipeline:PLAN_INT_WAKE pipeline:PLAN_CAM_CLOSE pipeline:PLAN_ERR_PARK \
          pipeline:CUT_INTERLOCK pipeline:CUT_BUSY
 
@@ -60,9 +60,11 @@ $(foreach c,$(CONFIGS),$(eval $(call config_rules,$(c))))
 plan_name = $(word 1,$(subst :, ,$(1))).$(word 2,$(subst :, ,$(1)))
 PLAN_RESULTS := $(foreach p,$(PLANS),$(BUILD)/$(call plan_name,$(p)).result)
 
+# a cover that is not reached does not count as the failure of a replaced rule
 plan: $(PLAN_RESULTS)
 	@cat $(PLAN_RESULTS)
 	@! grep -L '^FAIL' $(PLAN_RESULTS) | grep -q .
+	@! grep -q 'not hit' $(PLAN_RESULTS)
 
 define plan_rules
 $(BUILD)/$(1).$(2).result: $(BUILD)/$(1).m

@@ -20,6 +20,7 @@ if [ "$status" -eq 0 ] && [ "${states:-0}" -gt 0 ] && grep -q 'No error found' "
   exit 0
 fi
 first=$(sed -n '/error trace for the error:/{n;n;p;q;}' "$log" | sed 's/^[[:space:]]*//')
-[ -n "$first" ] || first=$(grep -m 1 -i -E 'failed|not hit|deadlock|error' "$log" | sed 's/^[[:space:]]*//')
+[ -n "$first" ] || first=$(grep -m 1 'not hit' "$log" | sed 's/^[[:space:]]*//')
+[ -n "$first" ] || first=$(grep -m 1 -i -E 'failed|deadlock|error' "$log" | sed 's/^[[:space:]]*//')
 echo "FAIL $name: ${states:-?} states, ${seconds} s: ${first}"
 exit 1

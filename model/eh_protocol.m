@@ -959,6 +959,16 @@ var l : Line; kept : OwedQ;
 begin
   cl[f].fenced := true;
   gFencePoison := true;
+
+  -- Nothing reads a fenced cluster's cache, so it is emptied to keep it from splitting states.
+  for l : Line do
+    undefine cl[f].line[l];
+    cl[f].line[l].st := CI;
+    cl[f].line[l].ebSt := CI;
+    cl[f].line[l].active := false;
+  endfor;
+  cl[f].credits := 0;
+  swDone[f] := false;
   undefine lk[f];
   lk[f].req.n := 0; lk[f].snp.n := 0; lk[f].rspUp.n := 0;
   lk[f].rspDn.n := 0; lk[f].datUp.n := 0; lk[f].datDn.n := 0;
@@ -1789,13 +1799,6 @@ ruleset c : Clu do
     & forall t : Trk do trk[t].valid -> !IsAgent(t, c) endforall
   ==>
   begin
-    for l : Line do
-      undefine cl[c].line[l];
-      cl[c].line[l].st := CI;
-      cl[c].line[l].ebSt := CI;
-      cl[c].line[l].active := false;
-    endfor;
-    cl[c].credits := 0;
     cl[c].hung := false;
     cl[c].fenced := false;
   end;
