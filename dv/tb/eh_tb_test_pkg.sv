@@ -60,6 +60,7 @@ package eh_tb_test_pkg;
         "fence_random":   test_fence_random();
         "fence_err":      test_fence_err();
         "fence_bound":    test_fence_bound();
+        "model_readmit_poison": test_model_readmit_poison();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1172,6 +1173,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_regs.sv"
 `include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_err.sv"
+`include "eh_tb_tests_model.sv"
   endclass
 
   eh_tb_tests tests = new();
