@@ -8,7 +8,7 @@
       int unsigned set = 12'h5a3;
       line_t kick_line = line_in_set(set, 1);
       line_t dirty = line_in_set(set, 2);
-      line_t before = line_in_set(set, 3);
+      line_t fence_line = line_in_set(set, 3);
       line_t owner_reader = line_in_set(set, 5);
       line_t after = line_in_set(set, 6);
       int owner = 1;
@@ -24,8 +24,8 @@
       wait_cycles(4);
 
       // the broadcast of this miss finds the owner hung and fences it
-      golden.set_line(before, golden.get(before), 4'hF);
-      op(0, REQ_READ_SHARED, before, request);
+      golden.set_line(fence_line, golden.get(fence_line), 4'hF);
+      op(0, REQ_READ_SHARED, fence_line, request);
       wait_fenced(owner, 4000, seen);
       if (request.poison != 4'hF) fail("a miss in the ERR set at the fence was not poisoned");
 
