@@ -864,6 +864,8 @@ Software clears the ERR ways with this sequence:
 Reads must stay stopped from the flush to the end of the clear. Otherwise a cluster that has flushed can
 read a line again, an uncorrectable error can then turn that line's new entry into an ERR way, and the
 clear would release the way while the cluster still holds the line (the model check finds this case).
+A cluster re-admitted while the sequence runs holds nothing, so it counts as flushed, and its reads stay
+stopped like the others' until step 2 ends.
 
 The sequence always completes. No lookup waits for the clear itself, only for trackers of its set that
 are already decided, so no tracker is held for good, and the flush's WriteBack, Evict and CleanUnique
