@@ -10,7 +10,8 @@ left parked or waiting for good.
 
 ``make model`` runs both, outside CI. Each configuration is translated to C, compiled with
 ``-O2 -mcx16``, run under a limit of 300 s and reported as one line. The target fails if a configuration
-finds an error or runs out of time. Build products go to ``build/model``.
+finds an error, misses a cover, runs out of time or ends without the verifier's verdict. Build products
+go to ``build/model``. ``THREADS`` sets the verifier threads (all cores by default).
 
 ==========================  ===================================================================
 Command                     Runs
@@ -31,9 +32,8 @@ every data message. A line travels as one data message, so beats and their order
 
 Each cluster link has its six channels as separate FIFOs, one per direction and channel, so RSP down and
 DAT down are independent and a FwdData can pass its SnpResp. Every channel holds one message, except
-REQ (two in protocol-core, protocol-atomic and protocol-fence) and RSP down (two in protocol-core, so
-that a RetryAck and a PCrdGrant can be in flight together). The home sinks RSP up and DAT up in every
-state.
+REQ (two in protocol-core and protocol-atomic) and RSP down (two in protocol-core, so that a RetryAck
+and a PCrdGrant can be in flight together). The home sinks RSP up and DAT up in every state.
 
 The clusters follow the cluster obligations of the specification. They issue ReadShared, ReadUnique,
 CleanUnique, WriteBack, Evict and Atomic, store into lines they hold unique, drop shared lines silently,
@@ -46,18 +46,25 @@ forwards relayed through the home, I/O read and full-line write, and far atomics
 (modeled as an add). Trackers, same-line chains, victims with back-invalidation, parked lookups,
 retries, protocol credits and reservations are all present. Uncorrectable filter errors hit any way at
 any time. A cluster may stop answering at any point. Its timers then expire, it is fenced, and the home
-completes its snoops, its own requests and the sweep of its lines.
+completes its snoops, its own requests and the sweep of its lines. In protocol-fence, software then
+re-admits it once the sweep has cleared its presence bits and none of its own requests is open. It comes
+back with an empty cache and no credit, and does not stop again.
 
 Software runs the ERR way clear sequence of the specification. Once a set holds an ERR way it starts a
 flush, during which each cluster writes back, evicts or drops every line it holds and waits for the
-answers. When every live cluster has flushed, the ERR ways are cleared in one step and parked lookups are
-looked up again. If the FILT_UE count moved after the flush began, the sequence starts over.
+answers. No cluster reads from the start of the flush until the clear. When every live cluster has
+flushed, the ERR ways are cleared in one step and parked lookups are looked up again. If the FILT_UE count
+moved after the flush began, the sequence starts over.
+
+A fence sets the home's poison state for misses in sets with an ERR way. The clear resets it only if no
+cluster is fenced when it runs, so it outlasts a re-admission.
 
 A message that the receiving state does not expect stops the run with an error.
 
-Data values run over 0 to 2 (0 to 1 in protocol-io, protocol-err and protocol-fence). Each store writes
-the next value and the model keeps the last written value of every line beside the design state. Reads,
-forwards, I/O reads and atomics compare against it. A timer may only expire on a cluster that has
+Data values run over 0 to 2 (0 to 1 in protocol-io and the configurations with filter errors). Each store
+writes the next value and the model keeps the last written value of every line beside the design state.
+Reads, forwards, I/O reads and atomics compare against it. Poisoned data always carries value 0, as the
+home sends it, because its value is never compared. A timer may only expire on a cluster that has
 stopped, because a healthy cluster answers in bounded time. This is the abstraction under which the timer
 rules are checked.
 
@@ -80,62 +87,97 @@ Checks
 
 Corner cases are cover statements, and a configuration fails if one of them is never reached:
 
-==========================================================  ============================
+==========================================================  ==================================
 Cover                                                       Configurations
-==========================================================  ============================
+==========================================================  ==================================
 Owner's writeback crosses a forwarded snoop                 all
 Back-invalidation of a dirty line while a read of the       protocol-core, protocol-atomic,
-set waits                                                   protocol-err, protocol-fence
+set waits                                                   protocol-err, protocol-err2,
+                                                            protocol-fence
 RetryAck and PCrdGrant in flight together                   protocol-core
 Atomic on a line dirty in another cluster                   protocol-atomic
-Uncorrectable error on a dirty line                         protocol-err, protocol-fence
-CleanUnique from a cluster that lost its copy, in a set     protocol-err
-with an ERR way
+Uncorrectable error on a dirty line                         protocol-err, protocol-err2,
+                                                            protocol-fence
+CleanUnique from a cluster that lost its copy, in a set     protocol-err, protocol-err2,
+with an ERR way                                             protocol-fence
 Forward to a cluster that is then fenced                    protocol-fence
 Second I/O write looked up while the first waits            protocol-io
 Fenced cluster with an ERR way in the set                   protocol-fence
-Held miss takes an ERR way                                  protocol-err
-Miss without a holder takes an ERR way for room             protocol-err
-Lookup parked beside the last ERR way, no holder found      protocol-err, protocol-fence
-==========================================================  ============================
+Miss in an ERR set served poisoned after the fenced         protocol-fence
+cluster is re-admitted
+Held miss takes an ERR way                                  protocol-err2
+Miss without a holder takes an ERR way for room             protocol-err2
+Lookup parked beside the last ERR way, no holder found      protocol-err2
+==========================================================  ==================================
 
-A cover whose feature is switched off in a configuration (or that needs victims or a second RSP down
-entry that the configuration does not have) is written as true there.
+A cover whose feature is switched off in a configuration (or that needs victims, a second RSP down
+entry, a second filter error or a second agent tracker that the configuration does not have) is written
+as true there.
 
 Configurations
 ~~~~~~~~~~~~~~
 
 Every configuration has two clusters and two lines in one set. With one way every second line is a
 victim. The configurations with filter errors have two ways, because the rule for the last ERR way
-assumes that the set has other ways. A single ERR way then still leaves room for one line, and in
-protocol-err a second error can make both ways ERR. Each run has a budget of requests (four in
-protocol-core and protocol-atomic, three elsewhere). WriteBack and Evict count against it, and past it
-they are allowed only during a flush. "One read per cluster" means one ReadShared, ReadUnique,
+assumes that the set has other ways. A single ERR way then still leaves room for one line, and a second
+error can make both ways ERR. Each run has a budget of requests. WriteBack and Evict count against it, and
+past it they are allowed only during a flush. "One read per cluster" means one ReadShared, ReadUnique,
 CleanUnique or Atomic outstanding per cluster, with WriteBack and Evict allowed beside it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 32 50
+   :widths: 18 30 52
 
    * - Configuration
      - Features
      - Trackers and requests
    * - protocol-core
      - Cluster flows, victims, retry
-     - 1 agent, 1 internal. One request per line.
+     - 1 agent, 1 internal. One request per line. Budget 4.
    * - protocol-atomic
      - As core, with atomics
-     - 1 agent, 1 internal. One read per cluster.
+     - 1 agent, 1 internal. One read per cluster. Budget 4.
    * - protocol-io
      - As core, with the I/O port
-     - 2 agent, 1 internal. One read per cluster. Two ways, so no victims. Values 0 to 1.
+     - 2 agent, 1 internal. One read per cluster. Budget 3. Two ways, so no victims. Values 0 to 1.
    * - protocol-err
+     - As core, with one filter error
+     - 1 agent, 1 internal. One read per cluster. Budget 3. Two ways. Values 0 to 1. Shared lines are
+       dropped only in a flush.
+   * - protocol-err2
      - As core, with two filter errors
-     - 1 agent, 1 internal. One read per cluster. Two ways. Values 0 to 1. Shared lines are dropped
-       only in a flush.
+     - 2 agent, 1 internal. One read per cluster. Budget 2. Two ways. Values 0 to 1. Shared lines are
+       dropped only in a flush.
    * - protocol-fence
-     - As core, with one filter error and one stopped cluster
-     - 1 agent, 1 internal. One read per cluster. Two ways. Values 0 to 1.
+     - As core, with one filter error, one stopped cluster and its re-admission
+     - 1 agent, 1 internal. One read per cluster. Budget 3. Two ways. Values 0 to 1. Shared lines are
+       dropped only in a flush.
+
+Cuts
+~~~~
+
+The configurations were cut so that each gives a verdict within the 300 s limit of ``make model``. The
+earlier protocol-err (two errors, budget 3) explored more than 9.9 million states without a verdict.
+
+- Clusters and lines are scalarsets, and rumur keeps one state for states that differ only by a
+  permutation of clusters or of lines (its heuristic reduction, so a class may still be stored more than
+  once). The clusters behave alike, the I/O port is an agent of its own, and both lines start equal in the
+  one set, so the reduction leaves nothing out. Trackers and ways are not symmetric, because the home
+  takes the lowest free one. protocol-core drops from 2,195,424 to 641,835 states.
+- Poisoned data carries value 0, a fenced cluster's cache is emptied at the fence, and a tracker's held
+  bit is set only by answers to its own broadcast. No check reads any of these, so nothing is left out.
+- The run with filter errors is split in two. protocol-err has one error and a budget of three requests.
+  protocol-err2 has two errors and a budget of two, and two agent trackers, so that a decided tracker
+  can hold the other way while a lookup parks beside the last ERR way. With one agent tracker that
+  park cannot arise, so its cover is required in protocol-err2 only. Left out are runs with two errors
+  and a third request, for example a third miss after both ERR ways have been used for room or taken
+  over by a held line. With two errors, one agent tracker and a budget of three, the symmetric model had
+  explored 1,640,000 states with a growing queue when it was stopped after 103 s.
+- protocol-fence has one message in its REQ channel and drops shared lines only in a flush. Left out are
+  two requests queued on one link together with a fence, and a silent drop that races a snoop in a run
+  with a fence. protocol-core and protocol-atomic check both without a fence. With two REQ entries and
+  silent drops, the symmetric model with re-admission had explored 1,650,000 states with a growing queue
+  when it was stopped after 104 s.
 
 Decisions taken to write the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -161,12 +203,16 @@ The model needed these rules, which the interface specification must state:
   another cluster in between no longer broadcasts.
 - After a fence, a miss in a set with an ERR way that no live cluster holds returns poison, writes poison
   to memory and is logged, until a clear that started while no cluster was fenced has finished its pass.
+  This outlasts the fenced cluster's re-admission. An ERR way may still stand for a dirty line the
+  cluster lost, and memory holds that line's old value until its next access poisons it.
+- A cluster re-admitted during the clear sequence holds nothing, so it counts as flushed, and its reads
+  stay stopped until the clear.
 - A clean line in a cluster's eviction buffer (an Evict waiting for its Comp) answers every snoop as not
   held and is dropped. The home closes an Evict when it sends Comp, so a held answer from that buffer
   would come after the line has left the filter and would release an ERR way wrongly.
 - A WriteBack whose data never comes because its cluster was fenced writes poison only if the filter
-  showed the cluster as the U owner at lookup. Otherwise a forward has already written the data and
-  memory is current.
+  showed the cluster as the U owner at lookup, or if the lookup missed in a set with an ERR way.
+  Otherwise a forward has already written the data and memory is current.
 - A forward to a fenced owner completes on its behalf whenever its line is not all in the slot, even if
   the owner's SnpResp has already arrived.
 - A snoop to a fenced cluster that was already sent is answered on its behalf without being counted
@@ -197,8 +243,9 @@ them. The specification now settles this as follows.
 - Such a lookup is woken by a close in its set, as well as by the end of a clear pass.
 
 A parked lookup therefore waits only for decided trackers, which never wait for the clear, and the
-flush's requests always find a tracker. The message and pipeline models are being updated to this rule,
-and their results will be given here when the runs are complete.
+flush's requests always find a tracker. Both models follow this rule. protocol-err2 reaches a lookup
+parked beside the last ERR way and finds no hang, and ``PLAN_ERR_PARK`` puts the earlier rule back and
+fails in both models.
 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,16 +258,23 @@ What the message model leaves out
   its line until the write response.
 - Reclaim trackers. The sweep clears a fenced cluster's presence bits and poisons its U lines in one step
   when no tracker holds the line. The limit of two reclaim trackers is not modeled.
-- Re-admission of a fenced cluster and link credits as counters. A full channel simply holds its sender.
-- The clear pass is one step, and a cluster's flush is taken as done once it holds nothing and has no
-  request open. If a cluster was fenced, the model stops comparing data on lines of the set that are not
-  in the filter at the clear, because software has been told that data may be lost.
+- Link credits as counters. A full channel simply holds its sender.
+- The clear pass is one step, so no fence or filter error falls inside it, and a cluster's flush is taken
+  as done once it holds nothing and has no request open. If a fence happened since the last clear with
+  no cluster fenced, the model stops comparing data on lines of the set that are not in the filter at the
+  clear, because software has been told that data may be lost.
+- Requests of a fenced cluster that are not yet looked up are dropped at the fence. The specification
+  looks them up later without an answer. The poison that such a WriteBack would write is written by the
+  sweep for a line the cluster owned, and a miss in an ERR set after the fence is poisoned anyway.
+- Filter errors together with atomics or the I/O port. No configuration has both, so the broadcast of
+  an Atomic after its operand and the SnpInv broadcast of a whole-line I/O write are not checked.
 - Sets of one way. With one way the last ERR way leaves no other way whose close could wake a parked
   miss, and such a miss would wait for the clear.
-- Re-admission. A fenced cluster stays fenced, so the poison rule after a fence never ends in a run, and
-  its end at the first clear with no cluster fenced is not checked.
-- Each configuration limits the requests in a run (three or four) and the outstanding requests per
-  cluster. At most two filter errors (one in protocol-fence) and one stopped cluster occur in a run.
+- A second stop. A re-admitted cluster does not stop again, so the poison state is never set by one
+  fence and then by another, and only protocol-fence re-admits.
+- Each configuration limits the requests in a run (two to four) and the outstanding requests per
+  cluster. At most two filter errors (one in protocol-err and protocol-fence) and one stopped cluster
+  occur in a run. The cuts above say what each configuration leaves out beyond this.
 
 Pipeline model
 --------------
@@ -275,18 +329,18 @@ What the pipeline model leaves out:
   the first valid way that is not busy is the victim.
 - Upsets while a read of the set is in flight. The masked F3 write overwrites such an upset, so it changes
   nothing that the checks look at.
+- The clear pass. ERR ways stay for the whole run, so the pass's reads under the set interlock and the
+  re-issue of parked lookups at its end are not checked here. The message model checks that no parked
+  lookup needs that re-issue.
 - At most one close a cycle, two scrub reads and two filter errors in a run.
 
 Results
 -------
 
-Runs of this version, one configuration at a time, each verifier with eight threads. The machine was
-shared with heavily loaded jobs (load average about 60 on eight cores), so the times are several times
-those of an idle machine and only the state counts compare between runs. Under that load protocol-err
-and protocol-fence need more than the 300 s limit of ``make model`` and were run with
-``make -C model LIMIT=600 <config>``. protocol-core, protocol-atomic and protocol-io were not run again.
-None of their rules changed, because the new rules need a filter error, and their last counts were
-2,195,424, 3,129,964 and 377,994 states.
+These are from ``make model THREADS=4``, which passed. The machine was shared with other jobs, at a load
+average of 14 to 19 on eight cores, so the times depend on that load and only the state counts compare
+between runs. Each configuration runs alone with its four threads, one after another. The largest,
+protocol-fence, took 154 s with two threads during development at a similar load.
 
 .. list-table::
    :header-rows: 1
@@ -296,38 +350,43 @@ None of their rules changed, because the new rules need a filter error, and thei
      - States
      - Time (s)
      - Verdict
+   * - protocol-core
+     - 641,835
+     - 11
+     - No error, every cover reached
+   * - protocol-atomic
+     - 909,113
+     - 22
+     - No error, every cover reached
+   * - protocol-io
+     - 116,787
+     - 4
+     - No error, every cover reached
    * - protocol-err
-     - over 9,900,000
-     - 600
-     - No error in the states explored, no verdict within the limit
+     - 1,042,822
+     - 40
+     - No error, every cover reached
+   * - protocol-err2
+     - 711,175
+     - 32
+     - No error, every cover reached
    * - protocol-fence
-     - not finished
-     -
-     - Started after protocol-err, no verdict recorded yet
+     - 3,983,432
+     - 133
+     - No error, every cover reached
    * - pipeline
      - 868,035
-     - 165
+     - 32
      - No error, every cover reached, drain reachable from every state
-
-protocol-err now runs with one agent tracker, the size at which the first version of the model reached
-the hang, and without a tracker kept for evictions. Two filter errors can make both ways of the set ERR.
-It is too large to end within 600 s under this load. The hang of the old rule appears at 1,340 states
-and the broken clear sequence at 248,400, well inside what was explored. To finish within 300 s, the
-configuration can be cut to one filter error, which leaves out the ERR way taken for room and the held
-miss that takes an ERR way.
-
-The rows for ``PLAN_CU_ERR`` and ``PLAN_EVICT_HELD`` below are from the first version of the model, with
-two agent trackers and one way. They have not been run on the new protocol-err. With the last ERR way
-kept, a held answer that releases the wrong ERR way no longer uncovers a line, so these two may now pass,
-and ``make -C model plan`` would then fail on them.
 
 Counterexamples
 ---------------
 
-Each row is a rule of the plan (or of the first version of the model) that fails. ``make -C model plan``
-puts each back with its switch and passes only if every one of them fails. With the rule of the
-decisions above, every configuration passes. The last two rows take a mechanism out of the pipeline, to
-show that those checks can fail.
+Each row is a rule of the plan, or of an earlier version of the model, that fails. ``make -C model plan``
+puts each back with its switch and passes only if every one of them fails a check. A cover that is not
+reached does not count. With the rules of the decisions above, every configuration passes. The last two
+rows take a mechanism out of the pipeline, to show that those checks can fail. The state counts are from
+``make -C model THREADS=2 plan`` on the present models.
 
 .. list-table::
    :header-rows: 1
@@ -337,101 +396,112 @@ show that those checks can fail.
      - States to failure
      - Check that fails
      - Case and rule that removes it
-   * - ``PLAN_CU_ERR``, protocol-err
-     - 609,115
-     - Presence covers every cached copy
-     - C0 holds L1 shared and sends CleanUnique. A victim takes L1's way and C0 loses L1. The way then
-       holds C1's dirty L0 and becomes ERR. Counting the CleanUnique as held releases that ERR way and
-       C1's L0 is no longer covered. Rule: the broadcast includes the requester, and only a snoop answer
-       releases an ERR way.
    * - ``PLAN_RESERVATION``, protocol-core
-     - 19,890
+     - 9,070
      - Re-sent request found no reservation
      - A new request with allow_retry 1 takes the reservation made for a retried one, and the re-sent
        request with allow_retry 0 finds none. Rule: only allow_retry 0 uses a reservation.
    * - ``PLAN_IO_ORDER``, protocol-io
-     - 21,178
+     - 2,665
      - Write of one AXI ID visible before an earlier one
      - W2 is sent once W1 is allocated, and W2 is looked up and performed while W1 still waits for its
        lookup (behind an open tracker of its line, in the plan's case). Rule: W2 waits for ``ordered``
        of W1.
    * - ``PLAN_TIMER``, protocol-fence
-     - 47,232
+     - 52,539
      - Only a stopped cluster is fenced
      - A sharer stops before its InvAck. The healthy requester's CompAck timer runs from its CompData and
        expires, and the requester is fenced. Rule: time each cluster's snoop answer on its own and start
        the CompAck timer after the data or Comp and the last InvAck have been sent.
    * - ``PLAN_FENCE_ERR``, protocol-fence
-     - 166,627
+     - 25,786
      - Stale data returned to a cluster
      - C1 holds L0 dirty, L0's way becomes ERR, C1 stops and is fenced. C0's ReadShared of L0 misses, the
        broadcast finds no holder and memory returns the old value unpoisoned. Rule: after a fence, such a
        miss returns poison and writes poison.
    * - ``PLAN_RESV_TIMER``, protocol-fence
-     - 11,343
+     - 105,442
      - Hang (stuck state)
      - C0's request is retried, the home reserves a tracker and sends PCrdGrant, and C0 stops. Nothing
        waits on C0, so it is never fenced and the reservation is never released. Rule: an unused
        reservation runs the agent timer.
-   * - ``PLAN_EVICT_HELD``, protocol-err with a budget of four
-     - 3,984,965
+   * - ``PLAN_READMIT``, protocol-fence
+     - 122,168
+     - Stale data returned to a cluster
+     - C1 takes L1 unique and stores, and L1's way becomes ERR. C1 stops, and C0's ReadShared of L1
+       broadcasts to it, so C1 is fenced. Software re-admits C1 before C0's second lookup, which finds no
+       holder. With the poison state ended by the re-admission, memory returns the old value unpoisoned.
+       Rule: the poison state outlasts the re-admission and ends only with a clear pass that started
+       while no cluster was fenced. The test ``model_readmit_poison`` reads such a lost line after the
+       re-admission.
+   * - ``PLAN_ERR_PARK``, protocol-err2
+     - 19,262
+     - Hang (stuck state)
+     - C1's ReadShared of L1 misses in a set with one ERR way, and its broadcast finds no holder. A
+       second error makes both ways ERR before the second lookup, which takes neither and parks until the
+       clear. Software cannot clear, because C1's flush waits for its own read. Rule: a miss that finds
+       no I way and no victim takes an ERR way when two or more stand, and parks only beside the last
+       one, to be woken by a close in its set.
+   * - ``PLAN_FLUSH_RUN``, protocol-err2
+     - 102,118
      - Presence covers every cached copy
-     - C1's Evict of L0 is completed and L0 leaves the filter, but C1 still holds it in its eviction
-       buffer. L1's way becomes ERR. C0's miss on L0 broadcasts, C1 answers held from the buffer, and the
-       ERR way that stood for C0's L1 is released. Rule: an Evict's buffered line answers not held.
+     - An error starts the flush and C1 has flushed. C1 then reads L0 shared and gets an entry, a second
+       error turns that entry into an ERR way, C0 flushes and the clear releases both ERR ways while C1
+       still holds L0. FILT_UE moved, so software repeats the flush, but in between a miss on L0 would
+       not broadcast. Rule: no cluster reads from the start of the flush until the clear.
    * - ``PLAN_WAKE``, pipeline
-     - 390
+     - 993
      - A parked lookup has a close to wake it
      - The only open tracker of the set closes while B's lookup is in F1 or F2. B parks on the busy mask
        read before the close and nothing is left to wake it. Rule: a lookup that saw a close of its set
        in flight is re-issued at once if it parks.
    * - ``PLAN_RELEASE``, pipeline
-     - 597
+     - 711
      - Re-issue of a tracker already decided or in flight
      - A waiter is released while its first lookup is in F1. Its F2 proceeds and the release also queues
        it for re-issue. Rule: a release re-issues only a tracker that is not in flight, or one cancelled
        in the cycle of the release.
    * - ``PLAN_INT_WAKE``, pipeline
-     - 1,586
+     - 374
      - A parked lookup has a close to wake it
      - A lookup parks because another set's victim or reclaim holds the internal tracker. That tracker
        closes without a close in this set. Rule: any internal tracker's close wakes lookups parked for
        lack of one.
    * - ``PLAN_CAM_CLOSE``, pipeline
-     - 467
+     - 2,472
      - A waiting tracker has something ahead of it
      - A request is allocated in the cycle in which the only open tracker of its line closes. The CAM
        still matches it, so the new tracker waits behind an entry that is gone. Rule: the allocation CAM
        compare masks trackers closing in that cycle.
-   * - ``PLAN_ERR_PARK``, protocol-err
-     - 1,340
-     - Hang (stuck state)
-     - C1's ReadShared of L1 is retried because C0's ReadUnique of L1 holds the only agent tracker. The
-       broadcast finds no holder, a second error makes both ways ERR, and the lookup parks until the
-       clear. Software cannot clear, because C1's flush waits for its own read. Rule: a miss that finds
-       no I way and no victim takes an ERR way when two or more stand, and parks only beside the last
-       one, to be woken by a close in its set.
-   * - ``PLAN_FLUSH_RUN``, protocol-err
-     - 248,400
-     - Presence covers every cached copy
-     - An error starts the flush and C1 has flushed. C1 then reads L0 unique and gets an entry, a second
-       error turns that entry into an ERR way, C0 flushes and the clear releases both ERR ways while C1
-       still holds L0. FILT_UE moved, so software repeats the flush, but in between a miss on L0 would
-       not broadcast. Rule: no cluster reads from the start of the flush until the clear.
    * - ``PLAN_ERR_PARK``, pipeline
-     - 351
+     - 1,856
      - A parked lookup has a close to wake it
      - Both ways of the set are ERR and a miss parks with no open tracker in the set. Rule: with two or
        more ERR ways, a miss takes one that is not busy.
    * - ``CUT_INTERLOCK``, pipeline
-     - 97
+     - 243
      - F3 write over an entry changed since its read
      - Without the set interlock, a second read of the set writes back an entry read before the first
        one's write.
    * - ``CUT_BUSY``, pipeline
-     - 1,051
+     - 861
      - Victim chosen on a way held by an open tracker
      - Without the busy mask, a victim is chosen on a way that an open tracker looked up.
+
+``PLAN_READMIT`` is the only new counterexample. Its test, ``model_readmit_poison``, passes on both builds
+(``make top-test TEST=model_readmit_poison`` with ``CFG=payload`` and ``CFG=datahandling``, seed 1), so
+the design keeps the poison state over a re-admission. No configuration found an error under the rules of
+the specification.
+
+Two rules of the first version no longer fail, and they were taken out of the plan.
+``PLAN_CU_ERR`` (CleanUnique counted as held and left out of its own broadcast) and ``PLAN_EVICT_HELD``
+(an Evict's buffered line answering held) both make a held answer take an ERR way wrongly. With the last
+ERR way kept, at least one ERR way stays in the set and covers every cached line until the clear, and the
+clear follows a flush of every cluster, so neither can uncover a line. ``PLAN_CU_ERR`` on protocol-err2
+explored 711,043 states and failed no check. Only its cover, the CleanUnique whose requester loses its
+copy to its own broadcast, was not reached, because the switch leaves the requester out. ``PLAN_EVICT_HELD``
+needs a budget of four requests and two errors, which is far beyond 300 s, and was not run again. Both
+switches stay in the model, and the rules that replaced them stay in the specification.
 
 Two faults of the first version of the model were found by its own checks and are now part of the
 decisions above. A snoop to a fenced cluster that had been sent was counted twice for the AckCount.
