@@ -8,7 +8,7 @@ RFLAGS  ?= --threads $(THREADS)
 
 # CONFIGURATIONS
 # name: source model and constant overrides
-CONFIGS := protocol-core protocol-atomic protocol-io protocol-err protocol-err2 protocol-fence pipeline
+CONFIGS := protocol-core protocol-atomic protocol-io protocol-err protocol-err2 protocol-fence pipeline pipeline-clear
 
 protocol-core.src     := eh_protocol.m
 protocol-core.set     := USE_IO=false USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=false MAX_REQ=4
@@ -26,6 +26,8 @@ protocol.rflags       := --deadlock-detection stuck --symmetry-reduction heurist
 pipeline.src          := eh_pipeline.m
 pipeline.rflags       := --deadlock-detection off
 pipeline.set          :=
+pipeline-clear.src    := eh_pipeline.m
+pipeline-clear.set    := MAX_CLEAR=1 MAX_SCRUB=0
 
 # replaced rules: configuration, the switch that puts the rule back, and an optional larger budget
 PLANS := protocol-core:PLAN_RESERVATION protocol-io:PLAN_IO_ORDER \

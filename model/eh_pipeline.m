@@ -6,6 +6,7 @@ const
   NT        : 3;      -- trackers, the one above AGENT_TRK is internal
   MAX_UE    : 2;
   MAX_SCRUB : 2;      -- scrub or sweep reads in one run
+  MAX_CLEAR : 0;      -- ERR-way clear passes in one run
 
   -- Each switch set to true puts back a rule that the model shows to fail (make plan).
   PLAN_WAKE    : false;  -- a park decided after a close in the set waits for the next close
@@ -26,7 +27,7 @@ type
   Age    : 0..NT-1;
   FState : enum { E_I, E_V, E_ERR };
   TState : enum { T_FLIGHT, T_WAIT, T_PARK, T_OPEN };
-  Kind   : enum { K_LOOKUP, K_SCRUB };
+  Kind   : enum { K_LOOKUP, K_SCRUB, K_CLEAR };
 
   Entry : record
     st  : FState;
@@ -45,6 +46,7 @@ type
     hasWay  : boolean;
     way     : Way;
     age     : Age;
+    cleared : boolean;     -- its way was ERR and a clear pass wrote it I
   end;
 
   Stage : record
@@ -58,9 +60,11 @@ type
 
   Write : record
     valid : boolean;
+    passRow : boolean;               -- a clear pass row, which writes every ERR way I
     way   : Way;
     ent   : Entry;
     base  : Entry;                   -- what F1 read in that way
+    snap  : array [Way] of Entry;    -- what F1 read, for a clear row
   end;
 
 var
@@ -74,6 +78,8 @@ var
   cached  : array [Line] of boolean; -- granted to a cluster and not yet back-invalidated
   gUE     : 0..MAX_UE;
   gScrub  : 0..MAX_SCRUB;
+  gClear  : 0..MAX_CLEAR;
+  clearDue: boolean;                 -- ERR_WAY_CLEAR.START written, the set's row not read yet
 
 -- HELPERS
 function Find(l : Line) : 0..NW;
@@ -116,6 +122,13 @@ end;
 function SetBusyInPipe() : boolean;
 begin
   return f1.valid | f2.valid | f3set;
+end;
+
+-- From ERR_WAY_CLEAR.START to the row's write clusters read nothing, so a lookup that proceeds then is an
+-- I/O one and caches nothing.
+function ClearRunning() : boolean;
+begin
+  return clearDue | (f1.valid & f1.kind = K_CLEAR) | (f2.valid & f2.kind = K_CLEAR) | (f3.valid & f3.passRow);
 end;
 
 function ErrWay() : boolean;
@@ -172,15 +185,18 @@ begin
   for l : Line do cached[l] := false; endfor;
   gUE := 0;
   gScrub := 0;
+  gClear := 0;
+  clearDue := false;
 end;
 
 -- ONE CLOCK
 -- newLine = NL: no new request. closeSel = NT: no tracker closes. scrub: the scrubber offers a read.
-ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
+ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean; pass : boolean do
   rule "clock"
     (closeSel = NT | (trk[closeSel].valid & trk[closeSel].st = T_OPEN))
     & (newLine = NL | (OpenCount(false) < AGENT_TRK & F0Free() & !AnyReissue()))
     & (!scrub | (gScrub < MAX_SCRUB & newLine = NL & F0Free() & !AnyReissue()))
+    & (!pass | (clearDue & !scrub & newLine = NL & F0Free() & !AnyReissue()))
   ==>
   var
     n1, n2 : Stage;
@@ -195,7 +211,7 @@ ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
     nt := trk;
     undefine n1; n1.valid := false;
     undefine n2; n2.valid := false;
-    undefine n3; n3.valid := false;
+    undefine n3; n3.valid := false; n3.passRow := false;
     n3set := false;
     cancelled := false;
     parked := false;
@@ -203,15 +219,33 @@ ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
     intFree := !extInt & OpenCount(true) = 0;
 
     -- F3: masked write of the changed way
-    if f3.valid then
+    if f3.valid & !f3.passRow then
       assert arr[f3.way] = f3.base "F3 write over an entry changed since its read";
       arr[f3.way] := f3.ent;
+    endif;
+
+    -- the clear row ends the pass, and every parked lookup is looked up again
+    if f3.valid & f3.passRow then
+      for w : Way do
+        if f3.snap[w].st = E_ERR then
+          assert arr[w] = f3.snap[w] "F3 write over an entry changed since its read";
+          arr[w].st := E_I; undefine arr[w].tag;
+          for t : Trk do
+            if nt[t].valid & nt[t].st = T_OPEN & nt[t].hasWay & nt[t].way = w then nt[t].cleared := true; endif;
+          endfor;
+        endif;
+      endfor;
+      for t : Trk do
+        if nt[t].valid & nt[t].st = T_PARK then nt[t].reissue := true; endif;
+      endfor;
     endif;
 
     -- F2: decision on the registered read
     if f2.valid then
       n3set := true;
-      if f2.kind = K_SCRUB then
+      if f2.kind = K_CLEAR then
+        n3.valid := true; n3.passRow := true; n3.snap := f2.snap;
+      elsif f2.kind = K_SCRUB then
         -- a correction or presence clear writes back what was read
         if f2.snap[f2.scrubWay].st != E_I then
           n3.valid := true; n3.way := f2.scrubWay;
@@ -257,7 +291,7 @@ ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
             assert v != NT "no tracker for a victim";
             nt[v].valid := true; nt[v].victim := true; nt[v].line := f2.snap[vic].tag;
             nt[v].st := T_OPEN; nt[v].waiting := false; nt[v].reissue := false; nt[v].woken := false;
-            nt[v].intPark := false; nt[v].hasWay := false; undefine nt[v].way;
+            nt[v].intPark := false; nt[v].hasWay := false; undefine nt[v].way; nt[v].cleared := false;
             nt[v].age := 0;
             for t : Trk do if nt[t].valid & t != v then nt[t].age := nt[t].age + 1; endif; endfor;
             -- undecided entries of the victim's line wait behind it
@@ -291,7 +325,7 @@ ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
               assert trk[t].victim | trk[t].age > trk[d].age "request overtook an older one of its line";
             endif;
           endfor;
-          cached[trk[d].line] := true;
+          if !ClearRunning() then cached[trk[d].line] := true; endif;
         endif;
         nt[d].woken := false;
       endif;
@@ -361,7 +395,7 @@ ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
       assert v != NT "no free tracker for an allocation";
       nt[v].valid := true; nt[v].victim := false; nt[v].line := newLine;
       nt[v].st := T_FLIGHT; nt[v].reissue := false; nt[v].woken := false; nt[v].intPark := false;
-      nt[v].hasWay := false; undefine nt[v].way;
+      nt[v].hasWay := false; undefine nt[v].way; nt[v].cleared := false;
       nt[v].waiting := CamHit(newLine, v, closeSel);
       nt[v].age := 0;
       for t : Trk do if nt[t].valid & t != v then nt[v].age := nt[v].age + 1; endif; endfor;
@@ -370,6 +404,9 @@ ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
       gScrub := gScrub + 1;
       n1.valid := true; n1.kind := K_SCRUB; undefine n1.trk;
       n1.scrubWay := gScrub % NW;
+    elsif pass & !f0Busy & a = NT then
+      clearDue := false;
+      n1.valid := true; n1.kind := K_CLEAR; undefine n1.trk;
     endif;
 
     trk := nt;
@@ -379,6 +416,16 @@ ruleset newLine : 0..NL; closeSel : 0..NT; scrub : boolean do
     f3set := n3set;
   end;
 endruleset;
+
+-- Software writes ERR_WAY_CLEAR.START after every cluster has flushed its cache.
+rule "software starts an ERR-way clear"
+  ErrWay() & gClear < MAX_CLEAR & !clearDue
+==>
+begin
+  gClear := gClear + 1;
+  clearDue := true;
+  for l : Line do cached[l] := false; endfor;
+end;
 
 -- An internal tracker taken and freed by another set's victim or reclaim.
 rule "other set takes the internal tracker"
@@ -423,13 +470,14 @@ invariant "a decided tracker keeps its way"
   forall t : Trk do
     (trk[t].valid & trk[t].st = T_OPEN & trk[t].hasWay & !trk[t].victim)
     -> (arr[trk[t].way].st = E_ERR | (arr[trk[t].way].st = E_V & arr[trk[t].way].tag = trk[t].line)
-        | (f3.valid & f3.way = trk[t].way & f3.ent.st = E_V & f3.ent.tag = trk[t].line))
+        | trk[t].cleared
+        | (f3.valid & !f3.passRow & f3.way = trk[t].way & f3.ent.st = E_V & f3.ent.tag = trk[t].line))
   endforall;
 
 invariant "every granted line is in the filter or being back-invalidated"
   forall l : Line do
     cached[l] -> ( Find(l) != NW | ErrWay()
-                 | (f3.valid & f3.ent.st = E_V & f3.ent.tag = l)
+                 | (f3.valid & !f3.passRow & f3.ent.st = E_V & f3.ent.tag = l)
                  | exists t : Trk do trk[t].valid & trk[t].victim & trk[t].line = l endexists )
   endforall;
 
@@ -470,10 +518,13 @@ cover "lookup parked for lack of an internal tracker"
   exists t : Trk do trk[t].valid & trk[t].st = T_PARK & trk[t].intPark endexists;
 
 cover "scrub read in F2 while a re-issue waits for F0"
-  f2.valid & f2.kind = K_SCRUB & exists t : Trk do trk[t].valid & trk[t].reissue endexists;
+  MAX_SCRUB = 0 | f2.valid & f2.kind = K_SCRUB & exists t : Trk do trk[t].valid & trk[t].reissue endexists;
 
 cover "same-line request chained behind an open one"
   exists t : Trk do trk[t].valid & trk[t].st = T_WAIT & trk[t].waiting endexists;
+
+cover "clear pass row in F2 while a lookup is parked"
+  MAX_CLEAR = 0 | f2.valid & f2.kind = K_CLEAR & exists t : Trk do trk[t].valid & trk[t].st = T_PARK endexists;
 
 cover "close in the set while a lookup is in flight"
   exists t : Trk do trk[t].valid & trk[t].st = T_FLIGHT & trk[t].woken endexists;
