@@ -865,7 +865,9 @@ Reads must stay stopped from the flush to the end of the clear. Otherwise a clus
 read a line again, an uncorrectable error can then turn that line's new entry into an ERR way, and the
 clear would release the way while the cluster still holds the line (the model check finds this case).
 A cluster re-admitted while the sequence runs holds nothing, so it counts as flushed, and its reads stay
-stopped like the others' until step 2 ends.
+stopped like the others' until step 2 ends. The clear pass also turns an ERR way into I while an open
+tracker holds it busy (an I/O request whose way took an error after its lookup). That tracker writes
+nothing more to the way, and the way may be allocated as a free way before the tracker closes.
 
 The sequence always completes. No lookup waits for the clear itself, only for trackers of its set that
 are already decided, so no tracker is held for good, and the flush's WriteBack, Evict and CleanUnique
