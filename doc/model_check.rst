@@ -173,6 +173,8 @@ earlier protocol-err (two errors, budget 3) explored more than 9.9 million state
   and a third request, for example a third miss after both ERR ways have been used for room or taken
   over by a held line. With two errors, one agent tracker and a budget of three, the symmetric model had
   explored 1,640,000 states with a growing queue when it was stopped after 103 s.
+- The pipeline model runs the clear pass in a configuration of its own, pipeline-clear, without scrub
+  or sweep reads. The pipeline configuration keeps its scrub reads and has no clear pass.
 - protocol-fence has one message in its REQ channel and drops shared lines only in a flush. Left out are
   two requests queued on one link together with a fence, and a silent drop that races a snoop in a run
   with a fence. protocol-core and protocol-atomic check both without a fence. With two REQ entries and
@@ -295,12 +297,17 @@ and a scrub or sweep read. The set has two ways, so a miss finds a free way, a v
 - F3 writes only the way that changed. There is no forwarding.
 - A close releases the oldest waiter of its line and re-issues every parked lookup of the set. Another
   set's victim or reclaim may hold the internal tracker and free it at any time.
+- In pipeline-clear, software may write ERR_WAY_CLEAR.START once the set holds an ERR way, after its
+  flush, so no line is cached then. The pass row of the set enters F0 like a scrub read, under the set
+  interlock, and its F3 write turns every ERR way it read into I and re-issues every parked lookup. Until
+  that write no lookup caches a line, because the clusters' reads are stopped.
 
 Checks:
 
 - An F3 write finds its way as F1 read it, so no read-modify-write is lost.
 - A line sits in at most one way.
-- A decided tracker keeps its way until it closes, and a victim is never a way held by an open tracker.
+- A decided tracker keeps its way until it closes, unless a clear pass turned that way from ERR into I,
+  and a victim is never a way held by an open tracker.
 - At most one decided tracker per line, and requests of a line proceed in allocation order.
 - A tracker is never re-issued while it is decided or its lookup is in flight.
 - Every line granted to a cluster is in the filter, in an ERR way's set or under an open victim.
@@ -309,8 +316,9 @@ Checks:
 - From every state, a state with every tracker closed and the pipeline empty can be reached.
 
 Covers: a lookup parked behind a victim of its line, parked on busy ways, parked for lack of an internal
-tracker, a lookup that takes an ERR way, a scrub read in F2 while a re-issue waits, a request chained behind an open one, and a close in
-the set while a lookup is in flight.
+tracker, a lookup that takes an ERR way, a scrub read in F2 while a re-issue waits (pipeline only), a
+request chained behind an open one, a close in the set while a lookup is in flight, and the clear pass
+row in F2 while a lookup is parked (pipeline-clear only).
 
 Decisions taken for the pipeline:
 
@@ -320,6 +328,9 @@ Decisions taken for the pipeline:
 - A waiter released while its own lookup is in F0 to F2 is not queued for re-issue. Its F2 reads the
   cleared waiting bit and proceeds. If its F2 cancels in the cycle of the release, it is re-issued.
 - The allocation CAM compare leaves out a tracker that closes in the same cycle.
+- The clear pass turns an ERR way into I even while an open tracker holds it busy, for example an I/O
+  request whose way took an error after its lookup. The tracker writes nothing more to the way, and the
+  way may be allocated as a free way before the tracker closes.
 
 What the pipeline model leaves out:
 
@@ -329,18 +340,20 @@ What the pipeline model leaves out:
   the first valid way that is not busy is the victim.
 - Upsets while a read of the set is in flight. The masked F3 write overwrites such an upset, so it changes
   nothing that the checks look at.
-- The clear pass. ERR ways stay for the whole run, so the pass's reads under the set interlock and the
-  re-issue of parked lookups at its end are not checked here. The message model checks that no parked
-  lookup needs that re-issue.
+- The clear pass in pipeline, and scrub and sweep reads in pipeline-clear. With both in one run the
+  model passed 2,010,000 states in 90 s with two threads and was stopped. A scrub row and the pass row
+  are both walker rows, which the walker serves one at a time.
+- The repeat of the clear sequence after a new error. pipeline-clear runs one pass.
 - At most one close a cycle, two scrub reads and two filter errors in a run.
 
 Results
 -------
 
 These are from ``make model THREADS=4``, which passed. The machine was shared with other jobs, at a load
-average of 14 to 19 on eight cores, so the times depend on that load and only the state counts compare
+average of 10 to 18 on eight cores, so the times depend on that load and only the state counts compare
 between runs. Each configuration runs alone with its four threads, one after another. The largest,
-protocol-fence, took 154 s with two threads during development at a similar load.
+protocol-fence, took 154 s with two threads during development at a similar load. An earlier run of the
+same target, before the clear pass was added to the pipeline model, gave the same protocol state counts.
 
 .. list-table::
    :header-rows: 1
@@ -352,31 +365,35 @@ protocol-fence, took 154 s with two threads during development at a similar load
      - Verdict
    * - protocol-core
      - 641,835
-     - 11
+     - 13
      - No error, every cover reached
    * - protocol-atomic
      - 909,113
-     - 22
+     - 17
      - No error, every cover reached
    * - protocol-io
      - 116,787
-     - 4
+     - 2
      - No error, every cover reached
    * - protocol-err
      - 1,042,822
-     - 40
+     - 18
      - No error, every cover reached
    * - protocol-err2
      - 711,175
-     - 32
+     - 13
      - No error, every cover reached
    * - protocol-fence
      - 3,983,432
-     - 133
+     - 75
      - No error, every cover reached
    * - pipeline
-     - 868,035
-     - 32
+     - 868,037
+     - 52
+     - No error, every cover reached, drain reachable from every state
+   * - pipeline-clear
+     - 751,633
+     - 58
      - No error, every cover reached, drain reachable from every state
 
 Counterexamples
