@@ -403,7 +403,9 @@ Each row is a rule of the plan, or of an earlier version of the model, that fail
 puts each back with its switch and passes only if every one of them fails a check. A cover that is not
 reached does not count. With the rules of the decisions above, every configuration passes. The last two
 rows take a mechanism out of the pipeline, to show that those checks can fail. The state counts are from
-``make -C model THREADS=2 plan`` on the present models.
+``make -C model THREADS=2 plan`` on the present models, which passed. With two threads the search order
+varies, so the count at which a failure is found differs from run to run (an earlier run of the same
+target found ``PLAN_READMIT`` at 122,168 states and ``PLAN_RESV_TIMER`` at 105,442).
 
 .. list-table::
    :header-rows: 1
@@ -414,36 +416,36 @@ rows take a mechanism out of the pipeline, to show that those checks can fail. T
      - Check that fails
      - Case and rule that removes it
    * - ``PLAN_RESERVATION``, protocol-core
-     - 9,070
+     - 12,099
      - Re-sent request found no reservation
      - A new request with allow_retry 1 takes the reservation made for a retried one, and the re-sent
        request with allow_retry 0 finds none. Rule: only allow_retry 0 uses a reservation.
    * - ``PLAN_IO_ORDER``, protocol-io
-     - 2,665
+     - 5,111
      - Write of one AXI ID visible before an earlier one
      - W2 is sent once W1 is allocated, and W2 is looked up and performed while W1 still waits for its
        lookup (behind an open tracker of its line, in the plan's case). Rule: W2 waits for ``ordered``
        of W1.
    * - ``PLAN_TIMER``, protocol-fence
-     - 52,539
+     - 54,695
      - Only a stopped cluster is fenced
      - A sharer stops before its InvAck. The healthy requester's CompAck timer runs from its CompData and
        expires, and the requester is fenced. Rule: time each cluster's snoop answer on its own and start
        the CompAck timer after the data or Comp and the last InvAck have been sent.
    * - ``PLAN_FENCE_ERR``, protocol-fence
-     - 25,786
+     - 83,131
      - Stale data returned to a cluster
      - C1 holds L0 dirty, L0's way becomes ERR, C1 stops and is fenced. C0's ReadShared of L0 misses, the
        broadcast finds no holder and memory returns the old value unpoisoned. Rule: after a fence, such a
        miss returns poison and writes poison.
    * - ``PLAN_RESV_TIMER``, protocol-fence
-     - 105,442
+     - 12,285
      - Hang (stuck state)
      - C0's request is retried, the home reserves a tracker and sends PCrdGrant, and C0 stops. Nothing
        waits on C0, so it is never fenced and the reservation is never released. Rule: an unused
        reservation runs the agent timer.
    * - ``PLAN_READMIT``, protocol-fence
-     - 122,168
+     - 415,697
      - Stale data returned to a cluster
      - C1 takes L1 unique and stores, and L1's way becomes ERR. C1 stops, and C0's ReadShared of L1
        broadcasts to it, so C1 is fenced. Software re-admits C1 before C0's second lookup, which finds no
@@ -452,7 +454,7 @@ rows take a mechanism out of the pipeline, to show that those checks can fail. T
        while no cluster was fenced. The test ``model_readmit_poison`` reads such a lost line after the
        re-admission.
    * - ``PLAN_ERR_PARK``, protocol-err2
-     - 19,262
+     - 2,034
      - Hang (stuck state)
      - C1's ReadShared of L1 misses in a set with one ERR way, and its broadcast finds no holder. A
        second error makes both ways ERR before the second lookup, which takes neither and parks until the
@@ -460,48 +462,48 @@ rows take a mechanism out of the pipeline, to show that those checks can fail. T
        no I way and no victim takes an ERR way when two or more stand, and parks only beside the last
        one, to be woken by a close in its set.
    * - ``PLAN_FLUSH_RUN``, protocol-err2
-     - 102,118
+     - 32,256
      - Presence covers every cached copy
      - An error starts the flush and C1 has flushed. C1 then reads L0 shared and gets an entry, a second
        error turns that entry into an ERR way, C0 flushes and the clear releases both ERR ways while C1
        still holds L0. FILT_UE moved, so software repeats the flush, but in between a miss on L0 would
        not broadcast. Rule: no cluster reads from the start of the flush until the clear.
    * - ``PLAN_WAKE``, pipeline
-     - 993
+     - 1,104
      - A parked lookup has a close to wake it
      - The only open tracker of the set closes while B's lookup is in F1 or F2. B parks on the busy mask
        read before the close and nothing is left to wake it. Rule: a lookup that saw a close of its set
        in flight is re-issued at once if it parks.
    * - ``PLAN_RELEASE``, pipeline
-     - 711
+     - 666
      - Re-issue of a tracker already decided or in flight
      - A waiter is released while its first lookup is in F1. Its F2 proceeds and the release also queues
        it for re-issue. Rule: a release re-issues only a tracker that is not in flight, or one cancelled
        in the cycle of the release.
    * - ``PLAN_INT_WAKE``, pipeline
-     - 374
+     - 1,930
      - A parked lookup has a close to wake it
      - A lookup parks because another set's victim or reclaim holds the internal tracker. That tracker
        closes without a close in this set. Rule: any internal tracker's close wakes lookups parked for
        lack of one.
    * - ``PLAN_CAM_CLOSE``, pipeline
-     - 2,472
+     - 1,325
      - A waiting tracker has something ahead of it
      - A request is allocated in the cycle in which the only open tracker of its line closes. The CAM
        still matches it, so the new tracker waits behind an entry that is gone. Rule: the allocation CAM
        compare masks trackers closing in that cycle.
    * - ``PLAN_ERR_PARK``, pipeline
-     - 1,856
+     - 703
      - A parked lookup has a close to wake it
      - Both ways of the set are ERR and a miss parks with no open tracker in the set. Rule: with two or
        more ERR ways, a miss takes one that is not busy.
    * - ``CUT_INTERLOCK``, pipeline
-     - 243
+     - 1,098
      - F3 write over an entry changed since its read
      - Without the set interlock, a second read of the set writes back an entry read before the first
        one's write.
    * - ``CUT_BUSY``, pipeline
-     - 861
+     - 561
      - Victim chosen on a way held by an open tracker
      - Without the busy mask, a victim is chosen on a way that an open tracker looked up.
 
