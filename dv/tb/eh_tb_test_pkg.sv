@@ -67,6 +67,7 @@ package eh_tb_test_pkg;
         "scrub_starve":   test_scrub_starve();
         "lb_ce_burst":    test_lb_ce_burst();
         "cover_points":   test_cover_points();
+        "model_readmit_poison": test_model_readmit_poison();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1181,6 +1182,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_err.sv"
 `include "eh_tb_tests_cover.sv"
+`include "eh_tb_tests_model.sv"
   endclass
 
   eh_tb_tests tests = new();
