@@ -550,19 +550,6 @@ No code is excluded. The arms of ``op_of`` in ``eh_req_ingress.sv`` make up six 
 branches. Verilator counts no ``case`` arm that ends in ``return`` inside a function, so they read 0
 even though the flows run through them.
 
-An earlier full run, of the tree before the I/O and fence fixes of revision ``0c282f5``, also failed these runs:
-
-- ``top:*:atomic_corner:1`` and ``top:*:atomic_random:*`` passed. The runner took their line
-  ``CAS n matched and m failed`` for a failure count, and now reads only a ``passed, m failed`` summary.
-- ``top:*:io_bandwidth:1`` handed the narrow-stream ports back to their masters in the time step of the
-  last B, and Verilator ran a master's sampling after the hand-back. The test now waits half a cycle.
-- ``unit:tracker_table:1`` closed the entry on offer for re-issue in the cycle F0 took it. The simulator
-  fails the same way with seed 11. The testbench no longer closes an entry on offer.
-- ``top:datahandling:io_dma:1`` and ``top:datahandling:io_random:1`` read a line whose I/O write beat
-  still waited in a register in front of the line buffer. That register was taken out of the design.
-- ``top:payload:fence_random:1`` expected poison for a line whose Evict completed between its owner's
-  hang and fence. The reference model now keeps such a line uncertain until the Evict's Comp.
-
 In that run 183 of the 203 covergroup bins were hit. The other 20 are the unreachable bins listed under
 `Cover points`_, so no bin was left open. Every cover point of the plan named a test of the suites or a
 reason, and ``cover_points`` passed on both builds.
@@ -624,7 +611,7 @@ within 40,000 cycles   every 64 cycles (``+inject_gap=n``). The
                        no port or register shows
 =====================  ==========================================  ===================================================
 
-The under-load miss latency is reported as minimum, mean and maximum only. A histogram is not printed yet.
+The under-load miss latency is reported as minimum, mean and maximum only.
 The occupancy requirement names eight clusters, so the payload run measures it. The test applies the same
 limit to the data-handling build with its four clusters.
 
@@ -644,12 +631,12 @@ fifteen in datapath lines. Each fault is picked from a fixed list of operators:
 ``dv/mutants/mutants.tsv`` keeps each row as old text, new text and the test that catches it, and it was
 committed before any run. A row leaves the table only if it does not build or its line is gone, with a
 comment that keeps its id and line from being drawn again, and later draws only add rows. Five rows have
-left because timing changes rewrote their lines, and five more were drawn.
+left because timing changes rewrote their lines, and five more were drawn. Row m59 left when the line
+buffer's error reports were split per bank.
 
 ``make mutants`` applies every row to a copy of the tree and runs its test, after that test has passed once
 on the unchanged copy. A failure reported by the testbench, an assertion or the cycle watchdog kills the
-fault; a build error or a wall-clock time-out does not. Its last run killed all 29 live rows. One row is
-waived as equivalent. Row m51 resets ``data_write`` of a protocol-engine tracker to 1 instead of 0, and no
+fault; a build error or a wall-clock time-out does not. One row is waived as equivalent. Row m51 resets ``data_write`` of a protocol-engine tracker to 1 instead of 0, and no
 output can see the difference, because the load that makes a tracker active rewrites the register.
 ``dv/mutants/equiv.py`` proves it with eqy. The original and the mutated tracker are each wrapped so that
 reset is applied in the first cycle and the outputs are compared from the second on. Only the ports are
@@ -776,19 +763,15 @@ CI. The generated C is compiled with ``-O2 -mcx16`` and idle record fields are l
 
 Five switches each restore one rule of the plan that the model showed to fail: ``PLAN_CU_ERR``,
 ``PLAN_RESERVATION``, ``PLAN_IO_ORDER``, ``PLAN_TIMER`` and ``PLAN_FENCE_ERR``. With every switch off the
-model holds the rules of the specification. Each counterexample found with a switch on is to become a
-test.
+model holds the rules of the specification. Each counterexample found with a switch on has a top-level
+test, named in the design review.
 
-The model leaves out the filter pipeline cycle by cycle, more than two clusters, partial I/O writes and the
-data-handling build. A second model of the pipeline, with its tables and only the stalls and bypasses of
-the architecture, is not written yet. The results of the runs, their state counts and times, are not
-recorded here yet.
+The message model leaves out the filter pipeline cycle by cycle, more than two clusters, partial I/O
+writes and the data-handling build. The pipeline model, its cuts and the results of every run are given
+in the model check document.
 
-Not covered yet
----------------
+Not covered
+-----------
 
-- Line buffer error injection at the top level.
 - A counter that wraps at 48 bits, at the top level.
-- One top-level test on the synthesized netlist, and a start from X of the netlist that leaves reset with
-  every control output known.
-- A cluster reset without the home, which depends on fencing.
+- A cluster reset without the home, other than as a hang followed by re-admission.
