@@ -8,6 +8,7 @@ PLUSARGS ?=
 START    ?= reset
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILDS           := payload datahandling
 TOP_payload      := eh_hn_payload
@@ -19,7 +20,7 @@ START_random      = $(call SIM_RANDOM_START,$(SEED))
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test elab unit top-test model ci synth mutants ref-selftest formal formal-faults coverage
+.PHONY: lint test elab unit top-test model ci synth pnr mutants ref-selftest formal formal-faults coverage
 
 # LINT
 lint:
@@ -102,4 +103,19 @@ synth:
 	    $$1 == "setup_wns_slow_ns" { seen++; if ($$2 < 0) { print build ": setup missed at the slow corner"; bad = 1 } } \
 	    END { if (seen != 2) { print build ": summary incomplete"; bad = 1 }; exit bad }' \
 	    $(BUILD)/synth/$$b/summary.txt || fail=1; \
+	done; exit $$fail
+
+# LAYOUT, outside CI: the synthesis netlists through the router, then the sign-off check
+# PNR_NETLISTS names a folder of earlier netlists (<build>/eh_hn_<build>.v) and skips synthesis.
+PNR_BUILDS   ?= $(BUILDS)
+PNR_NETLISTS ?=
+PNR_SOURCE   := $(abspath $(or $(PNR_NETLISTS),$(BUILD)/synth))
+
+pnr: $(if $(PNR_NETLISTS),,synth)
+	@fail=0; for b in $(PNR_BUILDS); do \
+	  out=$(abspath $(BUILD))/pnr/$$b; \
+	  rm -rf $$out; mkdir -p $$out; \
+	  echo "layout $$b"; \
+	  ( $(call PNR_RUN,$$b,$(PNR_SOURCE)/$$b/eh_hn_$$b.v,$$out) ) > $$out/flow.log 2>&1 || { tail -20 $$out/flow.log; fail=1; }; \
+	  python3 syn/pnr/check.py $$out eh_hn_$$b || fail=1; \
 	done; exit $$fail

@@ -1,0 +1,93 @@
+# Filter banks 0 and 1 fill two rows under the top edge, banks 2 and 3 two rows over the bottom edge.
+# Each row holds the four entry tiles of one bank and its pseudo-LRU macro, with their pins towards the
+# middle of the die, where the filter pipeline is placed. The line buffer banks stand in the middle.
+
+set block [ord::get_db_block]
+set site_width  [[[lindex [$block getRows] 0] getSite] getWidth]
+set row_height  [[[lindex [$block getRows] 0] getSite] getHeight]
+set core        [$block getCoreArea]
+set core_left   [$core xMin]
+set core_right  [$core xMax]
+set core_bottom [$core yMin]
+set core_top    [$core yMax]
+
+# GAPS, in microns
+set tile_gap     150.0 ;# between macros of a row, for the wires of the outer row
+set row_channel  150.0 ;# between the two rows of a side
+set edge_gap     5.0
+set buffer_gap   45.0 ;# under each line buffer tile, for its pins
+
+proc snap {value step} {
+  return [expr {int(round(double($value) / $step)) * $step}]
+}
+
+proc place_at {inst x y orient} {
+  global site_width row_height
+  $inst setOrient $orient
+  $inst setLocation [snap $x $site_width] [snap $y $row_height]
+  $inst setPlacementStatus FIRM
+}
+
+# MACROS BY BANK AND TILE
+set entries {}
+set lru {}
+set lines {}
+foreach inst [$block getInsts] {
+  set master [[$inst getMaster] getName]
+  set name [$inst getName]
+  regexp {g_bank\\?\[([0-9]+)\\?\]} $name -> bank
+  regexp {g_tile\\?\[([0-9]+)\\?\]} $name -> tile
+  switch -glob $master {
+    RM_IHPSG13_1P_1024x64_* { dict set entries $bank $tile $inst }
+    RM_IHPSG13_1P_1024x8_*  { dict set lru $bank $inst }
+    RM_IHPSG13_2P_64x32_*   { dict set lines $bank $tile $inst }
+  }
+}
+
+set dbu [$block getDbUnitsPerMicron]
+set gap     [expr {round($tile_gap * $dbu)}]
+set channel [expr {round($row_channel * $dbu)}]
+set edge    [expr {round($edge_gap * $dbu)}]
+
+# FILTER ROWS
+set sample  [dict get $entries 0 0]
+set tile_w  [[$sample getMaster] getWidth]
+set tile_h  [[$sample getMaster] getHeight]
+set lru_w   [[[dict get $lru 0] getMaster] getWidth]
+set row_w   [expr {4 * $tile_w + $lru_w + 4 * $gap}]
+set row_x   [expr {($core_left + $core_right - $row_w) / 2}]
+
+# bank: row bottom, orientation (R0 has the pins on the bottom edge)
+set rows [dict create \
+  0 [list [expr {$core_top - $edge - $tile_h}] R0] \
+  1 [list [expr {$core_top - $edge - 2 * $tile_h - $channel}] R0] \
+  2 [list [expr {$core_bottom + $edge + $tile_h + $channel}] MX] \
+  3 [list [expr {$core_bottom + $edge}] MX]]
+
+dict for {bank row} $rows {
+  lassign $row y orient
+  set x $row_x
+  foreach tile {0 1 2 3} {
+    place_at [dict get $entries $bank $tile] $x $y $orient
+    set x [expr {$x + $tile_w + $gap}]
+  }
+  place_at [dict get $lru $bank] $x $y $orient
+}
+
+# LINE BUFFER STACKS
+set sample   [dict get $lines 0 0]
+set line_w   [[$sample getMaster] getWidth]
+set line_h   [[$sample getMaster] getHeight]
+set pitch    [expr {$line_h + round($buffer_gap * $dbu)}]
+set stack_h  [expr {5 * $pitch}]
+set middle_y [expr {($core_bottom + $core_top) / 2}]
+set core_w   [expr {$core_right - $core_left}]
+
+foreach bank {0 1} {
+  set x [expr {$core_left + $core_w * (1 + 2 * $bank) / 4 - $line_w / 2}]
+  set y [expr {$middle_y - $stack_h / 2 + round($buffer_gap * $dbu)}]
+  foreach tile {0 1 2 3 4} {
+    place_at [dict get $lines $bank $tile] $x $y R0
+    set y [expr {$y + $pitch}]
+  }
+}
