@@ -6,8 +6,7 @@ AXI4 master and the memory controller connect to it and to nothing else, so ever
 coherence protocol passes through it. The home keeps an inclusive snoop filter of 4,096 sets of 8 ways,
 serves requests on 32 transaction trackers, and talks to memory through one AXI4 master port.
 
-This document covers everything seen at the ports and registers. Where a feature is specified but not
-built yet, its section says so in one line and states what the block does meanwhile.
+This document covers everything seen at the ports and registers.
 
 Builds
 ------
@@ -248,7 +247,8 @@ DAT down   home, cluster  cluster          chosen by the cluster, 1-15   ``cl_da
 =========  =============  ===============  ============================  ========================
 
 - After reset the home holds no credit for SNP, RSP down or DAT down. The cluster returns its full count
-  on each, one pulse a cycle. Pulses while ``rst_n`` is low are lost. A cluster never has more than 15
+  on each, one pulse a cycle. Pulses while ``rst_n`` is low are lost. Pulses from the first cycle with
+  ``rst_n`` high are counted, also during the filter initialization. A cluster never has more than 15
   credits outstanding on a channel.
 - After reset and the filter initialization the home returns 4 REQ, 4 RSP up and 8 DAT up credits to each
   cluster, one pulse a cycle on each channel. No credit is returned before that (see `Reset`_).
@@ -409,7 +409,7 @@ exactly this.
 - A clean line waiting in the eviction buffer for its Evict's Comp answers every snoop as not held, with
   no data, and is dropped. The home may already have closed the Evict and cleared the cluster's bit, so a
   held answer could release an ERR way that stands for another line (found by the model check). Memory
-  holds the line, so every flow built now serves the request from memory after such an answer.
+  holds the line, so every flow serves the request from memory after such an answer.
 - The still_valid bit of WriteData is 1 only if the copy was still dirty unique when the data was sent,
   that is, no snoop has invalidated or downgraded it since the WriteBack was sent.
 - Every ReadShared, ReadUnique and CleanUnique ends with one CompAck, sent after the CompData or Comp and
@@ -697,6 +697,8 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
 
 - Requests of one line, from any agents, are served in allocation order. A request allocated while another
   tracker of its line is open waits until that tracker closes, and is looked up then.
+- Heads of different agents that reached the heads of their queues in the same cycle are of equal age.
+  The order in which they are allocated or retried is free.
 - A victim is entered in the line CAM in the cycle its set is written. A request for the victim's line that
   is allocated but not yet decided is put back to wait and is looked up after the victim closes.
 - Lookups of one set are serialized, and each sees the entry written by the one before. Lookups that wait
@@ -712,6 +714,11 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
   came first, O answers the forward from its eviction buffer, and its WriteData then carries still_valid 0
   and is not written. If the WriteBack came first, it completes and writes memory, and R's request then
   misses and reads memory. O always still holds the line when a forward reaches it.
+- Any other snoop of the line (from a victim, an atomic, a broadcast or an I/O request) that crosses a
+  WriteBack or Evict of O is decided the same way. A victim goes ahead of a WriteBack or Evict that is
+  not yet decided. When the snooping tracker is served first, O answers from its eviction buffer as the
+  cluster obligations require, a WriteBack's data carries still_valid 0 and is not written, and the
+  snooping flow writes any dirty data it was given.
 - FwdData and the owner's SnpResp arrive in either order. The forward completes when both are in.
 - InvAcks and the CompData or Comp reach R in either order. R sends CompAck after both.
 - A snoop to a cluster that has its own request outstanding for the line is answered from the cluster's
@@ -726,6 +733,10 @@ Where two requests can meet on one line, set, tracker or port, the outcome is as
   so a read that overlaps a write without waiting for its B may return the old or the new bytes. A read
   whose AR follows the B of a write returns the written bytes.
 - Two I/O writes, or an I/O write and a cluster request, to one line are served in allocation order.
+  Writes of one ID on one port are allocated in AW order. For writes of different IDs or ports, which is
+  allocated first is free while neither has had its B, and a write whose AW follows the B of the other is
+  allocated after it. A byte written by both holds the value of the write allocated later, and within one
+  line every such byte comes from the same write.
 - The line requests of one WRAP burst may name one line twice, first and last. They are served in order,
   like two requests of one line.
 - Memory reads and writes of one line never overlap, because a tracker holds its line until its write
@@ -745,7 +756,7 @@ beats in one line, and each line request is served as in `I/O requests`_.
 - Strobes outside a write beat's lanes are ignored. When beats of one burst write the same byte, as in a
   FIXED burst, the later beat wins.
 - Read data returns in order per ID, and so do B responses. Each port answers its bursts in the order of
-  their addresses, and order across IDs is free.
+  their address handshakes, but a master must not rely on order across IDs, which AXI4 leaves free.
 - Exclusive accesses (AxLOCK 1) are served as normal accesses and answered OKAY, never EXOKAY. AxCACHE and
   AxPROT are ignored.
 - A poisoned read beat is answered SLVERR. A write answers SLVERR if any of its memory writes got an error
@@ -784,7 +795,7 @@ Memory port (AXI4 master)
 - Every access is one line: AxLEN 3, AxSIZE 4, INCR, line-aligned address, AxLOCK 0, AxCACHE 0b0011,
   AxPROT 0.
 - Reads complete in any order across IDs, and R beats of different IDs may interleave. Beats of one ID come
-  in order.
+  in order. Write responses may also come in any order across IDs.
 - RREADY and BREADY are high in every cycle after the first cycle out of reset. The memory never needs to
   wait, because every read has its slot.
 - W beats follow AW order and may be sent before their AW.
@@ -796,7 +807,13 @@ Memory port (AXI4 master)
   waiting. ARVALID then rises in the fourth cycle after the REQ handshake.
 - WSTRB is all ones, except on the masked write of a partial I/O write that no owner returned data for.
   Each beat's WSTRB then names the bytes the I/O write wrote, and may be zero. The memory must keep the
-  other bytes, and takes the beat's WUSER as its poison when any strobe is set.
+  other bytes.
+- The memory keeps poison per byte. WUSER poisons the bytes a beat writes, and the bytes it does not
+  write keep their poison, as the read-modify-write of a DDR controller's ECC does. A read beat carries
+  RUSER 1 when any of its bytes is poisoned. The written bytes of a masked write are I/O data, so they go
+  with WUSER 0 unless the line is lost, and a poisoned beat reads clean again only once all 16 of its
+  bytes have been written clean. A memory that keeps poison in coarser granules, such as the 8-byte ECC
+  word, must keep a granule poisoned until one write covers all of it with WUSER 0.
 
 Errors
 ------
@@ -848,10 +865,17 @@ Rules for the corner cases:
   way.
 - Software clears the ERR ways after a flush of every cluster's cache, by writing ERR_WAY_CLEAR.START.
   A clear pass then reads every set in order, inside the set interlock, and writes each ERR way as I.
-  ERR_WAY_STATUS.BUSY reads 1 from the write until the pass ends. A START written during a pass starts
-  another pass after it.
+  ERR_WAY_STATUS.BUSY reads 1 for every read whose setup phase follows the access phase of the write,
+  until the pass has ended. A START written during a pass starts another pass after it.
 - ERR_WAY_STATUS.PARKED reads 1 while a lookup waits on a set whose ways not busy are all ERR. Such a
   lookup is looked up again when a tracker of its set closes or when a clear pass ends.
+- A clear pass can cross a broadcast, because the clear sequence does not stop I/O requests. The set
+  interlock makes the second lookup see the set either before or after the pass's write of it. If the
+  pass has already written the set's ERR ways as I, the request is served as a normal miss even when an
+  answer said held 1. An I/O request then writes no entry and goes to memory as on a miss, with the dirty
+  data the broadcast brought. The fence rule that poisons a miss with no live holder (see `Agent timeout
+  and fencing`_) is also taken at the second lookup. It applies only if the set still holds an ERR way at
+  that lookup and the rule has not ended, whenever the broadcast was decided.
 
 Software clears the ERR ways with this sequence:
 
@@ -867,8 +891,7 @@ clear would release the way while the cluster still holds the line (the model ch
 
 The sequence always completes. No lookup waits for the clear itself, only for trackers of its set that
 are already decided, so no tracker is held for good, and the flush's WriteBack, Evict and CleanUnique
-requests always find one. This settles the open issue of the model check, where lookups parked on a set
-of ERR ways kept their trackers until the clear and could hold up the flush.
+requests always find one.
 
 Agent timeout and fencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -886,10 +909,18 @@ cluster never gets a healthy one fenced:
 - An unused reservation and a blocked PCrdGrant are timed as in `Retries and protocol credits`_. Using a
   reservation starts the timer again.
 
-The timers count a shared tick that comes every quarter of the limit, rounded up, so a timer expires after
-at least the limit and at most 1.25 times the limit plus 16 cycles. The cluster is fenced in the cycle
-after the expiry. At most one cluster is fenced per cycle, and others wait a cycle each. A timeout of a
-cluster that is already fenced is ignored.
+The timers count a shared tick that comes every quarter of the limit, rounded up. A CompAck, WriteData or
+operand timer runs out between limit + 1 and 1.25 x limit + 7 cycles after its wait starts, and every other
+timer after at least the limit and at most 1.25 times the limit plus 16 cycles. The cluster is fenced in
+the cycle after the expiry. At most one cluster is fenced per cycle, and the others wait a cycle each, in
+no fixed order. A timeout or FENCE_FORCE of a cluster that is already fenced, or that waits for its fence
+cycle, is ignored. It adds no event to the FENCE record or the FENCE event count, sets no interrupt and
+leaves the cause already taken.
+
+A TIMEOUT write sets the period of the ticks that follow it, and a running wait keeps the ticks it has
+counted. A wait that runs across the write therefore runs out within the bounds above, taken with the
+smaller of the old and new limits for the earliest expiry and with the larger for the latest. A wait that
+starts after the write is timed by the new limit alone.
 
 The FENCE record holds the cluster, the cause and the line of the overdue wait:
 
@@ -902,9 +933,8 @@ Cause  Expired wait                                                 Line
 3      FENCE_FORCE                                                  0
 =====  ===========================================================  ======================================
 
-The CompAck, WriteData and operand timers share a tick of a quarter of the limit, rounded up. Each runs
-out between limit + 1 and 1.25 x limit + 7 cycles after its wait starts. Timers that run out on the same
-tick are reported one a cycle.
+When several waits of one cluster run out before it is fenced, the FENCE record may name the cause and
+line of any of them.
 
 When cluster F is fenced:
 
@@ -962,6 +992,9 @@ lookup uses the set's bank, and stays inside the set interlock like the scrubber
   are never held for it.
 - A cluster fenced while a pass runs gets a whole pass of its own after it. FENCE_STATUS.SWEEP_BUSY reads
   1 while a pass runs or waits, and a cluster's SWEPT bit is set once a whole pass has run for it.
+- A sweep and an ERR-way clear share one pass when both are due as the pass starts, and that pass does
+  the work of both at each set it reads. A sweep or clear that falls due while a pass runs waits for the
+  next pass, which starts as soon as the running one ends.
 
 A pass reads at most one set every three cycles, so it takes at least 12,288 cycles, plus the time its
 reclaims wait for trackers. The sweep is not part of the 2,000-cycle bound.
@@ -988,8 +1021,8 @@ Poison
   LB_CE event and goes out with zero data.
 - An uncorrectable error found in a line slot poisons that beat and is counted in the LB_UE record.
   A correctable slot error is corrected on the read and counted in the LB_CE record with its tracker.
-  Reads of both banks in one cycle can report two events, and a third event within the next cycle may
-  drop one of them from the count.
+  Reads of both banks in one cycle report two events, and both are counted. The FIRST register then
+  names the one of bank 0, the even tracker.
 - For tests, INJ_LB_TARGET and INJ_LB_BITS choose a tracker's beat and one or two stored bits (0 to 127
   data, 128 to 143 check bits, low half first), and INJ_CTRL.LB_ARM flips them at the next write of that
   beat. The arm falls when the flipped beat has been written, and each arming flips one write only.
@@ -1002,6 +1035,15 @@ SCRUB_CTRL.EN is 1, a row of every bank falls due every SCRUB_PERIOD cycles (res
 as 8), counted from the end of the initialization. A pass over the 1,024 rows therefore takes 1,024
 periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes completed.
 
+The 36,864 cycles are the spacing of the grid. Every row falls due exactly 1,024 periods after the same row
+of the pass before, and a row that nothing holds up (a lookup, a correction write or a clear or sweep
+read) is read at the same offset from its due time in every pass. The last row reads of two passes that
+nothing holds up are therefore exactly 36,864 cycles apart, and so are the two PASSES increments they
+make. The first pass is timed from the initialization in the same way. At the reset values and with
+nothing in its way, a read whose setup phase is in cycle 37,896
+(counted as under `Reset`_) is the first to return PASSES 1, which is 1,024 periods and 8 cycles after the
+last cycle of the initialization.
+
 - A row is read in a cycle in which no lookup reads or writes its bank. A row that cannot go at its due
   time goes in the next free cycle, and the rows after it keep their due times.
 - A single-bit error is corrected and the way written back. A double-bit error writes the way as ERR, and a
@@ -1012,6 +1054,14 @@ periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes
 - A write takes its bank for one cycle, which is the only lookup slot the scrubber takes in normal
   operation. A write that waits for its bank, and a read that has waited 16 cycles, keep lookups out of
   that bank until they go, so a set or bank that lookups use in every cycle cannot starve the scrubber.
+- A SCRUB_PERIOD write does not restart the grid, and rows already due still go. The interval after a row
+  that falls due in cycle t is the value in force in cycle t, so the interval running at the write ends as
+  it would have and the following ones take the new value.
+- A write of SCRUB_CTRL.EN to 0 stops the grid from the cycle after its access phase. Rows due and not yet
+  read are no longer owed, and a row already read still gets its write. Each bank keeps its place in the
+  pass, so no row is skipped. After a write of EN to 1 with its access phase in cycle n, the next rows fall
+  due in cycle n + SCRUB_PERIOD and the pass goes on from where it stopped. PASSES counts the interrupted
+  pass once, when its last row has been read.
 
 Filter error injection
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1043,7 +1093,8 @@ in 1,024 cycles.
 - A request or AXI address presented earlier waits and is served from the first cycle it can be accepted.
   A REQ flit cannot be sent before its credit.
 - APB answers from the first cycle after reset. A transfer whose setup phase is in cycle 1 completes in its
-  access phase in cycle 2. STATUS.INIT_DONE reads 0 until the initialization is over.
+  access phase in cycle 2. STATUS.INIT_DONE reads 0 for a read whose setup phase is in cycle 1,024 or
+  earlier and 1 for one whose setup phase is in cycle 1,025 or later.
 - After reset every line misses in the filter, every error record and interrupt is clear, and every
   register has its reset value.
 - The scrubber starts when the initialization ends, and its first rows fall due one scrub period later.

@@ -153,7 +153,7 @@ IRQ_STATUS (0x020)
 Bits  Field  Access  Reset  Description
 ====  =====  ======  =====  ================================================================================================
 0     CE     W1C     0      A correctable error was recorded
-1     UE     W1C     0      An uncorrectable error, poison or a lost line was recorded, or a lookup parked on an all-ERR set
+1     UE     W1C     0      An uncorrectable error, poison or a lost line was recorded, or ERR_WAY_STATUS.PARKED rose
 2     FENCE  W1C     0      A cluster was fenced
 ====  =====  ======  =====  ================================================================================================
 
@@ -177,8 +177,8 @@ back the value written, including a value below the minimum.
 
 ERR_WAY_CLEAR starts a pass of the filter that turns every ERR way into I. Software must first run the
 sequence given under `Broadcast recovery`_, because the pass releases the ways without snooping. BUSY
-reads 1 from the first read after the write until the pass has ended, and a lookup parked on an all-ERR set
-goes on after that.
+reads 1 for every read whose setup phase follows the access phase of the write, until the pass has ended,
+and a lookup that PARKED stands for goes on after that.
 
 TIMEOUT (0x040)
 ^^^^^^^^^^^^^^^
@@ -228,12 +228,12 @@ Bits  Field  Access  Reset  Description
 ERR_WAY_STATUS (0x064)
 ^^^^^^^^^^^^^^^^^^^^^^
 
-====  ======  ======  =====  ===================================================
+====  ======  ======  =====  =======================================================
 Bits  Field   Access  Reset  Description
-====  ======  ======  =====  ===================================================
+====  ======  ======  =====  =======================================================
 0     BUSY    RO      0      A clear pass is running
-1     PARKED  RO      0      A lookup waits on a set whose free ways are all ERR
-====  ======  ======  =====  ===================================================
+1     PARKED  RO      0      A lookup waits on a set whose ways not busy are all ERR
+====  ======  ======  =====  =======================================================
 
 Fencing and re-admission
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -242,6 +242,14 @@ Bit c of each of these registers belongs to cluster c. Bits of clusters the buil
 and ignore writes. SWEPT is set when the sweep reports a full pass for a fenced cluster, and is cleared
 when the cluster is re-admitted. A READMIT bit of a cluster whose SWEPT bit is 0 is ignored, so software
 polls SWEPT before it writes READMIT.
+
+FENCED is read from the fence state itself and does not follow the cycle rule of the error records. A
+read whose setup phase is in the first fenced cycle returns it set. The fence is reported on the error
+interface in the cycle after that, so IRQ_STATUS.FENCE and the FENCE record are seen by reads three cycles
+later than FENCED. After a FENCE_FORCE write whose access phase is in cycle n, the first fenced cycle is
+n+2, or later by a cycle for each other cluster fenced first. A READMIT write that is taken, with its
+access phase in cycle n, clears FENCED for reads whose setup phase is in cycle n+2 or later, and SWEPT for
+those in cycle n+3 or later.
 
 FENCE_STATUS (0x080)
 ^^^^^^^^^^^^^^^^^^^^
@@ -303,11 +311,19 @@ The rules for a record are:
 - OVERFLOW is set when a further event of the kind arrives while VALID is set.
 - A lookup and a scrub read that report the same kind in one cycle count as two events. The lookup's
   is the first, and OVERFLOW is set.
-- An event that arrives in the cycle its record is cleared starts the new record.
-- An event sets its IRQ_STATUS bit. If a write clears that bit in the same cycle, the bit stays set.
+- Each line buffer bank reads one beat a cycle, so up to two line buffer errors of a kind can come in one
+  cycle. Both are counted, the one of the even tracker (bank 0) is the first, and OVERFLOW is set.
+- Take an event reported in cycle n, which a read first sees when its setup phase is in cycle n+2. An
+  ERR_CLEAR of its record whose access phase is in cycle n+1 keeps it, and the event starts the new
+  record. A clear whose access phase is in cycle n+2 or later removes it.
+- An event sets its IRQ_STATUS bit. A W1C of that bit whose access phase is in cycle n+1 leaves it set,
+  and one in cycle n+2 or later clears it.
 
-IRQ_STATUS.UE is also set in the cycle after a lookup first parks on a set whose free ways are all ERR
-(ERR_WAY_STATUS.PARKED rises). This has no record.
+IRQ_STATUS.UE is also set when ERR_WAY_STATUS.PARKED rises, with no record. Take the first cycle n in
+which PARKED is 1, so a read whose setup phase is in cycle n returns it. UE then follows the rule of an
+event reported in cycle n: a read whose setup phase is in cycle n+2 or later sees it, a W1C whose access
+phase is in cycle n+1 leaves it set, and one in cycle n+2 or later clears it. UE is not set again while
+PARKED stays 1.
 
 An event reported on the error interface in cycle n reaches its record and IRQ_STATUS in cycle n+2, so a
 read whose setup phase is in cycle n+2 or later sees it. The interrupt outputs follow in cycle n+3.
@@ -583,8 +599,9 @@ Counting follows these rules:
   a clear the counter holds exactly the events from the clear's access cycle on.
 - A read whose setup phase is in cycle n+4 or later includes the events of cycle n. FREEZE therefore gives
   stable values to reads whose setup phase is at least three cycles after the access phase of its write.
-- A counter that passes 2^48 - 1 wraps to the remainder and sets its CNT_OVERFLOW bit. A wrap in the cycle
-  of a write that clears the bit leaves it set.
+- A counter that passes 2^48 - 1 wraps to the remainder and sets its CNT_OVERFLOW bit. When the wrap comes
+  from the events of cycle n, a write that clears the bit with its access phase in cycle n+3 or earlier
+  leaves it set, and a read whose setup phase is in cycle n+4 or later sees it.
 
 The two halves are read in order, CNTn_LO first. The setup phase of a CNTn_LO read copies bits 47:32 of
 that counter into a holding register, and CNTn_HI returns the copy. The two words therefore belong to the
@@ -636,8 +653,10 @@ Code  Event                 Agent  Counted when
 31    RECLAIM               no     The sweep opens a reclaim of a line a fenced cluster held in U
 ====  ====================  =====  ===========================================================================
 
-Snoops, RetryAck and PCrdGrant for a fenced cluster are not counted, because they never leave on its link.
-Every snoop counted leaves on its target link, in issue order.
+Snoops, RetryAck and PCrdGrant issued while their cluster is fenced are not counted, because they never
+leave on its link. One issued before the fence is counted even when the fence then discards it from the
+cluster's queue, so for a fenced cluster these counts can exceed the flits its link carried. Counted snoops
+that leave go out on the target link in issue order.
 
 CNT_CTRL (0x200)
 ^^^^^^^^^^^^^^^^

@@ -49,7 +49,8 @@ Top-level testbench
   random strobes, several at once with random IDs, and hold VALID back on AW, W and AR and READY low on R
   and B. Every byte of a read beat in its lanes is checked against the golden memory.
 - The memory slave answers reads after 24 cycles by default and writes after 4, optionally out of order and
-  with READY held low, and can poison chosen beats through RUSER.
+  with READY held low, and can poison chosen beats through RUSER. It keeps poison per byte, so a masked
+  write leaves the poison of the bytes it does not write.
 - The golden memory keeps the last value and poison of every byte the test touched. It applies a far
   atomic when its AtomicData returns, or earlier when another reader sees the result, and applies each run
   of beats of an I/O write in one line as one step.
@@ -150,8 +151,10 @@ Test                  Purpose
 ``victim_dirty``      A miss whose victim is dirty at an owner that answers 300 cycles late must finish
                       within 200 cycles, and a read of the victim's line gets the written-back data
 ``fence_hang``        A hung sharer, an owner hung after two FwdData beats, a requester hung before
-                      CompAck, a requester hung with full RSP down buffers, a WriteBack without data and
-                      a retried requester hung on its unused credit. Only the hung cluster is fenced, with
+                      CompAck, a requester hung with full RSP down buffers, a WriteBack without data, a
+                      retried requester hung on its unused credit, and an atomic granted over a dirty
+                      owner whose operand never comes, with reads of its line and of others waiting
+                      behind it and ERR_FENCE_LINE naming the line. Only the hung cluster is fenced, with
                       its cause, nothing reaches it once FENCE_STATUS shows it, every healthy request
                       completes, and the cluster is re-admitted. The suite runs case n on its own
                       with ``+fence_case=n`` and seed n + 1
@@ -162,6 +165,31 @@ Test                  Purpose
 ``fence_err``         A dirty line lost with its way whose owner is then fenced, and a line never cached
                       in that set, both served poisoned until software clears the ERR ways
 ``fence_bound``       Fenced work and sweep time, see `Measurements`_
+``io_part_poison``    Partial I/O writes over beats that memory returns poisoned, on a line held by no
+                      cluster, shared, unique clean and unique dirty. A beat written whole reads clean
+                      with the new data, and a beat written in part stays poisoned in memory, on CompData
+                      and on AXI R until its other bytes are written, except where a dirty owner's line
+                      was merged
+``scrub_corr``        Scrub slots with correctable errors, see `Measurements`_. Every single-bit flip
+                      must be counted once in FILT_CE by the end of the next pass, and none as FILT_UE
+                      or PLRU
+``scrub_starve``      Every cluster reads lines of bank 0 only for 330 scrub periods. The rows read must
+                      be back on the scrub grid within 1,000 cycles of the end of the load, and the pass
+                      must read every row within 40,000 cycles, with at most 3 % of lookup slots taken
+``lb_ce_burst``       Single-bit flips put into slot beats while the reads are held, eight lines of
+                      several clusters released together, then sixteen rounds in which a cluster's
+                      CompData and two I/O reads, every beat flipped, leave the line buffer side by side
+                      at different offsets. ERR_LB_CE_COUNT must equal the flips read in every round
+``timeout_write``     TIMEOUT lowered from 512 to 128 a few cycles into a slow snoop and raised back in a
+                      second one, 128 trials that step the write across every phase of the tick, then
+                      4,096 lowered to 1,024 during 900-cycle answers at eight phases. No healthy cluster
+                      may be fenced. A cluster hung at a snoop across a drop from 4,096 to 1,024 and across
+                      a rise from 1,024 to 4,096 must run out between the smaller limit and 1.25 times the
+                      larger plus 16 cycles, while the other clusters and the I/O ports run traffic
+``clear_twice``       A cluster fenced by FENCE_FORCE, an ERR-way clear started while it is fenced and
+                      the cluster re-admitted during the pass. A later miss with no live holder in a new
+                      ERR set must still be poisoned and logged. Then the same with a second START after
+                      the re-admission, after which such a miss must read memory clean with no LOST event
 ====================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report
@@ -204,23 +232,64 @@ Cover points
 ------------
 
 A cover point counts only where a test fails when it is not reached, or where a covergroup records it in
-the coverage database. The status below names the test that requires the point, or says that a test only
-reaches it by chance.
+the coverage database. The status below names the tests that require the point, or says why no test is
+needed. ``make coverage`` fails when a status names no test of ``dv/tests/top_tests.txt`` or
+``dv/tests/unit_tests.txt`` and gives no such reason.
+
+The directed test ``cover_points`` requires the points that other tests reached only by chance or not at
+all. It fills a set with S, clean U and dirty U lines to force each kind of victim, and holds back the
+sharers' snoops so that InvAcks are relayed after the CompData. It lets a CleanUnique lose its copy to a
+ReadUnique sent a cycle earlier, writes part of a line in each line state and checks the WSTRB of the
+memory write, reads and writes FIXED bursts at unaligned addresses, and sends two writes of one AXI ID
+while a cluster holds back the CompAck of the first line.
 
 The covergroups of ``eh_tb_cover`` are sampled from the ports and the cluster models' view of each line.
-Each test prints their figures on a ``COVER`` line.
+The requester's own state is taken when its REQ flit is sent, and the target's state when the SNP flit
+arrives. Each test prints the figures on a ``COVER`` line in the simulator. Verilator returns 0 from
+``get_coverage()`` and does not apply ``ignore_bins``, so ``make coverage`` reads every bin from the
+coverage database instead.
 
-================  =====================================  ===============================================
-Covergroup        Sampled at                             Crosses
-================  =====================================  ===============================================
-``cg_request``    Every REQ flit                         Opcode by line state (I, S, U clean, U dirty),
-                                                         opcode by the requester's own state
-``cg_atomic``     Every Atomic REQ flit                  Operation by size, line state by alignment
-``cg_snoop``      Every SNP flit                         Snoop by the target's state
-``cg_io_burst``   Every AR and AW handshake              Direction by burst type by size, burst type by
-                                                         alignment
-``cg_io_state``   Every AR and AW handshake              Direction by whole or part line by line state
-================  =====================================  ===============================================
+================  =========================  ==========================================  =====  ===========
+Covergroup        Sampled at                 Crosses                                     Bins   Unreachable
+================  =========================  ==========================================  =====  ===========
+``cg_request``    Every REQ flit             Opcode by line state (I, S, U clean,        62     9
+                                             U dirty), opcode by the requester's own
+                                             state
+``cg_atomic``     Every Atomic REQ flit      Operation by size, line state by alignment  37     0
+``cg_snoop``      Every SNP flit             Snoop by the target's state                 29     6
+``cg_io_burst``   Every AR and AW handshake  Direction by burst type by size, burst      51     1
+                                             type by alignment
+``cg_io_state``   Every AR and AW handshake  Direction by whole or part line by line     24     4
+                                             state
+================  =========================  ==========================================  =====  ===========
+
+A bin that no legal stimulus can reach is listed in ``dv/coverage/bins_excluded.txt`` with its reason.
+``make coverage`` fails on a bin that is neither hit nor listed, and on a listed bin that was hit.
+
+=============================================  ============================================================
+Unreachable bins                               Reason
+=============================================  ============================================================
+``cg_request``, ReadShared from SC, UC, UD     A cluster sends ReadShared only for a line it does not hold
+``cg_request``, ReadUnique from UC, UD         ReadUnique is sent only for a line not held or held SC
+``cg_request``, CleanUnique from UC, UD        CleanUnique is sent only for a line held SC, and a snoop can
+                                               only take that copy to I before it leaves
+``cg_request``, WriteBack from UC              A WriteBack leaves a UD line, and a snoop takes a dirty copy
+                                               to SC or I, never to UC
+``cg_request``, Evict from UD                  An Evict leaves a clean line, and a line in the eviction
+                                               buffer is never written
+``cg_snoop``, SnpShared to I and SC            SnpShared goes only to the U owner, which holds UC or UD until
+                                               its own WriteBack or Evict completes
+``cg_snoop``, SnpFwdShared and SnpFwdUnique    A forward goes only to the U owner, which still holds the line
+to I and SC                                    when the forward arrives
+``cg_io_state``, reads of part of a line in    Reads are sampled as whole lines. The cross names these bins
+every state                                    in ``ignore_bins``, which Verilator does not apply
+``cg_io_burst``, WRAP not aligned              An unaligned WRAP breaks an AXI4 rule and is answered SLVERR
+                                               by the port. Only legal bursts are sampled
+=============================================  ============================================================
+
+Some bins are still reached only by the random tests, for example a misaligned Atomic on a line held U
+dirty, or a WriteBack sent after a snoop took its line to SC. If one of them is missed, the step fails
+and a directed test is due.
 
 Flows
 ~~~~~
@@ -236,17 +305,16 @@ CP-F05   ReadUnique of I, of S, of S held by the requester         ``flows``
 CP-F06   ReadUnique forwarded, UC and UD granted                   ``flows``
 CP-F07   CleanUnique with a copy, n other sharers                  ``flows``
 CP-F08   CleanUnique without a copy, line I and line S             ``flows``
-CP-F09   CleanUnique without a copy, line U elsewhere              not yet covered
+CP-F09   CleanUnique without a copy, line U elsewhere              ``cover_points``
 CP-F10   WriteBack with still_valid 1 and 0                        ``flows``, ``fwd_wb_cross``
 CP-F11   Evict of UC and of SC                                     ``flows``
 CP-F12   Atomic, every operation and size, aligned                 ``atomic_random``, ``atomic_corner``
 CP-F13   Atomic misaligned                                         ``atomic_corner``
 CP-F14   I/O read of I, S, U clean, U dirty                        ``flows``
 CP-F15   I/O write of a whole line to I, S, U dirty                ``flows``
-CP-F16   I/O partial write, owner returns data, owner returns      not yet covered
+CP-F16   I/O partial write, owner returns data, owner returns      ``cover_points``, ``io_partial``
          none, line I or S
-CP-F17   Victim of an S line, a clean U line, a dirty U line       dirty U: ``pe_flow``. Others reached by
-                                                                   ``same_set``, not required
+CP-F17   Victim of an S line, a clean U line, a dirty U line       ``cover_points``, dirty U also ``pe_flow``
 CP-F18   Lookup parked with every way busy, parked for want of an  ``tracker_table``
          internal tracker, released
 =======  ========================================================  ==========================================
@@ -260,17 +328,18 @@ ID       Point                                                     Status
 CP-C01   Owner's WriteBack crossing a forwarded snoop              ``fwd_wb_cross``
 CP-C02   Back-invalidation of a dirty line while a read to the     ``victim_dirty``
          same set waits
-CP-C03   RetryAck and PCrdGrant to one cluster in flight together  not required in simulation
+CP-C03   RetryAck and PCrdGrant to one cluster in flight together  not required in simulation, left to the
+                                                                   request ingress proof
 CP-C04   Far atomic on a line dirty in another cluster             ``atomic_corner``, ``atomic_basic``
 CP-C05   Uncorrectable filter error on a dirty line                ``err_ue``, ``fence_err``
 CP-C06   FwdData before SnpResp and after it                       ``fwd_order``
-CP-C07   InvAcks before and after the CompData                     reached by ``flows``, not required
+CP-C07   InvAcks before and after the CompData                     ``cover_points``
 CP-C08   Victim entered ahead of a waiting chain and of a          ``tracker_table``
          released head
 CP-C09   New request retried while its cluster holds a             ``req_ingress``
          reservation
 CP-C10   I/O head using its reservation, port at its limit         ``req_ingress``
-CP-C11   Two I/O writes of one ID, the first behind an open        not yet covered
+CP-C11   Two I/O writes of one ID, the first behind an open        ``cover_points``
          cluster request
 CP-C12   Poison from memory to a cluster, through a forward, to    ``poison``
          an I/O read
@@ -425,9 +494,9 @@ Coverage
 ``make coverage`` builds the top-level testbench of both builds and every unit testbench with Verilator,
 runs every row of ``dv/tests/top_tests.txt`` and ``dv/tests/unit_tests.txt``, and merges the results with
 ``verilator_coverage``. ``JOBS`` sets the parallel jobs, and each build compiles with half of them. With
-``JOBS=4`` on a shared 8-core machine the step took 62 minutes. The builds took 45 minutes, most of it the
-two top-level builds at 27 and 30 minutes each with two compile jobs, and the 135 runs took 17 minutes
-(3,873 s of run time, the longest an ``err_random`` run at 324 s). The figures count the RTL under ``rtl/`` only, because the testbench and the checkers are built with their
+``JOBS=3`` on the shared 8-core machine (load average above 20) the step took 39 minutes. The builds ran
+one at a time and took 24 minutes, the two top-level builds 351 s and 358 s with two compile jobs each.
+The 137 runs took 15 minutes (2,698 s of run time, the longest an ``err_random`` run at 199 s). The figures count the RTL under ``rtl/`` only, because the testbench and the checkers are built with their
 line points turned off.
 
 We count what Verilator instruments, which is procedural code. Continuous assignments, instances and
@@ -439,7 +508,8 @@ packages carry no points, so the figures speak for 2,883 of the roughly 13,200 l
 - Points are summed over instances, builds and runs.
 
 The run fails when either figure is under 90 %, when any build fails, when a run fails that is not listed
-in ``doc/known_issues.rst``, or when a line of the coverage data or of ``dv/coverage/exclusions.txt``
+in ``doc/known_issues.rst``, when a covergroup bin or a cover point is left open as described below, or
+when a line of the coverage data, of ``dv/coverage/exclusions.txt`` or of ``dv/coverage/bins_excluded.txt``
 cannot be read. A listed run that fails is reported as a known issue, as in ``make test``. An exclusion
 names the file, a line range or a pattern, and the reason. It is only for code that no input can reach.
 
@@ -451,11 +521,12 @@ points it went through before it stopped are then missing from the figures.
 those before it, and names the runs that add none. It is the measure for choosing runs to drop when the
 step grows too long.
 
-The figures below come from the ``make coverage`` step of ``make ci`` on a clean clone of revision
-``0c282f5`` (8 cores, ``JOBS`` unset). The 13 testbenches were built in 326 s and the 135 runs took 584 s. One
-run failed, ``top:payload:mem_occupancy_rw:1``, which measures 84.8 % under Verilator, whose random stream
-differs from the simulator's (85.1 %). It is listed as a known issue and adds no data, because its first
-error stops it.
+``python3 dv/coverage/run.py --only REGEX`` builds only the testbenches of the runs whose name matches and
+runs only those, to read the bins of a few tests. Its figures are partial, so the step then always fails.
+
+The figures below come from ``make coverage JOBS=3`` on revision ``6bdfbdb``. One run failed,
+``top:payload:mem_occupancy_rw:1``, which measures 84.8 % under Verilator, whose random stream differs
+from the simulator's. It is listed as a known issue and adds no data, because its first error stops it.
 
 ==========  ===============  ======  ===============  ======
 Unit        Lines            %       Branches         %
@@ -479,7 +550,7 @@ No code is excluded. The arms of ``op_of`` in ``eh_req_ingress.sv`` make up six 
 branches. Verilator counts no ``case`` arm that ends in ``return`` inside a function, so they read 0
 even though the flows run through them.
 
-An earlier full run, of the tree before the I/O and fence fixes of this revision, also failed these runs:
+An earlier full run, of the tree before the I/O and fence fixes of revision ``0c282f5``, also failed these runs:
 
 - ``top:*:atomic_corner:1`` and ``top:*:atomic_random:*`` passed. The runner took their line
   ``CAS n matched and m failed`` for a failure count, and now reads only a ``passed, m failed`` summary.
@@ -492,10 +563,15 @@ An earlier full run, of the tree before the I/O and fence fixes of this revision
 - ``top:payload:fence_random:1`` expected poison for a line whose Evict completed between its owner's
   hang and fence. The reference model now keeps such a line uncertain until the Evict's Comp.
 
+In that run 183 of the 203 covergroup bins were hit. The other 20 are the unreachable bins listed under
+`Cover points`_, so no bin was left open. Every cover point of the plan named a test of the suites or a
+reason, and ``cover_points`` passed on both builds.
+
 The bins of the covergroups of ``eh_tb_cover`` are read from the same database. ``make coverage`` prints
-the bins hit per covergroup and lists every bin in ``build/coverage/covergroups.txt``. They do not decide
-the run, because several bins (for example a misaligned Atomic on a line held U dirty) are reached only by
-chance.
+the bins hit per covergroup and lists every bin in ``build/coverage/covergroups.txt``, each unreachable one
+with its reason. The step fails on a bin that is neither hit nor listed in
+``dv/coverage/bins_excluded.txt``, on a listed bin that was hit or that the data does not hold, and on a
+cover point whose status names no test (see `Cover points`_).
 
 Every cover property in the checkers is hit. ``c_b_slverr`` and ``c_error_response`` are hit only in the
 ``io_bridge`` and ``regs`` unit testbenches. Under Verilator a ``START=random`` run randomizes the
@@ -524,16 +600,28 @@ R channel at least     Every cluster reads distinct random lines   ``make top-te
 R channel at least     As above, but half the reads are            ``make top-test TEST=mem_occupancy_rw CFG=payload``
 85 % busy with         ReadUnique and their lines are stored to,
 writes                 so most evictions are WriteBacks
-Scrub pass within      The testbench records the end of each       ``make top-test TEST=scrub_rate CFG=payload`` and
-40,000 cycles, at      scrub pass and each lookup slot the         ``CFG=datahandling``
-most 3 % of slots      walker takes or holds, idle and then under
-                       the occupancy read load
+Scrub pass within      A pass is timed from the end of the pass    ``make top-test TEST=scrub_rate CFG=payload`` and
+40,000 cycles, at      before, by the probe's pass pulses and by   ``CFG=datahandling``
+most 3 % of slots      the first SCRUB_STATUS read that shows it.
+                       Two idle passes must be exactly 36,864
+                       cycles, with PASSES read on both sides of
+                       cycles 37,896 and 74,760, then one pass
+                       runs under the occupancy read load. Each
+                       lookup slot the walker takes or holds is
+                       counted
 Fenced work done       Every agent tracker waits for the InvAck    ``make top-test TEST=fence_bound CFG=payload`` and
 within 2,000 cycles    of a hung sharer. We time from the fence    ``CFG=datahandling``
                        (IRQ_STATUS.FENCE polled, less 4 cycles)
                        to the completion of the last request
                        that waited on it. The sweep is timed from
                        the fence to FENCE_STATUS.SWEPT
+Scrub slots with       The ``scrub_rate`` load runs on half of     ``make top-test TEST=scrub_corr CFG=payload`` and
+correctable errors     the sets for one pass while a single-bit    ``CFG=datahandling``
+within 3 %, pass       flip is put into a set of the other half
+within 40,000 cycles   every 64 cycles (``+inject_gap=n``). The
+                       probe of ``scrub_rate`` counts the
+                       correction writes and held lookups, which
+                       no port or register shows
 =====================  ==========================================  ===================================================
 
 The under-load miss latency is reported as minimum, mean and maximum only. A histogram is not printed yet.
@@ -561,8 +649,12 @@ left because timing changes rewrote their lines, and five more were drawn.
 ``make mutants`` applies every row to a copy of the tree and runs its test, after that test has passed once
 on the unchanged copy. A failure reported by the testbench, an assertion or the cycle watchdog kills the
 fault; a build error or a wall-clock time-out does not. Its last run killed all 29 live rows. One row is
-waived as equivalent: it widens a test of ``held && fwd`` to ``held || fwd`` on the answer to a forward, where
-the link rule makes the two bits equal, and eqy proved the tracker equal before and after under that rule.
+waived as equivalent. Row m51 resets ``data_write`` of a protocol-engine tracker to 1 instead of 0, and no
+output can see the difference, because the load that makes a tracker active rewrites the register.
+``dv/mutants/equiv.py`` proves it with eqy. The original and the mutated tracker are each wrapped so that
+reset is applied in the first cycle and the outputs are compared from the second on. Only the ports are
+matched, so every output's partition holds its whole cone, and abc pdr proved all 27 partitions in 49 s.
+``make mutants`` runs the proof whenever the row survives and counts the row as failed unless it passes.
 
 Formal
 ------
@@ -579,6 +671,7 @@ Unit             Size                                                Method
 Request ingress  2 clusters, 1 I/O port, 4 REQ credits, 28 slots     k-induction, unbounded
 Snoop unit       2 clusters, 32 trackers                             k-induction, unbounded
 Tracker table    32 entries, four lines in two sets                  bounded, 16 cycles after reset
+Filter pipeline  4,096 sets with the walker, RAM contents free       k-induction, unbounded
 ===============  ==================================================  ===============================
 
 The tracker table's sizes are fixed by the package, so it is checked at full size to a bounded depth.
@@ -600,11 +693,27 @@ Properties:
   reservation count equals grants less the re-sends allocated.
 - Snoop unit: an outstanding bit is set only by a post and cleared only by that cluster's answer.
   Pending is high exactly while an answer is owed.
+- Filter pipeline (DR-04): a lookup holds its set from its F0 read to its F3 write, and a scrub, ERR way
+  clear or sweep row holds its set from its read to its W3 write, or to W2 if it writes nothing. No
+  lookup or walk row reads a set that another operation holds, in either order. Every write of a set
+  after initialization ends a hold of that set, and a walk read never shares its bank with a lookup read.
 
 The harnesses assume the neighbours' rules. A cluster sends only with a credit, a RetryAck'd request
 comes back only with a protocol credit, and a cluster answers only a snoop it was sent. The engine
 cancels a waiting lookup in F2 and takes victims only from proceeding lookups, and the filter keeps
 the set interlock. Reset is applied once at the start. Reset in mid-traffic is left to simulation.
+
+The filter pipeline's harness assumes nothing, because the interlock must hold whatever the tracker
+table, the engine, the registers and the fence control do. It watches one set chosen freely at the
+start, so the proof covers every set. The RAM wrapper is replaced by a stand-in whose read data is free
+in every cycle, which covers every content of the arrays, and the initialization sequencer by one that
+ends after any number of cycles, so the proof reaches traffic soon after reset. The proof script drives
+both free values before any optimization, because the reader gives them x, which later passes may fold
+to a constant. The reader also lacks ``$onehot``, so the script rewrites the walker's one use of it as a
+count of ones in its own copy of the file. A cover task shows that lookups and walk rows of the watched
+set are read, written and held off by each other within 16 cycles. The induction closes in one step
+with invariants that tie the harness's count of holds to F1 to F3 and W1 to W3. On an earlier version
+of the harness, yices gave no verdict on that step within 10 minutes. Bitwuzla decides it in seconds.
 
 The 6-cycle progress bound holds only within the 16 checked cycles, where few entries wait for
 re-issue at once. In simulation the same assertion allows 512 cycles, because the filter also holds
@@ -623,7 +732,13 @@ Proof                               Mode    Depth  Engine            Time (s)
 ``eh_tracker_table_order``          bmc     16     smtbmc bitwuzla   808
 ``eh_tracker_table_progress``       bmc     16     smtbmc bitwuzla   134
 ``eh_tracker_table_reclaim``        bmc     12     smtbmc bitwuzla   145
+``eh_filter_pipe_prove``            prove   2      smtbmc bitwuzla   10
+``eh_filter_pipe_cover``            cover   16     smtbmc bitwuzla   32
 ==================================  ======  =====  ================  ==========
+
+The two filter pipeline tasks were timed with ``python3 dv/formal/run.py --jobs 2 eh_filter_pipe``, with
+both proofs at once on the same loaded machine. All eight tasks together took 5 min 28 s with
+``python3 dv/formal/run.py --jobs 2`` at a load average near 20, the order task alone 301 s.
 
 Before the split, the tracker table's safety and progress tasks each asserted every property and took
 1,481 s and 1,378 s under the same kind of load. Yices, boolector and ABC's bmc3 were slower than bitwuzla
@@ -634,6 +749,11 @@ did not decide its 4-step induction within 10 minutes, so the tracker table stay
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of the RTL in the build
 folder and requires every property to fail on at least one copy. All 17 copies fail. The 7 tracker-table
 rows were run again after the split, each on the task that asserts its property, and all 7 still fail.
+Two rows break the filter interlock, one in each direction: the walker checks only F1 for lookups of
+its candidate, or F0 checks only W1 for walk rows of an allocation. Both fail their BMC at 16 cycles
+(``run.py --faults eh_filter_pipe``), and each fires the new assertions of the bound checker in
+``make unit U=filter_pipe``. A third candidate, dropping the W3 check for allocations, was not kept,
+because the bank hold of a waiting walk write already keeps those lookups out.
 
 Model check
 -----------

@@ -60,6 +60,13 @@ package eh_tb_test_pkg;
         "fence_random":   test_fence_random();
         "fence_err":      test_fence_err();
         "fence_bound":    test_fence_bound();
+        "timeout_write":  test_timeout_write();
+        "clear_twice":    test_clear_twice();
+        "io_part_poison": test_io_part_poison();
+        "scrub_corr":     test_scrub_corr();
+        "scrub_starve":   test_scrub_starve();
+        "lb_ce_burst":    test_lb_ce_burst();
+        "cover_points":   test_cover_points();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -485,6 +492,7 @@ package eh_tb_test_pkg;
       wait fork;
       wait_cycles(4);
       golden.reset_to(memory.image, memory.image_poison);
+      golden.poison_bytes = memory.poison_bytes;
       stop = 0;
       for (int c = 0; c < num_clusters; c++)
         first.push_back(clusters[c].start(REQ_READ_SHARED, pool[c]));
@@ -1172,6 +1180,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_regs.sv"
 `include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_err.sv"
+`include "eh_tb_tests_cover.sv"
   endclass
 
   eh_tb_tests tests = new();

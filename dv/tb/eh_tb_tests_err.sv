@@ -22,17 +22,28 @@
     localparam logic [11:0] REG_LOST_COUNT = 12'h154;
     localparam logic [11:0] REG_INJ_FILT_TARGET = 12'h180;
     localparam logic [11:0] REG_INJ_FILT_BITS = 12'h184;
+    localparam logic [11:0] REG_INJ_LB_TARGET = 12'h188;
+    localparam logic [11:0] REG_INJ_LB_BITS = 12'h18C;
     localparam logic [11:0] REG_INJ_CTRL = 12'h190;
+    localparam logic [11:0] REG_LB_UE_COUNT = 12'h128;
+    localparam logic [11:0] REG_LB_CE_COUNT = 12'h140;
+    localparam logic [11:0] REG_LB_CE_FIRST = 12'h144;
 
     localparam int unsigned IRQ_BIT_CE = 0;
     localparam int unsigned IRQ_BIT_UE = 1;
     localparam int unsigned IRQ_BIT_FENCE = 2;
 
     // APB ACCESSES
+    // A register poll may run beside a sequence that writes registers, so transfers take turns.
+    semaphore apb_lock = new(1);
+    int unsigned last_setup;  // setup cycle of the last transfer, counted from reset
+
     task automatic csr_transfer(logic [11:0] address, bit write, logic [31:0] value,
                                 output logic [31:0] read_value, output bit error);
       int unsigned waited = 0;
+      apb_lock.get(1);
       @(negedge ctl.clk);
+      last_setup = cycle + 1 - reset_cycle;
       ctl.psel    <= 1'b1;
       ctl.penable <= 1'b0;
       ctl.pwrite  <= write;
@@ -53,6 +64,7 @@
       ctl.psel    <= 1'b0;
       ctl.penable <= 1'b0;
       ctl.pwrite  <= 1'b0;
+      apb_lock.put(1);
     endtask
 
     task automatic csr_write(logic [11:0] address, logic [31:0] value);
@@ -596,7 +608,7 @@
       start_up();
       csr_write(REG_IRQ_ENABLE, 32'h7);
       csr_write(REG_TIMEOUT, 32'd512);
-      for (int index = 0; index < 6; index++) begin
+      for (int index = 0; index < 7; index++) begin
         eh_tb_cl_req request, first, second;
         line_t line = fresh_line();
         line_t other = fresh_line();
@@ -700,6 +712,38 @@
             foreach (reads[i]) wait_done(reads[i], "read while a reservation is held by a hung cluster");
             memory.read_latency = 24;
             clusters[hung].resend_hold = 0;
+          end
+
+          // Atomic granted but its operand never sent. The snoops still go out and the owner's dirty
+          // line is written as it was, with no operation, while others use the line and other lines.
+          6: begin
+            eh_tb_cl_req others[$];
+            logic [31:0] value;
+            int unsigned start = cycle;
+            cause = 1;
+            op(healthy, REQ_READ_UNIQUE, line, request);
+            clusters[healthy].store(line, 0);
+            clusters[hung].hang_at = HANG_OPERAND;
+            first = clusters[hung].start_atomic(line, 8, ATOM_ADD, 1, 128'(64'h0123_4567_89AB_CDEF));
+            while (!clusters[hung].hung && cycle - start < 4000) @(negedge ctl.clk);
+            if (!clusters[hung].hung) fail("the atomic was never granted, so its requester never hung");
+            second = clusters[third].start(REQ_READ_SHARED, line);
+            for (int c = 0; c < num_clusters; c++)
+              if (c != hung)
+                for (int i = 0; i < 3; i++)
+                  others.push_back(clusters[c].start(i == 1 ? REQ_READ_UNIQUE : REQ_READ_SHARED, fresh_line()));
+            wait_fenced(hung, 8000, seen);
+            csr_read(REG_FENCE_LINE, value);
+            if (value[25:0] != line)
+              fail($sformatf("ERR_FENCE_LINE 0x%07h, expected the atomic's line 0x%07h", value[25:0], line));
+            wait_done(second, "read of the line behind an atomic without its operand");
+            foreach (others[i]) wait_done(others[i], "request of another line while an operand is withheld");
+            expect_state("atomic without its operand", healthy, line, CST_I);
+            if (memory.line_of_image(line) !== golden.get(line))
+              fail("memory does not hold the owner's line after the atomic without its operand");
+            op(healthy, REQ_READ_UNIQUE, line, request);
+            clusters[healthy].store(line, 1);
+            io_read(0, line);
           end
         endcase
         wait_fenced(hung, 8000, seen);
@@ -1020,5 +1064,506 @@
       $display("MEASURE fence_sweep: %0d cycles from the fence to the end of the sweep", swept - fenced_at);
       if (last_done - (fenced_at - 4) > 2000) fail("the fenced cluster's work took more than 2,000 cycles");
       readmitted_traffic(hung);
+      final_check();
+    endtask
+
+    // TIMEOUT WRITTEN WHILE WAITS RUN
+    // A snoop answer waited on across one TIMEOUT write runs out no earlier than the smaller of the two
+    // limits and no later than 1.25 times the larger plus 16 cycles. Each wait below spans exactly one
+    // write.
+    localparam int unsigned SWEEP_HIGH = 512;
+    localparam int unsigned SWEEP_LOW = 128;
+    localparam int unsigned SWEEP_ANSWER = 110;  // snoop_wait of the slow cluster, answer before SWEEP_LOW
+    localparam int unsigned WIDE_HIGH = 4096;
+    localparam int unsigned WIDE_LOW = 1024;
+    localparam int unsigned WIDE_ANSWER = 900;
+
+    function int unsigned snoop_latest(int unsigned limit);
+      return limit + limit / 4 + 16;
+    endfunction
+
+    // Cycle the snoop of the line was on the slow cluster's link.
+    task automatic wait_snoop(int slow, line_t line, output int unsigned start);
+      int unsigned begin_cycle = cycle;
+      start = 0;
+      while (start == 0 && cycle - begin_cycle < 400) begin
+        @(negedge ctl.clk);
+        foreach (clusters[slow].snoops[i])
+          if (clusters[slow].snoops[i].line == line) start = clusters[slow].snoops[i].arrival;
+      end
+      if (start == 0) fail($sformatf("no snoop of line 0x%07h reached cluster %0d", line, slow));
+    endtask
+
+    task automatic wait_until(int unsigned target, string what);
+      if (cycle > target) fail($sformatf("%s: cycle %0d already passed, now %0d", what, target, cycle));
+      while (cycle < target) @(negedge ctl.clk);
+    endtask
+
+    // Back-to-back FENCE_STATUS reads until the cluster shows fenced or the cycle limit passes. The
+    // first fenced cycle is after the setup of the last read that missed it, and no later than the
+    // setup of the first read that saw it.
+    task automatic poll_fence(int cluster, int unsigned deadline, output int unsigned prior,
+                              output int unsigned seen);
+      logic [31:0] value;
+      bit          error;
+      int unsigned setup;
+      prior = cycle;
+      seen  = 0;
+      apb_lock.get(1);
+      @(negedge ctl.clk);
+      while (cycle < deadline) begin
+        apb_read(REG_FENCE_STATUS, value, error, setup);
+        if (value[cluster]) begin
+          seen = setup;
+          break;
+        end
+        prior = setup;
+      end
+      apb_lock.put(1);
+    endtask
+
+    // A healthy cluster fenced by mistake is stopped in the model too and brought back, so the rest of
+    // the test still runs.
+    task automatic expect_no_fence(string what, output bit fenced);
+      logic [31:0] status;
+      int unsigned swept;
+      csr_read(REG_FENCE_STATUS, status);
+      fenced = fenced_mask(status) != 0;
+      if (!fenced) return;
+      fail($sformatf("%s: FENCE_STATUS.FENCED 0x%02h, no cluster should be fenced", what,
+                     fenced_mask(status)));
+      for (int c = 0; c < num_clusters; c++) if (status[c]) clusters[c].hang_at = HANG_NOW;
+      wait_cycles(4);
+      for (int c = 0; c < num_clusters; c++) if (status[c]) readmit_cluster(c, swept);
+      clear_records();
+    endtask
+
+    // The slow answer must reach the home before the smaller limit, or the trial shows nothing.
+    task automatic healthy_answer(string what, int slow, line_t line, int unsigned start,
+                                  int unsigned smaller);
+      int unsigned took;
+      if (!clusters[slow].answer_sent.exists(line)) begin
+        fail($sformatf("%s: cluster %0d never answered its snoop", what, slow));
+        return;
+      end
+      took = clusters[slow].answer_sent[line] - start;
+      if (took >= smaller)
+        fail($sformatf("%s: the answer came %0d cycles after the snoop, not before the limit %0d", what,
+                       took, smaller));
+    endtask
+
+    // A cluster hung at a snoop and a slow one both wait across one TIMEOUT write, while other clusters
+    // and the I/O ports run traffic. Only the hung cluster may be fenced, within the bounds.
+    task automatic fence_across_write(int hung, int slow, int reader, int unsigned old_limit,
+                                      int unsigned new_limit, int unsigned delay);
+      eh_tb_cl_req request, held, answered;
+      line_t       hung_line = fresh_line();
+      line_t       slow_line = fresh_line();
+      int unsigned hung_start, slow_start, written, prior, seen, swept;
+      int unsigned smaller = old_limit < new_limit ? old_limit : new_limit;
+      int unsigned larger = old_limit < new_limit ? new_limit : old_limit;
+      string       what = $sformatf("TIMEOUT %0d to %0d, %0d cycles into the wait", old_limit,
+                                    new_limit, delay);
+      csr_write(REG_TIMEOUT, old_limit);
+      op(hung, REQ_READ_SHARED, hung_line, request);
+      op(slow, REQ_READ_SHARED, slow_line, request);
+      clear_records();
+      clusters[slow].snoop_wait = WIDE_ANSWER;
+      clusters[hung].hang_at = HANG_SNOOP;
+      answered = clusters[reader].start(REQ_READ_UNIQUE, slow_line);
+      wait_snoop(slow, slow_line, slow_start);
+      held = clusters[reader].start(REQ_READ_UNIQUE, hung_line);
+      wait_snoop(hung, hung_line, hung_start);
+      wait_until(hung_start + delay, what);
+      csr_write(REG_TIMEOUT, new_limit);
+      written = last_setup + reset_cycle + 1;
+      poll_fence(hung, hung_start + snoop_latest(larger) + 400, prior, seen);
+
+      // the expiry is the cycle before the first fenced one
+      if (seen == 0)
+        fail($sformatf("%s: the hung cluster was not fenced within %0d cycles of its snoop", what,
+                       cycle - hung_start));
+      else begin
+        $display("MEASURE timeout_write %s: write in cycle %0d, wait from %0d, expiry %0d to %0d cycles after the wait started (bounds %0d to %0d)",
+                 what, written, hung_start, prior - hung_start, seen - 1 - hung_start, smaller,
+                 snoop_latest(larger));
+        if (seen - 1 < hung_start + smaller)
+          fail($sformatf("%s: the hung cluster's snoop ran out at most %0d cycles after it was sent, before the limit %0d",
+                         what, seen - 1 - hung_start, smaller));
+        if (prior > hung_start + snoop_latest(larger))
+          fail($sformatf("%s: the hung cluster's snoop ran out at least %0d cycles after it was sent, after %0d",
+                         what, prior - hung_start, snoop_latest(larger)));
+      end
+      wait_done(answered, "ReadUnique waiting on the slow cluster");
+      wait_done(held, "ReadUnique waiting on the hung cluster");
+      healthy_answer(what, slow, slow_line, slow_start, smaller);
+      if (seen != 0) begin
+        expect_fence_record(what, hung, 0);
+        readmit_cluster(hung, swept);
+      end
+      clusters[slow].snoop_wait = 0;
+    endtask
+
+    task automatic test_timeout_write();
+      int          slow = num_clusters - 2;
+      int          other_slow = num_clusters - 1;
+      int unsigned slot, trials, mistakes;
+      line_t       pool[$];
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+
+      // Fine sweep. Every trial lowers TIMEOUT a few cycles into one slow snoop and raises it again
+      // during a second one, and both answer before the smaller limit. Trials start 640 cycles apart,
+      // a multiple of the tick period before the lowering, and the snoop goes one cycle later in each,
+      // so the writes meet every phase of the tick whether it runs from reset or from a write.
+      clusters[slow].snoop_wait = SWEEP_ANSWER;
+      clusters[other_slow].snoop_wait = SWEEP_ANSWER;
+      csr_write(REG_TIMEOUT, SWEEP_HIGH);
+      slot = cycle + 200;
+      for (int i = 0; i < SWEEP_HIGH / 4 && mistakes < 3; i++) begin
+        eh_tb_cl_req request, first, second;
+        line_t       first_line = fresh_line();
+        line_t       second_line = fresh_line();
+        int unsigned first_start, second_start, lowered, raised;
+        string       what = $sformatf("sweep trial %0d", i);
+        bit          fenced;
+        op(slow, REQ_READ_SHARED, first_line, request);
+        op(other_slow, REQ_READ_SHARED, second_line, request);
+        while (slot < cycle + 100) slot += 640;
+        wait_until(slot, what);
+        csr_write(REG_TIMEOUT, SWEEP_HIGH);
+        wait_until(slot + 16 + i, what);
+        first = clusters[0].start(REQ_READ_UNIQUE, first_line);
+        wait_snoop(slow, first_line, first_start);
+        csr_write(REG_TIMEOUT, SWEEP_LOW);
+        lowered = last_setup + reset_cycle + 1;
+        wait_done(first, "ReadUnique across a lowered TIMEOUT");
+        healthy_answer({what, ", lowered"}, slow, first_line, first_start, SWEEP_LOW);
+        wait_cycles(i % 32);
+        second = clusters[1].start(REQ_READ_UNIQUE, second_line);
+        wait_snoop(other_slow, second_line, second_start);
+        csr_write(REG_TIMEOUT, SWEEP_HIGH);
+        raised = last_setup + reset_cycle + 1;
+        wait_done(second, "ReadUnique across a raised TIMEOUT");
+        healthy_answer({what, ", raised"}, other_slow, second_line, second_start, SWEEP_LOW);
+        expect_no_fence($sformatf("%s, cluster %0d snooped in cycle %0d, TIMEOUT %0d to %0d with its access phase in cycle %0d, cluster %0d snooped in cycle %0d, back to %0d in cycle %0d, each answer due %0d cycles after its snoop",
+                                  what, slow, first_start, SWEEP_HIGH, SWEEP_LOW, lowered, other_slow,
+                                  second_start, SWEEP_HIGH, raised, SWEEP_ANSWER + 1), fenced);
+        mistakes += fenced;
+        trials++;
+        slot += 640;
+      end
+      clusters[slow].snoop_wait = 0;
+      clusters[other_slow].snoop_wait = 0;
+      $display("timeout_write: %0d of %0d sweep trials run, TIMEOUT %0d to %0d and back, %0d fenced a healthy cluster%s",
+               trials, SWEEP_HIGH / 4, SWEEP_HIGH, SWEEP_LOW, mistakes,
+               mistakes < 3 ? "" : ", sweep stopped after the third");
+
+      // Wide limits. A 900-cycle answer across a drop from 4,096 to 1,024 at spread phases.
+      clusters[slow].snoop_wait = WIDE_ANSWER;
+      slot = cycle + 200;
+      for (int j = 0; j < 8; j++) begin
+        eh_tb_cl_req request, reading;
+        line_t       line = fresh_line();
+        int unsigned start, lowered;
+        string       what = $sformatf("wide trial %0d", j);
+        bit          fenced;
+        op(slow, REQ_READ_SHARED, line, request);
+        while (slot < cycle + 100) slot += 2 * WIDE_HIGH;
+        wait_until(slot, what);
+        csr_write(REG_TIMEOUT, WIDE_HIGH);
+        wait_until(slot + 16 + 131 * j, what);
+        reading = clusters[0].start(REQ_READ_UNIQUE, line);
+        wait_snoop(slow, line, start);
+        wait_cycles(j % 4 * 40);
+        csr_write(REG_TIMEOUT, WIDE_LOW);
+        lowered = last_setup + reset_cycle + 1;
+        wait_done(reading, "ReadUnique across a lowered TIMEOUT");
+        healthy_answer(what, slow, line, start, WIDE_LOW);
+        expect_no_fence($sformatf("%s, cluster %0d snooped in cycle %0d, TIMEOUT %0d to %0d with its access phase in cycle %0d, answer due %0d cycles after the snoop",
+                                  what, slow, start, WIDE_HIGH, WIDE_LOW, lowered, WIDE_ANSWER + 1), fenced);
+        slot += 2 * WIDE_HIGH;
+      end
+      clusters[slow].snoop_wait = 0;
+
+      // A hung cluster fenced within the bounds, with traffic of the other clusters around it
+      for (int i = 0; i < 40; i++) pool.push_back(fresh_line());
+      for (int c = 1; c < num_clusters - 2; c++) begin
+        automatic int index = c;
+        fork
+          guarded_traffic(index, 100000, pool, 80);
+        join_none
+      end
+      for (int p = 0; p < num_io; p++) begin
+        automatic int index = p;
+        fork
+          guarded_io(index, 100000, pool, 160);
+        join_none
+      end
+      fence_across_write(other_slow, slow, 0, WIDE_HIGH, WIDE_LOW, 600);
+      fence_across_write(other_slow, slow, 0, WIDE_LOW, WIDE_HIGH, 400);
+      stop = 1;
+      wait fork;
+      stop = 0;
+      readmitted_traffic(other_slow);
+      final_check();
+    endtask
+
+    // ERR-WAY CLEARS AROUND A RE-ADMISSION
+    // A clear pass that starts while a cluster is fenced leaves the fence poison rule in force, even
+    // when the cluster is re-admitted during it. A pass queued behind it, which starts with no cluster
+    // fenced and sees no fence, ends the rule. Each outcome is judged by a miss with no live holder in
+    // a set whose ERR way was made after the clears.
+    task automatic fence_idle(int cluster);
+      int unsigned seen;
+      clusters[cluster].hang_at = HANG_NOW;
+      wait_cycles(4);
+      csr_write(REG_FENCE_FORCE, 32'(1) << cluster);
+      wait_fenced(cluster, 200, seen);
+      wait_csr("sweep done", REG_FENCE_STATUS, 32'(1) << (16 + cluster), 32'(1) << (16 + cluster),
+               60000);
+    endtask
+
+    // A double-bit flip into the last way of the set, found by the next lookup of the set.
+    task automatic make_err_way(int unsigned set, line_t kick_line, int first, int second);
+      logic [31:0] count_before, count_after;
+      bit          applied;
+      csr_read(REG_FILT_UE_COUNT, count_before);
+      eh_ref_err_set(set);
+      arm_filter(set, NUM_WAYS - 1, 1);
+      for (int attempt = 0; attempt < 4 && !applied; attempt++) begin
+        kick(kick_line, first, second);
+        arm_applied(applied);
+      end
+      if (!applied) fail($sformatf("injection into set 0x%03h was never applied", set));
+      kick(kick_line, first, second);
+      csr_read(REG_FILT_UE_COUNT, count_after);
+      if (count_after[15:0] == count_before[15:0])
+        fail($sformatf("no uncorrectable error was found in set 0x%03h", set));
+    endtask
+
+    task automatic miss_without_holder(string what, line_t line, int reader, bit poisoned);
+      eh_tb_cl_req request;
+      logic [31:0] lost_before, lost_after;
+      int unsigned previous = unique_snoops();
+      csr_read(REG_LOST_COUNT, lost_before);
+      if (poisoned) golden.set_line(line, golden.get(line), 4'hF);
+      op(reader, REQ_READ_SHARED, line, request);
+      wait_quiet();
+      csr_read(REG_LOST_COUNT, lost_after);
+      $display("clear_twice %s: line 0x%07h read with poison %b, ERR_LOST_COUNT %0d to %0d", what, line,
+               request.poison, lost_before[15:0], lost_after[15:0]);
+      if (unique_snoops() == previous) fail($sformatf("%s: the miss did not broadcast", what));
+      if (request.poison != (poisoned ? 4'hF : 4'h0))
+        fail($sformatf("%s: the miss returned poison %b, expected %b", what, request.poison,
+                       poisoned ? 4'hF : 4'h0));
+      if (lost_after[15:0] - lost_before[15:0] != 16'(poisoned))
+        fail($sformatf("%s: ERR_LOST_COUNT went from %0d to %0d, expected %0d more", what,
+                       lost_before[15:0], lost_after[15:0], poisoned));
+    endtask
+
+    task automatic expect_clear_busy(string what);
+      expect_csr({what, ": ERR_WAY_STATUS.BUSY"}, REG_ERR_WAY_STATUS, 32'h1, 32'h1);
+    endtask
+
+    task automatic test_clear_twice();
+      int          fenced = 1;
+      int          reader = 0;
+      int          first = num_clusters - 1;
+      int          second = num_clusters - 2;
+      int unsigned swept, started;
+      start_up();
+      csr_write(REG_IRQ_ENABLE, 32'h7);
+
+      // one clear, started while F is fenced, with F re-admitted during the pass
+      fence_idle(fenced);
+      flush_caches();
+      csr_write(REG_ERR_WAY_CLEAR, 32'd1);
+      eh_ref_err_clear();
+      expect_clear_busy("clear started while fenced");
+      readmit_cluster(fenced, swept);
+      expect_clear_busy("re-admission during the clear");
+      wait_csr("single clear pass", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 60000);
+      make_err_way(12'h3c5, line_in_set(12'h3c5, 1), first, second);
+      miss_without_holder("after one clear started while fenced", line_in_set(12'h3c5, 2), reader, 1);
+
+      // the same, with a second START after the re-admission
+      fence_idle(fenced);
+      flush_caches();
+      csr_write(REG_ERR_WAY_CLEAR, 32'd1);
+      started = cycle;
+      eh_ref_err_clear();
+      expect_clear_busy("first clear started while fenced");
+      readmit_cluster(fenced, swept);
+      expect_clear_busy("re-admission during the first clear");
+      csr_write(REG_ERR_WAY_CLEAR, 32'd1);
+      expect_clear_busy("second START during the first pass");
+      wait_csr("two clear passes", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 80000);
+      $display("clear_twice: ERR_WAY_STATUS.BUSY fell %0d cycles after the first START", cycle - started);
+      if (cycle - started < 2 * NUM_SETS * 3)
+        fail($sformatf("BUSY fell %0d cycles after the first START, too soon for two passes",
+                       cycle - started));
+      eh_ref_err_clear();
+      make_err_way(12'h6e2, line_in_set(12'h6e2, 1), first, second);
+      miss_without_holder("after a second clear started with no cluster fenced", line_in_set(12'h6e2, 2),
+                          reader, 0);
+      readmitted_traffic(fenced);
+      final_check();
+    endtask
+
+    // LINE BUFFER ERROR BURSTS
+    // Reads are held in their slots while single-bit flips are put into chosen beats, then released
+    // together. Every flipped beat is read exactly once, so LB_CE must count each of them.
+    function int memory_read_id(line_t line);
+      foreach (memory.reads[i]) if (memory.reads[i].line == line) return memory.reads[i].id;
+      if (memory.r_current != null && memory.r_current.line == line) return memory.r_current.id;
+      return -1;
+    endfunction
+
+    task automatic wait_read_id(line_t line, output int id);
+      int unsigned start = cycle;
+      id = memory_read_id(line);
+      while (id < 0 && cycle - start < 2000) begin
+        @(negedge ctl.clk);
+        id = memory_read_id(line);
+      end
+      if (id < 0) fail($sformatf("line 0x%07h was never read from memory", line));
+    endtask
+
+    // One flip into a slot beat, waited for until the beat has been written.
+    task automatic flip_slot_beat(int trk, int beat, int unsigned bit_index, ref int unsigned flipped);
+      logic [31:0] value;
+      int unsigned start = cycle;
+      csr_write(REG_INJ_LB_TARGET, 32'(trk) | 32'(beat) << 8);
+      csr_write(REG_INJ_LB_BITS, 32'(bit_index));
+      csr_write(REG_INJ_CTRL, 32'd2);
+      do csr_read(REG_INJ_CTRL, value); while (value[1] && cycle - start < 2000);
+      if (value[1]) fail($sformatf("line buffer injection into slot %0d beat %0d was never applied", trk, beat));
+      else flipped++;
+    endtask
+
+    task automatic expect_lb_count(string what, int unsigned flipped, int trackers[$]);
+      logic [31:0] count, first, ue;
+      wait_cycles(8);
+      csr_read(REG_LB_CE_COUNT, count);
+      csr_read(REG_LB_CE_FIRST, first);
+      csr_read(REG_LB_UE_COUNT, ue);
+      $display("MEASURE lb_ce_burst %s: ERR_LB_CE_COUNT %0d of %0d flips read, FIRST 0x%08h, ERR_LB_UE_COUNT %0d",
+               what, count[15:0], flipped, first, ue[15:0]);
+      if (count[15:0] != flipped)
+        fail($sformatf("%s: ERR_LB_CE_COUNT %0d, expected %0d", what, count[15:0], flipped));
+      if (ue[15:0] != 0) fail($sformatf("%s: ERR_LB_UE_COUNT %0d after single-bit flips", what, ue[15:0]));
+      if (!first[31] || first[30] != (flipped > 1))
+        fail($sformatf("%s: ERR_LB_CE_FIRST 0x%08h, expected VALID and OVERFLOW %0d", what, first, flipped > 1));
+      if (!(int'(first[4:0]) inside {trackers}))
+        fail($sformatf("%s: ERR_LB_CE_FIRST names tracker %0d, which had no flip", what, first[4:0]));
+    endtask
+
+    // Port cycles of the DAT down beats of one tracker and of the AXI R beats of every port, so the
+    // log shows how close together the flipped beats left the line buffer.
+    task automatic record_beats(int trk, int unsigned cycles, ref int unsigned dat_cycles[$],
+                                ref int unsigned r_cycles[$]);
+      repeat (cycles) begin
+        @(posedge ctl.clk);
+        for (int c = 0; c < num_clusters; c++)
+          if (clusters[c].vif.datd_valid === 1'b1 && clusters[c].vif.datd_htid == trk) dat_cycles.push_back(cycle);
+        for (int p = 0; p < num_io; p++)
+          if (masters[p].vif.rvalid === 1'b1 && masters[p].vif.rready === 1'b1) r_cycles.push_back(cycle);
+      end
+    endtask
+
+    task automatic test_lb_ce_burst();
+      eh_tb_cl_req requests[$];
+      eh_tb_io_txn reads[$];
+      int          trackers[$];
+      int unsigned flipped;
+      int          last = num_clusters - 1;
+      int          held;
+      for (int c = 0; c < num_clusters; c++) clusters[c].hold_datd_credits = 1;
+      start_up();
+      csr_write(REG_TIMEOUT, 32'hFFFF);
+      csr_write(REG_ERR_CLEAR, 32'hFFFF_FFFF);
+      memory.read_latency = 80;
+
+      // eight lines read by every cluster but the last, one flip each in a different beat
+      for (int i = 0; i < 8; i++) begin
+        line_t line = fresh_line();
+        int id;
+        requests.push_back(clusters[i % last].start(REQ_READ_SHARED, line));
+        wait_read_id(line, id);
+        if (id < 0) break;
+        flip_slot_beat(id, i % BEATS, (37 * i) % 144, flipped);
+        trackers.push_back(id);
+      end
+      for (int c = 0; c < last; c++) clusters[c].hold_datd_credits = 0;
+      foreach (requests[i]) wait_done(requests[i], "read with a flipped slot beat");
+      expect_lb_count("eight clusters' reads", flipped, trackers);
+
+      // Every beat of the last cluster's line and of two I/O reads, one of them in the other bank, is
+      // flipped. The I/O reads wait behind a plain read that fills their port's 4-beat R buffer, so
+      // their beats leave the slot only once RREADY rises. The cluster's credits are let go from 4
+      // cycles before RREADY to 11 after it, so that in some round DAT down and AXI R read flipped
+      // beats of both banks in the same cycles.
+      for (int offset = -4; offset < 12; offset++) begin
+        eh_tb_cl_req plain;
+        int unsigned dat_cycles[$], r_cycles[$];
+        int          port = (offset + 4) % num_io;
+        bit          other_bank;
+        csr_write(REG_ERR_CLEAR, 32'hFFFF_FFFF);
+        requests.delete();
+        reads.delete();
+        trackers.delete();
+        flipped = 0;
+
+        // Two plain reads take the eight DAT down credits that the home got back in the last round.
+        // The cluster has held them since reset before the first.
+        clusters[last].hold_datd_credits = 1;
+        if (offset > -4) for (int i = 0; i < 2; i++) op(last, REQ_READ_SHARED, fresh_line(), plain);
+        for (int p = 0; p < num_io; p++) masters[p].ready_low = 100;
+        reads.push_back(masters[port].start_read(fresh_line(), 0));
+        begin
+          line_t line = fresh_line();
+          int id;
+          memory.beat_gap_of[line] = 40;
+          requests.push_back(clusters[last].start(REQ_READ_SHARED, line));
+          wait_read_id(line, id);
+          for (int beat = 0; beat < BEATS && id >= 0; beat++) flip_slot_beat(id, beat, 5 + 40 * beat, flipped);
+          trackers.push_back(id);
+          held = id;
+        end
+        for (int k = 1; k <= 2; k++) begin
+          line_t line = fresh_line();
+          int id;
+          memory.beat_gap_of[line] = 40;
+          reads.push_back(masters[port].start_read(line, k));
+          wait_read_id(line, id);
+          if (id < 0) break;
+          for (int beat = 0; beat < BEATS; beat++) flip_slot_beat(id, beat, 130 + 4 * k + beat, flipped);
+          trackers.push_back(id);
+          if (id % 2 != held % 2) other_bank = 1;
+        end
+        if (!other_bank) fail("neither I/O read was given a slot in the other bank");
+        wait_cycles(100);
+
+        @(negedge ctl.clk);
+        fork
+          record_beats(held, 48, dat_cycles, r_cycles);
+          begin
+            wait_cycles(offset < 0 ? -offset : 0);
+            for (int p = 0; p < num_io; p++) masters[p].ready_low = 0;
+          end
+          begin
+            wait_cycles(offset > 0 ? offset : 0);
+            clusters[last].hold_datd_credits = 0;
+          end
+        join
+        $display("lb_ce_burst: credits %0d cycles after RREADY, DAT down beats of slot %0d in cycles %p, AXI R beats in cycles %p",
+                 offset, held, dat_cycles, r_cycles);
+        foreach (requests[i]) wait_done(requests[i], "read with four flipped slot beats");
+        foreach (reads[i]) wait_io(reads[i], "I/O read with four flipped slot beats");
+        expect_lb_count($sformatf("three slots of four flipped beats, credits %0d cycles after RREADY", offset), flipped,
+                        trackers);
+      end
+      memory.read_latency = 24;
       final_check();
     endtask

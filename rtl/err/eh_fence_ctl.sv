@@ -20,7 +20,7 @@ module eh_fence_ctl
   localparam logic [TIMEOUT_W-1:0] LIMIT_MIN = TIMEOUT_W'(16);
   localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [FENCE_CAUSE_W-1:0] {
     CAUSE_SNOOP    = 2'd0,
     CAUSE_TRACKER  = 2'd1,
     CAUSE_LINK     = 2'd2,
@@ -31,8 +31,8 @@ module eh_fence_ctl
   // SHARED TICK
   // ---------------------------------------------------------------------------
   logic [QUARTER_W-1:0] quarter;
-  logic [QUARTER_W-1:0] prescale_q;
-  logic                 reload;
+  logic [QUARTER_W-1:0] since_tick_q;  // cycles since the last tick
+  logic                 due;
 
   // a quarter of the limit, rounded up, so five ticks never come short of it
   always_comb begin
@@ -43,16 +43,17 @@ module eh_fence_ctl
     end
   end
 
-  // a count left over from a longer limit is cut short
-  assign reload = (prescale_q == '0) || (prescale_q >= quarter);
+  // Count up from the last tick and compare with the quarter of the current limit. A TIMEOUT write
+  // then sets the period from the last tick on, and two ticks are never closer than the new quarter.
+  assign due = since_tick_q >= quarter - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prescale_q <= '0;
-      timer_tick <= 1'b0;
+      since_tick_q <= '0;
+      timer_tick   <= 1'b0;
     end else begin
-      timer_tick <= reload;
-      prescale_q <= reload ? quarter - 1'b1 : prescale_q - 1'b1;
+      timer_tick   <= due;
+      since_tick_q <= due ? '0 : since_tick_q + 1'b1;
     end
   end
 
@@ -183,11 +184,11 @@ module eh_fence_ctl
   // ---------------------------------------------------------------------------
   // The cause and tracker of the fenced cluster are registered first, and the line is read from the
   // tracker entry a cycle later, so the record follows fence_now by one cycle.
-  logic               last_valid_q;
-  logic [        2:0] last_cluster_q;
-  cause_e             last_cause_q;
-  logic [  TRK_W-1:0] last_trk_q;
-  logic               last_has_line_q;
+  logic                       last_valid_q;
+  logic [CLUSTER_INDEX_W-1:0] last_cluster_q;
+  cause_e                     last_cause_q;
+  logic [          TRK_W-1:0] last_trk_q;
+  logic                       last_has_line_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -200,7 +201,7 @@ module eh_fence_ctl
   always_ff @(posedge clk) begin
     for (int c = 0; c < MAX_CLUSTERS; c++) begin
       if (pick[c]) begin
-        last_cluster_q  <= 3'(c);
+        last_cluster_q  <= CLUSTER_INDEX_W'(c);
         last_cause_q    <= asked_q[c] ? cause_q[c] : ask_cause[c];
         last_trk_q      <= asked_q[c] ? trk_q[c] : ask_trk[c];
         last_has_line_q <= asked_q[c] ? has_line_q[c] : ask_line[c];
