@@ -1,4 +1,4 @@
-# Layout of one build, chosen by CFG (payload or datahandling)
+# BUILD
 PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO    := $(abspath $(PNR_DIR)/../..)
 CFG     ?= payload

@@ -1,7 +1,3 @@
-# Filter banks 0 and 1 fill two rows under the top edge, banks 2 and 3 two rows over the bottom edge.
-# Each row holds the four entry tiles of one bank and its pseudo-LRU macro, with their pins towards the
-# middle of the die, where the filter pipeline is placed. The line buffer banks stand in the middle.
-
 set block [ord::get_db_block]
 set site_width  [[[lindex [$block getRows] 0] getSite] getWidth]
 set row_height  [[[lindex [$block getRows] 0] getSite] getHeight]
@@ -50,6 +46,8 @@ set channel [expr {round($row_channel * $dbu)}]
 set edge    [expr {round($edge_gap * $dbu)}]
 
 # FILTER ROWS
+# A row holds the four entry tiles of one bank and its pseudo-LRU macro. Banks 0 and 1 lie under the
+# top edge, 2 and 3 over the bottom edge, all with their pins towards the filter pipeline in the middle.
 set sample  [dict get $entries 0 0]
 set tile_w  [[$sample getMaster] getWidth]
 set tile_h  [[$sample getMaster] getHeight]
