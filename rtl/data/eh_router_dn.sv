@@ -46,7 +46,6 @@ module eh_router_dn
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned DAT_DEPTH = 4;
   localparam int unsigned RSP_W = $bits(rsp_dn_flit_t);
-  localparam int unsigned MSG_W = $bits(dn_msg_t);
   localparam int unsigned INFLIGHT_W = $clog2(LB_RD_LAT + 1);
 
   function automatic rsp_dn_flit_t rsp_flit_of(
@@ -127,20 +126,6 @@ module eh_router_dn
       .count()
   );
 
-  eh_fifo #(
-      .WIDTH(MSG_W),
-      .DEPTH(DAT_DEPTH)
-  ) u_dat_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (tail_push),
-      .wdata(eng_msg),
-      .pop  (tail_pop),
-      .rdata(tail_head),
-      .empty(tail_empty),
-      .full (dat_full),
-      .count()
-  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // DAT HEAD REGISTER
@@ -148,12 +133,48 @@ module eh_router_dn
   // behind the FIFO's read mux, the shared read arbitration and the pop of another cluster did
   // not fit in one cycle. A push into an empty queue still reaches the head in the next cycle.
   // The FIFO behind it keeps a power-of-two depth, so the queue holds one message more than before.
-  logic head_free;
+  localparam int unsigned TAIL_PTR_W = $clog2(DAT_DEPTH);
+  localparam int unsigned TAIL_COUNT_W = TAIL_PTR_W + 1;
+
+  logic                    head_free;
+  dn_msg_t                 tail_mem      [DAT_DEPTH];
+  logic [  TAIL_PTR_W-1:0] tail_wr_ptr;
+  logic [  TAIL_PTR_W-1:0] tail_rd_ptr;
+  logic [TAIL_COUNT_W-1:0] tail_count;
 
   assign dat_push  = eng_push && is_dat_kind(eng_msg.kind);
   assign head_free = dat_empty || dat_pop;
   assign tail_push = dat_push && !(head_free && tail_empty);
   assign tail_pop  = head_free && !tail_empty;
+
+  // Every DAT message is written at the write pointer, and only the pointers wait for the pop, which
+  // comes late from the shared read grant. The engine pushes only while the FIFO has room, so the slot
+  // is free even when the message goes straight to the head.
+  always_ff @(posedge clk) begin
+    if (dat_push) begin
+      tail_mem[tail_wr_ptr] <= eng_msg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_wr_ptr <= '0;
+      tail_rd_ptr <= '0;
+      tail_count  <= '0;
+    end else begin
+      if (tail_push) begin
+        tail_wr_ptr <= tail_wr_ptr + 1'b1;
+      end
+      if (tail_pop) begin
+        tail_rd_ptr <= tail_rd_ptr + 1'b1;
+      end
+      tail_count <= tail_count + TAIL_COUNT_W'(tail_push) - TAIL_COUNT_W'(tail_pop);
+    end
+  end
+
+  assign tail_head  = tail_mem[tail_rd_ptr];
+  assign tail_empty = tail_count == '0;
+  assign dat_full   = tail_count == TAIL_COUNT_W'(DAT_DEPTH);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -26,7 +26,6 @@ module eh_router_up
 );
 
   localparam int unsigned RSP_W = $bits(rsp_up_flit_t);
-  localparam int unsigned DAT_W = $bits(dat_up_flit_t);
 
   // ---------------------------------------------------------------------------
   // RSP UP
@@ -71,40 +70,60 @@ module eh_router_up
   // ---------------------------------------------------------------------------
   // DAT UP
   // ---------------------------------------------------------------------------
-  // The head is a register in front of the FIFO, so the lane arbitration and everything behind it
-  // start from flops rather than from the FIFO's read mux. A flit that arrives at an empty queue
-  // still shows at the head in the next cycle.
-  logic dat_empty;
-  logic dat_drop;
-  logic dat_push;
-  logic head_free;
-  logic tail_empty;
-  logic tail_push;
-  logic tail_pop;
-  dat_up_flit_t tail_head;
+  // The head is a register in front of a FIFO, so the lane arbitration and everything behind it
+  // start from flops rather than from a read mux. A flit that arrives at an empty queue still shows
+  // at the head in the next cycle. The head and the FIFO hold at most the credits, so the FIFO never
+  // fills.
+  localparam int unsigned TAIL_PTR_W = $clog2(DAT_UP_CREDITS);
+  localparam int unsigned TAIL_COUNT_W = TAIL_PTR_W + 1;
+
+  logic                    dat_empty;
+  logic                    dat_drop;
+  logic                    dat_push;
+  logic                    head_free;
+  logic                    tail_empty;
+  logic                    tail_push;
+  logic                    tail_pop;
+  dat_up_flit_t            tail_head;
+  dat_up_flit_t            tail_mem      [DAT_UP_CREDITS];
+  logic [  TAIL_PTR_W-1:0] tail_wr_ptr;
+  logic [  TAIL_PTR_W-1:0] tail_rd_ptr;
+  logic [TAIL_COUNT_W-1:0] tail_count;
 
   assign dat_push  = datu_valid && !fenced;
   assign head_free = dat_empty || dat_pop || dat_drop;
   assign tail_push = dat_push && !(head_free && tail_empty);
   assign tail_pop  = head_free && !tail_empty;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  eh_fifo #(
-      .WIDTH(DAT_W),
-      .DEPTH(DAT_UP_CREDITS)
-  ) u_dat_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (tail_push),
-      .wdata(datu_flit),
-      .pop  (tail_pop),
-      .rdata(tail_head),
-      .empty(tail_empty),
-      .full (),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // FIFO
+  // Every arriving flit is written at the write pointer, and only the pointers wait for the pop, which
+  // comes late from the line buffer. A flit that goes straight to the head leaves a free slot written.
+  always_ff @(posedge clk) begin
+    if (dat_push) begin
+      tail_mem[tail_wr_ptr] <= datu_flit;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_wr_ptr <= '0;
+      tail_rd_ptr <= '0;
+      tail_count  <= '0;
+    end else begin
+      if (tail_push) begin
+        tail_wr_ptr <= tail_wr_ptr + 1'b1;
+      end
+      if (tail_pop) begin
+        tail_rd_ptr <= tail_rd_ptr + 1'b1;
+      end
+      tail_count <= tail_count + TAIL_COUNT_W'(tail_push) - TAIL_COUNT_W'(tail_pop);
+    end
+  end
+
+  assign tail_head  = tail_mem[tail_rd_ptr];
+  assign tail_empty = tail_count == '0;
+
+  // HEAD
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dat_empty <= 1'b1;
