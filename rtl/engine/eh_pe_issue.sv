@@ -191,7 +191,8 @@ module eh_pe_issue
   end
 
   assign dn_post = dn_offer_q && dn.room[dn_offer_cluster_q];
-  assign dn_open = dn_ready & ~(dn_offer_q ? dn_offer_pick_q : '0);
+  // the pick register is all zero whenever no offer is loaded
+  assign dn_open = dn_ready & ~dn_offer_pick_q;
   assign dn_any  = dn_open != '0;
   assign dn_pick = rr_pick(dn_open, dn_after_q);
 
