@@ -49,8 +49,11 @@ module eh_pe_timer
   // ---------------------------------------------------------------------------
   // REPORT
   // ---------------------------------------------------------------------------
-  // Trackers that run out on the same tick are reported one a cycle, round robin.
+  // Trackers that run out on the same tick are reported one a cycle, round robin. The pointer moves a
+  // cycle after the grant, from the registered grant, to keep the spread off the pick. The granted
+  // tracker drops its request at once, so the late pointer cannot grant it twice.
   logic [  NUM_TRK-1:0] after_q;
+  logic [  NUM_TRK-1:0] pick_q;
   logic [  NUM_TRK-1:0] pick;
   logic [  AGENT_W-1:0] agent_sel;
 
@@ -67,13 +70,15 @@ module eh_pe_timer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       after_q         <= '0;
+      pick_q          <= '0;
       trk_timeout     <= '0;
       trk_timeout_trk <= '0;
     end else begin
       trk_timeout     <= (timeout_req != '0) ? MAX_CLUSTERS'(1) << agent_sel[2:0] : '0;
       trk_timeout_trk <= index_of(pick);
-      if (timeout_req != '0) begin
-        after_q <= spread_up(pick << 1);
+      pick_q          <= pick;
+      if (pick_q != '0) begin
+        after_q <= spread_up(pick_q << 1);
       end
     end
   end
