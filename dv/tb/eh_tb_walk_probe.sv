@@ -45,6 +45,8 @@ module eh_tb_walk_probe (
 
 endmodule
 
+`ifndef EH_GATE_LEVEL
+// The netlist keeps no filter pipeline to bind to.
 bind eh_filter_pipe eh_tb_walk_probe u_walk_probe (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -57,3 +59,4 @@ bind eh_filter_pipe eh_tb_walk_probe u_walk_probe (
     .scrub_row          (walk.scrub_row),
     .scrub_pass         (walk.scrub_pass)
 );
+`endif

@@ -443,7 +443,9 @@ module tb_eh;
     repeat (2) @(posedge clk);
     #1ns;
     sim_errors = eh_tb_sim_errors();
+`ifndef EH_GATE_LEVEL
     if (assertions == 0) fail("no bound assertion found");
+`endif
     if (sim_errors < 0) fail("the simulator reports no errors to the testbench");
     if (errors == 0 && monitor_errors == 0 && sim_errors <= 0) begin
       $display("TEST %s PASS", test_name);
