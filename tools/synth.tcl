@@ -1,4 +1,4 @@
-lassign $argv top file_list sdc out_dir threads effort
+lassign $argv top file_list sdc out_dir threads effort stages_dir
 
 set ref_dir $env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set cell_dir $ref_dir/sg13g2_stdcell
@@ -41,7 +41,12 @@ set_design_rules -same_polarity -no_loops
 read_sdc $sdc
 
 # SYNTHESIS
-synthesize -effort $effort
+# The stages guide the equivalence checker and leave the netlist as it is.
+if {$stages_dir ne ""} {
+  synthesize -effort $effort -stages $stages_dir
+} else {
+  synthesize -effort $effort
+}
 write_netlist $out_dir/$top.v
 
 # REPORTS
