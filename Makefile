@@ -8,6 +8,8 @@ PLUSARGS ?=
 START    ?= reset
 include tools/tools.mk
 include tools/synth.mk
+include tools/gl.mk
+include tools/equiv.mk
 
 BUILDS           := payload datahandling
 TOP_payload      := eh_hn_payload
@@ -19,7 +21,8 @@ START_random      = $(call SIM_RANDOM_START,$(SEED))
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test elab unit top-test model ci synth mutants ref-selftest formal formal-faults coverage
+.PHONY: lint test elab unit top-test model ci synth mutants ref-selftest formal formal-faults coverage \
+  gate-test xstart equiv
 
 # LINT
 lint:
@@ -103,3 +106,59 @@ synth:
 	    END { if (seen != 2) { print build ": summary incomplete"; bad = 1 }; exit bad }' \
 	    $(BUILD)/synth/$$b/summary.txt || fail=1; \
 	done; exit $$fail
+
+# NETLIST SIMULATION, outside CI
+# GL_NETLIST names each build's netlist, with % for the build. Bound checkers and probes stay out.
+GL_BUILDS  ?= $(BUILDS)
+GL_NETLIST ?= $(BUILD)/synth/%/eh_hn_%.v
+GL_TEST    ?= smoke
+
+gate-test: $(addprefix gate-test-,$(GL_BUILDS))
+
+xstart: $(addprefix xstart-,$(GL_BUILDS))
+
+gate-test-%: $(BUILD)/gl-%/tb.f
+	$(call GL_SIM_RUN,$<,$(subst %,$*,$(GL_NETLIST)),tb_eh,$(SEED),$(DEFS_$*) +test=$(GL_TEST) $(PLUSARGS))
+
+xstart-%: $(BUILD)/gl-%/xstart.f
+	$(call GL_SIM_RUN,$<,$(subst %,$*,$(GL_NETLIST)),tb_xstart,$(SEED),$(DEFS_$*) $(PLUSARGS))
+
+.PRECIOUS: $(BUILD)/gl-%/tb.f $(BUILD)/gl-%/xstart.f
+
+$(BUILD)/gl-%/tb.f: rtl/eh_%.f dv/gl/models.f dv/tb/files_%.f
+	@mkdir -p $(dir $@)
+	{ grep '_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f dv/tb/files_$*.f; } > $@
+
+$(BUILD)/gl-%/xstart.f: rtl/eh_%.f dv/gl/models.f
+	@mkdir -p $(dir $@)
+	{ grep '_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f; echo dv/gl/tb_xstart.sv; } > $@
+
+# EQUIVALENCE OF THE NETLISTS WITH THE RTL, outside CI
+# EQUIV_NETLIST names each build's netlist, with % for the build: the router's results by default, so that
+# it runs after make pnr. The reference is written from the RTL of EQUIV_COMMIT, the commit the netlist was
+# built from, and the stages of its synthesis guide the proof where they exist.
+EQUIV_BUILDS  ?= $(BUILDS)
+EQUIV_NETLIST ?= $(BUILD)/pnr/%/results/ihp-sg13g2/eh_hn_%/base/6_final.v
+EQUIV_STAGES  ?= $(BUILD)/synth/%/stages
+EQUIV_COMMIT  ?= HEAD
+
+equiv: $(addprefix equiv-,$(EQUIV_BUILDS))
+
+equiv-%:
+	@set -e; work=$(abspath $(BUILD))/equiv/$*; \
+	rm -rf $$work; mkdir -p $$work/in $$work/rtl; \
+	echo "equiv $*: $(subst %,$*,$(EQUIV_NETLIST)) against the RTL of $$(git rev-parse $(EQUIV_COMMIT))"; \
+	git archive $(EQUIV_COMMIT) rtl | tar -x -C $$work/rtl; \
+	( cd $$work/rtl && $(call EQUIV_REF,eh_hn_$*,rtl/eh_$*.f,$$work/in/ref.v) ) > $$work/ref.log 2>&1 \
+	  || { tail -20 $$work/ref.log; exit 1; }; \
+	cp $(subst %,$*,$(EQUIV_NETLIST)) $$work/in/net.v; \
+	$(if $(wildcard $(subst %,$*,$(EQUIV_STAGES))),cp -r $(subst %,$*,$(EQUIV_STAGES)) $$work/in/stages;) \
+	$(call EQUIV_JOB,eh_hn_$*,$(if $(wildcard $(subst %,$*,$(EQUIV_STAGES))),in/stages),$$work/job.yaml); \
+	status=0; ( $(call EQUIV_RUN,$$work) ) > $$work/run.log 2>&1 || status=$$?; \
+	tail -5 $$work/run.log; \
+	case $$status in \
+	  0) echo "equiv $*: equivalent" ;; \
+	  1) echo "equiv $*: NOT equivalent"; exit 1 ;; \
+	  2) echo "equiv $*: no answer within the budget, counted as a failure"; exit 1 ;; \
+	  *) echo "equiv $*: the check could not run (exit $$status)"; exit 1 ;; \
+	esac
