@@ -24,6 +24,12 @@ Command                                               Runs
 ``make formal``                                       The formal proofs of ``dv/formal``
 ``make coverage``                                     Line and branch coverage under Verilator
 ``make model``                                        The model check, outside CI
+``make gate-test GL_TEST=<name> SEED=<n>``            One top-level test on each build's netlist,
+                                                      outside CI
+``make xstart``                                       The netlist of each build started from X,
+                                                      outside CI
+``make equiv EQUIV_COMMIT=<commit>``                  Each routed netlist proved equal to its RTL,
+                                                      outside CI
 ====================================================  ==================================================
 
 A test passes when it ends without an error, a failed assertion or a watchdog expiry. Tests that fail for a
@@ -174,6 +180,30 @@ CNT_OVERFLOW stays clear, and the wrap is left to the ``regs`` unit testbench.
 Three runs start every register and array of the home node from random values (``START=random`` in
 ``dv/tests/top_tests.txt``), in two-state simulation, so control state must reach its defined value
 through reset alone.
+
+Netlist tests
+-------------
+
+The synthesized netlist of each build runs in four-state simulation with the PDK's cell models, timing
+off. The three SRAM macros are simulated by models of our own in ``dv/gl``, written from the pins and arcs
+of their Liberty files. A read returns the word after the clock edge, a write takes the bit mask, and a
+word that was never written reads as X. An enable, write enable or address at X spoils every word it could
+reach and the read data. The two ports of the 64 x 32 macro have no conflict handling, so a word written by
+one port and accessed by the other in the same cycle is X.
+
+``make gate-test`` runs ``smoke`` of ``tb_eh`` on each netlist (``GL_TEST`` names another test and
+``GL_NETLIST`` another netlist). The bound checkers and the walker probe reach into the design, so they are
+left out under ``EH_GATE_LEVEL``. The monitor, the reference model and the golden memory check the run at
+the ports as they do on the RTL.
+
+``make xstart`` starts every flop and every macro word and output of the netlist at X, with the clusters,
+I/O masters and memory idle and known. Reset is held for 8 cycles. From cycle 1 after reset until 256
+cycles after the filter initialization, every control output is read once a cycle: each valid, ready and
+credit of the cluster links, AWREADY, WREADY, BVALID, ARREADY and RVALID of every I/O port, the five VALID
+and READY outputs of the memory port, PREADY and the three interrupts. That is 67 bits on the payload
+build and 63 on the data-handling build. Each bit found at X or Z is named and fails the run. The run also
+fails on a VALID or an interrupt without traffic, on a credit, READY or memory VALID during the
+initialization, and when no REQ credit comes within 256 cycles of it.
 
 Unit testbenches
 ----------------
@@ -669,6 +699,4 @@ Not covered yet
 
 - Line buffer error injection at the top level.
 - A counter that wraps at 48 bits, at the top level.
-- One top-level test on the synthesized netlist, and a start from X of the netlist that leaves reset with
-  every control output known.
 - A cluster reset without the home, which depends on fencing.
