@@ -66,7 +66,12 @@ module eh_gl_sram_1p #(
         if ($isunknown(addr)) begin
           for (int w = 0; w < WORDS; w++) mem[w] = mem[w] ^ (keep & 'x);
         end else begin
-          mem[addr] = (mem[addr] & ~keep) | (din & keep);
+          written = mem[addr];
+          for (int b = 0; b < BITS; b++) begin
+            if (keep[b] === 1'b1) written[b] = din[b];
+            else if (keep[b] !== 1'b0 && written[b] !== din[b]) written[b] = 1'bx;
+          end
+          mem[addr] = written;
         end
       end
 
