@@ -22,7 +22,7 @@ START_random      = $(call SIM_RANDOM_START,$(SEED))
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
 .PHONY: lint test elab unit top-test model ci synth mutants ref-selftest formal formal-faults coverage \
-  gate-test xstart equiv
+  gate-test xstart gl-models equiv
 
 # LINT
 lint:
@@ -113,9 +113,13 @@ GL_BUILDS  ?= $(BUILDS)
 GL_NETLIST ?= $(BUILD)/synth/%/eh_hn_%.v
 GL_TEST    ?= smoke
 
-gate-test: $(addprefix gate-test-,$(GL_BUILDS))
+gate-test: gl-models $(addprefix gate-test-,$(GL_BUILDS))
 
-xstart: $(addprefix xstart-,$(GL_BUILDS))
+xstart: gl-models $(addprefix xstart-,$(GL_BUILDS))
+
+# the SRAM models against the macros' operation tables
+gl-models:
+	$(call GL_SIM_RUN,dv/gl/models.f,dv/gl/tb_gl_sram.sv,tb_gl_sram,$(SEED),)
 
 gate-test-%: $(BUILD)/gl-%/tb.f
 	$(call GL_SIM_RUN,$<,$(subst %,$*,$(GL_NETLIST)),tb_eh,$(SEED),$(DEFS_$*) +test=$(GL_TEST) $(PLUSARGS))
