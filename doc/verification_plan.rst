@@ -205,6 +205,28 @@ build and 63 on the data-handling build. Each bit found at X or Z is named and f
 fails on a VALID or an interrupt without traffic, on a credit, READY or memory VALID during the
 initialization, and when no REQ credit comes within 256 cycles of it.
 
+``make gl-models`` runs first. It checks the models against the operation tables of the data sheets: a
+word never written, masked writes, a hold without enable, write-through, an unknown write enable, and a
+read of the word the other port writes in the same cycle.
+
+The last runs used the netlists of ``3a952ac`` (seed 1). Both tests need ``make synth`` first, which takes
+about 9 minutes for both builds, so they stay outside CI.
+
+==================================  ==============  ==========================================  ===========
+Target                              Build           Result                                      Time
+==================================  ==============  ==========================================  ===========
+``make gate-test``                  payload         ``smoke`` passes, 1,313 cycles              3.4 CPU-min
+``make gate-test``                  data handling   ``smoke`` passes, 1,313 cycles              3.3 CPU-min
+``make gate-test GL_TEST=flows``    payload         ``flows`` passes, 3,688 cycles              8.0 CPU-min
+``make xstart``                     payload         67 bits known from cycle 1, first REQ       4 s
+                                                    credit in cycle 1,025
+``make xstart``                     data handling   63 bits known from cycle 1, first REQ       4 s
+                                                    credit in cycle 1,025
+==================================  ==============  ==========================================  ===========
+
+The X-start run also passes with a reset of one cycle (``PLUSARGS=+reset_cycles=1``), and on the routed
+payload netlist. With no reset at all it fails and names all 67 bits, which shows that the check can fail.
+
 Unit testbenches
 ----------------
 
