@@ -138,11 +138,13 @@ $(BUILD)/gl-%/xstart.f: rtl/eh_%.f dv/gl/models.f
 	{ grep '_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f; echo dv/gl/tb_xstart.sv; } > $@
 
 # EQUIVALENCE OF THE NETLISTS WITH THE RTL, outside CI
-# EQUIV_NETLIST names each build's netlist, with % for the build: the router's results by default, so that
-# it runs after make pnr. The reference is written from the RTL of EQUIV_COMMIT, the commit the netlist was
-# built from, and the stages of its synthesis guide the proof where they exist.
+# EQUIV_NETLIST names each build's laid-out netlist, with % for the build: the router's results by default,
+# so that it runs after make pnr. It is proved in two steps: the synthesized netlist it was laid out from
+# (EQUIV_SYNTH) against the RTL of EQUIV_COMMIT, guided by the stages of that synthesis, then the laid-out
+# netlist against the synthesized one, register by register. Only a proof passes.
 EQUIV_BUILDS  ?= $(BUILDS)
 EQUIV_NETLIST ?= $(BUILD)/pnr/%/results/ihp-sg13g2/eh_hn_%/base/6_final.v
+EQUIV_SYNTH   ?= $(BUILD)/synth/%/eh_hn_%.v
 EQUIV_STAGES  ?= $(BUILD)/synth/%/stages
 EQUIV_COMMIT  ?= HEAD
 
@@ -150,19 +152,27 @@ equiv: $(addprefix equiv-,$(EQUIV_BUILDS))
 
 equiv-%:
 	@set -e; work=$(abspath $(BUILD))/equiv/$*; \
-	rm -rf $$work; mkdir -p $$work/in $$work/rtl; \
-	echo "equiv $*: $(subst %,$*,$(EQUIV_NETLIST)) against the RTL of $$(git rev-parse $(EQUIV_COMMIT))"; \
+	synth=$(subst %,$*,$(EQUIV_SYNTH)); net=$(subst %,$*,$(EQUIV_NETLIST)); stages=$(subst %,$*,$(EQUIV_STAGES)); \
+	verdict() { case $$2 in \
+	  0) echo "equiv $*: $$1: equivalent" ;; \
+	  1) echo "equiv $*: $$1: NOT equivalent"; exit 1 ;; \
+	  2) echo "equiv $*: $$1: no answer within the budget, counted as a failure"; exit 1 ;; \
+	  *) echo "equiv $*: $$1: the check could not run (exit $$2)"; exit 1 ;; \
+	esac; }; \
+	test -d $$stages || { echo "equiv $*: no synthesis stages in $$stages"; exit 1; }; \
+	rm -rf $$work; mkdir -p $$work/rtl $$work/synth/in $$work/layout/in; \
+	echo "equiv $*: RTL of $$(git rev-parse $(EQUIV_COMMIT)), synthesized $$synth, laid out $$net"; \
 	git archive $(EQUIV_COMMIT) rtl | tar -x -C $$work/rtl; \
-	( cd $$work/rtl && $(call EQUIV_REF,eh_hn_$*,rtl/eh_$*.f,$$work/in/ref.v) ) > $$work/ref.log 2>&1 \
+	( cd $$work/rtl && $(call EQUIV_REF,eh_hn_$*,rtl/eh_$*.f,$$work/synth/in/ref.v) ) > $$work/ref.log 2>&1 \
 	  || { tail -20 $$work/ref.log; exit 1; }; \
-	cp $(subst %,$*,$(EQUIV_NETLIST)) $$work/in/net.v; \
-	$(if $(wildcard $(subst %,$*,$(EQUIV_STAGES))),cp -r $(subst %,$*,$(EQUIV_STAGES)) $$work/in/stages;) \
-	$(call EQUIV_JOB,eh_hn_$*,$(if $(wildcard $(subst %,$*,$(EQUIV_STAGES))),in/stages),$$work/job.yaml); \
-	status=0; ( $(call EQUIV_RUN,$$work) ) > $$work/run.log 2>&1 || status=$$?; \
-	tail -5 $$work/run.log; \
-	case $$status in \
-	  0) echo "equiv $*: equivalent" ;; \
-	  1) echo "equiv $*: NOT equivalent"; exit 1 ;; \
-	  2) echo "equiv $*: no answer within the budget, counted as a failure"; exit 1 ;; \
-	  *) echo "equiv $*: the check could not run (exit $$status)"; exit 1 ;; \
-	esac
+	cp $$synth $$work/synth/in/net.v; \
+	cp -r $$stages $$work/synth/in/stages; \
+	$(call EQUIV_JOB,eh_hn_$*,in/stages,$$work/synth/job.yaml); \
+	status=0; ( $(call EQUIV_RUN,$$work/synth) ) > $$work/synth/run.log 2>&1 || status=$$?; \
+	verdict "synthesized netlist against the RTL" $$status; \
+	if cmp -s $$synth $$net; then exit 0; fi; \
+	cp $$synth $$work/layout/in/golden.v; \
+	cp $$net $$work/layout/in/net.v; \
+	$(call EQUIV_PAIR_JOB,eh_hn_$*,$$work/layout/job.yaml); \
+	status=0; ( $(call EQUIV_RUN,$$work/layout) ) > $$work/layout/run.log 2>&1 || status=$$?; \
+	verdict "laid-out netlist against the synthesized one" $$status
