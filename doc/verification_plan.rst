@@ -192,9 +192,10 @@ reach and the read data. The two ports of the 64 x 32 macro have no conflict han
 one port and accessed by the other in the same cycle is X.
 
 ``make gate-test`` runs ``smoke`` of ``tb_eh`` on each netlist (``GL_TEST`` names another test and
-``GL_NETLIST`` another netlist). The bound checkers and the walker probe reach into the design, so they are
-left out under ``EH_GATE_LEVEL``. The monitor, the reference model and the golden memory check the run at
-the ports as they do on the RTL.
+``GL_NETLIST`` another netlist). The bound checkers are left out of its file list, and the walker probe's
+bind and the count of bound assertions are left out under ``EH_GATE_LEVEL``, because the netlist keeps
+none of the modules they reach into. The monitor, the reference model and the golden memory check the run
+at the ports as they do on the RTL.
 
 ``make xstart`` starts every flop and every macro word and output of the netlist at X, with the clusters,
 I/O masters and memory idle and known. Reset is held for 8 cycles. From cycle 1 after reset until 256
@@ -218,14 +219,35 @@ Target                              Build           Result                      
 ``make gate-test``                  payload         ``smoke`` passes, 1,313 cycles              3.4 CPU-min
 ``make gate-test``                  data handling   ``smoke`` passes, 1,313 cycles              3.3 CPU-min
 ``make gate-test GL_TEST=flows``    payload         ``flows`` passes, 3,688 cycles              8.0 CPU-min
-``make xstart``                     payload         67 bits known from cycle 1, first REQ       4 s
+``make xstart``                     payload         67 bits known from cycle 1, first REQ       2 s
                                                     credit in cycle 1,025
-``make xstart``                     data handling   63 bits known from cycle 1, first REQ       4 s
+``make xstart``                     data handling   63 bits known from cycle 1, first REQ       2 s
                                                     credit in cycle 1,025
 ==================================  ==============  ==========================================  ===========
 
 The X-start run also passes with a reset of one cycle (``PLUSARGS=+reset_cycles=1``), and on the routed
 payload netlist. With no reset at all it fails and names all 67 bits, which shows that the check can fail.
+
+``make equiv`` proves each routed netlist equal to the RTL of the commit it was built from, with the 30
+SRAM macros compared at their pins. It proves the synthesized netlist against the RTL, guided by the
+stages that ``make synth`` writes, then the routed netlist against the synthesized one register by
+register. An x that the RTL leaves (a case without a default) may take any value. A run that ends without
+an answer fails. The routed netlists of ``3a952ac`` from ``make pnr`` gave these results.
+
+==============  ===========================================  ===========  ===========
+Build           Proof                                        Result       Wall time
+==============  ===========================================  ===========  ===========
+payload         synthesized netlist against the RTL          equivalent   639 s
+payload         routed netlist against the synthesized one   equivalent   23 s
+payload         routed netlist against the RTL, one job      equivalent   2,262 s
+data handling   synthesized netlist against the RTL          equivalent   246 s
+data handling   routed netlist against the synthesized one   equivalent   22 s
+data handling   routed netlist against the RTL, one job      equivalent   206 s
+==============  ===========================================  ===========  ===========
+
+The one-job rows are the first job run on the routed netlist in place of the synthesized one, by
+``make equiv`` as it stood at ``d292e21`` for payload and by hand for data handling. They agree with the
+two steps, but the payload job took more than three times as long, so ``make equiv`` keeps the two steps.
 
 Unit testbenches
 ----------------
