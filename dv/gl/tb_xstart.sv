@@ -234,7 +234,7 @@ module tb_xstart;
     known("irq_fence", 64'(irq_fence), 1, cycle);
   endfunction
 
-  // Values the reset section of the specification sets, for the idle neighbours above.
+  // QUIET OUTPUTS AFTER RESET
   function automatic void check_idle(int unsigned cycle, bit initializing);
     if ((|cl_snp_valid) === 1'b1 || (|cl_rspd_valid) === 1'b1 || (|cl_datd_valid) === 1'b1)
       fail($sformatf("a cluster link VALID in cycle %0d after reset with no traffic", cycle));
