@@ -44,7 +44,7 @@ module RM_IHPSG13_2P_64x32_c2 (
   for (genvar p = 0; p < 2; p++) begin : g_port
     always @(live[p]) begin
       if ($time != changed[p]) begin
-        earlier[p]  = current[p];
+        earlier[p] = current[p];
         changed[p] = $time;
       end
       current[p] = live[p];
@@ -52,10 +52,10 @@ module RM_IHPSG13_2P_64x32_c2 (
   end
 
   // LAST OPERATION OF EACH PORT
-  time              op_time [2] = '{-1, -1};
-  logic [ADDR_W-1:0] op_addr[2];
-  logic             op_write[2];
-  logic             op_read [2];
+  time               op_time [2] = '{-1, -1};
+  logic [ADDR_W-1:0] op_addr [2];
+  logic              op_write[2];
+  logic              op_read [2];
 
   // ONE EDGE OF ONE PORT
   // The ports have no conflict handling: a write and an access of the same word by the other port in the
@@ -68,12 +68,12 @@ module RM_IHPSG13_2P_64x32_c2 (
     int other;
 
     other = 1 - p;
-    pins  = (changed[p] == $time) ? earlier[p] : current[p];
+    pins = (changed[p] == $time) ? earlier[p] : current[p];
     {men, wen, ren, addr, din} = pins;
-    op_time[p]  = $time;
-    op_addr[p]  = addr;
+    op_time[p] = $time;
+    op_addr[p] = addr;
     op_write[p] = 1'b0;
-    op_read[p]  = 1'b0;
+    op_read[p] = 1'b0;
 
     if (men === 1'b0) begin
       return;
@@ -90,7 +90,7 @@ module RM_IHPSG13_2P_64x32_c2 (
     end
 
     if (wen !== 1'b0) begin
-      mem[addr] = (wen === 1'b1) ? din : (mem[addr] ^ (mem[addr] ^ din) & 'x);
+      mem[addr]   = (wen === 1'b1) ? din : (mem[addr] ^ (mem[addr] ^ din) & 'x);
       op_write[p] = 1'b1;
     end
     if (ren !== 1'b0) begin
@@ -100,7 +100,9 @@ module RM_IHPSG13_2P_64x32_c2 (
 
     // the other port's access at the same edge
     if (op_time[other] == $time && (op_write[p] || op_write[other]) &&
-        (op_addr[other] === addr || $isunknown(op_addr[other]))) begin
+        (op_addr[other] === addr || $isunknown(
+            op_addr[other]
+        ))) begin
       if (op_write[p] && op_write[other]) mem[addr] = 'x;
       if (op_read[p] && op_write[other]) dout[p] <= 'x;
       if (op_read[other] && op_write[p]) dout[other] <= 'x;

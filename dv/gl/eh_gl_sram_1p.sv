@@ -19,7 +19,7 @@ module eh_gl_sram_1p #(
 
   localparam int unsigned IN_W = 4 + ADDR_W + 2 * BITS;
 
-  logic [BITS-1:0] mem[WORDS];  // every word starts unknown
+  logic [BITS-1:0] mem         [WORDS];  // every word starts unknown
 
   // INPUTS BEFORE THE EDGE
   // Netlist cells switch in zero time at the same edge, so the pins are taken as they stood at the end of
@@ -33,7 +33,7 @@ module eh_gl_sram_1p #(
 
   always @(live) begin
     if ($time != changed) begin
-      earlier  = current;
+      earlier = current;
       changed = $time;
     end
     current = live;

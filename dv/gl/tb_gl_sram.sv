@@ -94,7 +94,7 @@ module tb_gl_sram;
     {wen, ren} = {1'b0, 1'b1};
     step();
     expect_value("read of two masked writes", 32'(dout), 32'h35);
-    men = 1'b0;
+    men  = 1'b0;
     addr = 10'd6;
     step();
     expect_value("output held without enable", 32'(dout), 32'h35);
@@ -116,7 +116,8 @@ module tb_gl_sram;
     step();
     {write_data, read_en, read_addr} = {32'hCAFE_F00D, 1'b1, 6'd3};
     step();
-    expect_value("read of the word written by the other port in the same cycle", read_data, 32'hxxxx_xxxx);
+    expect_value("read of the word written by the other port in the same cycle", read_data,
+                 32'hxxxx_xxxx);
     {write_en, write_addr} = {1'b1, 6'd4};
     step();
     expect_value("read after the write", read_data, 32'hCAFE_F00D);

@@ -200,7 +200,8 @@ module tb_xstart;
   endfunction
 
   // Each unknown bit is named once, at the first cycle it is seen.
-  function automatic void known(string name, logic [63:0] value, int unsigned width, int unsigned cycle);
+  function automatic void known(string name, logic [63:0] value, int unsigned width,
+                                int unsigned cycle);
     for (int unsigned i = 0; i < width; i++) begin
       string bit_name = width > 1 ? $sformatf("%s[%0d]", name, i) : name;
       checked++;
@@ -246,7 +247,9 @@ module tb_xstart;
         ((|cl_req_credit) === 1'b1 || (|cl_rspu_credit) === 1'b1 || (|cl_datu_credit) === 1'b1 ||
          (|io_awready) === 1'b1 || (|io_wready) === 1'b1 || (|io_arready) === 1'b1 ||
          mem_awvalid === 1'b1 || mem_wvalid === 1'b1 || mem_arvalid === 1'b1))
-      fail($sformatf("a credit, READY or memory VALID in cycle %0d, during the filter initialization", cycle));
+      fail($sformatf(
+           "a credit, READY or memory VALID in cycle %0d, during the filter initialization", cycle
+           ));
   endfunction
 
   // RESET AND RUN
@@ -272,9 +275,10 @@ module tb_xstart;
     if (first_credit == 0)
       fail($sformatf("no REQ credit within %0d cycles of the filter initialization", CREDIT_WAIT));
 
-    $display("xstart: %0d reset cycles, %0d output bits checked over %0d cycles, %0d unknown, first REQ credit in cycle %0d",
-             reset_cycles, checked / (INIT_CYCLES + CREDIT_WAIT), INIT_CYCLES + CREDIT_WAIT, reported.size(),
-             first_credit);
+    $display(
+        "xstart: %0d reset cycles, %0d output bits checked over %0d cycles, %0d unknown, first REQ credit in cycle %0d",
+        reset_cycles, checked / (INIT_CYCLES + CREDIT_WAIT), INIT_CYCLES + CREDIT_WAIT,
+        reported.size(), first_credit);
     if (errors == 0) $display("TEST xstart PASS");
     else begin
       $display("TEST xstart FAIL (%0d errors)", errors);
