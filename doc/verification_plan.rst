@@ -225,8 +225,9 @@ Target                              Build           Result                      
                                                     credit in cycle 1,025
 ==================================  ==============  ==========================================  ===========
 
-The X-start run also passes with a reset of one cycle (``PLUSARGS=+reset_cycles=1``) and on the routed
-netlists of both builds. With no reset at all (``+reset_cycles=0``) it fails and names all 67 and 63 bits,
+Both tests also pass on the routed netlists of both builds (``GL_NETLIST`` set to the router's results),
+where the clock tree runs without delays. The X-start run also passes with a reset of one cycle
+(``PLUSARGS=+reset_cycles=1``). With no reset at all (``+reset_cycles=0``) it fails and names all 67 and 63 bits,
 which shows that the check can fail.
 
 ``make equiv`` proves each routed netlist equal to the RTL of the commit it was built from, with the 30
