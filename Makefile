@@ -94,7 +94,7 @@ synth:
 	@set -e; for b in $(BUILDS); do \
 	  out=$(BUILD)/synth/$$b; \
 	  mkdir -p $$out; \
-	  rm -f $$out/summary.txt $$out/sta_summary.txt; \
+	  rm -rf $$out/summary.txt $$out/sta_summary.txt $$out/stages; \
 	  echo "synth $$b"; \
 	  $(call SYNTH_RUN,eh_hn_$$b,rtl/eh_$$b.f,$$out) > $$out/synth.log 2>&1 || { tail -20 $$out/synth.log; exit 1; }; \
 	  $(call STA_RUN,eh_hn_$$b,$$out/eh_hn_$$b.v,$$out) > $$out/sta.log 2>&1 || { tail -20 $$out/sta.log; exit 1; }; \
