@@ -251,8 +251,8 @@ The one-job rows are the first job run on the routed netlist in place of the syn
 ``make equiv`` as it stood at ``d292e21`` for payload and by hand for data handling. They agree with the
 two steps, but the payload job took more than three times as long, so ``make equiv`` keeps the two steps.
 
-The release layout of main ``060e450`` was proved the same way, with its synthesis run again from this
-branch to get the stages. The netlists came out identical to the ones the layout started from.
+The release layout of main ``060e450`` was proved the same way. Its synthesis was run again to write the
+stages, and the netlists came out identical to the ones the layout started from.
 
 ==============  ===========================================  ===========  ===========
 Build           Proof                                        Result       Wall time
