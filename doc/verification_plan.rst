@@ -263,7 +263,7 @@ data handling   synthesized netlist against the RTL          equivalent   158 s
 data handling   routed netlist against the synthesized one   equivalent   13 s
 ==============  ===========================================  ===========  ===========
 
-Its synthesized netlists also pass ``make xstart``.
+Its synthesized netlists also pass ``make xstart`` and ``make gate-test`` (``smoke``, seed 1).
 
 Unit testbenches
 ----------------
