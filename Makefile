@@ -9,6 +9,8 @@ START    ?= reset
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gl.mk
+include tools/equiv.mk
 
 BUILDS           := payload datahandling
 TOP_payload      := eh_hn_payload
@@ -20,7 +22,8 @@ START_random      = $(call SIM_RANDOM_START,$(SEED))
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test elab unit top-test model ci synth pnr mutants ref-selftest formal formal-faults coverage
+.PHONY: lint test elab unit top-test model ci synth pnr mutants ref-selftest formal formal-faults coverage \
+  gate-test xstart gl-models equiv
 
 # LINT
 lint:
@@ -92,7 +95,7 @@ synth:
 	@set -e; for b in $(BUILDS); do \
 	  out=$(BUILD)/synth/$$b; \
 	  mkdir -p $$out; \
-	  rm -f $$out/summary.txt $$out/sta_summary.txt; \
+	  rm -rf $$out/summary.txt $$out/sta_summary.txt $$out/stages; \
 	  echo "synth $$b"; \
 	  $(call SYNTH_RUN,eh_hn_$$b,rtl/eh_$$b.f,$$out) > $$out/synth.log 2>&1 || { tail -20 $$out/synth.log; exit 1; }; \
 	  $(call STA_RUN,eh_hn_$$b,$$out/eh_hn_$$b.v,$$out) > $$out/sta.log 2>&1 || { tail -20 $$out/sta.log; exit 1; }; \
@@ -119,3 +122,73 @@ pnr: $(if $(PNR_NETLISTS),,synth)
 	  ( $(call PNR_RUN,$$b,$(PNR_SOURCE)/$$b/eh_hn_$$b.v,$$out) ) > $$out/flow.log 2>&1 || { tail -20 $$out/flow.log; fail=1; }; \
 	  python3 syn/pnr/check.py $$out eh_hn_$$b || fail=1; \
 	done; exit $$fail
+
+# NETLIST SIMULATION, outside CI
+# GL_NETLIST names each build's netlist, with % for the build. Bound checkers and probes stay out.
+GL_BUILDS  ?= $(BUILDS)
+GL_NETLIST ?= $(BUILD)/synth/%/eh_hn_%.v
+GL_TEST    ?= smoke
+
+gate-test: gl-models $(addprefix gate-test-,$(GL_BUILDS))
+
+xstart: gl-models $(addprefix xstart-,$(GL_BUILDS))
+
+# the SRAM models against the macros' operation tables
+gl-models:
+	$(call GL_SIM_RUN,dv/gl/models.f,dv/gl/tb_gl_sram.sv,tb_gl_sram,$(SEED),)
+
+gate-test-%: $(BUILD)/gl-%/tb.f
+	$(call GL_SIM_RUN,$<,$(subst %,$*,$(GL_NETLIST)),tb_eh,$(SEED),$(DEFS_$*) +test=$(GL_TEST) $(PLUSARGS))
+
+xstart-%: $(BUILD)/gl-%/xstart.f
+	$(call GL_SIM_RUN,$<,$(subst %,$*,$(GL_NETLIST)),tb_xstart,$(SEED),$(DEFS_$*) $(PLUSARGS))
+
+.PRECIOUS: $(BUILD)/gl-%/tb.f $(BUILD)/gl-%/xstart.f
+
+$(BUILD)/gl-%/tb.f: rtl/eh_%.f dv/gl/models.f dv/tb/files_%.f
+	@mkdir -p $(dir $@)
+	{ grep '_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f dv/tb/files_$*.f; } > $@
+
+$(BUILD)/gl-%/xstart.f: rtl/eh_%.f dv/gl/models.f
+	@mkdir -p $(dir $@)
+	{ grep '_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f; echo dv/gl/tb_xstart.sv; } > $@
+
+# EQUIVALENCE OF THE NETLISTS WITH THE RTL, outside CI
+# EQUIV_NETLIST names each build's laid-out netlist, with % for the build: the router's results by default,
+# so that it runs after make pnr. It is proved in two steps: the synthesized netlist it was laid out from
+# (EQUIV_SYNTH) against the RTL of EQUIV_COMMIT, guided by the stages of that synthesis, then the laid-out
+# netlist against the synthesized one, register by register. Only a proof passes.
+EQUIV_BUILDS  ?= $(BUILDS)
+EQUIV_NETLIST ?= $(BUILD)/pnr/%/results/ihp-sg13g2/eh_hn_%/base/6_final.v
+EQUIV_SYNTH   ?= $(BUILD)/synth/%/eh_hn_%.v
+EQUIV_STAGES  ?= $(BUILD)/synth/%/stages
+EQUIV_COMMIT  ?= HEAD
+
+equiv: $(addprefix equiv-,$(EQUIV_BUILDS))
+
+equiv-%:
+	@set -e; work=$(abspath $(BUILD))/equiv/$*; \
+	synth=$(subst %,$*,$(EQUIV_SYNTH)); net=$(subst %,$*,$(EQUIV_NETLIST)); stages=$(subst %,$*,$(EQUIV_STAGES)); \
+	verdict() { case $$2 in \
+	  0) echo "equiv $*: $$1: equivalent" ;; \
+	  1) echo "equiv $*: $$1: NOT equivalent"; exit 1 ;; \
+	  2) echo "equiv $*: $$1: no answer within the budget, counted as a failure"; exit 1 ;; \
+	  *) echo "equiv $*: $$1: the check could not run (exit $$2)"; exit 1 ;; \
+	esac; }; \
+	test -d $$stages || { echo "equiv $*: no synthesis stages in $$stages"; exit 1; }; \
+	rm -rf $$work; mkdir -p $$work/rtl $$work/synth/in $$work/layout/in; \
+	echo "equiv $*: RTL of $$(git rev-parse $(EQUIV_COMMIT)), synthesized $$synth, laid out $$net"; \
+	git archive $(EQUIV_COMMIT) rtl | tar -x -C $$work/rtl; \
+	( cd $$work/rtl && $(call EQUIV_REF,eh_hn_$*,rtl/eh_$*.f,$$work/synth/in/ref.v) ) > $$work/ref.log 2>&1 \
+	  || { tail -20 $$work/ref.log; exit 1; }; \
+	cp $$synth $$work/synth/in/net.v; \
+	cp -r $$stages $$work/synth/in/stages; \
+	$(call EQUIV_JOB,eh_hn_$*,in/stages,$$work/synth/job.yaml); \
+	status=0; ( $(call EQUIV_RUN,$$work/synth) ) > $$work/synth/run.log 2>&1 || status=$$?; \
+	verdict "synthesized netlist against the RTL" $$status; \
+	if cmp -s $$synth $$net; then exit 0; fi; \
+	cp $$synth $$work/layout/in/golden.v; \
+	cp $$net $$work/layout/in/net.v; \
+	$(call EQUIV_PAIR_JOB,eh_hn_$*,$$work/layout/job.yaml); \
+	status=0; ( $(call EQUIV_RUN,$$work/layout) ) > $$work/layout/run.log 2>&1 || status=$$?; \
+	verdict "laid-out netlist against the synthesized one" $$status

@@ -24,6 +24,12 @@ Command                                               Runs
 ``make formal``                                       The formal proofs of ``dv/formal``
 ``make coverage``                                     Line and branch coverage under Verilator
 ``make model``                                        The model check, outside CI
+``make gate-test GL_TEST=<name> SEED=<n>``            One top-level test on each build's netlist,
+                                                      outside CI
+``make xstart``                                       The netlist of each build started from X,
+                                                      outside CI
+``make equiv EQUIV_COMMIT=<commit>``                  Each routed netlist proved equal to its RTL,
+                                                      outside CI
 ====================================================  ==================================================
 
 A test passes when it ends without an error, a failed assertion or a watchdog expiry. Tests that fail for a
@@ -202,6 +208,90 @@ CNT_OVERFLOW stays clear, and the wrap is left to the ``regs`` unit testbench.
 Three runs start every register and array of the home node from random values (``START=random`` in
 ``dv/tests/top_tests.txt``), in two-state simulation, so control state must reach its defined value
 through reset alone.
+
+Netlist tests
+-------------
+
+The synthesized netlist of each build runs in four-state simulation with the PDK's cell models, timing
+off. The three SRAM macros are simulated by models of our own in ``dv/gl``, written from the pins and arcs
+of their Liberty files. A read returns the word after the clock edge, a write takes the bit mask, and a
+word that was never written reads as X. An enable, write enable or address at X spoils every word it could
+reach and the read data. The two ports of the 64 x 32 macro have no conflict handling, so a word written by
+one port and accessed by the other in the same cycle is X.
+
+``make gate-test`` runs ``smoke`` of ``tb_eh`` on each netlist (``GL_TEST`` names another test and
+``GL_NETLIST`` another netlist). The bound checkers are left out of its file list, and the walker probe's
+bind and the count of bound assertions are left out under ``EH_GATE_LEVEL``, because the netlist keeps
+none of the modules they reach into. The monitor, the reference model and the golden memory check the run
+at the ports as they do on the RTL.
+
+``make xstart`` starts every flop and every macro word and output of the netlist at X, with the clusters,
+I/O masters and memory idle and known. Reset is held for 8 cycles. From cycle 1 after reset until 256
+cycles after the filter initialization, every control output is read once a cycle: each valid, ready and
+credit of the cluster links, AWREADY, WREADY, BVALID, ARREADY and RVALID of every I/O port, the five VALID
+and READY outputs of the memory port, PREADY and the three interrupts. That is 67 bits on the payload
+build and 63 on the data-handling build. Each bit found at X or Z is named and fails the run. The run also
+fails on a VALID or an interrupt without traffic, on a credit, READY or memory VALID during the
+initialization, and when no REQ credit comes within 256 cycles of it.
+
+``make gl-models`` runs first. It checks the models against the operation tables of the data sheets: a
+word never written, masked writes, a hold without enable, write-through, an unknown write enable, and a
+read of the word the other port writes in the same cycle.
+
+The last runs used the netlists of ``3a952ac`` (seed 1). Both tests need ``make synth`` first, which takes
+about 9 minutes for both builds, so they stay outside CI.
+
+==================================  ==============  ==========================================  ===========
+Target                              Build           Result                                      Time
+==================================  ==============  ==========================================  ===========
+``make gate-test``                  payload         ``smoke`` passes, 1,313 cycles              3.4 CPU-min
+``make gate-test``                  data handling   ``smoke`` passes, 1,313 cycles              3.3 CPU-min
+``make gate-test GL_TEST=flows``    payload         ``flows`` passes, 3,688 cycles              8.0 CPU-min
+``make xstart``                     payload         67 bits known from cycle 1, first REQ       2 s
+                                                    credit in cycle 1,025
+``make xstart``                     data handling   63 bits known from cycle 1, first REQ       2 s
+                                                    credit in cycle 1,025
+==================================  ==============  ==========================================  ===========
+
+Both tests also pass on the routed netlists of both builds (``GL_NETLIST`` set to the router's results),
+where the clock tree runs without delays. The X-start run also passes with a reset of one cycle
+(``PLUSARGS=+reset_cycles=1``). With no reset at all (``+reset_cycles=0``) it fails and names all 67 and 63 bits,
+which shows that the check can fail.
+
+``make equiv`` proves each routed netlist equal to the RTL of the commit it was built from, with the 30
+SRAM macros compared at their pins. It proves the synthesized netlist against the RTL, guided by the
+stages that ``make synth`` writes, then the routed netlist against the synthesized one register by
+register. An x that the RTL leaves (a case without a default) may take any value. A run that ends without
+an answer fails. The routed netlists of ``3a952ac`` from ``make pnr`` gave these results.
+
+==============  ===========================================  ===========  ===========
+Build           Proof                                        Result       Wall time
+==============  ===========================================  ===========  ===========
+payload         synthesized netlist against the RTL          equivalent   639 s
+payload         routed netlist against the synthesized one   equivalent   23 s
+payload         routed netlist against the RTL, one job      equivalent   2,262 s
+data handling   synthesized netlist against the RTL          equivalent   246 s
+data handling   routed netlist against the synthesized one   equivalent   22 s
+data handling   routed netlist against the RTL, one job      equivalent   206 s
+==============  ===========================================  ===========  ===========
+
+The one-job rows are the first job run on the routed netlist in place of the synthesized one, by
+``make equiv`` as it stood at ``d292e21`` for payload and by hand for data handling. They agree with the
+two steps, but the payload job took more than three times as long, so ``make equiv`` keeps the two steps.
+
+The release layout of main ``060e450`` was proved the same way. Its synthesis was run again to write the
+stages, and the netlists came out identical to the ones the layout started from.
+
+==============  ===========================================  ===========  ===========
+Build           Proof                                        Result       Wall time
+==============  ===========================================  ===========  ===========
+payload         synthesized netlist against the RTL          equivalent   409 s
+payload         routed netlist against the synthesized one   equivalent   10 s
+data handling   synthesized netlist against the RTL          equivalent   158 s
+data handling   routed netlist against the synthesized one   equivalent   13 s
+==============  ===========================================  ===========  ===========
+
+Its synthesized netlists also pass ``make xstart`` and ``make gate-test`` (``smoke``, seed 1).
 
 Unit testbenches
 ----------------
