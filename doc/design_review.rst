@@ -47,7 +47,8 @@ The last column names the test or run written for the case, from ``make test`` o
      - Data corruption
      - The set interlock covers scrub and sweep reads as well as lookups, in both directions.
      - Unit ``filter_pipe`` (a scrub read and a lookup of one set in both orders) with the bound checker of
-       the filter pipeline, top ``scrub_rate`` and ``err_ce``
+       the filter pipeline, top ``scrub_rate`` and ``err_ce``, and the unbounded proof of the set interlock
+       in ``make formal``
    * - DR-05
      - O holds a line clean in U. A 4-byte AXI write snoops O, which answers without data, and 60 undefined
        bytes are written to memory. An I/O read of such a line returns garbage.
@@ -137,7 +138,8 @@ The last column names the test or run written for the case, from ``make test`` o
      - Data corruption
      - CleanUnique includes the requester in the broadcast and returns data as ReadUnique. An ERR way is
        released only when a snoop answer says the line was held.
-     - Top ``err_corner``, where the requester is in the broadcast and gets CompData. ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_CU_ERR``
+     - Top ``err_corner``, where the requester is in the broadcast and gets CompData. ``make model`` holds with the rule. The old rule (``PLAN_CU_ERR``) no longer fails a check in the
+       model, because the last ERR way of a set is never taken
    * - DR-16
      - A poisoned line is forwarded from one cluster to another, or written back. Without poison on DAT
        up, the poison is dropped and the bad data is used as good.
