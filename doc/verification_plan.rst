@@ -73,130 +73,138 @@ beats excepted), and the monitor reports every transaction still open.
 
 The suite runs every test on both builds. The seeds are listed in ``dv/tests/top_tests.txt``.
 
-====================  ==============================================================================
-Test                  Purpose
-====================  ==============================================================================
-``init_reset``        Requests and AXI transfers presented during reset (8 cycles, then 1), an APB
-                      access set up in the first cycle after reset, every queued request completed
-``smoke``             A read, a write-back, an I/O read and an I/O write
-``flows``             The flow table one step at a time, with memory reads and writes, snoops per
-                      cluster, granted state, ack_count and final cache states compared per step
-``same_line``         All agents on two lines
-``same_set``          20 lines of one set, victims and busy ways. Fails if the set never fills or more
-                      than 12 of its lines are held at once
-``fwd_wb_cross``      WriteBack or Evict of the owner against a forwarded request, 0 to 3 cycles apart.
-                      Fails if no WriteBack was overtaken
-``fwd_order``         FwdData first and SnpResp first, forced. Fails if either order was not seen
-``backpressure``      Slow credits and snoop answers, few downstream buffers, AXI and memory READY low,
-                      memory out of order
-``reset_mid``         Reset after 3,000 cycles of traffic, first requests queued across it, traffic
-                      after it
-``retry``             Memory latency 300 cycles and 16 requests a cluster, so trackers run out. Fails if
-                      nothing was retried
-``poison``            Poisoned beats read by clusters, forwarded, and read on I/O ports
-``random``            Random cluster and memory settings on random and set-conflict lines
-``lat_miss``          Filter-miss latency, see `Measurements`_
-``mem_occupancy``     Memory R channel occupancy, see `Measurements`_
-``lat_pair``          Two or three misses in one cycle, to one bank or to different banks, each within
-                      6 cycles
-``io_order``          Writes of one AXI ID seen in order by a cluster that caches the first line, and B
-                      only after every snoop of the write is answered
-``poison_fwd``        A poisoned beat kept through a shared and a unique forward, an I/O read and a
-                      WriteBack, on DAT down, WUSER and RRESP
-``reserve_starve``    Trackers full, a retried request of one cluster served within 5,000 cycles while
-                      its new requests are retried
-``victim_busy``       A ReadUnique waiting for memory while 24 other lines cycle its set, its way never
-                      chosen as victim
-``fwd_wait``          FwdData 400 cycles ahead of the owner's SnpResp, the next request of the line
-                      after the SnpResp
-``io_uclean``         I/O read and full-line write of a line held U clean
-``relay_stall``       A requester that returns no RSP down credit while three sharers answer SnpInv
-``wb_stale``          A WriteBack crossing a forward in both orders, still_valid and the memory writes
-``atomic_basic``      Every operation and size on fresh lines, limits and CAS both ways at every aligned
-                      offset, a line dirty elsewhere, shared with the requester, dirty in the requester,
-                      a poisoned beat and misaligned atomics, then the latency of a filter miss
-``atomic_random``     Atomics in 30 % of the random cluster operations, 5 % of them misaligned, with
-                      I/O reads of the same lines. Fails unless every operation and size completed and
-                      CAS both matched and failed
-``atomic_corner``     Atomics on a line dirty elsewhere, clean elsewhere, dirty in the requester, shared
-                      with the requester, shared elsewhere and held nowhere, with the snoops, memory
-                      reads and writes and final states compared per step. Misaligned atomics with no
-                      snoop and no memory access. A poisoned beat returned with poison and written back
-                      poisoned. Every operation and size on pairs of 0x8000..., 0x7FFF..., all ones and 1
-``atomic_counter``    Every cluster adds 1 sixteen times to one 64-bit counter that starts 32 below a
-                      32-bit carry, so both builds cross it. The final value must be exact. The count is
-                      kept small because same-line atomics run one after another, and
-                      ``+counter_rounds=1000`` gives the full run
-``io_random``         Random AXI shapes on every port over lines first held shared, unique clean and
-                      unique dirty, while the clusters run random traffic. Fails unless every burst type
-                      and size completed
-``io_dma``            Data-handling build. Six ports stream INCR bursts through pages of their own while
-                      the clusters run random traffic on lines of those pages. Prints the bytes moved a
-                      cycle
-``io_rules``          Each AXI4 rule break of the specification, read and write, on every port, answered
-                      SLVERR with zero read data and no byte written, and exclusive accesses of every size
-                      answered OKAY
-``mem_occupancy_rw``  Memory R channel occupancy with dirty evictions, see `Measurements`_
-``regs_counters``     An APB write set up in the first cycle after reset, unmapped addresses, partial
-                      PSTRB, then all eight counters against the events seen at the ports in a directed
-                      and two random phases, with a disabled counter, an agent mask, a clear and a freeze.
-                      CNT_CLEAR and the IRQ_STATUS W1C swept cycle by cycle across a poisoned memory beat
-``err_ce``            A single-bit filter flip found by a lookup and one found by the scrubber alone. Each
-                      is corrected in place, counted once with its set and way, and sets IRQ_STATUS.CE
-``err_ue``            Two dirty and two shared lines of one set lost with every way to double-bit flips,
-                      then read by a cluster and by an I/O port. Fails if a lost line is read without a
-                      broadcast
-``err_corner``        CleanUnique of a lost line answered with CompData, a WriteBack into an ERR set
-                      written to memory, and a broadcast meeting an Evict whose Comp the cluster sees
-                      400 cycles late. Fails if the broadcast misses the eviction buffer
-``err_allway``        Seven ways of a set held by long reads and the last ERR way free, two misses parked
-                      with ERR_WAY_STATUS.PARKED and IRQ_STATUS.UE, then released by the software clear
-                      sequence before any held read returns
-``err_random``        Random traffic of all clusters and I/O ports on eight sets, with single and double
-                      flips injected every 200 to 600 cycles and the ERR ways cleared after each burst
-``victim_dirty``      A miss whose victim is dirty at an owner that answers 300 cycles late must finish
-                      within 200 cycles, and a read of the victim's line gets the written-back data
-``fence_hang``        A hung sharer, an owner hung after two FwdData beats, a requester hung before
-                      CompAck, a requester hung with full RSP down buffers, a WriteBack without data, a
-                      retried requester hung on its unused credit, and an atomic granted over a dirty
-                      owner whose operand never comes, with reads of its line and of others waiting
-                      behind it and ERR_FENCE_LINE naming the line. Only the hung cluster is fenced, with
-                      its cause, nothing reaches it once FENCE_STATUS shows it, every healthy request
-                      completes, and the cluster is re-admitted. The suite runs case n on its own
-                      with ``+fence_case=n`` and seed n + 1
-``fence_dirty``       A fenced owner of 14 unique lines. Each of them reads poisoned afterwards, by access
-                      or after the sweep's reclaim, ERR_LOST counts 14, and every other line reads clean
-``fence_random``      Random traffic with one cluster hanging at a random point, then the fence, the
-                      sweep, re-admission and traffic that includes the re-admitted cluster
-``fence_err``         A dirty line lost with its way whose owner is then fenced, and a line never cached
-                      in that set, both served poisoned until software clears the ERR ways
-``fence_bound``       Fenced work and sweep time, see `Measurements`_
-``io_part_poison``    Partial I/O writes over beats that memory returns poisoned, on a line held by no
-                      cluster, shared, unique clean and unique dirty. A beat written whole reads clean
-                      with the new data, and a beat written in part stays poisoned in memory, on CompData
-                      and on AXI R until its other bytes are written, except where a dirty owner's line
-                      was merged
-``scrub_corr``        Scrub slots with correctable errors, see `Measurements`_. Every single-bit flip
-                      must be counted once in FILT_CE by the end of the next pass, and none as FILT_UE
-                      or PLRU
-``scrub_starve``      Every cluster reads lines of bank 0 only for 330 scrub periods. The rows read must
-                      be back on the scrub grid within 1,000 cycles of the end of the load, and the pass
-                      must read every row within 40,000 cycles, with at most 3 % of lookup slots taken
-``lb_ce_burst``       Single-bit flips put into slot beats while the reads are held, eight lines of
-                      several clusters released together, then sixteen rounds in which a cluster's
-                      CompData and two I/O reads, every beat flipped, leave the line buffer side by side
-                      at different offsets. ERR_LB_CE_COUNT must equal the flips read in every round
-``timeout_write``     TIMEOUT lowered from 512 to 128 a few cycles into a slow snoop and raised back in a
-                      second one, 128 trials that step the write across every phase of the tick, then
-                      4,096 lowered to 1,024 during 900-cycle answers at eight phases. No healthy cluster
-                      may be fenced. A cluster hung at a snoop across a drop from 4,096 to 1,024 and across
-                      a rise from 1,024 to 4,096 must run out between the smaller limit and 1.25 times the
-                      larger plus 16 cycles, while the other clusters and the I/O ports run traffic
-``clear_twice``       A cluster fenced by FENCE_FORCE, an ERR-way clear started while it is fenced and
-                      the cluster re-admitted during the pass. A later miss with no live holder in a new
-                      ERR set must still be poisoned and logged. Then the same with a second START after
-                      the re-admission, after which such a miss must read memory clean with no LOST event
-====================  ==============================================================================
+==========================  ==============================================================================
+Test                        Purpose
+==========================  ==============================================================================
+``init_reset``              Requests and AXI transfers presented during reset (8 cycles, then 1), an APB
+                            access set up in the first cycle after reset, every queued request completed
+``smoke``                   A read, a write-back, an I/O read and an I/O write
+``flows``                   The flow table one step at a time, with memory reads and writes, snoops per
+                            cluster, granted state, ack_count and final cache states compared per step
+``same_line``               All agents on two lines
+``same_set``                20 lines of one set, victims and busy ways. Fails if the set never fills or more
+                            than 12 of its lines are held at once
+``fwd_wb_cross``            WriteBack or Evict of the owner against a forwarded request, 0 to 3 cycles apart.
+                            Fails if no WriteBack was overtaken
+``fwd_order``               FwdData first and SnpResp first, forced. Fails if either order was not seen
+``backpressure``            Slow credits and snoop answers, few downstream buffers, AXI and memory READY low,
+                            memory out of order
+``reset_mid``               Reset after 3,000 cycles of traffic, first requests queued across it, traffic
+                            after it
+``retry``                   Memory latency 300 cycles and 16 requests a cluster, so trackers run out. Fails if
+                            nothing was retried
+``poison``                  Poisoned beats read by clusters, forwarded, and read on I/O ports
+``random``                  Random cluster and memory settings on random and set-conflict lines
+``lat_miss``                Filter-miss latency, see `Measurements`_
+``mem_occupancy``           Memory R channel occupancy, see `Measurements`_
+``lat_pair``                Two or three misses in one cycle, to one bank or to different banks, each within
+                            6 cycles
+``io_order``                Writes of one AXI ID seen in order by a cluster that caches the first line, and B
+                            only after every snoop of the write is answered
+``poison_fwd``              A poisoned beat kept through a shared and a unique forward, an I/O read and a
+                            WriteBack, on DAT down, WUSER and RRESP
+``reserve_starve``          Trackers full, a retried request of one cluster served within 5,000 cycles while
+                            its new requests are retried
+``victim_busy``             A ReadUnique waiting for memory while 24 other lines cycle its set, its way never
+                            chosen as victim
+``fwd_wait``                FwdData 400 cycles ahead of the owner's SnpResp, the next request of the line
+                            after the SnpResp
+``io_uclean``               I/O read and full-line write of a line held U clean
+``relay_stall``             A requester that returns no RSP down credit while three sharers answer SnpInv
+``wb_stale``                A WriteBack crossing a forward in both orders, still_valid and the memory writes
+``atomic_basic``            Every operation and size on fresh lines, limits and CAS both ways at every aligned
+                            offset, a line dirty elsewhere, shared with the requester, dirty in the requester,
+                            a poisoned beat and misaligned atomics, then the latency of a filter miss
+``atomic_random``           Atomics in 30 % of the random cluster operations, 5 % of them misaligned, with
+                            I/O reads of the same lines. Fails unless every operation and size completed and
+                            CAS both matched and failed
+``atomic_corner``           Atomics on a line dirty elsewhere, clean elsewhere, dirty in the requester, shared
+                            with the requester, shared elsewhere and held nowhere, with the snoops, memory
+                            reads and writes and final states compared per step. Misaligned atomics with no
+                            snoop and no memory access. A poisoned beat returned with poison and written back
+                            poisoned. Every operation and size on pairs of 0x8000..., 0x7FFF..., all ones and 1
+``atomic_counter``          Every cluster adds 1 sixteen times to one 64-bit counter that starts 32 below a
+                            32-bit carry, so both builds cross it. The final value must be exact. The count is
+                            kept small because same-line atomics run one after another, and
+                            ``+counter_rounds=1000`` gives the full run
+``io_random``               Random AXI shapes on every port over lines first held shared, unique clean and
+                            unique dirty, while the clusters run random traffic. Fails unless every burst type
+                            and size completed
+``io_dma``                  Data-handling build. Six ports stream INCR bursts through pages of their own while
+                            the clusters run random traffic on lines of those pages. Prints the bytes moved a
+                            cycle
+``io_rules``                Each AXI4 rule break of the specification, read and write, on every port, answered
+                            SLVERR with zero read data and no byte written, and exclusive accesses of every size
+                            answered OKAY
+``mem_occupancy_rw``        Memory R channel occupancy with dirty evictions, see `Measurements`_
+``regs_counters``           An APB write set up in the first cycle after reset, unmapped addresses, partial
+                            PSTRB, then all eight counters against the events seen at the ports in a directed
+                            and two random phases, with a disabled counter, an agent mask, a clear and a freeze.
+                            CNT_CLEAR and the IRQ_STATUS W1C swept cycle by cycle across a poisoned memory beat
+``err_ce``                  A single-bit filter flip found by a lookup and one found by the scrubber alone. Each
+                            is corrected in place, counted once with its set and way, and sets IRQ_STATUS.CE
+``err_ue``                  Two dirty and two shared lines of one set lost with every way to double-bit flips,
+                            then read by a cluster and by an I/O port. Fails if a lost line is read without a
+                            broadcast
+``err_corner``              CleanUnique of a lost line answered with CompData, a WriteBack into an ERR set
+                            written to memory, and a broadcast meeting an Evict whose Comp the cluster sees
+                            400 cycles late. Fails if the broadcast misses the eviction buffer
+``err_allway``              Seven ways of a set held by long reads and the last ERR way free, two misses parked
+                            with ERR_WAY_STATUS.PARKED and IRQ_STATUS.UE, then released by the software clear
+                            sequence before any held read returns
+``err_random``              Random traffic of all clusters and I/O ports on eight sets, with single and double
+                            flips injected every 200 to 600 cycles and the ERR ways cleared after each burst
+``victim_dirty``            A miss whose victim is dirty at an owner that answers 300 cycles late must finish
+                            within 200 cycles, and a read of the victim's line gets the written-back data
+``fence_hang``              A hung sharer, an owner hung after two FwdData beats, a requester hung before
+                            CompAck, a requester hung with full RSP down buffers, a WriteBack without data, a
+                            retried requester hung on its unused credit, and an atomic granted over a dirty
+                            owner whose operand never comes, with reads of its line and of others waiting
+                            behind it and ERR_FENCE_LINE naming the line. Only the hung cluster is fenced, with
+                            its cause, nothing reaches it once FENCE_STATUS shows it, every healthy request
+                            completes, and the cluster is re-admitted. The suite runs case n on its own
+                            with ``+fence_case=n`` and seed n + 1
+``fence_dirty``             A fenced owner of 14 unique lines. Each of them reads poisoned afterwards, by access
+                            or after the sweep's reclaim, ERR_LOST counts 14, and every other line reads clean
+``fence_random``            Random traffic with one cluster hanging at a random point, then the fence, the
+                            sweep, re-admission and traffic that includes the re-admitted cluster
+``fence_err``               A dirty line lost with its way whose owner is then fenced, and a line never cached
+                            in that set, both served poisoned until software clears the ERR ways
+``fence_bound``             Fenced work and sweep time, see `Measurements`_
+``io_part_poison``          Partial I/O writes over beats that memory returns poisoned, on a line held by no
+                            cluster, shared, unique clean and unique dirty. A beat written whole reads clean
+                            with the new data, and a beat written in part stays poisoned in memory, on CompData
+                            and on AXI R until its other bytes are written, except where a dirty owner's line
+                            was merged
+``scrub_corr``              Scrub slots with correctable errors, see `Measurements`_. Every single-bit flip
+                            must be counted once in FILT_CE by the end of the next pass, and none as FILT_UE
+                            or PLRU
+``scrub_starve``            Every cluster reads lines of bank 0 only for 330 scrub periods. The rows read must
+                            be back on the scrub grid within 1,000 cycles of the end of the load, and the pass
+                            must read every row within 40,000 cycles, with at most 3 % of lookup slots taken
+``lb_ce_burst``             Single-bit flips put into slot beats while the reads are held, eight lines of
+                            several clusters released together, then sixteen rounds in which a cluster's
+                            CompData and two I/O reads, every beat flipped, leave the line buffer side by side
+                            at different offsets. ERR_LB_CE_COUNT must equal the flips read in every round
+``timeout_write``           TIMEOUT lowered from 512 to 128 a few cycles into a slow snoop and raised back in a
+                            second one, 128 trials that step the write across every phase of the tick, then
+                            4,096 lowered to 1,024 during 900-cycle answers at eight phases. No healthy cluster
+                            may be fenced. A cluster hung at a snoop across a drop from 4,096 to 1,024 and across
+                            a rise from 1,024 to 4,096 must run out between the smaller limit and 1.25 times the
+                            larger plus 16 cycles, while the other clusters and the I/O ports run traffic
+``clear_twice``             A cluster fenced by FENCE_FORCE, an ERR-way clear started while it is fenced and
+                            the cluster re-admitted during the pass. A later miss with no live holder in a new
+                            ERR set must still be poisoned and logged. Then the same with a second START after
+                            the re-admission, after which such a miss must read memory clean with no LOST event
+``io_partial``              Partial I/O writes of every size over lines held by no cluster, shared, unique
+                            clean and unique dirty, with and without owner data
+``io_bandwidth``            Data-handling and payload builds. Whole-line and 4-byte streams on the I/O ports,
+                            reads and writes, with the bytes moved a cycle printed
+``cover_points``            The cover points that other tests reach only by chance, see `Cover points`_
+``model_readmit_poison``    A dirty line lost with its way, its owner fenced and re-admitted, then reads of
+                            the lost line and of a line never cached in the set before the ERR-way clear
+                            (poisoned) and after it (clean), from the model check's counterexample
+==========================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report
 no error. A VPI callback counts every error the simulator reports, failed assertions included, as it
