@@ -44,9 +44,11 @@ def run_fault(index, row, build, timeout):
     shutil.copytree(HERE, copy / "dv" / "formal", ignore=shutil.ignore_patterns("*.py", "*.tsv"))
     target = copy / row["file"]
     text = target.read_text()
-    if text.count(row["old"]) != 1:
+    # \n in a row stands for a line break, so a fault can name the lines around a repeated statement
+    old, new = row["old"].replace("\\n", "\n"), row["new"].replace("\\n", "\n")
+    if text.count(old) != 1:
         return f"fault {index:02d}", "STALE", 0.0, []
-    target.write_text(text.replace(row["old"], row["new"]))
+    target.write_text(text.replace(old, new))
 
     # A fault must show as a real counterexample, so proofs become BMC runs without the induction
     # invariants, which would otherwise fail first.
