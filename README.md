@@ -5,6 +5,8 @@ between the cluster L2 caches, the I/O-coherent AXI4 ports and the DDR controlle
 SECDED-protected snoop filter of 32,768 lines, and runs every coherent transaction of the chip through
 32 trackers. Lines move directly between caches, relayed whole through the home.
 
+Version 1.0.
+
 ```
              cluster links (REQ, SNP, RSP up/down, DAT up/down, credited)
    cluster 0 ... cluster 7                           I/O port 0 ... 1 (AXI4 slaves)
@@ -60,28 +62,53 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
 
 `doc/known_issues.rst` lists every failing test, missed target and weakness.
 
+## Release 1.0
+
+Release 1.0 contains:
+
+- the RTL of both builds with every feature listed above, wired into `eh_home_node`;
+- the interface specification, register map and C header, architecture, verification plan, design
+  review, model check and known issues in `doc/` and `sw/`;
+- the top-level testbench with its C reference model, the unit testbenches, bound checkers, proofs,
+  mutant table, coverage step and Murphi models, all passing as listed below;
+- synthesis, layout of both builds whole at 64 MHz on IHP SG13G2 with every net routed, no router DRC
+  violation and positive setup and hold slack at both corners, equivalence of the routed netlists with
+  the RTL, and the netlist and X-start tests, all on the release RTL.
+
+What it does not contain, and every weakness found, is in `doc/known_issues.rst`.
+
 ## Measured results
+
+Figures are those of the release RTL. Each names the make target that measured it. The simulation
+figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Filter-miss read, REQ handshake to ARVALID, read alone, scrubber running | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
-| Same, under load (payload) | reported | min 4, mean 8.95, max 34 cycles over 960 reads | `make top-test TEST=lat_miss CFG=payload` |
-| Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles | `make top-test TEST=mem_occupancy CFG=payload` |
-| Same, clusters reading and writing random lines (dirty evictions) | 85 % or more (held to the same figure) | 85.1 % (payload), 86.3 % (data handling), seed 1 | `make top-test TEST=mem_occupancy_rw CFG=payload` |
-| Scrub pass over the whole filter | 40,000 cycles | 36,854 cycles idle, 36,864 under the eight-cluster read load | `make top-test TEST=scrub_rate CFG=payload` |
-| Lookup slots taken by the scrubber | 3 % or less | 0.00 % idle and under load on both builds, without correction writes | `make top-test TEST=scrub_rate` |
-| Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 27 cycles (payload), 23 cycles (data handling) | `make top-test TEST=fence_bound CFG=payload` |
-| Sweep after a fence | reported | 14,743 cycles | `make top-test TEST=fence_bound` |
+| Same, under load | reported | min 4, mean 8.95, max 34 cycles over 960 reads (payload); min 4, mean 4.81, max 24 over 480 (data handling) | `make top-test TEST=lat_miss` |
+| Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles (payload), 100.0 % with 4 clusters (data handling) | `make top-test TEST=mem_occupancy` |
+| Same, clusters reading and writing random lines (dirty evictions) | 85 % or more (held to the same figure) | 85.1 % (payload), 86.3 % (data handling), seed 1 | `make top-test TEST=mem_occupancy_rw` |
+| Scrub pass over the whole filter | 40,000 cycles | 36,864 cycles from pass end to pass end, idle and under the eight-cluster read load (payload), 36,866 under load (data handling) | `make top-test TEST=scrub_rate` |
+| Lookup slots taken by the scrubber, no errors | 3 % or less | 0.00 % idle and under load on both builds | `make top-test TEST=scrub_rate` |
+| Same, one single-bit filter flip every 64 cycles under the read load | 3 % or less, pass within 40,000 cycles | 1.15 % with 423 correction writes (payload), 1.17 % with 431 (data handling); pass 36,867 and 36,864 cycles | `make top-test TEST=scrub_corr` |
+| Scrub pass after bank 0 was kept busy by lookups for 330 scrub periods | 40,000 cycles, 3 % of slots | 36,864 cycles on both builds, at most 1 row behind the grid; 1.72 % (payload) and 1.28 % (data handling) of slots | `make top-test TEST=scrub_starve` |
+| Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 26 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound` |
+| Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling) | `make top-test TEST=fence_bound` |
 | Far atomic that misses in the filter, operand at the home to AtomicData | reported | 45 cycles | `make top-test TEST=atomic_basic` |
 | Atomics on distinct lines | reported | 22.5 per 100 cycles (8 clusters), 21.1 (4 clusters) | `make top-test TEST=atomic_basic` |
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
-| Clock, 64 MHz at the IHP SG13G2 slow corner, setup of the synthesized netlist | no negative slack | payload +0.357 ns, data handling +0.391 ns, before layout | `make synth` (outside CI) |
-| Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached | pipeline model passes with the settled ERR-way rules (868,035 states); protocol-err gave no verdict within 600 s | `make model` (outside CI) |
-| Mutants killed by their tests | every row, at most 2 waived | 48 of 48 live rows killed, 1 waived (a reset value no output can observe, argued without a proof) | `make mutants` (part of `make ci`) |
-| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.6 %, branches 99.3 %; `mem_occupancy_rw` payload measures 84.8 % in this build and is a listed known issue | `make coverage` (part of `make ci`) |
-| Formal proofs of ingress, snoop unit and tracker table | every proof passes | 6 of 6 pass (ingress and snoop unit unbounded, tracker table bounded at 16 cycles, reclaims at 12); the longest, the tracker-table order task, took 237 s in the last run and 808 s on a heavily loaded machine | `make formal` (part of `make ci`) |
+| Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | payload +0.794 ns, data handling +0.707 ns, ideal clock before layout | `make synth` (outside CI) |
+| Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 370,727 of 370,727 nets routed, 0 DRC violations; setup +1.140 ns slow, +4.003 ns fast; hold +0.376 ns slow, +0.174 ns fast; 367,593 cells, 63.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
+| Layout, data-handling build, whole block | the same | 400,235 of 400,235 nets routed, 0 DRC violations; setup +1.211 ns slow, +4.252 ns fast; hold +0.348 ns slow, +0.145 ns fast; 396,900 cells, 66.3 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
+| Routed netlist equal to its RTL | proved | EQUIV_RESULT | `make equiv` (outside CI) |
+| Synthesized netlist runs a top-level test | passes | `smoke` passes on both builds (1,313 cycles) | `make gate-test` (outside CI) |
+| Netlist started from X leaves reset with every control output known | every output known | 67 of 67 control outputs (payload) and 63 of 63 (data handling) known from the first cycle after reset to cycle 1,280 | `make xstart` (outside CI) |
+| Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 8 of 8 configurations pass; the largest, protocol-fence, 3,983,432 states in 75 s | `make model` (outside CI) |
+| Mutants killed by their tests | every row, at most 2 waived | MUT_RESULT | `make mutants` (part of `make ci`) |
+| Line and branch coverage of the RTL, procedural code | 90 % | COV_RESULT | `make coverage` (part of `make ci`) |
+| Formal proofs of ingress, snoop unit, tracker table and filter pipeline | every proof passes | FORMAL_RESULT | `make formal` (part of `make ci`) |
 
 ## Building and testing
 
@@ -97,8 +124,13 @@ what these need and calls it.
 | `make unit U=name SEED=n` | one unit testbench (`dv/unit/name`) |
 | `make model` | the Murphi models of the protocol and the filter pipeline (outside CI) |
 | `make synth` | synthesis of both builds with the IHP SG13G2 SRAM macros and static timing of the netlists (outside CI) |
+| `make pnr` | synthesis, then layout of each build whole through the stock OpenROAD flow, and the sign-off check of its reports (outside CI, see `syn/README.rst`) |
+| `make equiv` | equivalence of each build's routed netlist with its RTL, through the synthesized netlist (outside CI, after `make pnr`) |
+| `make gate-test` | the `smoke` test on each build's synthesized netlist, with the kit's cell models and the SRAM models of `dv/gl` (outside CI, after `make synth`) |
+| `make xstart` | each synthesized netlist started from X, every control output checked known after reset (outside CI, after `make synth`) |
 | `make mutants` | every row of the mutant table applied to a copy and run against its test |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
+| `make formal-faults` | every proof against the faulty copies of `dv/formal/faults.tsv`, each of which must fail (outside CI) |
 | `make coverage` | Verilator line and branch coverage of every unit and top-level test |
 
 The tool commands live in `tools/`, whose README gives the versions and the step each tool runs.
@@ -108,9 +140,9 @@ The tool commands live in `tools/`, whose README gives the versions and the step
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one folder a unit, shared package and interfaces in `rtl/common`, top and build wrappers in `rtl/top`, file lists `eh_payload.f` and `eh_datahandling.f` |
-| `dv/` | top-level testbench (`dv/tb`), C reference model (`dv/model`), bound checkers (`dv/sva`), unit testbenches (`dv/unit`), test lists (`dv/tests`), mutants (`dv/mutants`) |
-| `doc/` | interface specification, architecture, verification plan, design review, model check, known issues |
+| `dv/` | top-level testbench (`dv/tb`), C reference model (`dv/model`), bound checkers (`dv/sva`), unit testbenches (`dv/unit`), test lists (`dv/tests`), mutants (`dv/mutants`), proofs (`dv/formal`), coverage (`dv/coverage`), SRAM models and X-start bench for netlist runs (`dv/gl`) |
+| `doc/` | interface specification, register map, architecture, verification plan, design review, model check, known issues |
 | `model/` | Murphi models |
 | `sw/` | register header |
-| `syn/` | synthesis constraints |
+| `syn/` | the SDC shared by synthesis and layout, static timing script, the layout's config, floorplan and sign-off check (`syn/pnr`) |
 | `tools/` | tool commands and versions |
