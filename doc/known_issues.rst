@@ -14,31 +14,22 @@ Tests
 Targets
 -------
 
-- Clock. Both builds meet 64 MHz at the slow corner before layout (``make synth``), with little margin.
-  The payload build has +0.357 ns, on the path from the filter's F2 row to the tracker table's park
-  flags, and the data-handling build has +0.391 ns, on the path from a cluster's upstream DAT queue to
-  the atomic unit's operand store. Slack on unchanged paths moves by about 1 ns between runs, and the
-  layout estimate of the payload build leaves +0.046 ns.
+- Clock margin before layout. Both builds meet 64 MHz at the slow corner in synthesis (``make synth``),
+  payload by +0.794 ns and data handling by +0.707 ns, and synthesis estimates only about +0.04 ns after
+  layout, because it spends any time left over on smaller cells. The deepest paths still have 45 logic
+  levels (payload, tracker table ready flags to the re-issue offer) and 51 (data handling, an I/O read
+  offer through the line buffer read grant to a DAT down queue count). The routed designs meet the clock
+  at both corners, with +1.140 ns (payload) and +1.211 ns (data handling) of setup slack at the slow
+  corner (``make pnr``), because the layout sizes up the cells that synthesis made small.
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on the payload build and 86.3 % on the data-handling build
   (``make top-test TEST=mem_occupancy_rw``, seed 1). We hold this load to the 85 % that the requirement
   sets for reads alone, and the payload build clears it by 0.1 %. The router reads every CompData and
   every memory write through one line buffer read port per bank, which is where the margin goes.
-- Scrub slot use. The 0.00 % figures of ``scrub_rate`` were measured without correctable
-  errors, so they contain no correction writes. Each correction takes one write slot in its bank, and
-  errors at the rate of a radiation environment add far less than the 3 % budget, but that was not
-  measured at the top level.
-- Model check. The settled ERR-way rules were checked by the pipeline model (868,035 states, every cover
-  reached). The protocol-err configuration explored more than 9.9 million states without an error but
-  gave no verdict within 600 seconds on a loaded machine, and protocol-fence was not rerun with the new
-  rules (``make model``, outside CI, see doc/model_check.rst).
-
-Not done for a release
-----------------------
-
-- Layout (``make pnr``), the equivalence check of the routed netlists and the gate-level test of the
-  synthesized netlist have not been run. Before placement the hold slack is negative at the SRAM macro
-  pins and at outputs driven straight from flip-flops, which the clock tree and hold repair must fix.
+- Netlist checks outside CI. The layout (``make pnr``), the equivalence of the routed netlists
+  (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
+  synthesis first and run outside the per-landing CI. Their figures in the README are those of the
+  release RTL.
 
 Weaknesses found by reading the design or by the model check
 ------------------------------------------------------------
@@ -51,26 +42,47 @@ Weaknesses found by reading the design or by the model check
 - A partial I/O write waits in one of its port's two staging lines until its snoops are answered, so a
   slow owner stalls that port's W channel. Each port also answers its R and B in burst order for all IDs,
   which AXI4 allows, so one slow line delays the port's later answers.
-- A masked memory write beat with any strobe set carries WUSER 0, so the unwritten bytes of a poisoned
-  memory beat lose their poison.
+- The memory must keep poison per byte, as the memory port section of the specification says, because a
+  masked write beat carries WUSER for the bytes it writes only and leaves the poison of the others to the
+  memory. A controller that keeps poison per beat would lose it on a partial write.
 - The snoops and memory read of an atomic wait for its operand, so an atomic takes the round trip from
   DBIDResp to the operand longer than a read. An atomic whose broadcast finds dirty data writes memory
   twice, first the returned line and then the result.
 - A lookup parked because no internal tracker was free is woken only by the close of an internal tracker,
   not by a close in its own set.
-- The scrubber's count of rows due per bank saturates at 1,023, a whole pass of the bank. No test keeps
-  a bank from the scrubber for more than seven periods, so the catch-up after a long starve was not run.
+- The scrubber's count of rows due per bank saturates at 1,023, a whole pass of the bank. The
+  ``scrub_starve`` test keeps lookups waiting in bank 0 for 330 scrub periods, but the scrubber still finds
+  free cycles there and never falls more than one row behind, so neither a long catch-up nor the
+  saturation has been run.
 - Two downstream messages of one tracker discarded for a fenced cluster in the same cycle share one sent
-  pulse. A flit chosen in the cycle before a fence still leaves in the first fenced cycle.
+  pulse, so the tracker's count of messages in flight stays above zero until the tracker is next
+  allocated, which clears it. The count only holds back the CompAck, WriteData and operand timer, which the
+  requester's fence has already cleared. The tracker still closes, and no credit or counter uses the pulse
+  (``make unit U=pe_flow``).
+- A flit chosen in the cycle before a fence still leaves in the first fenced cycle, as the specification
+  allows. It uses a credit the cluster had granted, and the cluster must come back as after its own reset.
 - A ReadShared forward whose whole line is in the slot when its owner is fenced writes the line to memory
   even if it was clean, because the answer that says so never comes.
-- Line buffer correctable-error reports can be lost when three come within two cycles.
-- The event counter POISON_BEAT also counts the SLVERR beats of AXI bursts that break a rule, and a
-  message already queued when its cluster is fenced still counts.
+- The event counter POISON_BEAT also counts the SLVERR beats of AXI bursts that break a rule, and a snoop,
+  RetryAck or PCrdGrant counted before its cluster is fenced stays counted when the fence discards it. Both
+  are as the register map specifies, so a count is not the number of messages that left the home.
 - The tracker-table proofs are bounded at 16 cycles after reset, 12 with reclaims. At most one entry is
   allocated a cycle, so they never reach a table with all 28 agent entries taken, and that case is left
   to simulation. The order task is the longest proof, at 808 seconds on a heavily loaded machine against
   a limit of 1,200 seconds a proof.
+- The model check leaves out filter errors together with atomics or the I/O port, a cluster that stops a
+  second time, a fence during an ERR-way clear pass and a repeated clear sequence after a new error (see
+  the model check document). Two rules of the plan, ``PLAN_CU_ERR`` and ``PLAN_EVICT_HELD``, no longer fail
+  a check, because the last ERR way of a set is never taken. ``PLAN_EVICT_HELD`` needs more errors than a
+  run within the time limit allows and was not run.
+- The golden memory takes the bytes of a partial I/O write as clean even where the home merged them into
+  an owner's poisoned beat and wrote the whole beat poisoned, as the specification says. Only a later
+  partial write that covers the rest of that beat would show the difference. The random tests send no I/O
+  writes to poisoned lines, and ``io_part_poison`` sets the golden memory for its merged case itself.
+- The ``filter_pipe`` unit testbench does not check the walker's clear-pass output against its model. The
+  engine's use of it is checked in ``pe_flow`` and at the top level by ``clear_twice`` and ``fence_err``.
+- The slot shares of ``scrub_rate``, ``scrub_corr`` and ``scrub_starve`` are read from a probe inside the
+  filter pipeline, because no port or register shows them.
 - The reference model takes a line of a multi-line I/O write burst as complete only when the next line's
   first beat comes or the burst ends, while the port may ask for the line as soon as its own beats are
   in. A port stopped by a slow owner in its other staging line could then make the model miss the
@@ -84,3 +96,6 @@ Weaknesses found by reading the design or by the model check
   but the testbench's golden memory does not hold such a line as uncertain and could flag it. The
   reference model keeps the line uncertain until the Evict's Comp leaves the home. No run has hit the
   case.
+- The equivalence check takes values that the RTL leaves unknown (case statements without a default) as
+  free, so it proves the netlists equal wherever the RTL defines a value. The netlist tests run with zero
+  cell and wire delays, clock tree included, so they check the logic and the reset, not the timing.
