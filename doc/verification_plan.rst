@@ -246,8 +246,9 @@ initialization, and when no REQ credit comes within 256 cycles of it.
 word never written, masked writes, a hold without enable, write-through, an unknown write enable, and a
 read of the word the other port writes in the same cycle.
 
-The last runs used the netlists of ``3a952ac`` (seed 1). Both tests need ``make synth`` first, which takes
-about 9 minutes for both builds, so they stay outside CI.
+The table gives the runs on the netlists of an earlier RTL (seed 1). On the release RTL, ``make xstart``
+and ``make gate-test`` (``smoke``) pass on both builds with the same bit counts and cycles. Both tests
+need ``make synth`` first, which takes about 9 minutes for both builds, so they stay outside CI.
 
 ==================================  ==============  ==========================================  ===========
 Target                              Build           Result                                      Time
@@ -269,8 +270,9 @@ which shows that the check can fail.
 ``make equiv`` proves each routed netlist equal to the RTL of the commit it was built from, with the 30
 SRAM macros compared at their pins. It proves the synthesized netlist against the RTL, guided by the
 stages that ``make synth`` writes, then the routed netlist against the synthesized one register by
-register. An x that the RTL leaves (a case without a default) may take any value. A run that ends without
-an answer fails. The routed netlists of ``3a952ac`` from ``make pnr`` gave these results.
+register. An x that the RTL leaves (a case without a default) may take any value, and the first proof
+lets the RTL's registers start in any state that matches the netlist's. A run that ends without an
+answer fails. The routed netlists of an earlier RTL from ``make pnr`` gave these results.
 
 ==============  ===========================================  ===========  ===========
 Build           Proof                                        Result       Wall time
@@ -283,20 +285,20 @@ data handling   routed netlist against the synthesized one   equivalent   22 s
 data handling   routed netlist against the RTL, one job      equivalent   206 s
 ==============  ===========================================  ===========  ===========
 
-The one-job rows are the first job run on the routed netlist in place of the synthesized one, by
-``make equiv`` as it stood at ``d292e21`` for payload and by hand for data handling. They agree with the
+The one-job rows are the first job run on the routed netlist in place of the synthesized one, by an
+earlier form of ``make equiv`` for payload and by hand for data handling. They agree with the
 two steps, but the payload job took more than three times as long, so ``make equiv`` keeps the two steps.
 
-The release layout of main ``060e450`` was proved the same way. Its synthesis was run again to write the
-stages, and the netlists came out identical to the ones the layout started from.
+The layout of the release RTL was proved the same way. Its synthesis was run again to write the stages,
+and the netlists came out identical to the ones the layout started from.
 
 ==============  ===========================================  ===========  ===========
 Build           Proof                                        Result       Wall time
 ==============  ===========================================  ===========  ===========
-payload         synthesized netlist against the RTL          equivalent   409 s
-payload         routed netlist against the synthesized one   equivalent   10 s
-data handling   synthesized netlist against the RTL          equivalent   158 s
-data handling   routed netlist against the synthesized one   equivalent   13 s
+payload         synthesized netlist against the RTL          equivalent   about 520 s
+payload         routed netlist against the synthesized one   equivalent   13 s
+data handling   synthesized netlist against the RTL          equivalent   about 190 s
+data handling   routed netlist against the synthesized one   equivalent   9 s
 ==============  ===========================================  ===========  ===========
 
 Its synthesized netlists also pass ``make xstart`` and ``make gate-test`` (``smoke``, seed 1).

@@ -102,13 +102,13 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | payload +0.794 ns, data handling +0.707 ns, ideal clock before layout | `make synth` (outside CI) |
 | Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 370,727 of 370,727 nets routed, 0 DRC violations; setup +1.140 ns slow, +4.003 ns fast; hold +0.376 ns slow, +0.174 ns fast; 367,593 cells, 63.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
 | Layout, data-handling build, whole block | the same | 400,235 of 400,235 nets routed, 0 DRC violations; setup +1.211 ns slow, +4.252 ns fast; hold +0.348 ns slow, +0.145 ns fast; 396,900 cells, 66.3 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
-| Routed netlist equal to its RTL | proved | EQUIV_RESULT | `make equiv` (outside CI) |
+| Routed netlist equal to its RTL | proved | equivalent on both builds, each in two proofs (the synthesized netlist against the RTL, then the routed netlist against the synthesized one), the 30 SRAM macros compared at their pins | `make equiv` (outside CI) |
 | Synthesized netlist runs a top-level test | passes | `smoke` passes on both builds (1,313 cycles) | `make gate-test` (outside CI) |
 | Netlist started from X leaves reset with every control output known | every output known | 67 of 67 control outputs (payload) and 63 of 63 (data handling) known from the first cycle after reset to cycle 1,280 | `make xstart` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 8 of 8 configurations pass; the largest, protocol-fence, 3,983,432 states in 75 s | `make model` (outside CI) |
-| Mutants killed by their tests | every row, at most 2 waived | MUT_RESULT | `make mutants` (part of `make ci`) |
+| Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
 | Line and branch coverage of the RTL, procedural code | 90 % | COV_RESULT | `make coverage` (part of `make ci`) |
-| Formal proofs of ingress, snoop unit, tracker table and filter pipeline | every proof passes | FORMAL_RESULT | `make formal` (part of `make ci`) |
+| Formal proofs of ingress, snoop unit, tracker table and filter pipeline | every proof passes | 8 of 8 pass: ingress, snoop unit and the filter set interlock unbounded (the interlock by k-induction, with a cover task), tracker table bounded at 16 cycles and 12 with reclaims; the longest, the tracker-table order task, took 162 s | `make formal` (part of `make ci`) |
 
 ## Building and testing
 
