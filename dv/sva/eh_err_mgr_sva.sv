@@ -49,16 +49,30 @@ module eh_err_mgr_sva
     return (count > int'({ERR_COUNT_W{1'b1}})) ? int'({ERR_COUNT_W{1'b1}}) : count;
   endfunction
 
+  // The copies of the last cycles are kept in registers rather than taken with $past, so every
+  // simulator samples the same values.
   for (genvar i = 0; i < LB_KINDS; i++) begin : g_lb_count
-    logic [LB_BANKS-1:0] events;
+    logic [        LB_BANKS-1:0] events;
+    logic [        LB_BANKS-1:0] events_q;
+    logic [        LB_BANKS-1:0] events_qq;
+    logic                        clear_q;
+    logic [ERR_COUNT_W-1:0]      count_q;
+    logic [                 2:0] live_q;  // cycles out of reset, up to three
 
     assign events = (i == 0) ? err.lb_ce : err.lb_ue;
 
+    always_ff @(posedge clk) begin
+      events_q  <= events;
+      events_qq <= events_q;
+      clear_q   <= csr.err_clear[LB_KIND[i]];
+      count_q   <= csr.record[LB_KIND[i]].count;
+      live_q    <= rst_n ? {live_q[1:0], 1'b1} : '0;
+    end
+
     a_lb_counted :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(rst_n, 2) && $past(rst_n, 3) |->
+    assert property (@(posedge clk) disable iff (!rst_n) live_q == '1 |->
                      int'(csr.record[LB_KIND[i]].count) ==
-                     saturated(($past(csr.err_clear[LB_KIND[i]]) ? 0 : int'($past(csr.record[LB_KIND[i]].count))) +
-                               $countones($past(events, 2))))
+                     saturated((clear_q ? 0 : int'(count_q)) + $countones(events_qq)))
     else failed("a_lb_counted");
   end
 
