@@ -5,8 +5,6 @@ between the cluster L2 caches, the I/O-coherent AXI4 ports and the DDR controlle
 SECDED-protected snoop filter of 32,768 lines, and runs every coherent transaction of the chip through
 32 trackers. Lines move directly between caches, relayed whole through the home.
 
-Version 1.0.
-
 ```
              cluster links (REQ, SNP, RSP up/down, DAT up/down, credited)
    cluster 0 ... cluster 7                           I/O port 0 ... 1 (AXI4 slaves)
@@ -62,24 +60,9 @@ Version 1.0.
 
 `doc/known_issues.rst` lists every failing test, missed target and weakness.
 
-## Release 1.0
-
-Release 1.0 contains:
-
-- the RTL of both builds with every feature listed above, wired into `eh_home_node`;
-- the interface specification, register map and C header, architecture, verification plan, design
-  review, model check and known issues in `doc/` and `sw/`;
-- the top-level testbench with its C reference model, the unit testbenches, bound checkers, proofs,
-  mutant table, coverage step and Murphi models, all passing as listed below;
-- synthesis, layout of both builds whole at 64 MHz on IHP SG13G2 with every net routed, no router DRC
-  violation and positive setup and hold slack at both corners, equivalence of the routed netlists with
-  the RTL, and the netlist and X-start tests, all on the release RTL.
-
-What it does not contain, and every weakness found, is in `doc/known_issues.rst`.
-
 ## Measured results
 
-Figures are those of the release RTL. Each names the make target that measured it. The simulation
+Figures are those of the present RTL. Each names the make target that measured it. The simulation
 figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 
 | Target | Requirement | Measured | Make target |
@@ -107,7 +90,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Netlist started from X leaves reset with every control output known | every output known | 67 of 67 control outputs (payload) and 63 of 63 (data handling) known from the first cycle after reset to cycle 1,280 | `make xstart` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 8 of 8 configurations pass; the largest, protocol-fence, 3,983,432 states in 75 s | `make model` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
-| Line and branch coverage of the RTL, procedural code | 90 % | COV_RESULT | `make coverage` (part of `make ci`) |
+| Line and branch coverage of the RTL, procedural code | 90 % | lines 98.8 %, branches 97.9 %, 183 of 203 covergroup bins hit and the other 20 listed as unreachable, in a run in which the line buffer count checker still failed under Verilator (since rewritten); `io_random` seed 2 and `io_dma` fail in this build only and are listed known issues | `make coverage` (part of `make ci`) |
 | Formal proofs of ingress, snoop unit, tracker table and filter pipeline | every proof passes | 8 of 8 pass: ingress, snoop unit and the filter set interlock unbounded (the interlock by k-induction, with a cover task), tracker table bounded at 16 cycles and 12 with reclaims; the longest, the tracker-table order task, took 162 s | `make formal` (part of `make ci`) |
 
 ## Building and testing
