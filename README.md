@@ -90,7 +90,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Netlist started from X leaves reset with every control output known | every output known | 67 of 67 control outputs (payload) and 63 of 63 (data handling) known from the first cycle after reset to cycle 1,280 | `make xstart` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 8 of 8 configurations pass; the largest, protocol-fence, 3,983,432 states in 75 s | `make model` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
-| Line and branch coverage of the RTL, procedural code | 90 % | lines 98.8 %, branches 97.9 %, 183 of 203 covergroup bins hit and the other 20 listed as unreachable, in a run in which the line buffer count checker still failed under Verilator (since rewritten); `io_random` seed 2 and `io_dma` fail in this build only and are listed known issues | `make coverage` (part of `make ci`) |
+| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.6 %, branches 99.3 %, 17 of 17 cover properties, 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 149 runs passed, and 4 listed known issues fail in this build only (`mem_occupancy_rw` payload, `io_random` seed 2 on both builds, `io_dma`) | `make coverage` (part of `make ci`) |
 | Formal proofs of ingress, snoop unit, tracker table and filter pipeline | every proof passes | 8 of 8 pass: ingress, snoop unit and the filter set interlock unbounded (the interlock by k-induction, with a cover task), tracker table bounded at 16 cycles and 12 with reclaims; the longest, the tracker-table order task, took 162 s | `make formal` (part of `make ci`) |
 
 ## Building and testing
