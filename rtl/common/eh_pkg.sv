@@ -17,15 +17,23 @@ package eh_pkg;
   localparam int unsigned BEATS = 4;
   localparam int unsigned BEAT_W = 2;
 
+  // Each slice of the two-slice build holds half the filter, so both slices together keep 32,768 lines.
+`ifdef EH_TWO_SLICE
+  localparam int unsigned NUM_SLICES = 2;
+  localparam int unsigned NUM_SETS = 2048;
+  localparam int unsigned SET_W = 11;
+`else
+  localparam int unsigned NUM_SLICES = 1;
   localparam int unsigned NUM_SETS = 4096;
   localparam int unsigned SET_W = 12;
+`endif
   localparam int unsigned NUM_WAYS = 8;
   localparam int unsigned WAY_W = 3;
   localparam int unsigned NUM_BANKS = 4;
   localparam int unsigned BANK_W = 2;
-  localparam int unsigned ROWS = NUM_SETS / NUM_BANKS;  // 1024
-  localparam int unsigned ROW_W = 10;
-  localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;  // 14
+  localparam int unsigned ROWS = NUM_SETS / NUM_BANKS;  // 1024, 512 a slice of two
+  localparam int unsigned ROW_W = SET_W - BANK_W;
+  localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;  // 14, 15 a slice of two
   localparam int unsigned PLRU_W = NUM_WAYS - 1;
 
   localparam int unsigned NUM_TRK = 32;
@@ -70,6 +78,14 @@ package eh_pkg;
   localparam int unsigned XRESP_W = 2;
 
   localparam int unsigned FENCE_CAUSE_W = 2;  // snoop answer, tracker wait, link credit, register
+
+  // TWO-SLICE TOP
+  // The slice index goes on top of the htid, the memory ID and the APB address there.
+  localparam int unsigned SLICE_W = 1;
+  localparam int unsigned HASH_LSB = 12;  // slice = parity of the 4 KiB page number
+  localparam int unsigned TOP_HTID_W = TRK_W + SLICE_W;
+  localparam int unsigned TOP_MEM_ID_W = MEM_ID_W + SLICE_W;
+  localparam int unsigned TOP_APB_ADDR_W = APB_ADDR_W + SLICE_W;
 
   // ---------------------------------------------------------------------------
   // LINK MESSAGES
@@ -240,6 +256,32 @@ package eh_pkg;
   localparam int unsigned LB_RD_LAT = 2;  // line buffer read grant to data, in cycles
 
   // ---------------------------------------------------------------------------
+  // AXI4 CHANNELS OF THE SPLIT AND MERGE UNITS
+  // ---------------------------------------------------------------------------
+  // IDs and user bits travel beside these, because their widths differ between ports.
+  typedef struct packed {
+    logic [ADDR_W-1:0]    addr;
+    logic [AXLEN_W-1:0]   len;
+    logic [AXSIZE_W-1:0]  size;
+    logic [AXBURST_W-1:0] burst;
+    logic                 lock;
+    logic [AXCACHE_W-1:0] cache;
+    logic [AXPROT_W-1:0]  prot;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0]  data;
+    logic [XRESP_W-1:0] resp;
+    logic               last;
+  } axi_r_t;
+
+  // ---------------------------------------------------------------------------
   // SNOOP FILTER
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
@@ -339,6 +381,11 @@ package eh_pkg;
 
   function automatic logic [ROW_W-1:0] row_of(input logic [SET_W-1:0] set);
     return set[SET_W-1:BANK_W];
+  endfunction
+
+  // home slice of a byte address
+  function automatic logic [SLICE_W-1:0] slice_of(input logic [ADDR_W-1:0] addr);
+    return ^addr[ADDR_W-1:HASH_LSB];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
