@@ -15,8 +15,10 @@ include tools/equiv.mk
 BUILDS           := payload datahandling
 TOP_payload      := eh_hn_payload
 TOP_datahandling := eh_hn_datahandling
+TOP_payload_x2   := eh_hn_payload_x2
 DEFS_payload      :=
 DEFS_datahandling := +define+EH_BUILD_DH
+DEFS_payload_x2   :=
 START_reset       :=
 START_random      = $(call SIM_RANDOM_START,$(SEED))
 
