@@ -6,6 +6,8 @@ set sram_dir $ref_dir/sg13g2_sram
 set macros {
   RM_IHPSG13_1P_1024x64_c2_bm_bist
   RM_IHPSG13_1P_1024x8_c2_bm_bist
+  RM_IHPSG13_1P_512x64_c2_bm_bist
+  RM_IHPSG13_1P_512x8_c3_bm_bist
   RM_IHPSG13_2P_64x32_c2
 }
 
@@ -25,16 +27,20 @@ foreach macro $macros {
 }
 
 # SOURCES
+# A +define+NAME line of the file list applies to the whole compile, as in the simulator.
 set sources {}
+set defines {-define EH_SRAM_MACROS}
 set list_file [open $file_list r]
 foreach line [split [read $list_file] "\n"] {
   set line [string trim $line]
-  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+  if {[regexp {^\+define\+(\S+)$} $line -> name]} {
+    lappend defines -define $name
+  } elseif {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
     lappend sources $line
   }
 }
 close $list_file
-read_rtl -top $top -define EH_SRAM_MACROS $sources
+read_rtl -top $top {*}$defines $sources
 
 set_thread_count $threads
 set_design_rules -same_polarity -no_loops
