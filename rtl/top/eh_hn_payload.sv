@@ -166,9 +166,18 @@ module eh_hn_payload
     output logic irq_fence
 );
 
+  // One slice: no peer fences a cluster, and re-admission never waits for another slice.
+  logic                    slice_init_done;
+  logic [NUM_CLUSTERS-1:0] slice_fenced;
+  logic [NUM_CLUSTERS-1:0] slice_readmit_armed;
+  logic                    unused_slice;
+
+  assign unused_slice = ^{slice_init_done, slice_fenced, slice_readmit_armed};
+
   eh_home_node #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
-      .NUM_IO_PORTS(NUM_IO_PORTS)
+      .NUM_IO_PORTS(NUM_IO_PORTS),
+      .SLICE       (0)
   ) u_home_node (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -308,7 +317,12 @@ module eh_hn_payload
       .apb_pslverr        (apb_pslverr),
       .irq_ce             (irq_ce),
       .irq_ue             (irq_ue),
-      .irq_fence          (irq_fence)
+      .irq_fence          (irq_fence),
+      .init_done          (slice_init_done),
+      .cl_fenced          (slice_fenced),
+      .peer_fenced        ('0),
+      .readmit_armed      (slice_readmit_armed),
+      .peer_readmit_armed ('1)
   );
 
 endmodule

@@ -3,7 +3,8 @@ module eh_home_node
   import eh_pkg::*;
 #(
     parameter int unsigned NUM_CLUSTERS = 8,
-    parameter int unsigned NUM_IO_PORTS = 2
+    parameter int unsigned NUM_IO_PORTS = 2,
+    parameter int unsigned SLICE        = 0  // slice index, 0 in the one-slice builds
 ) (
     input logic clk,
     input logic rst_n,
@@ -163,7 +164,14 @@ module eh_home_node
     // INTERRUPTS
     output logic irq_ce,
     output logic irq_ue,
-    output logic irq_fence
+    output logic irq_fence,
+
+    // OTHER SLICE
+    output logic init_done,  // filter initialization has ended
+    output logic [NUM_CLUSTERS-1:0] cl_fenced,  // cluster isolated by this slice
+    input logic [NUM_CLUSTERS-1:0] peer_fenced,  // cluster isolated by the other slice
+    output logic [NUM_CLUSTERS-1:0] readmit_armed,  // READMIT taken, waiting for the other slice
+    input logic [NUM_CLUSTERS-1:0] peer_readmit_armed
 );
 
   // ---------------------------------------------------------------------------
@@ -256,7 +264,6 @@ module eh_home_node
   eh_inject_if inject_if ();
   eh_walk_trk_if walk_trk_if ();
 
-  logic init_done;
   assign init_done = alloc_if.init_done;
 
   // agent timers
@@ -536,6 +543,13 @@ module eh_home_node
       .resv_timeout          (resv_timeout),
       .timer_tick            (timer_tick)
   );
+
+  // OTHER SLICE
+  logic unused_peer;
+
+  assign cl_fenced     = fence_if.fenced[NUM_CLUSTERS-1:0];
+  assign readmit_armed = '0;
+  assign unused_peer   = ^{peer_fenced, peer_readmit_armed, SLICE_W'(SLICE)};
 
   eh_err_mgr u_err_mgr (
       .clk       (clk),
