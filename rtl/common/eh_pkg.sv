@@ -77,7 +77,7 @@ package eh_pkg;
   localparam int unsigned AXPROT_W = 3;
   localparam int unsigned XRESP_W = 2;
 
-  localparam int unsigned FENCE_CAUSE_W = 2;  // snoop answer, tracker wait, link credit, register
+  localparam int unsigned FENCE_CAUSE_W = 3;  // snoop answer, tracker wait, link credit, register, peer slice
 
   // TWO-SLICE TOP
   // The slice index goes on top of the htid, the memory ID and the APB address there.
