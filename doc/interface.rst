@@ -936,11 +936,20 @@ Cause  Expired wait                                                 Line
 1      CompAck, WriteData or an atomic operand, or a reservation    The tracker's line, 0 for a reservation
 2      A snoop or downstream message waiting for a link credit      The tracker's line
 3      FENCE_FORCE                                                  0
+4      None in this slice, the other slice fenced the cluster       0
 =====  ===========================================================  ======================================
 
 When several waits of one cluster run out before it is fenced, the FENCE record may name the cause and
 line of any of them. A FENCE_FORCE write that meets a timeout of the same cluster in one cycle leaves the
 timeout's cause and line in the record.
+
+In the two-slice build each slice fences a cluster on its own timeouts and FENCE_FORCE writes, and the
+other slice follows. A cluster fenced in one slice is fenced in the other in the next cycle, with cause 4
+there. Such a peer fence goes ahead of the fences that wait in that slice, so it is never delayed by
+them. When the cluster has a timeout or FENCE_FORCE of its own in that slice in the same cycle, or waits
+there for its fence cycle, the record takes the own cause instead. Either way the fence is an event of
+both slices' FENCE records and sets IRQ_STATUS.FENCE in both. Each slice then completes its own work for
+the cluster and runs its own sweep, as below.
 
 When cluster F is fenced:
 

@@ -479,14 +479,14 @@ Bits  Field  Access  Reset   Description
 ERR_FENCE_FIRST (0x14C)
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-====  ========  ======  =====  =========================================================
+====  ========  ======  =====  ======================================================================
 Bits  Field     Access  Reset  Description
-====  ========  ======  =====  =========================================================
+====  ========  ======  =====  ======================================================================
 2:0   CLUSTER   RO      0x0    Fenced cluster
-5:4   CAUSE     RO      0x0    0 snoop answer, 1 tracker wait, 2 link credit, 3 register
+6:4   CAUSE     RO      0x0    0 snoop answer, 1 tracker wait, 2 link credit, 3 register, 4 peer slice
 30    OVERFLOW  RO      0      More events followed
 31    VALID     RO      0      The record holds an event
-====  ========  ======  =====  =========================================================
+====  ========  ======  =====  ======================================================================
 
 ERR_FENCE_LINE (0x150)
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -560,7 +560,7 @@
         fail($sformatf("%s: FENCE_STATUS.FENCED 0x%02h, expected only cluster %0d", what,
                        fenced_mask(status), cluster));
       expect_csr({what, ": ERR_FENCE count"}, REG_FENCE_COUNT, 32'hFFFF, 32'd1);
-      expect_csr({what, ": ERR_FENCE first"}, REG_FENCE_FIRST, cause < 0 ? 32'h8000_0007 : 32'h8000_0037,
+      expect_csr({what, ": ERR_FENCE first"}, REG_FENCE_FIRST, cause < 0 ? 32'h8000_0007 : 32'h8000_0077,
                  32'h8000_0000 | 32'(cluster) | 32'(cause) << 4);
       expect_csr({what, ": IRQ_STATUS.FENCE"}, REG_IRQ_STATUS, 32'h4, 32'h4);
     endtask

@@ -7,6 +7,9 @@ interface eh_fence_if;
   logic [MAX_CLUSTERS-1:0] force_fence;   // pulse: fence these clusters now
   logic [MAX_CLUSTERS-1:0] readmit_req;   // pulse: re-admit these clusters, ignored before their sweep is done
 
+  // other slice
+  logic [MAX_CLUSTERS-1:0] peer_fenced;   // level, the other slice has fenced these clusters
+
   // timeout detectors, pulses
   logic [MAX_CLUSTERS-1:0] snp_timeout;   // a snoop answer is overdue
   logic [TRK_W-1:0]        snp_timeout_trk;
@@ -24,6 +27,7 @@ interface eh_fence_if;
       input limit,
       input force_fence,
       input readmit_req,
+      input peer_fenced,
       input snp_timeout,
       input snp_timeout_trk,
       input trk_timeout,
@@ -50,6 +54,7 @@ interface eh_fence_if;
       input limit,
       input force_fence,
       input readmit_req,
+      input peer_fenced,
       input snp_timeout,
       input snp_timeout_trk,
       input trk_timeout,

@@ -21,10 +21,11 @@ module eh_fence_ctl
   localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
 
   typedef enum logic [FENCE_CAUSE_W-1:0] {
-    CAUSE_SNOOP    = 2'd0,
-    CAUSE_TRACKER  = 2'd1,
-    CAUSE_LINK     = 2'd2,
-    CAUSE_REGISTER = 2'd3
+    CAUSE_SNOOP    = 3'd0,
+    CAUSE_TRACKER  = 3'd1,
+    CAUSE_LINK     = 3'd2,
+    CAUSE_REGISTER = 3'd3,
+    CAUSE_PEER     = 3'd4
   } cause_e;
 
   // ---------------------------------------------------------------------------
@@ -73,7 +74,7 @@ module eh_fence_ctl
   // sources in cause order, the first one names the cause
   always_comb begin
     for (int c = 0; c < MAX_CLUSTERS; c++) begin
-      ask_cause[c] = CAUSE_REGISTER;
+      ask_cause[c] = CAUSE_PEER;
       ask_trk[c]   = '0;
       ask_line[c]  = 1'b0;
       if (fence.snp_timeout[c]) begin
@@ -94,18 +95,22 @@ module eh_fence_ctl
         ask_line[c]  = 1'b1;
       end else if (resv_timeout[c]) begin
         ask_cause[c] = CAUSE_TRACKER;
+      end else if (fence.force_fence[c]) begin
+        ask_cause[c] = CAUSE_REGISTER;
       end
     end
   end
 
   assign ask = (fence.snp_timeout | fence.trk_timeout | fence.link_timeout | snp_credit_timeout |
-                resv_timeout | fence.force_fence) & CLUSTER_MASK & ~fenced_q & ~asked_q;
+                resv_timeout | fence.force_fence | fence.peer_fenced) & CLUSTER_MASK & ~fenced_q & ~asked_q;
 
   // ---------------------------------------------------------------------------
   // ONE FENCE A CYCLE
   // ---------------------------------------------------------------------------
   // A cluster asked in this cycle can be fenced at once, so fenced rises the cycle after its timeout.
   logic   [MAX_CLUSTERS-1:0] candidates;
+  logic   [MAX_CLUSTERS-1:0] peer_first;
+  logic   [MAX_CLUSTERS-1:0] pick_from;
   logic   [MAX_CLUSTERS-1:0] pick;
   logic   [MAX_CLUSTERS-1:0] readmit_ok;
   logic   [MAX_CLUSTERS-1:0] swept_q;
@@ -114,10 +119,15 @@ module eh_fence_ctl
 
   assign candidates = asked_q | ask;
 
+  // The other slice fences at most one cluster a cycle, and a cluster it fenced goes ahead of every
+  // other candidate here, so the peer fence always lands in the cycle after the other slice's.
+  assign peer_first = fence.peer_fenced & CLUSTER_MASK & ~fenced_q;
+  assign pick_from  = (peer_first != '0) ? peer_first : candidates;
+
   always_comb begin
     pick = '0;
     for (int c = MAX_CLUSTERS - 1; c >= 0; c--) begin
-      if (candidates[c]) begin
+      if (pick_from[c]) begin
         pick    = '0;
         pick[c] = 1'b1;
       end

@@ -4,7 +4,7 @@ module eh_home_node
 #(
     parameter int unsigned NUM_CLUSTERS = 8,
     parameter int unsigned NUM_IO_PORTS = 2,
-    parameter int unsigned SLICE        = 0  // slice index, 0 in the one-slice builds
+    parameter int unsigned SLICE        = 0   // slice index, 0 in the one-slice builds
 ) (
     input logic clk,
     input logic rst_n,
@@ -547,9 +547,10 @@ module eh_home_node
   // OTHER SLICE
   logic unused_peer;
 
-  assign cl_fenced     = fence_if.fenced[NUM_CLUSTERS-1:0];
-  assign readmit_armed = '0;
-  assign unused_peer   = ^{peer_fenced, peer_readmit_armed, SLICE_W'(SLICE)};
+  assign fence_if.peer_fenced = MAX_CLUSTERS'(peer_fenced);
+  assign cl_fenced            = fence_if.fenced[NUM_CLUSTERS-1:0];
+  assign readmit_armed        = '0;
+  assign unused_peer          = ^{peer_readmit_armed, SLICE_W'(SLICE)};
 
   eh_err_mgr u_err_mgr (
       .clk       (clk),

@@ -203,6 +203,7 @@ module tb_fence_ctl;
     rst_n        = 1'b0;
     wait_run     = 1'b0;
     idle();
+    fence_if.peer_fenced = '0;
     fence_if.limit = TIMEOUT_W'(1024);
     trk_if.open    = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
@@ -351,6 +352,24 @@ module tb_fence_ctl;
     check("no second fence of cluster 7", fence_if.fence_now == '0 && fence_if.fenced[7]);
     repeat (3) step();
     check("every record seen", expected_records.size() == 0);
+
+    // PEER FENCE
+    // The other slice fences cluster 2 as cluster 1 times out here. The peer fence goes first, in the
+    // next cycle, and the own timeout waits a cycle.
+    fence_if.peer_fenced[2]  = 1'b1;
+    fence_if.snp_timeout[1]  = 1'b1;
+    fence_if.snp_timeout_trk = TRK_W'(5);
+    expected_records.push_back('{2, 4, '0});
+    expected_records.push_back('{1, 0, line_of_trk(5)});
+    step();
+    check("peer fence in the cycle after the other slice's", fence_if.fence_now == 8'b0000_0100);
+    step();
+    check("own timeout fenced after the peer fence", fence_if.fence_now == 8'b0000_0010);
+    fence_if.peer_fenced[1] = 1'b1;
+    step();
+    check("a peer fence of a cluster fenced here is ignored", fence_if.fence_now == '0);
+    repeat (3) step();
+    check("every peer record seen", expected_records.size() == 0);
 
     check("tick checker clean", u_dut.u_fence_ctl_sva.failures == 0);
     if (errors == 0) $display("tb_fence_ctl: PASS (%0d checks)", checks);

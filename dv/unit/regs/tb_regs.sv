@@ -45,31 +45,31 @@ module tb_regs;
 
   // STIMULUS, one set per instance
   typedef struct packed {
-    logic                   filt_ce;
-    logic                   scrub_ce;
-    logic                   filt_ue;
-    logic                   scrub_ue;
-    logic                   plru_err;
-    logic                   scrub_plru_err;
-    logic                   lb_ue;  // bank 0
-    logic                   lb_ue1;  // bank 1
-    logic                   mem_poison;
-    logic                   lb_ce;
-    logic                   lb_ce1;
-    logic                   fence;
-    logic                   lost;
-    logic                   broadcast;
-    logic [SET_W-1:0]       set0;  // lookup event
-    logic [WAY_W-1:0]       way0;
-    logic [SET_W-1:0]       set1;  // scrub event
-    logic [WAY_W-1:0]       way1;
-    logic [TRK_W-1:0]       trk0;
-    logic [TRK_W-1:0]       trk1;
-    logic [TRK_W-1:0]       trk2;
-    logic [2:0]             cluster;
-    logic [1:0]             cause;
-    logic [LINE_ADDR_W-1:0] line0;
-    logic [LINE_ADDR_W-1:0] line1;
+    logic                     filt_ce;
+    logic                     scrub_ce;
+    logic                     filt_ue;
+    logic                     scrub_ue;
+    logic                     plru_err;
+    logic                     scrub_plru_err;
+    logic                     lb_ue;  // bank 0
+    logic                     lb_ue1;  // bank 1
+    logic                     mem_poison;
+    logic                     lb_ce;
+    logic                     lb_ce1;
+    logic                     fence;
+    logic                     lost;
+    logic                     broadcast;
+    logic [SET_W-1:0]         set0;  // lookup event
+    logic [WAY_W-1:0]         way0;
+    logic [SET_W-1:0]         set1;  // scrub event
+    logic [WAY_W-1:0]         way1;
+    logic [TRK_W-1:0]         trk0;
+    logic [TRK_W-1:0]         trk1;
+    logic [TRK_W-1:0]         trk2;
+    logic [2:0]               cluster;
+    logic [FENCE_CAUSE_W-1:0] cause;
+    logic [LINE_ADDR_W-1:0]   line0;
+    logic [LINE_ADDR_W-1:0]   line1;
   } err_stim_t;
 
   typedef struct packed {
@@ -1018,7 +1018,7 @@ module tb_regs;
       int unsigned first;
       idle_stimulus();
       es[0]         = '{set0: 12'h5A0 + k, way0: k, trk0: k + 17, trk1: k + 9, trk2: k + 3, cluster: k % 8,
-                        cause: k % 4, line0: 26'h2A5_5A5A + k, line1: 26'h15A_A5A5 + k, default: 0};
+                        cause: k - 2, line0: 26'h2A5_5A5A + k, line1: 26'h15A_A5A5 + k, default: 0};
       es[0].filt_ce    = k == 0;
       es[0].filt_ue    = k == 1;
       es[0].plru_err   = k == 2;
@@ -1032,7 +1032,7 @@ module tb_regs;
       if (info_shift[k][1] >= 0) first |= k << info_shift[k][1];
       if (info_shift[k][2] >= 0) first |= (k == 3 ? k + 17 : k == 4 ? k + 3 : k + 9) << info_shift[k][2];
       if (info_shift[k][3] >= 0) first |= (k % 8) << info_shift[k][3];
-      if (info_shift[k][4] >= 0) first |= (k % 4) << info_shift[k][4];
+      if (info_shift[k][4] >= 0) first |= (k - 2) << info_shift[k][4];
       if (info_shift[k][5] >= 0) first |= (26'h2A5_5A5A + k) << info_shift[k][5];
       @(negedge clk);
       idle_stimulus();
