@@ -28,8 +28,9 @@ Register summary
 Offset  Register           Access  Reset                                             Description
 ======  =================  ======  ================================================  ===================================
 0x000   ID                 RO      0x45484E00                                        Block identifier
-0x004   VERSION            RO      0x00000101                                        Register map version
+0x004   VERSION            RO      0x00000102                                        Register map version
 0x008   BUILD              RO      0x00200208 (payload), 0x00200604 (data handling)  Build parameters
+0x00C   SLICE_ID           RO      0x00000100                                        Home slice
 0x010   CTRL               RW      0x00000000                                        Control
 0x014   STATUS             RO      0x00000000                                        Status
 0x020   IRQ_STATUS         W1C     0x00000000                                        Interrupt status
@@ -113,7 +114,7 @@ VERSION (0x004)
 ====  =====  ======  =====  ===================================================
 Bits  Field  Access  Reset  Description
 ====  =====  ======  =====  ===================================================
-7:0   MINOR  RO      0x01   Raised when registers or fields are added
+7:0   MINOR  RO      0x02   Raised when registers or fields are added
 15:8  MAJOR  RO      0x01   Raised when a register or field changes its meaning
 ====  =====  ======  =====  ===================================================
 
@@ -127,6 +128,19 @@ Bits   Field     Access  Reset                             Description
 15:8   IO_PORTS  RO      2 (payload), 6 (data handling)    AXI4 I/O ports
 23:16  TRACKERS  RO      32 (payload), 32 (data handling)  Transaction trackers
 =====  ========  ======  ================================  ====================
+
+SLICE_ID (0x00C)
+^^^^^^^^^^^^^^^^
+
+Every home slice has a register block of its own. In the two-slice build slice 1 reads INDEX 1, and both
+slices read COUNT 2, so the reset value is 0x00000200 in slice 0 and 0x00000201 in slice 1.
+
+=====  =====  ======  =====  ====================================
+Bits   Field  Access  Reset  Description
+=====  =====  ======  =====  ====================================
+7:0    INDEX  RO      0x00   Slice that this register block serves
+15:8   COUNT  RO      0x01   Home slices in the build
+=====  =====  ======  =====  ====================================
 
 CTRL (0x010)
 ^^^^^^^^^^^^

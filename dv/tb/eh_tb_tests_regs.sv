@@ -308,7 +308,7 @@
       logic        [31:0] value;
       bit                 error;
       int unsigned        cycle_of;
-      logic        [11:0] unmapped[$] = '{12'h00C, 12'h018, 12'h03C, 12'h05C, 12'h07C, 12'h0FC,
+      logic        [11:0] unmapped[$] = '{12'h018, 12'h03C, 12'h05C, 12'h07C, 12'h0FC,
                                           12'h104, 12'h15C, 12'h1FC, 12'h20C, 12'h280, 12'h3FC,
                                           12'h400, 12'hFFC};
       int unsigned        events[8];

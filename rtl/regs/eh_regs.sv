@@ -4,7 +4,8 @@ module eh_regs
   import eh_csr_pkg::*;
 #(
     parameter int unsigned NUM_CLUSTERS = 8,
-    parameter int unsigned NUM_IO_PORTS = 2
+    parameter int unsigned NUM_IO_PORTS = 2,
+    parameter int unsigned SLICE        = 0
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -32,6 +33,7 @@ module eh_regs
   localparam logic [WORD_W-1:0] ID = WORD_W'(12'h000 >> 2);
   localparam logic [WORD_W-1:0] VERSION = WORD_W'(12'h004 >> 2);
   localparam logic [WORD_W-1:0] BUILD = WORD_W'(12'h008 >> 2);
+  localparam logic [WORD_W-1:0] SLICE_ID = WORD_W'(12'h00C >> 2);
   localparam logic [WORD_W-1:0] CTRL = WORD_W'(12'h010 >> 2);
   localparam logic [WORD_W-1:0] STATUS = WORD_W'(12'h014 >> 2);
   localparam logic [WORD_W-1:0] IRQ_STATUS = WORD_W'(12'h020 >> 2);
@@ -73,7 +75,7 @@ module eh_regs
   // CONSTANTS
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4548_4E00;  // "EHN"
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd2;
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = TIMEOUT_W'(1024);
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_MIN = TIMEOUT_W'(16);
   localparam logic [SCRUB_PERIOD_W-1:0] SCRUB_PERIOD_RESET = SCRUB_PERIOD_W'(36);
@@ -331,6 +333,7 @@ module eh_regs
       ID:              read_data = ID_VALUE;
       VERSION:         read_data = APB_DATA_W'({VERSION_MAJOR, VERSION_MINOR});
       BUILD:           read_data = {8'd0, 8'(NUM_TRK), 8'(NUM_IO_PORTS), 8'(NUM_CLUSTERS)};
+      SLICE_ID:        read_data = {16'd0, 8'(NUM_SLICES), 8'(SLICE)};
       CTRL:            read_data = ctrl_q;
       STATUS:          read_data = APB_DATA_W'(init_done);
       IRQ_STATUS:      read_data = APB_DATA_W'(csr.irq_status);

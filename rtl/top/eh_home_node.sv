@@ -550,7 +550,7 @@ module eh_home_node
   assign fence_if.peer_fenced = MAX_CLUSTERS'(peer_fenced);
   assign cl_fenced            = fence_if.fenced[NUM_CLUSTERS-1:0];
   assign readmit_armed        = '0;
-  assign unused_peer          = ^{peer_readmit_armed, SLICE_W'(SLICE)};
+  assign unused_peer          = ^peer_readmit_armed;
 
   eh_err_mgr u_err_mgr (
       .clk       (clk),
@@ -565,7 +565,8 @@ module eh_home_node
 
   eh_regs #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
-      .NUM_IO_PORTS(NUM_IO_PORTS)
+      .NUM_IO_PORTS(NUM_IO_PORTS),
+      .SLICE       (SLICE)
   ) u_regs (
       .clk        (clk),
       .rst_n      (rst_n),

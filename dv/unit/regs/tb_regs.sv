@@ -246,7 +246,8 @@ module tb_regs;
 
     eh_regs #(
         .NUM_CLUSTERS(N),
-        .NUM_IO_PORTS(M)
+        .NUM_IO_PORTS(M),
+        .SLICE       (b)
     ) u_regs (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -391,6 +392,11 @@ module tb_regs;
       reg_reset[0][i]            = eh_reg_reset(i, 0);
       reg_reset[1][i]            = eh_reg_reset(i, 1);
       word_reg[reg_offset[i]>>2] = i;
+    end
+
+    // instance 1 serves as slice 1, so its SLICE_ID.INDEX reads 1
+    for (int i = 0; i < reg_count; i++) begin
+      if (reg_name[i] == "SLICE_ID") reg_reset[1][i] |= 1 << define_of("EH_SLICE_ID_INDEX_SHIFT");
     end
     access_ro           = define_of("EH_ACCESS_RO");
     access_rw           = define_of("EH_ACCESS_RW");
