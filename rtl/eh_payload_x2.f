@@ -26,7 +26,6 @@ rtl/common/eh_trk_ctl_if.sv
 rtl/common/eh_upev_if.sv
 rtl/filter/eh_walk_trk_if.sv
 rtl/common/eh_fifo.sv
-rtl/common/eh_head_fifo.sv
 rtl/common/eh_secded_dec.sv
 rtl/common/eh_secded_enc.sv
 rtl/common/eh_sram_1p.sv

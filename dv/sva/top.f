@@ -3,7 +3,6 @@ dv/sva/eh_atomic_unit_sva.sv
 dv/sva/eh_axi_sva.sv
 dv/sva/eh_err_mgr_sva.sv
 dv/sva/eh_fifo_sva.sv
-dv/sva/eh_head_fifo_sva.sv
 dv/sva/eh_filter_pipe_sva.sv
 dv/sva/eh_io_bridge_sva.sv
 dv/sva/eh_line_buffer_sva.sv

@@ -128,22 +128,26 @@ module eh_router_dn
   // The DAT queue keeps its head in a register in front of the FIFO, because the read request
   // behind the FIFO's read mux, the shared read arbitration and the pop of another cluster did
   // not fit in one cycle. A push into an empty queue still reaches the head in the next cycle.
-  // The FIFO behind it keeps a power-of-two depth, so the queue holds DAT_DEPTH + 1 messages.
+  // DAT_DEPTH messages wait behind the head, so the queue holds DAT_DEPTH + 1.
   // Every push writes a FIFO slot, also one that goes straight to the head, which is safe only
   // because the engine pushes while the FIFO has room.
-  eh_head_fifo #(
-      .WIDTH(MSG_W),
-      .DEPTH(DAT_DEPTH)
+  /* verilator lint_off PINCONNECTEMPTY */
+  eh_fifo #(
+      .WIDTH   (MSG_W),
+      .DEPTH   (DAT_DEPTH),
+      .HEAD_REG(1'b1)
   ) u_dat_queue (
       .clk  (clk),
       .rst_n(rst_n),
       .push (eng_push && is_dat_kind(eng_msg.kind)),
       .wdata(eng_msg),
       .pop  (dat_pop),
-      .head (dat_head),
+      .rdata(dat_head),
       .empty(dat_empty),
-      .full (dat_full)
+      .full (dat_full),
+      .count()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // the engine sees one room bit a cluster, whichever channel its message takes
   assign eng_room   = !eng_rsp_full && !dat_full;

@@ -79,18 +79,20 @@ module eh_router_up
   logic dat_drop;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  eh_head_fifo #(
-      .WIDTH(DAT_W),
-      .DEPTH(DAT_UP_CREDITS)
+  eh_fifo #(
+      .WIDTH   (DAT_W),
+      .DEPTH   (DAT_UP_CREDITS),
+      .HEAD_REG(1'b1)
   ) u_dat_queue (
       .clk  (clk),
       .rst_n(rst_n),
       .push (datu_valid && !fenced),
       .wdata(datu_flit),
       .pop  (dat_pop || dat_drop),
-      .head (dat_head),
+      .rdata(dat_head),
       .empty(dat_empty),
-      .full ()
+      .full (),
+      .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
