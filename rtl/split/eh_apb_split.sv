@@ -27,4 +27,24 @@ module eh_apb_split
     input  logic [NUM_SLICES-1:0]                 sl_pslverr
 );
 
+
+  logic [SLICE_W-1:0] slice;
+
+  assign slice = apb_paddr[APB_ADDR_W+:SLICE_W];
+
+  // PENABLE is gated with PSEL too, because a slice's register port must never see it alone.
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    assign sl_psel[s]    = apb_psel && (slice == SLICE_W'(s));
+    assign sl_penable[s] = apb_penable && sl_psel[s];
+    assign sl_pwrite[s]  = apb_pwrite;
+    assign sl_paddr[s]   = apb_paddr[APB_ADDR_W-1:0];
+    assign sl_pwdata[s]  = apb_pwdata;
+    assign sl_pstrb[s]   = apb_pstrb;
+    assign sl_pprot[s]   = apb_pprot;
+  end
+
+  assign apb_prdata  = sl_prdata[slice];
+  assign apb_pready  = sl_pready[slice];
+  assign apb_pslverr = sl_pslverr[slice];
+
 endmodule
