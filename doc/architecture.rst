@@ -14,9 +14,10 @@ acknowledge to the requester, and the requester acknowledges the home (section 2
 with a transaction in flight waits, here in a per-line chain of trackers. Fetch-and-op executes at the
 home (section 2.3). The article's board-level sizes, cluster buses and queue-based lock are not used.
 
-The whole block runs on one clock at 64 MHz on IHP SG13G2 with one synchronous, active-low reset. Both
+The whole block runs on one clock at 64 MHz on IHP SG13G2 with one synchronous, active-low reset. All
 builds use the same RTL. ``eh_home_node`` takes the numbers of clusters and I/O ports as parameters, and
-``eh_hn_payload`` and ``eh_hn_datahandling`` fix them.
+``eh_hn_payload`` and ``eh_hn_datahandling`` fix them. A third build, ``eh_hn_payload_x2``, joins two
+payload slices (see `Two-slice build`_).
 
 Units
 -----
@@ -504,3 +505,98 @@ We order the waits so that no cycle can close.
 
 The remaining dependence is on the clusters themselves. A hung cluster holds every tracker that waits on
 it. The agent timeout and fencing break that wait.
+
+Two-slice build
+---------------
+
+``eh_hn_payload_x2`` places two ``eh_home_node`` slices side by side, with the slice index as the parameter
+``SLICE``. The package takes the filter geometry from the build (``EH_TWO_SLICE``, set by the build's file
+list), so each slice has 2,048 sets in four banks of 512 rows. Every line belongs to one slice by
+``slice_of(addr)``, so nothing inside a slice knows about the other except the fence wires below. Split
+units in ``rtl/split`` join the flat ports of the top to the two slices.
+
+========================  ===================  ==============================================================
+Unit                      Module               Job
+========================  ===================  ==============================================================
+Link split, per cluster   ``eh_link_split``    REQ by hash, RSP up and DAT up by htid bit 5, downstream merge
+                                               per channel, credits on both sides, isolation
+I/O split, per port       ``eh_io_split``      AR and AW by the start address, per-ID order across slices,
+                                               W in AW order, R and B merge
+Memory merge              ``eh_mem_merge``     One AXI4 master, IDs {slice, tracker}, AR and AW in turns, W in
+                                               AW order, R and B by ID bit 5
+APB split                 ``eh_apb_split``     PADDR[12] selects the slice's register block
+========================  ===================  ==============================================================
+
+Each slice has these ports beside those of the one-slice builds, which tie ``peer_fenced`` to 0 and
+``peer_readmit_armed`` to all ones:
+
+=======================  =========  ==========================================================
+Port                     Direction  Meaning
+=======================  =========  ==========================================================
+``init_done``            out        The slice's filter initialization has ended
+``cl_fenced``            out        Clusters this slice holds fenced, a register
+``peer_fenced``          in         The other slice's ``cl_fenced``
+``readmit_armed``        out        READMIT accepted, waiting for the other slice, a register
+``peer_readmit_armed``   in         The other slice's ``readmit_armed``
+=======================  =========  ==========================================================
+
+The top ANDs the two ``init_done`` outputs for the split units and gives each link split the two
+``cl_fenced`` bits of its cluster. A slice fences a cluster that its peer holds fenced, with the cause
+"peer slice". Both slices re-admit in the first cycle in which both armed registers are set, so both
+``cl_fenced`` bits fall together and the link split sees one reopening.
+
+Link split
+~~~~~~~~~~
+
+The split is a credited receiver toward the cluster on the upstream channels and a credited sender on the
+downstream ones, and it is the same toward each slice in the other direction. Each direction has one
+register stage.
+
+Upstream, each channel has one buffer whose size is the cluster's credit count. An entry stores the flit
+and its slice, taken from ``slice_of(addr)`` for REQ and from the cluster-side slice bit otherwise. An
+age matrix keeps the entries in arrival order, and each slice takes its oldest entry whenever the split
+holds a credit of that slice's buffer, so one slice's missing credit never holds up the other slice's
+flits. A freed entry owes the cluster a credit, and the owed credits go out one a cycle. A flit that
+reaches an empty buffer is offered to its slice in the next cycle, which is the one cycle the split adds
+to a filter-miss read.
+
+Downstream, each slice has its own FIFO per channel, and the split returns its depth to that slice as
+credits. The heads of the two FIFOs of a channel take turns toward the cluster whenever the split holds a
+credit of the cluster. A DAT down message locks the merge to its slice from its first beat until its last
+(beat 3 of CompData, the only beat of AtomicData). A freed entry returns its credit to the slice in the
+same cycle.
+
+==============================  ========  ==============================================
+Buffer or count                 Size      Notes
+==============================  ========  ==============================================
+REQ buffer                      4         Shared by both slices
+RSP up buffer                   4         Shared by both slices
+DAT up buffer                   8 beats   Shared by both slices
+SNP FIFO, per slice             4         4 SNP credits to the slice after reset
+RSP down FIFO, per slice        4         4 RSP down credits to the slice after reset
+DAT down FIFO, per slice        4 beats   4 DAT down credits to the slice after reset
+Slice credits held, per slice   4, 4, 8   REQ, RSP up, DAT up, returned by the slice
+Cluster credits held            1-15      SNP, RSP down, DAT down, returned by the cluster
+==============================  ========  ==============================================
+
+With a round trip of four cycles from a slice's flit to the credit it gets back, a FIFO of 4 lets one slice
+send at the full link rate. The buffers take about 3,200 flops a cluster, most of them the 8 DAT up beats
+and the 8 DAT down beats, so about 26,000 for the eight clusters.
+
+While either slice holds the cluster fenced, the split drops the cluster's flits, empties its buffers and
+FIFOs, and holds every count in its reset state. In the reopening cycle the counts start again as after
+reset. Toward each slice the split then acts as a re-admitted cluster does and returns its SNP, RSP down
+and DAT down credits only after the slice's first credit has arrived.
+
+Why two slices cannot deadlock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No wait in one slice depends on the other slice, apart from the shared buffers of the split units.
+
+- Upstream, RSP up and DAT up are always sunk by the slices, so the split's shared buffers drain. A REQ
+  held in the split waits only for its own slice's queue, which drains as that slice allocates or retries.
+- Downstream, each slice has its own FIFO and credits in the split, and the cluster sinks every channel.
+  A DAT down message that holds the merge waits only for beats its slice is already sending.
+- At the memory port, RREADY and BREADY stay high, and W follows the AW order of the one master.
+- At an I/O port, an R burst holds the merge only until RLAST, and a write line asks for its tracker only
+  with all its data in, so the R merge cannot wait on a tracker held by a write waiting for W beats.

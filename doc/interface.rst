@@ -11,20 +11,24 @@ This document covers everything seen at the ports and registers.
 Builds
 ------
 
-Two builds ship. They differ only in the numbers of clusters and I/O ports, so the port tables below use
-N for the number of clusters and M for the number of I/O ports.
+Three builds are defined. They differ in the numbers of clusters, I/O ports and home slices, so the port
+tables below use N for the number of clusters and M for the number of I/O ports.
 
-================  ========================  =====  =====  ======
-Build             Top module                N      M      Agents
-================  ========================  =====  =====  ======
-Payload           ``eh_hn_payload``         8      2      10
-Data handling     ``eh_hn_datahandling``    4      6      10
-================  ========================  =====  =====  ======
+=====================  ========================  =====  =====  ======  ======
+Build                  Top module                N      M      Agents  Slices
+=====================  ========================  =====  =====  ======  ======
+Payload                ``eh_hn_payload``         8      2      10      1
+Data handling          ``eh_hn_datahandling``    4      6      10      1
+Payload, two slices    ``eh_hn_payload_x2``      8      2      10      2
+=====================  ========================  =====  =====  ======  ======
 
-Cluster c is agent c. I/O port p is agent N + p. Sizes shared by both builds:
+The two-slice build splits the home into two slices by address. Its ports and the rules that differ are
+given under `Two-slice build`_, and everything else in this document holds for each of its slices.
+
+Cluster c is agent c. I/O port p is agent N + p. Sizes shared by all builds:
 
 - Byte addresses are 32 bits and lines are 64 bytes, so a line address is ``addr[31:6]`` (26 bits).
-- The filter set of a line is ``line[11:0]`` and its tag is ``line[25:12]``.
+- The filter set of a line is ``line[11:0]`` and its tag is ``line[25:12]``, in the one-slice builds.
 - Data beats are 128 bits. Beat b of a line holds bytes 16b to 16b+15, little-endian.
 - Tracker numbers (htid) run from 0 to 31. A tracker number also names the tracker's line slot and is
   the AXI ID of its memory accesses.
@@ -1120,5 +1124,218 @@ in 1,024 cycles.
 
 A cluster reset on its own is seen by the home as a hung cluster, which is fenced and later re-admitted as
 described in `Sweep and re-admission`_.
+
+Two-slice build
+---------------
+
+The two-slice build, ``eh_hn_payload_x2``, has two home slices. Each slice is a whole home as described
+in the sections above, with 32 trackers, its own line buffer, filter, scrubber, error manager, registers
+and memory interface. Every line belongs to exactly one slice, which alone tracks it, looks it up and
+serves it. The flows, the filter pipeline and the ordering rules of a slice are therefore those of the
+one-slice builds. Split units at the top join each cluster link, each I/O port, the memory port and the
+APB port to the two slices.
+
+Hash and filter
+~~~~~~~~~~~~~~~
+
+The slice of a byte address is the XOR of address bits 31:12, the parity of its 4 KiB page number. For
+example, 0x0000_1000 is in slice 1 and 0x0000_3000 in slice 0. Power-of-two strides of 4 KiB or more
+alternate between the slices. A legal AXI4 burst never crosses a 4 KiB boundary, so it falls in one slice.
+Clusters apply the same function to know which slice a request goes to.
+
+Each slice's filter has 2,048 sets of 8 ways, in four banks of 512 rows. The set of a line is
+``line[10:0]`` and its tag is ``line[25:11]`` (15 bits). The two slices together track 32,768 lines, as
+the one-slice filter does. A slice's filter initialization takes 512 cycles.
+
+Ports
+~~~~~
+
+The top has the ports of ``eh_hn_payload``, with these widths changed:
+
+===========================================  ============  ============  ===========================================
+Ports                                        One slice     Two slices    Meaning
+===========================================  ============  ============  ===========================================
+``cl_snp_htid``, ``cl_rspu_htid``,           N x 5         N x 6         Bit 5 is the slice, bits 4:0 the tracker
+``cl_rspd_htid``, ``cl_datu_htid``,
+``cl_datd_htid``
+``mem_awid``, ``mem_bid``, ``mem_arid``,     5             6             Bit 5 is the slice, bits 4:0 the tracker
+``mem_rid``
+``apb_paddr``                                12            13            Bit 12 selects the slice's register block
+===========================================  ============  ============  ===========================================
+
+Cluster links
+~~~~~~~~~~~~~
+
+A link split joins each cluster link to the two slices. Toward the cluster it behaves as one home.
+
+- A REQ flit goes to the slice of its address.
+- An RSP up or DAT up flit goes to the slice named by bit 5 of its htid. The slice sees bits 4:0.
+- Every downstream flit carries its slice in bit 5 of its htid. This includes RetryAck and PCrdGrant,
+  whose bits 4:0 are 0. A cluster returns the whole 6-bit htid in every answer, as it returns the 5-bit
+  htid in the one-slice builds.
+- SNP, RSP down and DAT down flits of the two slices are merged per channel. When both slices have a
+  flit for the same channel, they take turns.
+- Each slice's own order is kept on each channel, so the `Channel rules`_ hold per slice. The order
+  between flits of different slices on one channel is free.
+- A DAT down message goes out whole, four beats of CompData or one of AtomicData, and no beat of the
+  other slice comes between its beats.
+- The split holds each flit for one cycle in each direction, so a request reaches its slice one cycle
+  later than at the one-slice top, and a downstream flit leaves one cycle after its slice sends it.
+
+The cluster sees the credit counts of the one-slice builds:
+
+=========  ===============  ============================
+Channel    Buffers held by  Count
+=========  ===============  ============================
+REQ        link split       4 requests
+SNP        cluster          chosen by the cluster, 1-15
+RSP up     link split       4 messages
+RSP down   cluster          chosen by the cluster, 1-15
+DAT up     link split       8 beats
+DAT down   cluster          chosen by the cluster, 1-15
+=========  ===============  ============================
+
+An upstream credit may be used for a flit to either slice, and a downstream credit is taken by a flit from
+either slice. Inside the split each slice has a credited link of its own, so a flit for one slice never
+waits for a credit of the other. A flit can still wait for the cluster's credits while they are held by
+flits of the other slice (see `Protocol credits per slice`_).
+
+After reset the split returns 4 REQ, 4 RSP up and 8 DAT up credits to each cluster, one pulse a cycle on
+each channel, once both slices have initialized. Taking the first cycle with ``rst_n`` high as cycle 1,
+REQ credits start in cycle 513 and RSP up and DAT up credits in cycle 514. No credit is returned earlier.
+The split holds no SNP, RSP down or DAT down credit after reset, and it counts the cluster's pulses from
+cycle 1.
+
+Protocol credits per slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice keeps its own trackers, owed order and reservations, and runs `Retries and protocol
+credits`_ on its own. A protocol credit therefore belongs to a slice.
+
+- A RetryAck from slice s (htid bit 5 equal to s) is answered by exactly one PCrdGrant from slice s, on
+  that slice's ordered path, at the earliest in the next cycle.
+- A cluster re-sends a retried request with allow_retry = 0 only while it holds a credit of that request's
+  slice, and the re-send uses one credit of that slice. A credit of one slice is never used for a request
+  to the other. This is the one cluster obligation that the two-slice build adds.
+- A request sent with allow_retry = 0 to a slice where the cluster holds no reservation is not retried. It
+  waits at the head of the cluster's queue in that slice until no agent is owed a tracker there and a
+  tracker is free beyond the reservations, which is how every build treats such a request. The cluster's
+  later requests to that slice wait behind it. While they wait, they keep the cluster's REQ credits, so a
+  request to the other slice can wait for a credit too.
+
+Memory port
+~~~~~~~~~~~
+
+The memory port is one AXI4 master, shared by the two slices, with the signals and fixed values of
+`Memory port (AXI4 master)`_.
+
+- ARID and AWID are the slice over the tracker number, 6 bits. Each slice's tracker has at most one read
+  and one write outstanding, so an ID is never reused before its response has arrived.
+- When both slices have an AR waiting, the two slices take turns, and the same holds for AW.
+- W beats follow the AW order on the port.
+- R beats and B responses go to the slice named by ID bit 5.
+- RREADY and BREADY are high in every cycle after the first cycle out of reset.
+- The two slices never access the same line, so the order between their reads and writes is free. A read
+  and a write of one line are never outstanding together, as in the one-slice builds.
+- A read that misses in the filter, with no earlier read waiting in its slice or at the port, raises
+  ARVALID in the fifth cycle after the REQ handshake at the top, one cycle later than at the one-slice
+  top. The target is 6 cycles.
+
+The two slices share the one channel's bandwidth, so the second slice adds trackers and lookup slots but
+no memory bandwidth.
+
+I/O ports
+~~~~~~~~~
+
+Each I/O port is one AXI4 slave as in `I/O ports (AXI4 slave)`_, split between the two slices.
+
+- AR and AW go whole to the slice of their start address. A burst that breaks an AXI4 rule goes there too,
+  and that slice answers it SLVERR as in the one-slice builds.
+- Per ID and direction, a burst waits while bursts of that ID are open at the other slice. A read burst is
+  open from its AR handshake to its last R beat, and a write burst from its AW handshake to its B. Read data
+  therefore returns in order per ID and B responses follow the AW order per ID, as in the one-slice builds.
+- W beats go to the slice of their burst, in AW order.
+- R and B of the two slices are merged, taking turns when both wait. An R burst is kept whole until RLAST.
+  Order across IDs is free.
+- Each slice holds at most 8 trackers of a port, so a port can hold 16. Each slice keeps the one-slice
+  limits of 4 read and 4 write bursts of the port.
+- A slice asks for a write line's tracker only once all the line's data is in, so a write that waits for
+  W beats holds no tracker in either slice.
+- AWREADY, WREADY and ARREADY are low until both slices have initialized, so none is high before cycle
+  513.
+
+Registers and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+There is one APB4 slave. PADDR[12] selects the slice, so slice 0's register block is at 0x0000 to 0x0FFF
+and slice 1's at 0x1000 to 0x1FFF, each with the map of `Registers`_ at PADDR[11:0].
+
+- Each slice has its own error records, event counters, injection registers, scrubber, TIMEOUT and fence
+  registers. A record names a set, line or tracker of its own slice. Software writes each setting to both
+  slices.
+- The ID registers tell the two blocks apart (see `Registers`_).
+- Each interrupt output is the OR of the two slices' lines. Software reads IRQ_STATUS in both blocks to
+  find the source.
+- STATUS.INIT_DONE of a slice reads 0 for a read whose setup phase is in cycle 512 or earlier and 1 for
+  one whose setup phase is in cycle 513 or later.
+
+Fencing across slices
+~~~~~~~~~~~~~~~~~~~~~
+
+A slice fences a cluster on its own causes, as in `Agent timeout and fencing`_. The other slice then fences
+the same cluster, at most 2 cycles after the first fenced cycle, and records the cause "peer slice" (see
+`Registers`_). A slice that has fenced the cluster on its own cause by then keeps that cause. Each fence
+is recorded and sets IRQ_STATUS.FENCE in its own slice.
+
+- From the first fenced cycle in either slice, the link split isolates the cluster. It drops the cluster's
+  upstream flits, discards the flits it holds for either slice or for the cluster, sends nothing to the
+  cluster, returns no credit to it and ignores its credit pulses.
+- Each slice completes its own work for the cluster and runs its own sweep, as in the one-slice builds.
+- The open trackers of both slices that wait on the cluster close within 2,000 cycles of the first timeout,
+  whichever slice it was in.
+
+Re-admission is one event for the whole top. Software writes READMIT in each slice once that slice's
+sweep has completed. A write that the one-slice rules accept only arms the cluster in that slice (see
+`Registers`_). In the first cycle in which both slices are armed, both re-admit the cluster and their
+FENCE_STATUS bits of the cluster clear. Until then both slices treat the cluster as fenced, also while one
+of them is armed. Neither snoops it, grants it a protocol credit, sends it a message or runs a timer on it.
+
+The split reopens the link in the first cycle in which neither slice holds the cluster fenced. Taking that
+cycle as cycle 0, every credit count of the link starts again as after reset:
+
+- The split returns 4 REQ, 4 RSP up and 8 DAT up credits to the cluster, one pulse a cycle on each channel.
+  REQ credits start in cycle 1, RSP up and DAT up credits in cycle 2.
+- The split holds no SNP, RSP down or DAT down credit of the cluster. The cluster returns its full counts,
+  one pulse a cycle, once it has seen its first credit, as in `Sweep and re-admission`_.
+- The counts between the split and each slice start again too, so no credit from before the fence is used
+  after it.
+
+Two-slice reset
+~~~~~~~~~~~~~~~
+
+One reset covers both slices and the split units. Taking the first cycle with ``rst_n`` high as cycle 1,
+both slices initialize their filters in cycles 1 to 512. REQ credits and AXI READY can appear from cycle
+513, and RSP up and DAT up credits from cycle 514. APB answers from the first cycle after reset, as in the
+one-slice builds. A reset in mid-traffic discards every transaction in both slices and in the split units.
+
+Where the slices meet
+~~~~~~~~~~~~~~~~~~~~~
+
+=================================  ========================================================================
+Place                              Outcome
+=================================  ========================================================================
+Cluster SNP, RSP down, DAT down    Each slice's order is kept. Turns when both wait, otherwise free. A DAT
+                                   down message is never interleaved
+Cluster REQ, RSP up, DAT up        Each flit goes to one slice. The cluster's upstream credits are shared
+Protocol credits                   Per slice. A RetryAck and its PCrdGrant come from the same slice
+Memory AR and AW                   Turns when both wait. The order between slices is free
+Memory W                           AW order
+Memory R and B                     To the slice of ID bit 5, never stalled
+I/O R and B                        In order per ID across both slices. Turns when both wait, an R burst
+                                   whole, order across IDs free
+APB                                One slice per access, by PADDR[12]
+Interrupts                         OR of the two slices
+Fence                              The peer slice fences within 2 cycles. Re-admission is joint
+=================================  ========================================================================
 
 .. include:: registers.rst
