@@ -44,9 +44,8 @@ module eh_req_ingress_props
   eh_dnmsg_if retry ();
   eh_fence_if fence ();
 
-  // no cluster is fenced in these proofs
-  logic [MAX_CLUSTERS-1:0] resv_timeout;
-
+  // no cluster is fenced in these proofs, and no reservation runs out
+  assign fence.tick      = 1'b0;
   assign fence.fenced    = '0;
   assign fence.fence_now = '0;
   assign fence.readmit   = '0;
@@ -64,9 +63,7 @@ module eh_req_ingress_props
       .alloc        (alloc.ingress),
       .trk          (trk.monitor),
       .retry        (retry.source),
-      .fence        (fence.unit),
-      .timer_tick   (1'b0),
-      .resv_timeout (resv_timeout)
+      .fence        (fence.unit)
   );
 
   // ---------------------------------------------------------------------------

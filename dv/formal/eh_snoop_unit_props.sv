@@ -43,8 +43,7 @@ module eh_snoop_unit_props
   eh_upev_if up ();
   eh_fence_if fence ();
 
-  logic [MAX_CLUSTERS-1:0] credit_timeout;
-  logic [       TRK_W-1:0] credit_timeout_trk;
+  assign fence.tick = tick;
 
   logic      [NUM_CLUSTERS-1:0] cl_snp_valid;
   snp_flit_t [NUM_CLUSTERS-1:0] cl_snp_flit;
@@ -58,9 +57,6 @@ module eh_snoop_unit_props
       .snp          (snp.snoop),
       .up           (up.sink),
       .fence        (fence.snoop),
-      .timer_tick   (tick),
-      .credit_timeout    (credit_timeout),
-      .credit_timeout_trk(credit_timeout_trk),
       .cl_snp_valid (cl_snp_valid),
       .cl_snp_flit  (cl_snp_flit),
       .cl_snp_credit(cl_snp_credit)

@@ -64,5 +64,5 @@ bind eh_fence_ctl eh_fence_ctl_sva u_fence_ctl_sva (
     .clk       (clk),
     .rst_n     (rst_n),
     .fence     (fence),
-    .timer_tick(timer_tick)
+    .timer_tick(fence.tick)
 );

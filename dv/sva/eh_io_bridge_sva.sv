@@ -279,4 +279,7 @@ module eh_io_bridge_sva
 
 endmodule
 
-bind eh_io_bridge eh_io_bridge_sva #(.NUM_IO_PORTS(NUM_IO_PORTS)) u_io_bridge_sva (.*);
+bind eh_io_bridge eh_io_bridge_sva #(.NUM_IO_PORTS(NUM_IO_PORTS)) u_io_bridge_sva (
+    .init_done(init.init_done),
+    .*
+);

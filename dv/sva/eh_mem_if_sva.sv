@@ -239,7 +239,7 @@ endmodule
 bind eh_mem_if eh_mem_if_sva u_sva (
     .clk        (clk),
     .rst_n      (rst_n),
-    .init_done  (init_done),
+    .init_done  (init.init_done),
     .req        (req),
     .lbw        (lbw),
     .lbr        (lbr),

@@ -277,7 +277,7 @@ bind eh_rsp_router eh_rsp_router_sva #(
 ) u_sva (
     .clk           (clk),
     .rst_n         (rst_n),
-    .init_done     (init_done),
+    .init_done     (init.init_done),
     .cl_rspu_valid (cl_rspu_valid),
     .cl_rspu_credit(cl_rspu_credit),
     .cl_datu_valid (cl_datu_valid),

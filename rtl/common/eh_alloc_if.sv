@@ -31,6 +31,7 @@ interface eh_alloc_if;
       input fire
   );
   modport filter(input valid, input req, output f0_ready, input trk, output init_done, input fire);
+  modport init(input init_done);
   modport monitor(
       input valid,
       input req,

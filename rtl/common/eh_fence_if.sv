@@ -10,6 +10,9 @@ interface eh_fence_if;
   // other slice
   logic [MAX_CLUSTERS-1:0] peer_fenced;   // level, the other slice has fenced these clusters
 
+  // shared agent timer tick, a quarter of the limit apart
+  logic                    tick;
+
   // timeout detectors, pulses
   logic [MAX_CLUSTERS-1:0] snp_timeout;   // a snoop answer is overdue
   logic [TRK_W-1:0]        snp_timeout_trk;
@@ -17,6 +20,9 @@ interface eh_fence_if;
   logic [TRK_W-1:0]        trk_timeout_trk;
   logic [MAX_CLUSTERS-1:0] link_timeout;  // a downstream message waited too long for a credit
   logic [TRK_W-1:0]        link_timeout_trk;
+  logic [MAX_CLUSTERS-1:0] snp_credit_timeout;  // a queued snoop waited too long for an SNP credit
+  logic [TRK_W-1:0]        snp_credit_timeout_trk;
+  logic [MAX_CLUSTERS-1:0] resv_timeout;  // a reservation or PCrdGrant went unused
 
   // fence state
   logic [MAX_CLUSTERS-1:0] fenced;        // level, from the cycle after the timeout until re-admission
@@ -34,22 +40,36 @@ interface eh_fence_if;
       input trk_timeout_trk,
       input link_timeout,
       input link_timeout_trk,
+      input snp_credit_timeout,
+      input snp_credit_timeout_trk,
+      input resv_timeout,
+      output tick,
       output fenced,
       output fence_now,
       output readmit
   );
   modport regs(output limit, output force_fence, output readmit_req, input fenced);
-  modport snoop(input limit, output snp_timeout, output snp_timeout_trk, input fenced, input fence_now);
+  modport snoop(
+      input limit,
+      input tick,
+      output snp_timeout,
+      output snp_timeout_trk,
+      output snp_credit_timeout,
+      output snp_credit_timeout_trk,
+      input fenced,
+      input fence_now
+  );
   modport engine(input limit, output trk_timeout, output trk_timeout_trk, input fenced, input fence_now);
   modport router(
       input limit,
+      input tick,
       output link_timeout,
       output link_timeout_trk,
       input fenced,
       input fence_now,
       input readmit
   );
-  modport unit(input fenced, input fence_now, input readmit);
+  modport unit(input tick, output resv_timeout, input fenced, input fence_now, input readmit);
   modport monitor(
       input limit,
       input force_fence,
@@ -61,6 +81,10 @@ interface eh_fence_if;
       input trk_timeout_trk,
       input link_timeout,
       input link_timeout_trk,
+      input snp_credit_timeout,
+      input snp_credit_timeout_trk,
+      input resv_timeout,
+      input tick,
       input fenced,
       input fence_now,
       input readmit

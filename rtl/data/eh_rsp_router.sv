@@ -6,8 +6,6 @@ module eh_rsp_router
 ) (
     input logic clk,
     input logic rst_n,
-    input logic init_done,
-    input logic timer_tick,
 
     // CLUSTER LINKS
     input  logic         [NUM_CLUSTERS-1:0] cl_rspu_valid,
@@ -24,6 +22,7 @@ module eh_rsp_router
     input  logic         [NUM_CLUSTERS-1:0] cl_datd_credit,
 
     // UNITS
+    eh_alloc_if.init   init,
     eh_fence_if.router fence,
     eh_upev_if.router  up,
     eh_dnmsg_if.router dn,
@@ -68,7 +67,7 @@ module eh_rsp_router
     eh_router_up u_up (
         .clk           (clk),
         .rst_n         (rst_n),
-        .init_done     (init_done),
+        .init_done     (init.init_done),
         .fenced        (fenced[c]),
         .readmit       (fence.readmit[c]),
         .rspu_valid    (cl_rspu_valid[c]),
@@ -89,7 +88,7 @@ module eh_rsp_router
         .clk         (clk),
         .rst_n       (rst_n),
         .fenced      (fenced[c]),
-        .tick        (timer_tick),
+        .tick        (fence.tick),
         .eng_push    (dn.valid && (dn.cluster == CLUSTER_W'(c)) && eng_room[c] && !fenced[c]),
         .eng_msg     (dn.msg),
         .eng_room    (eng_room[c]),

@@ -4,16 +4,12 @@ module eh_fence_ctl
 #(
     parameter int unsigned NUM_CLUSTERS = 8
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-           eh_fence_if.ctl                      fence,
-           eh_walk_if.fence                     walk,
-           eh_err_if.fencing                    err,
-           eh_trk_ctl_if.monitor                trk,
-    input  logic             [MAX_CLUSTERS-1:0] snp_credit_timeout,      // a snoop waited for an SNP credit
-    input  logic             [       TRK_W-1:0] snp_credit_timeout_trk,
-    input  logic             [MAX_CLUSTERS-1:0] resv_timeout,            // a reservation or grant went unused
-    output logic                                timer_tick
+    input logic                 clk,
+    input logic                 rst_n,
+          eh_fence_if.ctl       fence,
+          eh_walk_if.fence      walk,
+          eh_err_if.fencing     err,
+          eh_trk_ctl_if.monitor trk
 );
 
   localparam int unsigned QUARTER_W = TIMEOUT_W - 1;
@@ -51,9 +47,9 @@ module eh_fence_ctl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       since_tick_q <= '0;
-      timer_tick   <= 1'b0;
+      fence.tick   <= 1'b0;
     end else begin
-      timer_tick   <= due;
+      fence.tick   <= due;
       since_tick_q <= due ? '0 : since_tick_q + 1'b1;
     end
   end
@@ -89,11 +85,11 @@ module eh_fence_ctl
         ask_cause[c] = CAUSE_LINK;
         ask_trk[c]   = fence.link_timeout_trk;
         ask_line[c]  = 1'b1;
-      end else if (snp_credit_timeout[c]) begin
+      end else if (fence.snp_credit_timeout[c]) begin
         ask_cause[c] = CAUSE_LINK;
-        ask_trk[c]   = snp_credit_timeout_trk;
+        ask_trk[c]   = fence.snp_credit_timeout_trk;
         ask_line[c]  = 1'b1;
-      end else if (resv_timeout[c]) begin
+      end else if (fence.resv_timeout[c]) begin
         ask_cause[c] = CAUSE_TRACKER;
       end else if (fence.force_fence[c]) begin
         ask_cause[c] = CAUSE_REGISTER;
@@ -101,8 +97,8 @@ module eh_fence_ctl
     end
   end
 
-  assign ask = (fence.snp_timeout | fence.trk_timeout | fence.link_timeout | snp_credit_timeout |
-                resv_timeout | fence.force_fence | fence.peer_fenced) & CLUSTER_MASK & ~fenced_q & ~asked_q;
+  assign ask = (fence.snp_timeout | fence.trk_timeout | fence.link_timeout | fence.snp_credit_timeout |
+                fence.resv_timeout | fence.force_fence | fence.peer_fenced) & CLUSTER_MASK & ~fenced_q & ~asked_q;
 
   // ---------------------------------------------------------------------------
   // ONE FENCE A CYCLE

@@ -14,9 +14,7 @@ module eh_req_ingress
            eh_alloc_if.ingress                      alloc,
            eh_trk_ctl_if.monitor                    trk,
            eh_dnmsg_if.source                       retry,
-           eh_fence_if.unit                         fence,
-    input  logic                                    timer_tick,
-    output logic                 [MAX_CLUSTERS-1:0] resv_timeout   // a reservation or grant went unused
+           eh_fence_if.unit                         fence
 );
 
   localparam int unsigned NUM_AGENT = NUM_CLUSTERS + NUM_IO_PORTS;
@@ -422,7 +420,7 @@ module eh_req_ingress
         .rst_n  (rst_n),
         .run    (!fenced[c] && ((reserved_q[c] != '0) || ((owed_q[c] != '0) && !retry.room[c]))),
         .restart(reserved_used[c]),
-        .tick   (timer_tick),
+        .tick   (fence.tick),
         .expired(resv_expired[c])
     );
   end
@@ -431,11 +429,11 @@ module eh_req_ingress
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      resv_reported_q <= '0;
-      resv_timeout    <= '0;
+      resv_reported_q    <= '0;
+      fence.resv_timeout <= '0;
     end else begin
-      resv_reported_q <= (resv_reported_q | resv_report) & ~fenced;
-      resv_timeout    <= MAX_CLUSTERS'(resv_report);
+      resv_reported_q    <= (resv_reported_q | resv_report) & ~fenced;
+      fence.resv_timeout <= MAX_CLUSTERS'(resv_report);
     end
   end
 

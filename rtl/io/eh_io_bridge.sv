@@ -7,7 +7,7 @@ module eh_io_bridge
 ) (
     input logic              clk,
     input logic              rst_n,
-    input logic              init_done,
+          eh_alloc_if.init   init,
           eh_io_if.bridge    io,
           eh_lb_wr_if.writer lbw,
           eh_lb_rd_if.reader lbr,
@@ -85,7 +85,7 @@ module eh_io_bridge
     ) u_port (
         .clk         (clk),
         .rst_n       (rst_n),
-        .init_done   (init_done),
+        .init_done   (init.init_done),
         .awid        (io_awid[p]),
         .awaddr      (io_awaddr[p]),
         .awlen       (io_awlen[p]),

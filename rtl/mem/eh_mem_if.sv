@@ -4,7 +4,7 @@ module eh_mem_if
 (
     input logic              clk,
     input logic              rst_n,
-    input logic              init_done,
+          eh_alloc_if.init   init,
           eh_memreq_if.mem   req,
           eh_lb_wr_if.writer lbw,
           eh_lb_rd_if.reader lbr,
@@ -82,7 +82,7 @@ module eh_mem_if
   eh_mem_rd u_rd (
       .clk           (clk),
       .rst_n         (rst_n),
-      .init_done     (init_done),
+      .init_done     (init.init_done),
       .rd_valid      (req.rd_valid),
       .rd_trk        (req.rd_trk),
       .rd_line       (req.rd_line),
@@ -114,7 +114,7 @@ module eh_mem_if
   eh_mem_wr u_wr (
       .clk        (clk),
       .rst_n      (rst_n),
-      .init_done  (init_done),
+      .init_done  (init.init_done),
       .wr_valid   (req.wr_valid),
       .wr_ready   (req.wr_ready),
       .wr_trk     (req.wr_trk),

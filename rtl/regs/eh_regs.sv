@@ -9,7 +9,7 @@ module eh_regs
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
-    input  logic                           init_done,
+           eh_alloc_if.init                init,
            eh_csr_if.regs                  csr,
            eh_walk_if.regs                 walk,
            eh_fence_if.regs                fence,
@@ -335,7 +335,7 @@ module eh_regs
       BUILD:           read_data = {8'd0, 8'(NUM_TRK), 8'(NUM_IO_PORTS), 8'(NUM_CLUSTERS)};
       SLICE_ID:        read_data = {16'd0, 8'(NUM_SLICES), 8'(SLICE)};
       CTRL:            read_data = ctrl_q;
-      STATUS:          read_data = APB_DATA_W'(init_done);
+      STATUS:          read_data = APB_DATA_W'(init.init_done);
       IRQ_STATUS:      read_data = APB_DATA_W'(csr.irq_status);
       IRQ_ENABLE:      read_data = APB_DATA_W'(irq_enable_q);
       TIMEOUT:         read_data = APB_DATA_W'(timeout_q);

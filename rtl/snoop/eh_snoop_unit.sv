@@ -9,9 +9,6 @@ module eh_snoop_unit
            eh_snp_if.snoop                    snp,
            eh_upev_if.sink                    up,
            eh_fence_if.snoop                  fence,
-    input  logic                              timer_tick,
-    output logic           [MAX_CLUSTERS-1:0] credit_timeout,      // a queued snoop waited for a credit
-    output logic           [       TRK_W-1:0] credit_timeout_trk,
     output logic           [NUM_CLUSTERS-1:0] cl_snp_valid,
     output snp_flit_t      [NUM_CLUSTERS-1:0] cl_snp_flit,
     input  logic           [NUM_CLUSTERS-1:0] cl_snp_credit
@@ -97,7 +94,7 @@ module eh_snoop_unit
         .rst_n  (rst_n),
         .run    (!empty && !fenced[c]),
         .restart(send[c]),
-        .tick   (timer_tick),
+        .tick   (fence.tick),
         .expired(wait_expired[c])
     );
 
@@ -141,15 +138,15 @@ module eh_snoop_unit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wait_reported_q    <= '0;
-      credit_timeout     <= '0;
-      credit_timeout_trk <= '0;
+      wait_reported_q              <= '0;
+      fence.snp_credit_timeout     <= '0;
+      fence.snp_credit_timeout_trk <= '0;
     end else begin
-      wait_reported_q <= (wait_reported_q | wait_report) & ~fenced[NUM_CLUSTERS-1:0];
-      credit_timeout  <= MAX_CLUSTERS'(wait_report);
+      wait_reported_q          <= (wait_reported_q | wait_report) & ~fenced[NUM_CLUSTERS-1:0];
+      fence.snp_credit_timeout <= MAX_CLUSTERS'(wait_report);
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         if (wait_report[c]) begin
-          credit_timeout_trk <= head_trk[c];
+          fence.snp_credit_timeout_trk <= head_trk[c];
         end
       end
     end
@@ -176,7 +173,7 @@ module eh_snoop_unit
       .sent        (cl_snp_valid),
       .sent_trk    (link_trk),
       .fenced      (fenced),
-      .tick        (timer_tick),
+      .tick        (fence.tick),
       .pending     (snp.pending),
       .proxy       (snp.proxy),
       .timeout     (fence.snp_timeout),

@@ -266,12 +266,6 @@ module eh_home_node
 
   assign init_done = alloc_if.init_done;
 
-  // agent timers
-  logic                    timer_tick;
-  logic [MAX_CLUSTERS-1:0] snp_credit_timeout;
-  logic [       TRK_W-1:0] snp_credit_timeout_trk;
-  logic [MAX_CLUSTERS-1:0] resv_timeout;
-
   // ---------------------------------------------------------------------------
   // REQUEST SIDE
   // ---------------------------------------------------------------------------
@@ -288,9 +282,7 @@ module eh_home_node
       .alloc        (alloc_if.ingress),
       .trk          (trk_if.monitor),
       .retry        (retry_if.source),
-      .fence        (fence_if.unit),
-      .timer_tick   (timer_tick),
-      .resv_timeout (resv_timeout)
+      .fence        (fence_if.unit)
   );
 
   eh_tracker_table u_tracker_table (
@@ -339,17 +331,14 @@ module eh_home_node
   eh_snoop_unit #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
   ) u_snoop_unit (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .snp               (snp_if.snoop),
-      .up                (up_if.sink),
-      .fence             (fence_if.snoop),
-      .timer_tick        (timer_tick),
-      .credit_timeout    (snp_credit_timeout),
-      .credit_timeout_trk(snp_credit_timeout_trk),
-      .cl_snp_valid      (cl_snp_valid),
-      .cl_snp_flit       (snp_flit),
-      .cl_snp_credit     (cl_snp_credit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snp          (snp_if.snoop),
+      .up           (up_if.sink),
+      .fence        (fence_if.snoop),
+      .cl_snp_valid (cl_snp_valid),
+      .cl_snp_flit  (snp_flit),
+      .cl_snp_credit(cl_snp_credit)
   );
 
   // ---------------------------------------------------------------------------
@@ -360,8 +349,7 @@ module eh_home_node
   ) u_rsp_router (
       .clk           (clk),
       .rst_n         (rst_n),
-      .init_done     (init_done),
-      .timer_tick    (timer_tick),
+      .init          (alloc_if.init),
       .fence         (fence_if.router),
       .cl_rspu_valid (cl_rspu_valid),
       .cl_rspu_flit  (rspu_flit),
@@ -414,7 +402,7 @@ module eh_home_node
   eh_mem_if u_mem_if (
       .clk        (clk),
       .rst_n      (rst_n),
-      .init_done  (init_done),
+      .init       (alloc_if.init),
       .req        (mem_if.mem),
       .lbw        (lbw_mem_if.writer),
       .lbr        (lbr_mem_if.reader),
@@ -464,7 +452,7 @@ module eh_home_node
   ) u_io_bridge (
       .clk       (clk),
       .rst_n     (rst_n),
-      .init_done (init_done),
+      .init      (alloc_if.init),
       .io        (io_if.bridge),
       .lbw       (lbw_io_if.writer),
       .lbr       (lbr_io_if.reader),
@@ -532,16 +520,12 @@ module eh_home_node
   eh_fence_ctl #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
   ) u_fence_ctl (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .fence                 (fence_if.ctl),
-      .walk                  (walk_if.fence),
-      .err                   (err_if.fencing),
-      .trk                   (trk_if.monitor),
-      .snp_credit_timeout    (snp_credit_timeout),
-      .snp_credit_timeout_trk(snp_credit_timeout_trk),
-      .resv_timeout          (resv_timeout),
-      .timer_tick            (timer_tick)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .fence(fence_if.ctl),
+      .walk (walk_if.fence),
+      .err  (err_if.fencing),
+      .trk  (trk_if.monitor)
   );
 
   // OTHER SLICE
@@ -570,7 +554,7 @@ module eh_home_node
   ) u_regs (
       .clk        (clk),
       .rst_n      (rst_n),
-      .init_done  (init_done),
+      .init       (alloc_if.init),
       .csr        (csr_if.regs),
       .walk       (walk_if.regs),
       .fence      (fence_if.regs),

@@ -17,24 +17,15 @@ module tb_fence_ctl;
   eh_err_if err_if ();
   eh_trk_ctl_if trk_if ();
 
-  logic [MAX_CLUSTERS-1:0] snp_credit_timeout;
-  logic [       TRK_W-1:0] snp_credit_timeout_trk;
-  logic [MAX_CLUSTERS-1:0] resv_timeout;
-  logic                    timer_tick;
-
   eh_fence_ctl #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
   ) u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .fence                 (fence_if.ctl),
-      .walk                  (walk_if.fence),
-      .err                   (err_if.fencing),
-      .trk                   (trk_if.monitor),
-      .snp_credit_timeout    (snp_credit_timeout),
-      .snp_credit_timeout_trk(snp_credit_timeout_trk),
-      .resv_timeout          (resv_timeout),
-      .timer_tick            (timer_tick)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .fence(fence_if.ctl),
+      .walk (walk_if.fence),
+      .err  (err_if.fencing),
+      .trk  (trk_if.monitor)
   );
 
   // one agent wait timer on the shared tick, as the snoop unit keeps per cluster
@@ -46,7 +37,7 @@ module tb_fence_ctl;
       .rst_n  (rst_n),
       .run    (wait_run),
       .restart(1'b0),
-      .tick   (timer_tick),
+      .tick   (fence_if.tick),
       .expired(wait_expired)
   );
 
@@ -66,18 +57,18 @@ module tb_fence_ctl;
   // STIMULUS
   // ---------------------------------------------------------------------------
   function automatic void idle();
-    fence_if.force_fence      = '0;
-    fence_if.readmit_req      = '0;
-    fence_if.snp_timeout      = '0;
-    fence_if.snp_timeout_trk  = '0;
-    fence_if.trk_timeout      = '0;
-    fence_if.trk_timeout_trk  = '0;
-    fence_if.link_timeout     = '0;
-    fence_if.link_timeout_trk = '0;
-    snp_credit_timeout        = '0;
-    snp_credit_timeout_trk    = '0;
-    resv_timeout              = '0;
-    walk_if.sweep_done        = '0;
+    fence_if.force_fence            = '0;
+    fence_if.readmit_req            = '0;
+    fence_if.snp_timeout            = '0;
+    fence_if.snp_timeout_trk        = '0;
+    fence_if.trk_timeout            = '0;
+    fence_if.trk_timeout_trk        = '0;
+    fence_if.link_timeout           = '0;
+    fence_if.link_timeout_trk       = '0;
+    fence_if.snp_credit_timeout     = '0;
+    fence_if.snp_credit_timeout_trk = '0;
+    fence_if.resv_timeout           = '0;
+    walk_if.sweep_done              = '0;
   endfunction
 
   // one cycle: inputs at the negative edge, outputs sampled just before the next one
@@ -105,7 +96,7 @@ module tb_fence_ctl;
     wait_run = 1'b0;
     for (int seen = 0; seen < 2;) begin
       step();
-      if (timer_tick) seen++;
+      if (fence_if.tick) seen++;
     end
     tick_at = cycle;
     started = -1;
@@ -226,7 +217,7 @@ module tb_fence_ctl;
       ticks.delete();
       for (int n = 0; ticks.size() < 4 && n < 4 * 1024; n++) begin
         step();
-        if (timer_tick) ticks.push_back(cycle);
+        if (fence_if.tick) ticks.push_back(cycle);
       end
       check($sformatf("ticks seen for limit %0d", limit), ticks.size() == 4);
       for (int i = 1; i < ticks.size(); i++) begin
@@ -267,15 +258,15 @@ module tb_fence_ctl;
     // ONE FENCE A CYCLE, CAUSES AND LINES
     // Five clusters time out in one cycle through every source. The first is fenced in the next cycle
     // and the others one a cycle, lowest first.
-    fence_if.snp_timeout[5]   = 1'b1;
-    fence_if.snp_timeout_trk  = TRK_W'(7);
-    fence_if.trk_timeout[2]   = 1'b1;
-    fence_if.trk_timeout_trk  = TRK_W'(12);
-    fence_if.link_timeout[6]  = 1'b1;
-    fence_if.link_timeout_trk = TRK_W'(20);
-    snp_credit_timeout[3]     = 1'b1;
-    snp_credit_timeout_trk    = TRK_W'(30);
-    resv_timeout[1]           = 1'b1;
+    fence_if.snp_timeout[5]         = 1'b1;
+    fence_if.snp_timeout_trk        = TRK_W'(7);
+    fence_if.trk_timeout[2]         = 1'b1;
+    fence_if.trk_timeout_trk        = TRK_W'(12);
+    fence_if.link_timeout[6]        = 1'b1;
+    fence_if.link_timeout_trk       = TRK_W'(20);
+    fence_if.snp_credit_timeout[3]  = 1'b1;
+    fence_if.snp_credit_timeout_trk = TRK_W'(30);
+    fence_if.resv_timeout[1]        = 1'b1;
     expected_records.push_back('{1, 1, '0});
     expected_records.push_back('{2, 1, line_of_trk(12)});
     expected_records.push_back('{3, 2, line_of_trk(30)});

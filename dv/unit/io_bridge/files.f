@@ -1,6 +1,7 @@
 rtl/common/eh_pkg.sv
 rtl/io/eh_io_pkg.sv
 rtl/common/eh_fifo.sv
+rtl/common/eh_alloc_if.sv
 rtl/common/eh_io_if.sv
 rtl/common/eh_lb_wr_if.sv
 rtl/common/eh_lb_rd_if.sv

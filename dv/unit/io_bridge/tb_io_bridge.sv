@@ -20,6 +20,10 @@ module tb_io_bridge #(
   logic                                  rst_n;
   logic                                  init_done;
 
+  eh_alloc_if init_if ();
+
+  assign init_if.init_done = init_done;
+
   logic [NUM_IO_PORTS-1:0][AXI_ID_W-1:0] awid;
   logic [NUM_IO_PORTS-1:0][  ADDR_W-1:0] awaddr;
   logic [NUM_IO_PORTS-1:0][         7:0] awlen;
@@ -72,7 +76,7 @@ module tb_io_bridge #(
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .init_done (init_done),
+      .init      (init_if.init),
       .io        (io_if.bridge),
       .lbw       (lbw_if.writer),
       .lbr       (lbr_if.reader),

@@ -1,4 +1,5 @@
 rtl/common/eh_pkg.sv
+rtl/common/eh_alloc_if.sv
 rtl/common/eh_memreq_if.sv
 rtl/common/eh_mask_if.sv
 rtl/common/eh_lb_wr_if.sv

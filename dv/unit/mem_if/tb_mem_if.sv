@@ -64,6 +64,10 @@ module tb_mem_if;
   logic rst_n;
   logic init_done;
 
+  eh_alloc_if init_if ();
+
+  assign init_if.init_done = init_done;
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -124,7 +128,7 @@ module tb_mem_if;
   eh_mem_if dut (
       .clk        (clk),
       .rst_n      (rst_n),
-      .init_done  (init_done),
+      .init       (init_if.init),
       .req        (req.mem),
       .lbw        (lbw.writer),
       .lbr        (lbr.reader),

@@ -43,10 +43,9 @@ module tb_pe_flow;
 
   // the snoop unit here sees no fenced cluster, the testbench answers for fenced ones
   eh_fence_if snp_fence_if ();
-  logic [MAX_CLUSTERS-1:0] snp_credit_timeout;
-  logic [TRK_W-1:0] snp_credit_timeout_trk;
 
   assign snp_fence_if.limit     = TIMEOUT_W'(1024);
+  assign snp_fence_if.tick      = 1'b0;
   assign snp_fence_if.fenced    = '0;
   assign snp_fence_if.fence_now = '0;
   assign snp_fence_if.readmit   = '0;
@@ -84,9 +83,6 @@ module tb_pe_flow;
       .snp          (snp_unit_if.snoop),
       .up           (up_snp_if.sink),
       .fence        (snp_fence_if.snoop),
-      .timer_tick   (1'b0),
-      .credit_timeout    (snp_credit_timeout),
-      .credit_timeout_trk(snp_credit_timeout_trk),
       .cl_snp_valid (cl_snp_valid),
       .cl_snp_flit  (cl_snp_flit),
       .cl_snp_credit(cl_snp_credit)

@@ -174,6 +174,7 @@ module tb_regs;
 
     assign alloc_if.valid            = us[b].alloc_valid;
     assign alloc_if.f0_ready         = us[b].f0_ready;
+    assign alloc_if.init_done        = init_done;
     assign trk_if.victim_valid       = us[b].victim;
     assign trk_if.reclaim_valid      = us[b].reclaim;
     assign snp_if.valid              = us[b].snp_valid;
@@ -251,7 +252,7 @@ module tb_regs;
     ) u_regs (
         .clk        (clk),
         .rst_n      (rst_n),
-        .init_done  (init_done),
+        .init       (alloc_if.init),
         .csr        (csr_if.regs),
         .walk       (walk_if.regs),
         .fence      (fence_if.regs),

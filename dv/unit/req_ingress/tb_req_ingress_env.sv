@@ -36,9 +36,6 @@ module tb_req_ingress_env #(
   eh_dnmsg_if retry_if ();
   eh_fence_if fence_if ();
 
-  logic                    timer_tick;
-  logic [MAX_CLUSTERS-1:0] resv_timeout;
-
   eh_req_ingress #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .NUM_IO_PORTS(NUM_IO_PORTS)
@@ -52,9 +49,7 @@ module tb_req_ingress_env #(
       .alloc        (alloc_if.ingress),
       .trk          (trk_if.monitor),
       .retry        (retry_if.source),
-      .fence        (fence_if.unit),
-      .timer_tick   (timer_tick),
-      .resv_timeout (resv_timeout)
+      .fence        (fence_if.unit)
   );
 
   // assertion failures in the bound checkers
@@ -421,7 +416,7 @@ module tb_req_ingress_env #(
       fence_if.fence_now[c] = (c < NUM_CLUSTERS) ? f_now[c] : 1'b0;
       fence_if.readmit[c]   = (c < NUM_CLUSTERS) ? f_readmit[c] : 1'b0;
     end
-    timer_tick = (cycle % TICK_PERIOD) == 0;
+    fence_if.tick = (cycle % TICK_PERIOD) == 0;
     for (int i = 0; i < NUM_TRK; i++) trk_if.entry[i] = t_entry[i];
     #1;
 
@@ -515,7 +510,7 @@ module tb_req_ingress_env #(
     // A report needs a wait of at least the limit, and a wait of 1.25 times the limit and a few cycles
     // must have been reported. The stand-in fence control then fences the cluster.
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (resv_timeout[c]) begin
+      if (fence_if.resv_timeout[c]) begin
         if (f_fenced[c] || w_told[c]) fail($sformatf("second or fenced reservation timeout of %0d", c));
         else if (cycle - w_since[c] < LIMIT)
           fail($sformatf("cluster %0d reservation timeout after %0d cycles", c, cycle - w_since[c]));
@@ -530,7 +525,7 @@ module tb_req_ingress_env #(
       end
     end
     for (int a = NUM_CLUSTERS; a < MAX_CLUSTERS; a++) begin
-      if (resv_timeout[a]) fail("reservation timeout of a cluster that does not exist");
+      if (fence_if.resv_timeout[a]) fail("reservation timeout of a cluster that does not exist");
     end
 
     // MODEL UPDATE
@@ -815,7 +810,7 @@ module tb_req_ingress_env #(
     fence_if.fenced      = '0;
     fence_if.fence_now   = '0;
     fence_if.readmit     = '0;
-    timer_tick           = 1'b0;
+    fence_if.tick        = 1'b0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       cl_sent[c] = 0;
       cl_done[c] = 0;
