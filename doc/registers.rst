@@ -9,7 +9,8 @@ PSTRB is set.
 
 An access to an address that is not in the register summary completes with PSLVERR. Such a read returns 0
 and such a write changes nothing. A write to a read-only register is ignored and completes without an
-error. Bits that no field table lists read as 0 and ignore writes.
+error. Bits that no field table lists read as 0 and ignore writes. In the two-slice build a slice's filter
+has 2,048 sets, so bit 11 of every SET field reads 0 there, and INJ_FILT_TARGET ignores a write to it.
 
 ======  ===========================================================================
 Access  Behavior

@@ -24,6 +24,9 @@ package eh_csr_pkg;
   localparam int unsigned ERR_COUNT_W = 16;
   localparam int unsigned ERR_INFO_W = LINE_ADDR_W;  // set and way, tracker, cluster and cause, or line
 
+  // SET fields of the register map keep the one-slice width, so WAY stays at bit 12 in every build.
+  localparam int unsigned SET_FIELD_W = 12;
+
   typedef struct packed {
     logic                   valid;     // info holds the first error since the last clear
     logic                   overflow;  // more errors came after the first

@@ -51,10 +51,10 @@ module eh_err_mgr
   // The lookup's error is the first when a scrub read reports the same kind in the same cycle, and bank
   // 0 is the first of two line buffer reports.
   always_ff @(posedge clk) begin
-    info_q[ERR_FILT_CE] <= err.filt_ce ? ERR_INFO_W'({err.filt_ce_way, err.filt_ce_set})
-                                       : ERR_INFO_W'({err.scrub_ce_way, err.scrub_ce_set});
-    info_q[ERR_FILT_UE] <= err.filt_ue ? ERR_INFO_W'({err.filt_ue_way, err.filt_ue_set})
-                                       : ERR_INFO_W'({err.scrub_ue_way, err.scrub_ue_set});
+    info_q[ERR_FILT_CE] <= err.filt_ce ? ERR_INFO_W'({err.filt_ce_way, SET_FIELD_W'(err.filt_ce_set)})
+                                       : ERR_INFO_W'({err.scrub_ce_way, SET_FIELD_W'(err.scrub_ce_set)});
+    info_q[ERR_FILT_UE] <= err.filt_ue ? ERR_INFO_W'({err.filt_ue_way, SET_FIELD_W'(err.filt_ue_set)})
+                                       : ERR_INFO_W'({err.scrub_ue_way, SET_FIELD_W'(err.scrub_ue_set)});
     info_q[ERR_PLRU]    <= err.plru_err ? ERR_INFO_W'(err.plru_err_set) : ERR_INFO_W'(err.scrub_plru_err_set);
     info_q[ERR_LB_UE]   <= err.lb_ue[0] ? ERR_INFO_W'(err.lb_ue_trk[0]) : ERR_INFO_W'(err.lb_ue_trk[1]);
     info_q[ERR_POISON]  <= ERR_INFO_W'(err.mem_poison_trk);

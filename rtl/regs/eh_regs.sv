@@ -162,7 +162,7 @@ module eh_regs
       TIMEOUT:         merged = APB_DATA_W'(timeout_q);
       SCRUB_CTRL:      merged = APB_DATA_W'(scrub_en_q);
       SCRUB_PERIOD:    merged = APB_DATA_W'(scrub_period_q);
-      INJ_FILT_TARGET: merged = {15'd0, inj_any_set_q, 1'b0, inj_way_q, inj_set_q};
+      INJ_FILT_TARGET: merged = {15'd0, inj_any_set_q, 1'b0, inj_way_q, SET_FIELD_W'(inj_set_q)};
       INJ_FILT_BITS:   merged = {15'd0, inj_filt_two_q, 3'd0, inj_filt_bit1_q, 3'd0, inj_filt_bit0_q};
       INJ_LB_TARGET:   merged = {22'd0, inj_beat_q, 3'd0, inj_trk_q};
       INJ_LB_BITS:     merged = {15'd0, inj_lb_two_q, inj_lb_bit1_q, inj_lb_bit0_q};
@@ -349,7 +349,7 @@ module eh_regs
       READMIT:         read_data = '0;
       ERR_CLEAR:       read_data = '0;
       ERR_FENCE_LINE:  read_data = APB_DATA_W'(csr.fence_line);
-      INJ_FILT_TARGET: read_data = {15'd0, inj_any_set_q, 1'b0, inj_way_q, inj_set_q};
+      INJ_FILT_TARGET: read_data = {15'd0, inj_any_set_q, 1'b0, inj_way_q, SET_FIELD_W'(inj_set_q)};
       INJ_FILT_BITS:   read_data = {15'd0, inj_filt_two_q, 3'd0, inj_filt_bit1_q, 3'd0, inj_filt_bit0_q};
       INJ_LB_TARGET:   read_data = {22'd0, inj_beat_q, 3'd0, inj_trk_q};
       INJ_LB_BITS:     read_data = {15'd0, inj_lb_two_q, inj_lb_bit1_q, inj_lb_bit0_q};
