@@ -162,5 +162,25 @@ bind eh_home_node eh_apb_sva #(
     .pslverr(apb_pslverr)
 );
 
+// SLICE HASH AND FENCE
+bind eh_home_node eh_slice_sva #(
+    .NUM_CLUSTERS(NUM_CLUSTERS),
+    .NUM_IO_PORTS(NUM_IO_PORTS),
+    .SLICE(SLICE)
+) u_slice_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cl_req_valid(cl_req_valid),
+    .cl_req_addr(cl_req_addr),
+    .io_arvalid(io_arvalid),
+    .io_araddr(io_araddr),
+    .io_awvalid(io_awvalid),
+    .io_awaddr(io_awaddr),
+    .cl_fenced(cl_fenced),
+    .peer_fenced(peer_fenced),
+    .readmit_armed(readmit_armed),
+    .peer_readmit_armed(peer_readmit_armed)
+);
+
 `undef EH_BIND_LINK
 `undef EH_BIND_IO

@@ -16,5 +16,6 @@ dv/sva/eh_fence_ctl_sva.sv
 dv/sva/eh_req_ingress_sva.sv
 dv/sva/eh_rsp_router_sva.sv
 dv/sva/eh_snoop_unit_sva.sv
+dv/sva/eh_slice_sva.sv
 dv/sva/eh_tracker_table_sva.sv
 dv/sva/eh_top_binds.sv
