@@ -135,19 +135,24 @@ Filter arrays
 -------------
 
 The filter has four banks selected by ``set[1:0]``, each with 1,024 rows. A row holds the 8 ways of one set.
+The geometry comes from ``eh_pkg``. With ``EH_TWO_SLICE`` defined, as in the two-slice build, each slice
+holds 2,048 sets, so a bank has 512 rows and the tag grows to 15 bits, into one of the spare bits.
 
-=====  ===========  =========================================
-Bits   Field        Meaning
-=====  ===========  =========================================
-7:0    presence     One bit per cluster
-9:8    state        I, S, U or ERR
-23:10  tag          ``line[25:12]``
-29:24  check        SECDED over bits 23:0
-31:30  spare        Written 0
-=====  ===========  =========================================
+=====================  ======================  ===========  =========================================
+Bits, one slice        Bits, two slices        Field        Meaning
+=====================  ======================  ===========  =========================================
+7:0                    7:0                     presence     One bit per cluster
+9:8                    9:8                     state        I, S, U or ERR
+23:10                  24:10                   tag          ``line[25:12]``, or ``line[25:11]``
+29:24                  30:25                   check        SECDED over the entry bits
+31:30                  31                      spare        Written 0
+=====================  ======================  ===========  =========================================
+
+Six check bits cover up to 26 entry bits, so the wider entry keeps the same code.
 
 The PLRU word of a set is a 7-bit tree with an even parity bit. Zero is a valid codeword of both, so
-initialization writes zeros to every row of all four banks at once in 1,024 cycles.
+initialization writes zeros to every row of all four banks at once, in one cycle a row (1,024 cycles, or
+512 in a slice of the two-slice build).
 
 ===============  ===================  ==============  ========================================  ==========
 Array            Organisation         Wrapper         Macro                                     Macros
@@ -157,10 +162,22 @@ PLRU             4 banks, 1024 x 8    ``eh_sram_1p``  ``RM_IHPSG13_1P_1024x8_c2_
 Line buffer      2 banks, 64 x 144    ``eh_sram_2p``  ``RM_IHPSG13_2P_64x32_c2``                5 a bank
 ===============  ===================  ==============  ========================================  ==========
 
-That is 30 macros in all.
+That is 30 macros in all. Each slice of the two-slice build has its own arrays, with 512-row filter banks:
 
-The wrappers map an array to macros only when ``EH_SRAM_MACROS`` is defined and the array holds more than
-4,096 bits. Otherwise they hold our own behavioral model, which is what simulation uses.
+===============  ===================  ==============  ========================================  ==========
+Array            Organisation         Wrapper         Macro                                     Macros
+===============  ===================  ==============  ========================================  ==========
+Filter entries   4 banks, 512 x 256   ``eh_sram_1p``  ``RM_IHPSG13_1P_512x64_c2_bm_bist``       4 a bank
+PLRU             4 banks, 512 x 8     ``eh_sram_1p``  ``RM_IHPSG13_1P_512x8_c3_bm_bist``        1 a bank
+Line buffer      2 banks, 64 x 144    ``eh_sram_2p``  ``RM_IHPSG13_2P_64x32_c2``                5 a bank
+===============  ===================  ==============  ========================================  ==========
+
+That is 30 macros a slice and 60 in all.
+
+The wrappers map an array to macros only when ``EH_SRAM_MACROS`` is defined and the array holds 4,096 bits
+or more. Otherwise they hold our own behavioral model, which is what simulation uses. The 512 x 8 PLRU
+array is exactly 4,096 bits and is mapped, because as flops it would take about eight times the area of
+its macro. No array of the one-slice builds has exactly 4,096 bits, so their mapping is unchanged.
 
 Bank and set rules:
 

@@ -1041,6 +1041,11 @@ SCRUB_CTRL.EN is 1, a row of every bank falls due every SCRUB_PERIOD cycles (res
 as 8), counted from the end of the initialization. A pass over the 1,024 rows therefore takes 1,024
 periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes completed.
 
+Each slice of the two-slice build scrubs its own filter, whose banks have 512 rows. A pass there takes 512
+periods, 18,432 cycles at the reset value, and the first PASSES increment of a slice comes 512 periods
+and 8 cycles after the last cycle of its initialization. Everything else in this section holds for each
+slice, with 512 rows and 18,432 cycles in place of 1,024 rows and 36,864 cycles.
+
 The 36,864 cycles are the spacing of the grid. Every row falls due exactly 1,024 periods after the same row
 of the pass before, and a row that nothing holds up (a lookup, a correction write or a clear or sweep
 read) is read at the same offset from its due time in every pass. The last row reads of two passes that
@@ -1083,7 +1088,8 @@ Filter error injection
 
 Software flips one or two bits of a chosen way's stored 32-bit word (INJ_FILT_TARGET, INJ_FILT_BITS) at
 the next write of a chosen set, or of any set with ANY_SET, after setting INJ_CTRL.FILT_ARM. Bits 23:0
-of the word are the entry, 29:24 the check bits and 31:30 are spare.
+of the word are the entry, 29:24 the check bits and 31:30 are spare. In the two-slice build the tag is
+one bit wider, so bits 24:0 are the entry, 30:25 the check bits and bit 31 is spare.
 
 - The write is a lookup's write of the set's ways, or a scrub, clear or sweep write of the set. A write of
   the PLRU bits alone does not count.

@@ -13,8 +13,10 @@ module eh_sram_1p #(
     output logic [ WIDTH-1:0] rdata
 );
 
+  // The 512 x 8 PLRU array of the two-slice build holds exactly 4,096 bits. It goes to a macro too, because
+  // its flops alone would take about eight times the macro's area.
 `ifdef EH_SRAM_MACROS
-  localparam bit UseMacro = (DEPTH * WIDTH > 4096);
+  localparam bit UseMacro = (DEPTH * WIDTH >= 4096);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -46,6 +48,48 @@ module eh_sram_1p #(
       end
     end else if (DEPTH == 1024 && WIDTH == 8) begin : g_1024x8
       RM_IHPSG13_1P_1024x8_c2_bm_bist u_macro (
+          .A_CLK      (clk),
+          .A_MEN      (en),
+          .A_WEN      (we),
+          .A_REN      (!we),
+          .A_ADDR     (addr),
+          .A_DIN      (wdata),
+          .A_DLY      (1'b1),
+          .A_DOUT     (rdata),
+          .A_BM       (wmask),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR('0),
+          .A_BIST_DIN ('0),
+          .A_BIST_BM  ('0)
+      );
+    end else if (DEPTH == 512 && WIDTH % 64 == 0) begin : g_512x64
+      for (genvar t = 0; t < WIDTH / 64; t++) begin : g_tile
+        RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (en),
+            .A_WEN      (we),
+            .A_REN      (!we),
+            .A_ADDR     (addr),
+            .A_DIN      (wdata[t*64+:64]),
+            .A_DLY      (1'b1),
+            .A_DOUT     (rdata[t*64+:64]),
+            .A_BM       (wmask[t*64+:64]),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
+        );
+      end
+    end else if (DEPTH == 512 && WIDTH == 8) begin : g_512x8
+      RM_IHPSG13_1P_512x8_c3_bm_bist u_macro (
           .A_CLK      (clk),
           .A_MEN      (en),
           .A_WEN      (we),

@@ -1,4 +1,4 @@
-// One filter bank: the entry array and the PLRU array of 1,024 sets.
+// One filter bank: the entry array and the PLRU array of its sets.
 module eh_filter_bank
   import eh_pkg::*;
   import eh_filter_pkg::*;

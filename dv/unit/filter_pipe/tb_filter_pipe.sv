@@ -1534,7 +1534,7 @@ module tb_filter_pipe;
     set_model_t              m;
 
     // IDLE GRID AND ERRORS FOUND BY THE SCRUB
-    // A period below 8 acts as 8, so a pass takes 8,192 cycles.
+    // A period below 8 acts as 8, so a pass takes ROWS x 8 cycles.
     walk_if.scrub_en = 1'b0;
     drain();
     flip_way(SET_W'(12'h123), 1, FILTER_WORD_W'(1) << 3);
@@ -1683,7 +1683,7 @@ module tb_filter_pipe;
     @(negedge clk);
     walk_if.sweep_req = 8'b0010_0100;
     t0 = cycle;
-    while (!(m_pass_active && m_pass_set > SET_W'(2048)) && cycle - t0 < 40000) @(negedge clk);
+    while (!(m_pass_active && m_pass_set > SET_W'(NUM_SETS / 2)) && cycle - t0 < 40000) @(negedge clk);
     walk_if.sweep_req = 8'b1010_0100;
     wait_pass_end("sweep", 150000);
     drain();
@@ -1749,9 +1749,10 @@ module tb_filter_pipe;
     @(negedge clk);
     walk_if.clear_start = 1'b0;
     t0 = cycle;
-    while (!(m_pass_active && m_pass_clear && m_pass_set > SET_W'(2048)) && cycle - t0 < 40000) @(negedge clk);
+    while (!(m_pass_active && m_pass_clear && m_pass_set > SET_W'(NUM_SETS / 2)) && cycle - t0 < 40000)
+      @(negedge clk);
     for (int i = 0; i < 16; i++) begin
-      do set_a = SET_W'($urandom_range(0, 2000)); while (walk_busy(set_a) || set_locked(set_a));
+      do set_a = SET_W'($urandom_range(0, NUM_SETS / 2 - 48)); while (walk_busy(set_a) || set_locked(set_a));
       place_entry(set_a, 2, ERR_ENTRY_TB);
       place_entry(set_a, 3, entry_of(FST_S, 8'b0000_1000));
     end
@@ -1759,9 +1760,11 @@ module tb_filter_pipe;
     walk_if.clear_start = 1'b1;
     @(negedge clk);
     walk_if.clear_start = 1'b0;
+    // Lookups write random presence bits, so they end before the first pass does, which is at least three
+    // cycles a set for the sets left.
     fork
       begin
-        random_traffic(6000, 70, 20, 0);
+        random_traffic(ROWS * 5, 70, 20, 0);
         idle_inputs();
       end
       wait_pass_end("queued clear and sweep", 60000);
@@ -2212,7 +2215,7 @@ module tb_filter_pipe;
     if (n_walk_rows < 20000 || n_walk_writes < 100 || n_scrub_ce < 20 || n_scrub_ue < 10 ||
         n_scrub_plru < 10 || n_walk_stalls < 50 || n_walk_after_lookup < 1 || n_lookup_after_walk < 1 ||
         n_reclaims < 20 || n_reclaim_refused < 1 || n_reclaim_busy < 1 || n_sweep_cleared < 20 ||
-        n_err_cleared < 20 || n_inject_f2 < 3 || n_inject_walk < 2 || n_grid_checked < 1000 ||
+        n_err_cleared < 20 || n_inject_f2 < 3 || n_inject_walk < 2 || n_grid_checked < ROWS ||
         clear_ends < 3 || n_clear_pass_cycles < 3 * NUM_SETS || n_clear_gaps < 1 || n_shared_passes < 1 ||
         inj_expected != 0 || reclaim_queue.size() != 0) begin
       fail("a walker case was not reached often enough");
