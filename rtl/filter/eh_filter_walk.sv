@@ -51,6 +51,7 @@ module eh_filter_walk
 
   localparam int unsigned CANDIDATES = NUM_BANKS + 1;  // a scrub row per bank, then the pass
   localparam int unsigned PASS_SLOT = NUM_BANKS;
+  localparam logic [CANDIDATES-1:0] PASS_PICK = CANDIDATES'(1) << PASS_SLOT;
   localparam int unsigned DUE_W = ROW_W + 1;  // up to a whole pass of one bank
   localparam logic [DUE_W-1:0] DUE_MAX = DUE_W'(ROWS);
   localparam int unsigned LEAD_W = DUE_W + 1;
@@ -201,6 +202,7 @@ module eh_filter_walk
   // turns, so a bank that fell behind catches up without moving the others off their grid and without
   // stopping a pass. Lookups keep their banks, so the late F0 banks only mask the choice at the end.
   logic [CANDIDATES-1:0] cand_first;  // registered state only
+  logic [CANDIDATES-1:0] go_starved;
   logic [CANDIDATES-1:0] go_first;
   logic [CANDIDATES-1:0] go_late;
   logic                  pass_turn_q;
@@ -213,37 +215,27 @@ module eh_filter_walk
     end
   end
 
+  function automatic logic [CANDIDATES-1:0] lowest_bit(input logic [CANDIDATES-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
   always_comb begin
-    pick = '0;
     for (int c = 0; c < CANDIDATES; c++) begin
       cand_go[c] = cand_ready[c] && !f0_banks[bank_of(cand_set[c])];
     end
-    go_first = cand_go & cand_first & ~starved;
-    go_late  = cand_go & ~cand_first & ~starved;
-    if (go_late[PASS_SLOT] && !pass_turn_q) begin
-      pick[PASS_SLOT] = 1'b1;
-    end
-    for (int c = NUM_BANKS - 1; c >= 0; c--) begin
-      if (go_late[c]) begin
-        pick = '0;
-        pick[c] = 1'b1;
-      end
-    end
-    if (go_late[PASS_SLOT] && pass_turn_q) begin
-      pick = '0;
-      pick[PASS_SLOT] = 1'b1;
-    end
-    for (int c = NUM_BANKS - 1; c >= 0; c--) begin
-      if (go_first[c]) begin
-        pick = '0;
-        pick[c] = 1'b1;
-      end
-    end
-    for (int c = CANDIDATES - 1; c >= 0; c--) begin
-      if (cand_go[c] && starved[c]) begin
-        pick = '0;
-        pick[c] = 1'b1;
-      end
+    go_starved = cand_go & starved;
+    go_first   = cand_go & cand_first & ~starved;
+    go_late    = cand_go & ~cand_first & ~starved;
+
+    pick = '0;
+    if (go_starved != '0) begin
+      pick = lowest_bit(go_starved);
+    end else if (go_first != '0) begin
+      pick = lowest_bit(go_first);
+    end else if (go_late[PASS_SLOT] && pass_turn_q) begin
+      pick = PASS_PICK;
+    end else if (go_late != '0) begin
+      pick = lowest_bit(go_late);
     end
   end
 
@@ -389,9 +381,7 @@ module eh_filter_walk
 
   always_ff @(posedge clk) begin
     if (rd_valid) begin
-      w1_set   <= {rd_row, rd_bank};
-      w1_pass  <= pick[PASS_SLOT];
-      w1_scrub <= !pick[PASS_SLOT];
+      w1_set <= {rd_row, rd_bank};
     end
   end
 
@@ -404,6 +394,9 @@ module eh_filter_walk
       w1_first <= cand_first;
     end
   end
+
+  assign w1_pass  = w1_cand[PASS_SLOT];
+  assign w1_scrub = w1_cand[NUM_BANKS-1:0] != '0;
 
   assign trk.set_valid = w1_valid;
   assign trk.set       = w1_set;
