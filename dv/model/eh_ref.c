@@ -8,13 +8,16 @@
 /* SIZES AND ENCODINGS */
 #define MAX_CLUSTERS 8
 #define MAX_IO_PORTS 6
-#define NUM_TRK 32
+#define MAX_SLICES 2
+#define SLICE_TRK 32 /* trackers of one slice */
+#define MAX_TRK (MAX_SLICES * SLICE_TRK)
 #define NUM_TXN 32
 #define NUM_AXI_ID 16
 #define LINE_BYTES 64
 #define BEATS 4
 #define BEAT_BYTES 16
-#define NUM_SETS 4096
+#define NUM_SETS 4096 /* filter sets of one slice, half that in each of two */
+#define HASH_LSB 12
 
 enum { REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_WRITE_BACK, REQ_EVICT, REQ_ATOMIC };
 enum { ATOM_ADD, ATOM_SWAP, ATOM_CAS, ATOM_SMIN, ATOM_SMAX, ATOM_UMIN, ATOM_UMAX };
@@ -216,9 +219,11 @@ static int verbose;
 static int error_total;
 
 static request_t requests[MAX_CLUSTERS][NUM_TXN];
-static int credits_owed[MAX_CLUSTERS];
-static int credits_held[MAX_CLUSTERS];
-static trk_t trk[NUM_TRK];
+static int num_slices = 1;
+static int num_trk = SLICE_TRK;
+static int credits_owed[MAX_CLUSTERS][MAX_SLICES]; /* protocol credits are per slice */
+static int credits_held[MAX_CLUSTERS][MAX_SLICES];
+static trk_t trk[MAX_TRK];
 
 static int dn_msg_htid[MAX_CLUSTERS];   /* DAT down message in progress, or -1 */
 static int dn_msg_beats[MAX_CLUSTERS];
@@ -228,8 +233,8 @@ static int mem_aw_head, mem_aw_tail;
 static mem_w_t mem_w_queue[MEM_QUEUE];
 static int mem_w_head, mem_w_tail;
 static int mem_w_beat;
-static int mem_ar_open[NUM_TRK];
-static uint32_t mem_ar_line[NUM_TRK];
+static int mem_ar_open[MAX_TRK];
+static uint32_t mem_ar_line[MAX_TRK];
 
 static io_port_t io_ports[MAX_IO_PORTS];
 static io_write_t *io_pending;
@@ -242,6 +247,25 @@ static uint8_t err_set[NUM_SETS]; /* an uncorrectable error may have left an ERR
 static int err_fenced;          /* a cluster was fenced since software last cleared the ERR ways */
 
 static int is_hung(int cluster) { return cluster >= 0 && cluster < MAX_CLUSTERS && ((hung_mask >> cluster) & 1); }
+
+/* SLICES */
+static int slice_of_line(uint32_t line) {
+  uint32_t page = line >> (HASH_LSB - 6), parity = 0;
+  if (num_slices == 1) return 0;
+  while (page) {
+    parity ^= page & 1;
+    page >>= 1;
+  }
+  return (int)parity;
+}
+
+static int slice_of_htid(int htid) { return htid / SLICE_TRK; }
+
+/* A set of one slice: its index in the slice, over the slice number. */
+static int set_key(uint32_t line) {
+  int sets = NUM_SETS / num_slices;
+  return slice_of_line(line) * sets + (int)(line % (uint32_t)sets);
+}
 
 /* ERROR QUEUE */
 #define ERROR_QUEUE 256
@@ -442,6 +466,10 @@ static void trk_open(int htid) {
 
 static void trk_set_line(trk_t *t, uint32_t line) {
   line_t *l;
+  int htid = (int)(t - trk);
+  if (slice_of_htid(htid) != slice_of_line(line))
+    ERR_LINE(-1, line, "htid %d of slice %d serves a line of slice %d", htid, slice_of_htid(htid),
+             slice_of_line(line));
   t->line_known = 1;
   t->line = line;
   l = line_get(line);
@@ -714,7 +742,7 @@ static trk_t *trk_for_output(int htid, int has_line, uint32_t line, int cluster,
 /* a request that a SnpInv seemed to name was retried or bound elsewhere, so that tracker was not its own */
 static void unname_request(int cluster, int txn, int except_htid) {
   int h;
-  for (h = 0; h < NUM_TRK; h++) {
+  for (h = 0; h < MAX_TRK; h++) {
     if (h == except_htid || !trk[h].open || trk[h].named_cluster != cluster || trk[h].named_txn != txn) continue;
     trk[h].named_cluster = -1;
     trk_retire_if_done(h);
@@ -790,17 +818,18 @@ static void request_done(int cluster, int txn, int htid) {
 
 /* a read-type request of another line of the set may have chosen this line as its victim */
 static int victim_possible(const line_t *l) {
-  uint32_t set = l->line % NUM_SETS, x;
+  int set = set_key(l->line);
+  uint32_t x;
   int c, n;
   for (c = 0; c < num_clusters; c++)
     for (n = 0; n < NUM_TXN; n++) {
       const request_t *r = &requests[c][n];
-      if (r->valid && r->opcode <= REQ_CLEAN_UNIQUE && (r->addr >> 6) != l->line && (r->addr >> 6) % NUM_SETS == set)
+      if (r->valid && r->opcode <= REQ_CLEAN_UNIQUE && (r->addr >> 6) != l->line && set_key(r->addr >> 6) == set)
         return 1;
     }
   for (x = 0; x < line_capacity; x++) {
     const line_t *y = &line_table[x];
-    if (y->used && y->line != l->line && y->line % NUM_SETS == set && y->read_cycle > 0 &&
+    if (y->used && y->line != l->line && set_key(y->line) == set && y->read_cycle > 0 &&
         y->read_cycle >= l->grant_cycle)
       return 1;
   }
@@ -836,7 +865,7 @@ void eh_ref_reset(void) {
   memset(requests, 0, sizeof requests);
   memset(credits_owed, 0, sizeof credits_owed);
   memset(credits_held, 0, sizeof credits_held);
-  for (h = 0; h < NUM_TRK; h++) trk_reset(&trk[h]);
+  for (h = 0; h < MAX_TRK; h++) trk_reset(&trk[h]);
   for (c = 0; c < MAX_CLUSTERS; c++) {
     dn_msg_htid[c] = -1;
     dn_msg_beats[c] = 0;
@@ -858,7 +887,15 @@ void eh_ref_reset(void) {
   line_count = 0;
 }
 
+void eh_ref_set_slices(int slices) {
+  num_slices = slices == MAX_SLICES ? MAX_SLICES : 1;
+  num_trk = num_slices * SLICE_TRK;
+  eh_ref_reset();
+}
+
 void eh_ref_init(int clusters, int io_ports_count) {
+  num_slices = 1;
+  num_trk = SLICE_TRK;
   num_clusters = clusters < 1 ? 1 : clusters > MAX_CLUSTERS ? MAX_CLUSTERS : clusters;
   num_io_ports = io_ports_count < 0 ? 0 : io_ports_count > MAX_IO_PORTS ? MAX_IO_PORTS : io_ports_count;
   now = 0;
@@ -929,8 +966,8 @@ static void hang_apply(int cluster) {
   hang_pending &= (uint8_t)~(1u << cluster);
   hung_mask |= (uint8_t)(1u << cluster);
   err_fenced = 1;
-  credits_owed[cluster] = 0;
-  credits_held[cluster] = 0;
+  memset(credits_owed[cluster], 0, sizeof credits_owed[cluster]);
+  memset(credits_held[cluster], 0, sizeof credits_held[cluster]);
   trace("cluster %d stopped, fence outcome applied", cluster);
 
   for (x = 0; x < line_capacity; x++) {
@@ -951,7 +988,7 @@ static void hang_apply(int cluster) {
     l->state[cluster] = ST_I;
   }
 
-  for (h = 0; h < NUM_TRK; h++) {
+  for (h = 0; h < MAX_TRK; h++) {
     trk_t *t = &trk[h];
     line_t *l;
     if (!t->open || !t->line_known) continue;
@@ -964,7 +1001,7 @@ static void hang_apply(int cluster) {
         if (l->owner_pending > 0) l->owner_pending--;
         line_lose(l, 0xf);
         t->need_write = 1;
-      } else if (err_set[t->line % NUM_SETS]) {
+      } else if (err_set[set_key(t->line)]) {
         line_maybe_lost(l, 0xf);
       }
     }
@@ -989,8 +1026,8 @@ void eh_ref_readmit(int cluster) {
   hung_mask &= (uint8_t)~(1u << cluster);
   hang_pending &= (uint8_t)~(1u << cluster);
   memset(requests[cluster], 0, sizeof requests[cluster]);
-  credits_owed[cluster] = 0;
-  credits_held[cluster] = 0;
+  memset(credits_owed[cluster], 0, sizeof credits_owed[cluster]);
+  memset(credits_held[cluster], 0, sizeof credits_held[cluster]);
   dn_msg_htid[cluster] = -1;
   dn_msg_beats[cluster] = 0;
   for (x = 0; x < line_capacity; x++)
@@ -999,6 +1036,8 @@ void eh_ref_readmit(int cluster) {
 }
 
 void eh_ref_err_set(int set) { err_set[set & (NUM_SETS - 1)] = 1; }
+
+void eh_ref_err_line(uint32_t line) { err_set[set_key(line & 0x3ffffffu)] = 1; }
 
 /* the ERR ways stop counting as a fenced cluster's lines only at a clear started while none is fenced */
 void eh_ref_err_clear(void) {
@@ -1038,10 +1077,12 @@ int eh_ref_req(int cluster, int opcode, int txn_id, uint32_t addr, int allow_ret
       ERR_LINE(cluster, addr >> 6, "second outstanding request to one line (txn %d and %d)", t, txn_id);
   }
   if (!allow_retry) {
-    if (credits_held[cluster] == 0)
-      ERR_LINE(cluster, addr >> 6, "request without allow_retry sent while holding no protocol credit");
+    int slice = slice_of_line(addr >> 6);
+    if (credits_held[cluster][slice] == 0)
+      ERR_LINE(cluster, addr >> 6, "request without allow_retry sent while holding no protocol credit of slice %d",
+               slice);
     else
-      credits_held[cluster]--;
+      credits_held[cluster][slice]--;
   }
   if (opcode != REQ_ATOMIC && (addr & 63))
     ERR_LINE(cluster, addr >> 6, "%s address 0x%08x is not line aligned", req_name[opcode], addr);
@@ -1063,7 +1104,7 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
   begin_call();
   if (!cluster_ok(cluster)) return call_errors;
   line &= 0x3ffffffu;
-  htid &= NUM_TRK - 1;
+  htid &= num_trk - 1;
   trace("SNP c%d %s htid %d line 0x%07x req %d/%d", cluster, opcode <= SNP_FWD_UNIQUE ? snp_name[opcode] : "?",
         htid, line, req_agent, req_txn);
   if (opcode > SNP_FWD_UNIQUE) {
@@ -1119,9 +1160,9 @@ int eh_ref_snp(int cluster, int opcode, int htid, uint32_t line, int req_agent, 
       (l->state[cluster] != ST_U ||
        (t->kind == TK_CLUSTER && cluster == t->req_cluster && t->req_op != REQ_ATOMIC))) {
     t->broadcast = 1;
-    if (!err_set[line % NUM_SETS])
-      ERR_LINE(cluster, line, "htid %d SnpUnique broadcast in set 0x%03x, which holds no ERR way", htid,
-               line % NUM_SETS);
+    if (!err_set[set_key(line)])
+      ERR_LINE(cluster, line, "htid %d SnpUnique broadcast in set 0x%03x of slice %d, which holds no ERR way", htid,
+               line % (uint32_t)(NUM_SETS / num_slices), slice_of_line(line));
   }
   /*
    * A SnpUnique to the owner while a partial I/O write of the line waits is that write's own snoop, so the
@@ -1264,7 +1305,7 @@ int eh_ref_rsp_up(int cluster, int opcode, int htid, int held, int dirty, int fw
   trk_t *t;
   begin_call();
   if (!cluster_ok(cluster)) return call_errors;
-  htid &= NUM_TRK - 1;
+  htid &= num_trk - 1;
   t = &trk[htid];
   trace("RSPU c%d op %d htid %d held %d dirty %d fwd %d shared %d", cluster, opcode, htid, held, dirty, fwd,
         shared);
@@ -1331,7 +1372,7 @@ int eh_ref_dat_up(int cluster, int opcode, int htid, int beat, int state, int di
   line_t *l;
   begin_call();
   if (!cluster_ok(cluster)) return call_errors;
-  htid &= NUM_TRK - 1;
+  htid &= num_trk - 1;
   beat &= BEATS - 1;
   t = &trk[htid];
   trace("DATU c%d op %d htid %d beat %d state %d dirty %d sv %d poison %d data %08x", cluster, opcode, htid, beat,
@@ -1464,7 +1505,7 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
   request_t *r;
   begin_call();
   if (!cluster_ok(cluster)) return call_errors;
-  htid &= NUM_TRK - 1;
+  htid &= num_trk - 1;
   txn_id &= NUM_TXN - 1;
   trace("RSPD c%d op %d txn %d htid %d ack %d state %d", cluster, opcode, txn_id, htid, ack_count, state);
   r = &requests[cluster][txn_id];
@@ -1480,17 +1521,21 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
         ERR(cluster, "RetryAck for txn %d, which has no request waiting for a tracker", txn_id);
       } else {
         if (!r->allow_retry) ERR_LINE(cluster, r->addr >> 6, "RetryAck for a request sent without allow_retry");
+        if (slice_of_htid(htid) != slice_of_line(r->addr >> 6))
+          ERR_LINE(cluster, r->addr >> 6, "RetryAck from slice %d for a request of slice %d", slice_of_htid(htid),
+                   slice_of_line(r->addr >> 6));
         r->valid = 0;
-        credits_owed[cluster]++;
+        credits_owed[cluster][slice_of_line(r->addr >> 6)]++;
         unname_request(cluster, txn_id, -1);
       }
       return call_errors;
     case RSPD_PCRD_GRANT:
-      if (credits_owed[cluster] == 0) {
-        ERR(cluster, "PCrdGrant without a retried request owed a credit");
+      if (credits_owed[cluster][slice_of_htid(htid)] == 0) {
+        ERR(cluster, "PCrdGrant of slice %d without a retried request of that slice owed a credit",
+            slice_of_htid(htid));
       } else {
-        credits_owed[cluster]--;
-        credits_held[cluster]++;
+        credits_owed[cluster][slice_of_htid(htid)]--;
+        credits_held[cluster][slice_of_htid(htid)]++;
       }
       return call_errors;
     case RSPD_INV_ACK:
@@ -1626,7 +1671,7 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
   line_t *l;
   begin_call();
   if (!cluster_ok(cluster)) return call_errors;
-  htid &= NUM_TRK - 1;
+  htid &= num_trk - 1;
   txn_id &= NUM_TXN - 1;
   beat &= BEATS - 1;
   trace("DATD c%d op %d txn %d htid %d beat %d state %d ack %d err %d poison %d data %08x", cluster, opcode, txn_id,
@@ -1769,7 +1814,7 @@ int eh_ref_mem_ar(int id, uint32_t addr, int len, int size, int burst) {
   trk_t *t;
   uint32_t line = addr >> 6;
   begin_call();
-  id &= NUM_TRK - 1;
+  id &= num_trk - 1;
   trace("MEM AR id %d addr 0x%08x", id, addr);
   if ((addr & 63) || len != BEATS - 1 || size != 4 || burst != 1)
     ERR_LINE(-1, line, "memory read addr 0x%08x len %d size %d burst %d is not one whole line", addr, len, size,
@@ -1792,7 +1837,7 @@ int eh_ref_mem_r(int id, const uint32_t *data, int resp, int last, int user) {
   line_t *l;
   int beat, poison, differs;
   begin_call();
-  id &= NUM_TRK - 1;
+  id &= num_trk - 1;
   trace("MEM R id %d resp %d last %d user %d data %08x", id, resp, last, user, data[0]);
   if (!mem_ar_open[id]) {
     ERR(-1, "memory read data for id %d, which has no read open", id);
@@ -1880,7 +1925,7 @@ static void io_merge(const line_t *l, const io_write_t *w, line_value_t *merged)
 /* a partial I/O write that reached memory settles the SnpUnique that was sent for it */
 static void io_claim_check(int htid, uint32_t line) {
   int h;
-  for (h = 0; h < NUM_TRK; h++) {
+  for (h = 0; h < MAX_TRK; h++) {
     if (h == htid || !trk[h].open || !trk[h].io_claim || trk[h].line != line) continue;
     ERR_LINE(-1, line, "partial I/O write reached memory on id %d, but its SnpUnique went out on htid %d", htid, h);
     trk[h].io_claim = 0;
@@ -2055,7 +2100,7 @@ int eh_ref_mem_aw(int id, uint32_t addr, int len, int size, int burst) {
   int alone;
   uint32_t line = addr >> 6;
   begin_call();
-  id &= NUM_TRK - 1;
+  id &= num_trk - 1;
   trace("MEM AW id %d addr 0x%08x", id, addr);
   if ((addr & 63) || len != BEATS - 1 || size != 4 || burst != 1)
     ERR_LINE(-1, line, "memory write addr 0x%08x len %d size %d burst %d is not one whole line", addr, len, size,
@@ -2101,7 +2146,7 @@ int eh_ref_mem_w(const uint32_t *data, int strb, int last, int user) {
 int eh_ref_mem_b(int id, int resp) {
   trk_t *t;
   begin_call();
-  id &= NUM_TRK - 1;
+  id &= num_trk - 1;
   t = &trk[id];
   trace("MEM B id %d resp %d", id, resp);
   if (!t->open || !t->aw || t->b) {
@@ -2258,7 +2303,7 @@ int eh_ref_io_b(int port, int id, int resp) {
 static void io_read_served(int port, const axi_burst_t *b, uint32_t line) {
   int h, best = -1;
   trk_t *t;
-  for (h = 0; h < NUM_TRK; h++) {
+  for (h = 0; h < MAX_TRK; h++) {
     t = &trk[h];
     if (!t->open || !t->line_known || t->line != line) continue;
     if (t->kind != TK_UNKNOWN && t->kind != TK_IO_READ) continue;
@@ -2393,7 +2438,7 @@ int eh_ref_end(void) {
   int h, c, x, p, id;
   io_write_t *w;
   begin_call();
-  for (h = 0; h < NUM_TRK; h++) {
+  for (h = 0; h < MAX_TRK; h++) {
     trk_t *t = &trk[h];
     if (!t->open) continue;
     if (trk_done(t))
@@ -2410,7 +2455,9 @@ int eh_ref_end(void) {
       if (r->valid)
         ERR_LINE(c, r->addr >> 6, "%s txn %d never completed", req_name[r->opcode], x);
     }
-    if (credits_owed[c]) ERR(c, "%d retried requests never got a PCrdGrant", credits_owed[c]);
+    for (x = 0; x < num_slices; x++)
+      if (credits_owed[c][x])
+        ERR(c, "%d retried requests of slice %d never got a PCrdGrant", credits_owed[c][x], x);
     if (dn_msg_htid[c] >= 0) ERR(c, "CompData of htid %d cut short", dn_msg_htid[c]);
   }
   if (mem_aw_head != mem_aw_tail) ERR(-1, "%d memory writes never got their data", mem_aw_tail - mem_aw_head);

@@ -9,6 +9,8 @@ extern "C" {
 
 /* SETUP */
 void eh_ref_init(int num_clusters, int num_io_ports);
+/* two-slice build: 64 htids with the slice on top, memory IDs {slice, tracker}, credits and sets per slice */
+void eh_ref_set_slices(int num_slices);
 void eh_ref_reset(void);
 void eh_ref_cycle(int cycle);
 int eh_ref_end(void);
@@ -48,12 +50,14 @@ int eh_ref_axi_illegal(uint32_t addr, int len, int size, int burst);
 
 /*
  * FENCING AND ERR WAYS, reported by the testbench: a cluster stopped (the home fences it in time), a fenced
- * cluster was re-admitted, an uncorrectable error may have made a way of a set ERR, software cleared the ERR
- * ways.
+ * cluster was re-admitted, an uncorrectable error may have made a way of a set ERR (given by the set, or by a
+ * line of it on either build), software cleared the ERR ways. A hang fences the cluster in every slice, and a
+ * re-admission is the joint one of all slices.
  */
 void eh_ref_hang(int cluster);
 void eh_ref_readmit(int cluster);
 void eh_ref_err_set(int set);
+void eh_ref_err_line(uint32_t line);
 void eh_ref_err_clear(void);
 
 /*

@@ -1505,6 +1505,173 @@ static void bad_fence_err_clean(void) {
   expect("error: broadcast after a fence serves stale memory", 1);
 }
 
+/* TWO SLICES
+ * Pages of 4 KiB alternate by parity: 0x0000 and 0x3000 are slice 0, 0x1000 and 0xb000 slice 1.
+ * Slice 1's trackers are htids 32 to 63, and memory IDs are the same numbers.
+ */
+static void start_x2(void) {
+  eh_ref_init(8, 2);
+  eh_ref_set_slices(2);
+  cycle = 0;
+  tick();
+}
+
+static void legal_x2_both_slices(void) {
+  start_x2();
+  read_shared_miss(0, 1, 3, 0x3040, 201);
+  read_shared_miss(1, 2, 35, 0x1040, 202);
+  read_unique_shared(2, 3, 36, 0x1040, 0x2, 202, -1);
+  write_back(2, 4, 40, 0x1040, 203);
+  expect("legal two-slice reads and write-back, each at the slice of its line", 0);
+}
+
+static void bad_x2_wrong_slice(void) {
+  start_x2();
+  read_shared_miss(0, 1, 3, 0x1080, 204);
+  expect("error: two-slice line served by a tracker of the other slice", 1);
+}
+
+static void bad_x2_memory_id_slice(void) {
+  start_x2();
+  eh_ref_io_ar(0, 2, 0x10c0, 3, 4, 1);
+  tick();
+  mem_read(5, 0x10c0, 205, -1);
+  io_read_data(0, 2, 0x10c0, 205);
+  expect("error: two-slice memory read of a slice-1 line with a slice-0 ID", 1);
+}
+
+static void legal_x2_retry_per_slice(void) {
+  start_x2();
+  eh_ref_req(3, RS, 7, 0x1100, 1, 0, 0);
+  eh_ref_req(4, RS, 2, 0x3100, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_RETRY, 7, 32, 0, 0);
+  eh_ref_rsp_dn(4, D_RETRY, 2, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(4, D_PCRD, 0, 0, 0, 0);
+  eh_ref_rsp_dn(3, D_PCRD, 0, 33, 0, 0);
+  tick();
+  eh_ref_req(3, RS, 7, 0x1100, 0, 0, 0);
+  eh_ref_req(4, RS, 2, 0x3100, 0, 0, 0);
+  tick();
+  mem_read(34, 0x1100, 206, -1);
+  comp_data(3, 7, 34, SC, 0, 206, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 34, 0, 0, 0, 0);
+  mem_read(2, 0x3100, 207, -1);
+  comp_data(4, 2, 2, SC, 0, 207, -1);
+  eh_ref_rsp_up(4, U_COMP_ACK, 2, 0, 0, 0, 0);
+  tick();
+  expect("legal two-slice retries, each granted and re-sent with a credit of its own slice", 0);
+}
+
+static void bad_x2_retry_wrong_slice(void) {
+  start_x2();
+  eh_ref_req(3, RS, 7, 0x1140, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_RETRY, 7, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_PCRD, 0, 0, 0, 0);
+  tick();
+  eh_ref_req(3, RS, 7, 0x1140, 0, 0, 0);
+  tick();
+  mem_read(34, 0x1140, 208, -1);
+  comp_data(3, 7, 34, SC, 0, 208, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 34, 0, 0, 0, 0);
+  tick();
+  expect("error: two-slice RetryAck from the slice that does not own the line", 1);
+}
+
+static void bad_x2_grant_other_slice(void) {
+  start_x2();
+  eh_ref_req(3, RS, 7, 0x1180, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_RETRY, 7, 32, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_PCRD, 0, 0, 0, 0);
+  tick();
+  expect("error: two-slice PCrdGrant from a slice that owes no credit", 1);
+}
+
+static void bad_x2_resend_other_slice_credit(void) {
+  start_x2();
+  eh_ref_req(3, RS, 7, 0x11c0, 1, 0, 0);
+  eh_ref_req(3, RS, 8, 0x31c0, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_RETRY, 7, 32, 0, 0);
+  eh_ref_rsp_dn(3, D_RETRY, 8, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(3, D_PCRD, 0, 32, 0, 0);
+  tick();
+  eh_ref_req(3, RS, 8, 0x31c0, 0, 0, 0);
+  tick();
+  expect("error: two-slice request re-sent with a credit of the other slice", 1);
+}
+
+static void legal_x2_err_set_per_slice(void) {
+  start_x2();
+  eh_ref_err_line(0x20040 >> 6);
+  eh_ref_req(3, RS, 2, 0x20040, 1, 0, 0);
+  tick();
+  broadcast(41, 0x20040, 0xf7, 0);
+  mem_read(41, 0x20040, 209, -1);
+  comp_data(3, 2, 41, SC, 0, 209, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 41, 0, 0, 0, 0);
+  tick();
+  expect("legal two-slice broadcast in a set with an ERR way of its own slice", 0);
+}
+
+static void bad_x2_err_set_other_slice(void) {
+  start_x2();
+  eh_ref_err_line(0x0040 >> 6);
+  eh_ref_req(3, RS, 2, 0x20040, 1, 0, 0);
+  tick();
+  broadcast(41, 0x20040, 0xf7, 0);
+  mem_read(41, 0x20040, 210, -1);
+  comp_data(3, 2, 41, SC, 0, 210, -1);
+  eh_ref_rsp_up(3, U_COMP_ACK, 41, 0, 0, 0, 0);
+  tick();
+  expect("error: two-slice broadcast where only the same set of the other slice has an ERR way", 1);
+}
+
+static void legal_x2_fence_both_slices(void) {
+  start_x2();
+  read_unique_miss(2, 1, 36, 0xb800, 211);
+  read_unique_miss(2, 2, 4, 0x3800, 212);
+  hang(2);
+  eh_ref_req(3, RS, 1, 0xb800, 1, 0, 0);
+  eh_ref_req(4, RS, 1, 0x3800, 1, 0, 0);
+  tick();
+  comp_data_mask(3, 1, 39, SC, 0, 213, 0xf);
+  mem_write_mask(39, 0xb800, 213, 0xf);
+  eh_ref_rsp_up(3, U_COMP_ACK, 39, 0, 0, 0, 0);
+  comp_data_mask(4, 1, 7, SC, 0, 214, 0xf);
+  mem_write_mask(7, 0x3800, 214, 0xf);
+  eh_ref_rsp_up(4, U_COMP_ACK, 7, 0, 0, 0, 0);
+  tick();
+  eh_ref_readmit(2);
+  read_shared_miss(2, 1, 40, 0xbc00, 215);
+  read_shared_miss(2, 2, 9, 0x3c00, 216);
+  expect("legal two-slice fence loses the owner's lines in both slices, then joint re-admission", 0);
+}
+
+static void bad_x2_fence_one_slice(void) {
+  start_x2();
+  read_unique_miss(2, 1, 36, 0xb840, 217);
+  read_unique_miss(2, 2, 4, 0x3840, 218);
+  hang(2);
+  eh_ref_req(3, RS, 1, 0xb840, 1, 0, 0);
+  eh_ref_req(4, RS, 1, 0x3840, 1, 0, 0);
+  tick();
+  comp_data_mask(3, 1, 39, SC, 0, 219, 0xf);
+  mem_write_mask(39, 0xb840, 219, 0xf);
+  eh_ref_rsp_up(3, U_COMP_ACK, 39, 0, 0, 0, 0);
+  mem_read(7, 0x3840, 218, -1);
+  comp_data(4, 1, 7, SC, 0, 218, -1);
+  eh_ref_rsp_up(4, U_COMP_ACK, 7, 0, 0, 0, 0);
+  tick();
+  expect("error: two-slice fence where slice 0 serves the lost line clean", 1);
+}
+
 int main(void) {
   legal_read_shared();
   legal_fence_compdata_after_hang();
@@ -1581,6 +1748,18 @@ int main(void) {
   bad_lost_line_clean();
   bad_fence_err_clean();
   bad_fence_evict_after_hang_stale();
+
+  legal_x2_both_slices();
+  legal_x2_retry_per_slice();
+  legal_x2_err_set_per_slice();
+  legal_x2_fence_both_slices();
+  bad_x2_wrong_slice();
+  bad_x2_memory_id_slice();
+  bad_x2_retry_wrong_slice();
+  bad_x2_grant_other_slice();
+  bad_x2_resend_other_slice_credit();
+  bad_x2_err_set_other_slice();
+  bad_x2_fence_one_slice();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
