@@ -50,7 +50,13 @@ top-test:
 	@mkdir -p $(BUILD)/top-$(CFG)
 	$(call SIM_RUN,$(BUILD)/top-$(CFG)/files.f,tb_eh,$(SEED),$(SIM_CACHE) $(DEFS_$(CFG)) $(START_$(START)) +test=$(TEST) $(PLUSARGS))
 
-$(BUILD)/top-%/files.f: rtl/eh_%.f dv/sva/top.f dv/tb/files_%.f
+# The two-slice build also takes the checkers of its split units, once their list exists.
+SVA_payload      := dv/sva/top.f
+SVA_datahandling := dv/sva/top.f
+SVA_payload_x2   := dv/sva/top.f $(wildcard dv/sva/top_x2.f)
+
+.SECONDEXPANSION:
+$(BUILD)/top-%/files.f: rtl/eh_%.f $$(SVA_$$*) dv/tb/files_%.f
 	@mkdir -p $(dir $@)
 	cat $^ > $@
 

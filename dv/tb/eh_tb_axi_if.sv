@@ -3,7 +3,7 @@ interface eh_tb_axi_if (
     input logic clk
 );
 
-  localparam int unsigned ID_W = 5;  // memory IDs, the I/O ports use the low four bits
+  localparam int unsigned ID_W = 6;  // memory IDs of the two-slice top, the I/O ports use the low four bits
 
   // WRITE ADDRESS
   logic [ID_W-1:0] awid;

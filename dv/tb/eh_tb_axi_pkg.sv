@@ -280,7 +280,7 @@ package eh_tb_axi_pkg;
       end
       vif.awvalid <= aw_shown;
       if (aw_shown) begin
-        vif.awid    <= 5'(aw_queue[0].id);
+        vif.awid    <= 6'(aw_queue[0].id);
         vif.awaddr  <= aw_queue[0].addr;
         vif.awlen   <= 8'(aw_queue[0].len);
         vif.awsize  <= 3'(aw_queue[0].size);
@@ -311,7 +311,7 @@ package eh_tb_axi_pkg;
       end
       vif.arvalid <= ar_shown;
       if (ar_shown) begin
-        vif.arid    <= 5'(ar_queue[0].id);
+        vif.arid    <= 6'(ar_queue[0].id);
         vif.araddr  <= ar_queue[0].addr;
         vif.arlen   <= 8'(ar_queue[0].len);
         vif.arsize  <= 3'(ar_queue[0].size);
@@ -505,6 +505,13 @@ package eh_tb_axi_pkg;
              r_current == null && b_current == null;
     endfunction
 
+    // IDs of the two-slice top are the slice over the tracker, and a slice serves only its own lines.
+    function void check_slice(string channel, eh_tb_mem_txn txn);
+      if (slice_of_htid(txn.id) != slice_of_line(txn.line))
+        fail($sformatf("memory: %s ID 0x%02h of slice %0d for line 0x%07h of slice %0d", channel, txn.id,
+                       slice_of_htid(txn.id), txn.line, slice_of_line(txn.line)));
+    endfunction
+
     function int pick(ref eh_tb_mem_txn list[$]);
       int candidates[$];
       foreach (list[i]) begin
@@ -562,6 +569,7 @@ package eh_tb_axi_pkg;
         foreach (reads[i])
         if (reads[i].id == txn.id)
           fail($sformatf("memory: ARID %0d reused while its read is open", txn.id));
+        check_slice("AR", txn);
         reads.push_back(txn);
         reads_open[txn.line]++;
         reads_of[txn.line]++;
@@ -583,6 +591,7 @@ package eh_tb_axi_pkg;
                ));
         if (reads_open.exists(txn.line))
           fail($sformatf("memory: write of line 0x%07h while a read of it is open", txn.line));
+        check_slice("AW", txn);
         aw_queue.push_back(txn);
         writes_open[txn.line]++;
         writes_of[txn.line]++;
@@ -646,7 +655,7 @@ package eh_tb_axi_pkg;
       if (r_shown) begin
         value = line_of_image(r_current.line);
         bits  = poison_of_image(r_current.line);
-        vif.rid   <= 5'(r_current.id);
+        vif.rid   <= 6'(r_current.id);
         vif.rdata <= beat_of(value, r_current.beat);
         vif.rresp <= RESP_OKAY;
         vif.ruser <= bits[r_current.beat];
@@ -670,7 +679,7 @@ package eh_tb_axi_pkg;
       if (b_current != null && !b_shown && !chance(ready_low)) b_shown = 1;
       vif.bvalid <= b_shown;
       if (b_shown) begin
-        vif.bid   <= 5'(b_current.id);
+        vif.bid   <= 6'(b_current.id);
         vif.bresp <= RESP_OKAY;
       end
 

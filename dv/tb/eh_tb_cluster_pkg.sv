@@ -163,13 +163,15 @@ package eh_tb_cluster_pkg;
     eh_tb_cl_req by_line[line_t];
     eh_tb_cl_req send_queue[$];
     eh_tb_cl_req retry_queue[$];
-    int protocol_credits;
+    int protocol_credits;  // all slices
     int retries_open;
+    int retries_of[NUM_SLICES];  // RetryAcks not yet answered, by the slice of the request
     int unsigned store_count;
     int unsigned snoop_count[int];  // by snoop opcode
     int unsigned completed;
     int unsigned stale_writebacks;  // WriteData sent with still_valid low
     int unsigned grant_cycles[$];  // arrival of each unused protocol credit
+    int grant_slices[$];  // slice of each of those credits
     int unsigned new_while_reserved;  // allow_retry 1 sends while a credit was unused
     int unsigned retried_while_reserved;
     int unsigned resent_count;
@@ -225,7 +227,9 @@ package eh_tb_cluster_pkg;
       datd_due.delete();
       protocol_credits = 0;
       retries_open     = 0;
+      retries_of       = '{default: 0};
       grant_cycles.delete();
+      grant_slices.delete();
       req_credits       = 0;
       rspu_credits      = 0;
       datu_credits      = 0;
@@ -381,10 +385,16 @@ package eh_tb_cluster_pkg;
       eh_tb_cl_req request;
       case (op)
         RSPD_PCRD_GRANT: begin
-          if (retries_open == 0) fail($sformatf("%s: PCrdGrant without an open RetryAck", name()));
-          else retries_open--;
-          protocol_credits++;
-          grant_cycles.push_back(cycle);
+          int slice = slice_of_htid(htid);
+          if (slice >= NUM_SLICES || retries_of[slice] == 0) begin
+            fail($sformatf("%s: PCrdGrant of slice %0d without an open RetryAck of that slice", name(), slice));
+          end else begin
+            retries_of[slice]--;
+            retries_open--;
+            protocol_credits++;
+            grant_cycles.push_back(cycle);
+            grant_slices.push_back(slice);
+          end
           credit_grants++;
         end
 
@@ -393,8 +403,12 @@ package eh_tb_cluster_pkg;
           if (request == null) return;
           if (!request.allow_retry || request.retried)
             fail($sformatf("%s: RetryAck for txn %0d sent without allow_retry", name(), txn));
+          if (slice_of_htid(htid) != slice_of_line(request.line))
+            fail($sformatf("%s: RetryAck from slice %0d for txn %0d of slice %0d", name(),
+                           slice_of_htid(htid), txn, slice_of_line(request.line)));
           request.retried = 1;
           request.retry_cycle = cycle;
+          retries_of[slice_of_line(request.line)]++;
           last_retry_cycle = cycle;
           if (request.sent_with_credit) retried_while_reserved++;
           retries_open++;
@@ -667,6 +681,12 @@ package eh_tb_cluster_pkg;
       else state[line] = next;
     endfunction
 
+    // oldest unused protocol credit of a slice, or -1
+    function int first_grant(int slice);
+      foreach (grant_slices[i]) if (grant_slices[i] == slice) return i;
+      return -1;
+    endfunction
+
     // CREDIT RETURN
     function void schedule(ref int unsigned due[$]);
       due.push_back(cycle + urand_range(0, credit_delay));
@@ -765,15 +785,19 @@ package eh_tb_cluster_pkg;
         snoop_ready_cycle = cycle + urand_range(1, snoop_delay + 1);
       end
 
-      // re-send a retried request once a protocol credit is held
-      if (protocol_credits > 0 && retry_queue.size() > 0 &&
-          cycle >= grant_cycles[0] + resend_hold) begin
-        request = retry_queue.pop_front();
+      // re-send a retried request once a protocol credit of its slice is held
+      foreach (retry_queue[i]) begin
+        int grant = first_grant(slice_of_line(retry_queue[i].line));
+        if (grant < 0 || cycle < grant_cycles[grant] + resend_hold) continue;
+        request = retry_queue[i];
+        retry_queue.delete(i);
         request.retried = 0;
         request.allow_retry = 0;
         protocol_credits--;
-        void'(grant_cycles.pop_front());
+        grant_cycles.delete(grant);
+        grant_slices.delete(grant);
         send_queue.push_back(request);
+        break;
       end
 
       // REQ
@@ -783,7 +807,7 @@ package eh_tb_cluster_pkg;
         req_credits--;
         if (request.sent_cycle == 0) request.sent_cycle = cycle + 1;
         if (!request.allow_retry) request.resend_cycle = cycle + 1;
-        else if (protocol_credits > 0) begin
+        else if (first_grant(slice_of_line(request.line)) >= 0) begin
           request.sent_with_credit = 1;
           new_while_reserved++;
         end
@@ -814,7 +838,7 @@ package eh_tb_cluster_pkg;
         if (response.op != RSPU_COMP_ACK) answer_sent[response.line] = cycle + 1;
         vif.rspu_valid  <= 1'b1;
         vif.rspu_opcode <= response.op;
-        vif.rspu_htid   <= TRK_W'(response.htid);
+        vif.rspu_htid   <= LINK_HTID_W'(response.htid);
         vif.rspu_held   <= response.held;
         vif.rspu_dirty  <= response.dirty;
         vif.rspu_fwd    <= response.fwd;
@@ -836,7 +860,7 @@ package eh_tb_cluster_pkg;
         datu_credits--;
         vif.datu_valid       <= 1'b1;
         vif.datu_opcode      <= message.op;
-        vif.datu_htid        <= TRK_W'(message.htid);
+        vif.datu_htid        <= LINK_HTID_W'(message.htid);
         vif.datu_beat        <= BEAT_W'(message.next_beat);
         vif.datu_state       <= message.state;
         vif.datu_dirty       <= message.dirty;

@@ -10,6 +10,7 @@ interface eh_tb_ctl_if (
   logic               penable;
   logic               pwrite;
   logic        [11:0] paddr;
+  logic               pslice;  // PADDR[12] at the two-slice top
   logic        [31:0] pwdata;
   logic        [ 3:0] pstrb;
   logic        [ 2:0] pprot;

@@ -7,6 +7,11 @@
   localparam int unsigned NUM_IO_PORTS = 2;
 `endif
 
+  // The two-slice top carries the slice index on top of the htid, the memory IDs and PADDR.
+  localparam int unsigned HTID_W = TRK_W + $clog2(NUM_SLICES);
+  localparam int unsigned PORT_MEM_ID_W = MEM_ID_W + $clog2(NUM_SLICES);
+  localparam int unsigned PORT_APB_ADDR_W = APB_ADDR_W + $clog2(NUM_SLICES);
+
   logic                                     clk;
   logic                                     rst_n;
 
@@ -23,7 +28,7 @@
   // CLUSTER SNP
   logic [NUM_CLUSTERS-1:0]                  cl_snp_valid;
   logic [NUM_CLUSTERS-1:0][            2:0] cl_snp_opcode;
-  logic [NUM_CLUSTERS-1:0][      TRK_W-1:0] cl_snp_htid;
+  logic [NUM_CLUSTERS-1:0][     HTID_W-1:0] cl_snp_htid;
   logic [NUM_CLUSTERS-1:0][LINE_ADDR_W-1:0] cl_snp_line;
   logic [NUM_CLUSTERS-1:0][    AGENT_W-1:0] cl_snp_req_agent;
   logic [NUM_CLUSTERS-1:0][      TXN_W-1:0] cl_snp_req_txn;
@@ -32,7 +37,7 @@
   // CLUSTER RSP UP
   logic [NUM_CLUSTERS-1:0]                  cl_rspu_valid;
   logic [NUM_CLUSTERS-1:0][            1:0] cl_rspu_opcode;
-  logic [NUM_CLUSTERS-1:0][      TRK_W-1:0] cl_rspu_htid;
+  logic [NUM_CLUSTERS-1:0][     HTID_W-1:0] cl_rspu_htid;
   logic [NUM_CLUSTERS-1:0]                  cl_rspu_held;
   logic [NUM_CLUSTERS-1:0]                  cl_rspu_dirty;
   logic [NUM_CLUSTERS-1:0]                  cl_rspu_fwd;
@@ -43,7 +48,7 @@
   logic [NUM_CLUSTERS-1:0]                  cl_rspd_valid;
   logic [NUM_CLUSTERS-1:0][            2:0] cl_rspd_opcode;
   logic [NUM_CLUSTERS-1:0][      TXN_W-1:0] cl_rspd_txn_id;
-  logic [NUM_CLUSTERS-1:0][      TRK_W-1:0] cl_rspd_htid;
+  logic [NUM_CLUSTERS-1:0][     HTID_W-1:0] cl_rspd_htid;
   logic [NUM_CLUSTERS-1:0][  ACK_CNT_W-1:0] cl_rspd_ack_count;
   logic [NUM_CLUSTERS-1:0][            1:0] cl_rspd_state;
   logic [NUM_CLUSTERS-1:0]                  cl_rspd_credit;
@@ -51,7 +56,7 @@
   // CLUSTER DAT UP
   logic [NUM_CLUSTERS-1:0]                  cl_datu_valid;
   logic [NUM_CLUSTERS-1:0][            1:0] cl_datu_opcode;
-  logic [NUM_CLUSTERS-1:0][      TRK_W-1:0] cl_datu_htid;
+  logic [NUM_CLUSTERS-1:0][     HTID_W-1:0] cl_datu_htid;
   logic [NUM_CLUSTERS-1:0][     BEAT_W-1:0] cl_datu_beat;
   logic [NUM_CLUSTERS-1:0][            1:0] cl_datu_state;
   logic [NUM_CLUSTERS-1:0]                  cl_datu_dirty;
@@ -65,7 +70,7 @@
   logic [NUM_CLUSTERS-1:0]                  cl_datd_valid;
   logic [NUM_CLUSTERS-1:0]                  cl_datd_opcode;
   logic [NUM_CLUSTERS-1:0][      TXN_W-1:0] cl_datd_txn_id;
-  logic [NUM_CLUSTERS-1:0][      TRK_W-1:0] cl_datd_htid;
+  logic [NUM_CLUSTERS-1:0][     HTID_W-1:0] cl_datd_htid;
   logic [NUM_CLUSTERS-1:0][     BEAT_W-1:0] cl_datd_beat;
   logic [NUM_CLUSTERS-1:0][            1:0] cl_datd_state;
   logic [NUM_CLUSTERS-1:0][  ACK_CNT_W-1:0] cl_datd_ack_count;
@@ -112,7 +117,7 @@
   logic [NUM_IO_PORTS-1:0]                  io_rready;
 
   // MEMORY PORT, AXI4 MASTER
-  logic [    MEM_ID_W-1:0]                  mem_awid;
+  logic [PORT_MEM_ID_W-1:0]                  mem_awid;
   logic [      ADDR_W-1:0]                  mem_awaddr;
   logic [             7:0]                  mem_awlen;
   logic [             2:0]                  mem_awsize;
@@ -128,11 +133,11 @@
   logic                                     mem_wuser;
   logic                                     mem_wvalid;
   logic                                     mem_wready;
-  logic [    MEM_ID_W-1:0]                  mem_bid;
+  logic [PORT_MEM_ID_W-1:0]                  mem_bid;
   logic [             1:0]                  mem_bresp;
   logic                                     mem_bvalid;
   logic                                     mem_bready;
-  logic [    MEM_ID_W-1:0]                  mem_arid;
+  logic [PORT_MEM_ID_W-1:0]                  mem_arid;
   logic [      ADDR_W-1:0]                  mem_araddr;
   logic [             7:0]                  mem_arlen;
   logic [             2:0]                  mem_arsize;
@@ -142,7 +147,7 @@
   logic [             2:0]                  mem_arprot;
   logic                                     mem_arvalid;
   logic                                     mem_arready;
-  logic [    MEM_ID_W-1:0]                  mem_rid;
+  logic [PORT_MEM_ID_W-1:0]                  mem_rid;
   logic [      DATA_W-1:0]                  mem_rdata;
   logic [             1:0]                  mem_rresp;
   logic                                     mem_rlast;
@@ -154,7 +159,7 @@
   logic                                     apb_psel;
   logic                                     apb_penable;
   logic                                     apb_pwrite;
-  logic [  APB_ADDR_W-1:0]                  apb_paddr;
+  logic [PORT_APB_ADDR_W-1:0]               apb_paddr;
   logic [  APB_DATA_W-1:0]                  apb_pwdata;
   logic [             3:0]                  apb_pstrb;
   logic [             2:0]                  apb_pprot;
@@ -170,6 +175,8 @@
   // HOME NODE
 `ifdef EH_BUILD_DH
   eh_hn_datahandling u_dut (.*);
+`elsif EH_TWO_SLICE
+  eh_hn_payload_x2 u_dut (.*);
 `else
   eh_hn_payload u_dut (.*);
 `endif

@@ -5,6 +5,8 @@ interface eh_tb_link_if
     input logic clk
 );
 
+  localparam int unsigned HTID_W = TRK_W + $clog2(NUM_SLICES);  // slice index on top
+
   // REQ
   logic                   req_valid;
   logic [            2:0] req_opcode;
@@ -18,7 +20,7 @@ interface eh_tb_link_if
   // SNP
   logic                   snp_valid;
   logic [            2:0] snp_opcode;
-  logic [      TRK_W-1:0] snp_htid;
+  logic [     HTID_W-1:0] snp_htid;
   logic [LINE_ADDR_W-1:0] snp_line;
   logic [    AGENT_W-1:0] snp_req_agent;
   logic [      TXN_W-1:0] snp_req_txn;
@@ -27,7 +29,7 @@ interface eh_tb_link_if
   // RSP UP
   logic                   rspu_valid;
   logic [            1:0] rspu_opcode;
-  logic [      TRK_W-1:0] rspu_htid;
+  logic [     HTID_W-1:0] rspu_htid;
   logic                   rspu_held;
   logic                   rspu_dirty;
   logic                   rspu_fwd;
@@ -38,7 +40,7 @@ interface eh_tb_link_if
   logic                   rspd_valid;
   logic [            2:0] rspd_opcode;
   logic [      TXN_W-1:0] rspd_txn_id;
-  logic [      TRK_W-1:0] rspd_htid;
+  logic [     HTID_W-1:0] rspd_htid;
   logic [  ACK_CNT_W-1:0] rspd_ack_count;
   logic [            1:0] rspd_state;
   logic                   rspd_credit;
@@ -46,7 +48,7 @@ interface eh_tb_link_if
   // DAT UP
   logic                   datu_valid;
   logic [            1:0] datu_opcode;
-  logic [      TRK_W-1:0] datu_htid;
+  logic [     HTID_W-1:0] datu_htid;
   logic [     BEAT_W-1:0] datu_beat;
   logic [            1:0] datu_state;
   logic                   datu_dirty;
@@ -60,7 +62,7 @@ interface eh_tb_link_if
   logic                   datd_valid;
   logic                   datd_opcode;
   logic [      TXN_W-1:0] datd_txn_id;
-  logic [      TRK_W-1:0] datd_htid;
+  logic [     HTID_W-1:0] datd_htid;
   logic [     BEAT_W-1:0] datd_beat;
   logic [            1:0] datd_state;
   logic [  ACK_CNT_W-1:0] datd_ack_count;

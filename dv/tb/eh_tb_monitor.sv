@@ -3,7 +3,10 @@ module eh_tb_monitor
   import eh_pkg::*;
 #(
     parameter int unsigned NUM_CLUSTERS = 8,
-    parameter int unsigned NUM_IO_PORTS = 2
+    parameter int unsigned NUM_IO_PORTS = 2,
+    localparam int unsigned HTID_W = TRK_W + $clog2(NUM_SLICES),
+    localparam int unsigned PORT_MEM_ID_W = MEM_ID_W + $clog2(NUM_SLICES),
+    localparam int unsigned PORT_APB_ADDR_W = APB_ADDR_W + $clog2(NUM_SLICES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +24,7 @@ module eh_tb_monitor
     // CLUSTER SNP
     input logic [NUM_CLUSTERS-1:0]                  cl_snp_valid,
     input logic [NUM_CLUSTERS-1:0][            2:0] cl_snp_opcode,
-    input logic [NUM_CLUSTERS-1:0][      TRK_W-1:0] cl_snp_htid,
+    input logic [NUM_CLUSTERS-1:0][      HTID_W-1:0] cl_snp_htid,
     input logic [NUM_CLUSTERS-1:0][LINE_ADDR_W-1:0] cl_snp_line,
     input logic [NUM_CLUSTERS-1:0][    AGENT_W-1:0] cl_snp_req_agent,
     input logic [NUM_CLUSTERS-1:0][      TXN_W-1:0] cl_snp_req_txn,
@@ -30,7 +33,7 @@ module eh_tb_monitor
     // CLUSTER RSP UP
     input logic [NUM_CLUSTERS-1:0]            cl_rspu_valid,
     input logic [NUM_CLUSTERS-1:0][      1:0] cl_rspu_opcode,
-    input logic [NUM_CLUSTERS-1:0][TRK_W-1:0] cl_rspu_htid,
+    input logic [NUM_CLUSTERS-1:0][HTID_W-1:0] cl_rspu_htid,
     input logic [NUM_CLUSTERS-1:0]            cl_rspu_held,
     input logic [NUM_CLUSTERS-1:0]            cl_rspu_dirty,
     input logic [NUM_CLUSTERS-1:0]            cl_rspu_fwd,
@@ -41,7 +44,7 @@ module eh_tb_monitor
     input logic [NUM_CLUSTERS-1:0]                cl_rspd_valid,
     input logic [NUM_CLUSTERS-1:0][          2:0] cl_rspd_opcode,
     input logic [NUM_CLUSTERS-1:0][    TXN_W-1:0] cl_rspd_txn_id,
-    input logic [NUM_CLUSTERS-1:0][    TRK_W-1:0] cl_rspd_htid,
+    input logic [NUM_CLUSTERS-1:0][    HTID_W-1:0] cl_rspd_htid,
     input logic [NUM_CLUSTERS-1:0][ACK_CNT_W-1:0] cl_rspd_ack_count,
     input logic [NUM_CLUSTERS-1:0][          1:0] cl_rspd_state,
     input logic [NUM_CLUSTERS-1:0]                cl_rspd_credit,
@@ -49,7 +52,7 @@ module eh_tb_monitor
     // CLUSTER DAT UP
     input logic [NUM_CLUSTERS-1:0]             cl_datu_valid,
     input logic [NUM_CLUSTERS-1:0][       1:0] cl_datu_opcode,
-    input logic [NUM_CLUSTERS-1:0][ TRK_W-1:0] cl_datu_htid,
+    input logic [NUM_CLUSTERS-1:0][ HTID_W-1:0] cl_datu_htid,
     input logic [NUM_CLUSTERS-1:0][BEAT_W-1:0] cl_datu_beat,
     input logic [NUM_CLUSTERS-1:0][       1:0] cl_datu_state,
     input logic [NUM_CLUSTERS-1:0]             cl_datu_dirty,
@@ -63,7 +66,7 @@ module eh_tb_monitor
     input logic [NUM_CLUSTERS-1:0]                cl_datd_valid,
     input logic [NUM_CLUSTERS-1:0]                cl_datd_opcode,
     input logic [NUM_CLUSTERS-1:0][    TXN_W-1:0] cl_datd_txn_id,
-    input logic [NUM_CLUSTERS-1:0][    TRK_W-1:0] cl_datd_htid,
+    input logic [NUM_CLUSTERS-1:0][    HTID_W-1:0] cl_datd_htid,
     input logic [NUM_CLUSTERS-1:0][   BEAT_W-1:0] cl_datd_beat,
     input logic [NUM_CLUSTERS-1:0][          1:0] cl_datd_state,
     input logic [NUM_CLUSTERS-1:0][ACK_CNT_W-1:0] cl_datd_ack_count,
@@ -110,7 +113,7 @@ module eh_tb_monitor
     input logic [NUM_IO_PORTS-1:0]               io_rready,
 
     // MEMORY PORT, AXI4 MASTER
-    input logic [MEM_ID_W-1:0] mem_awid,
+    input logic [PORT_MEM_ID_W-1:0] mem_awid,
     input logic [  ADDR_W-1:0] mem_awaddr,
     input logic [         7:0] mem_awlen,
     input logic [         2:0] mem_awsize,
@@ -126,11 +129,11 @@ module eh_tb_monitor
     input logic                mem_wuser,
     input logic                mem_wvalid,
     input logic                mem_wready,
-    input logic [MEM_ID_W-1:0] mem_bid,
+    input logic [PORT_MEM_ID_W-1:0] mem_bid,
     input logic [         1:0] mem_bresp,
     input logic                mem_bvalid,
     input logic                mem_bready,
-    input logic [MEM_ID_W-1:0] mem_arid,
+    input logic [PORT_MEM_ID_W-1:0] mem_arid,
     input logic [  ADDR_W-1:0] mem_araddr,
     input logic [         7:0] mem_arlen,
     input logic [         2:0] mem_arsize,
@@ -140,7 +143,7 @@ module eh_tb_monitor
     input logic [         2:0] mem_arprot,
     input logic                mem_arvalid,
     input logic                mem_arready,
-    input logic [MEM_ID_W-1:0] mem_rid,
+    input logic [PORT_MEM_ID_W-1:0] mem_rid,
     input logic [  DATA_W-1:0] mem_rdata,
     input logic [         1:0] mem_rresp,
     input logic                mem_rlast,
@@ -152,7 +155,7 @@ module eh_tb_monitor
     input logic                  apb_psel,
     input logic                  apb_penable,
     input logic                  apb_pwrite,
-    input logic [APB_ADDR_W-1:0] apb_paddr,
+    input logic [PORT_APB_ADDR_W-1:0] apb_paddr,
     input logic [APB_DATA_W-1:0] apb_pwdata,
     input logic [           3:0] apb_pstrb,
     input logic [           2:0] apb_pprot,
@@ -176,6 +179,7 @@ module eh_tb_monitor
     input int num_clusters,
     input int num_io_ports
   );
+  import "DPI-C" function void eh_ref_set_slices(input int num_slices);
   import "DPI-C" function void eh_ref_reset();
   import "DPI-C" function void eh_ref_cycle(input int cycle);
   import "DPI-C" function int eh_ref_end();
@@ -321,6 +325,7 @@ module eh_tb_monitor
     cycle   = 0;
     if (!$value$plusargs("eh_ref_verbose=%d", verbose)) verbose = 0;
     eh_ref_init(NUM_CLUSTERS, NUM_IO_PORTS);
+    eh_ref_set_slices(NUM_SLICES);
     eh_ref_set_verbose(verbose);
   end
 

@@ -47,6 +47,18 @@ package eh_tb_pkg;
     return data;
   endfunction
 
+  // SLICES
+  // The two-slice top puts the slice index on top of every htid. One-slice builds have slice 0 only.
+  localparam int unsigned LINK_HTID_W = TRK_W + $clog2(NUM_SLICES);
+
+  function automatic int slice_of_line(line_t line);
+    return NUM_SLICES > 1 ? int'(slice_of({line, OFFSET_W'(0)})) : 0;
+  endfunction
+
+  function automatic int slice_of_htid(int htid);
+    return htid >> TRK_W;
+  endfunction
+
   typedef logic [BEATS*STRB_W-1:0] line_mask_t;  // one bit a byte
 
   function automatic line_data_t merge_bytes(line_data_t base, line_data_t value, line_mask_t mask);

@@ -351,19 +351,19 @@ package eh_tb_test_pkg;
     endtask
 
     // CONTENTION ON ONE SET
-    // Twenty lines share set 0x2a5, so the eight ways overflow and victims back-invalidate.
+    // Twenty lines share set 0x2a5 of slice 0, so the eight ways overflow and victims back-invalidate.
     // The filter is inclusive, so the lines of the set held at once may exceed eight only by
     // the victims still in flight.
     task automatic test_same_set();
       line_t pool[$];
       int    most_held;
       start_up();
-      for (int tag = 1; tag <= 20; tag++) pool.push_back(line_in_set(12'h2a5, tag));
+      for (int tag = 1; tag <= 20; tag++) pool.push_back(line_in_slice_set(0, 12'h2a5, tag));
 
       // nine lines first, so that a victim is needed whatever the random traffic does
       for (int tag = 1; tag <= NUM_WAYS + 1; tag++) begin
         eh_tb_cl_req request;
-        op(tag % num_clusters, REQ_READ_SHARED, line_in_set(12'h2a5, tag), request);
+        op(tag % num_clusters, REQ_READ_SHARED, line_in_slice_set(0, 12'h2a5, tag), request);
       end
       fork
         all_traffic(300, 60, pool, 20, 3);
@@ -1175,6 +1175,7 @@ package eh_tb_test_pkg;
     endtask
 
 `include "eh_tb_tests_err.sv"
+`include "eh_tb_tests_slice.sv"
 `include "eh_tb_tests_scrub.sv"
 `include "eh_tb_tests_io.sv"
 `include "eh_tb_tests_atomic_random.sv"

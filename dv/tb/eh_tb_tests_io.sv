@@ -57,7 +57,7 @@
       virtual eh_tb_axi_if bus = io_direct[p];
       int unsigned waited = 0;
       @(negedge ctl.clk);
-      bus.awid    = 5'(id);
+      bus.awid    = 6'(id);
       bus.awaddr  = s.addr;
       bus.awlen   = 8'(s.len);
       bus.awsize  = 3'(s.size);
@@ -95,7 +95,7 @@
       data.delete();
       resp.delete();
       @(negedge ctl.clk);
-      bus.arid    = 5'(id);
+      bus.arid    = 6'(id);
       bus.araddr  = s.addr;
       bus.arlen   = 8'(s.len);
       bus.arsize  = 3'(s.size);
@@ -393,7 +393,7 @@
           @(negedge ctl.clk);
           while (sent - done >= 4) @(negedge ctl.clk);
           if (write) begin
-            bus.awid = 5'(n % 16);
+            bus.awid = 6'(n % 16);
             bus.awaddr = shapes[n].addr;
             bus.awlen = 8'(shapes[n].len);
             bus.awsize = 3'(shapes[n].size);
@@ -401,7 +401,7 @@
             bus.awvalid = 1'b1;
             do @(posedge ctl.clk); while (!bus.awready);
           end else begin
-            bus.arid = 5'(n % 16);
+            bus.arid = 6'(n % 16);
             bus.araddr = shapes[n].addr;
             bus.arlen = 8'(shapes[n].len);
             bus.arsize = 3'(shapes[n].size);

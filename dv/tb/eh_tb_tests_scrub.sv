@@ -1,7 +1,7 @@
     // SCRUB GRID
     // The last row of a pass falls due 1,024 periods after the same row of the pass before, and a read
     // set up 8 cycles after that is the first to show the pass.
-    localparam int unsigned INIT_CYCLES = 1024;
+    localparam int unsigned INIT_CYCLES = ROWS;
     localparam int unsigned SCRUB_PERIOD = 36;  // reset value of SCRUB_PERIOD
     localparam int unsigned PASS_CYCLES = ROWS * SCRUB_PERIOD;
     localparam int unsigned FIRST_PASSES_READ = INIT_CYCLES + PASS_CYCLES + 8;
@@ -11,6 +11,8 @@
     // cluster. A pass is timed from the end of the pass before, by the probe's pass pulses and by the
     // first SCRUB_STATUS read that shows the new count. A slot counts as taken when the walker writes
     // or keeps a lookup out of F0 that could otherwise have entered.
+    int walk_slice;  // slice whose walker figures the scrub tests read
+
     task automatic test_scrub_rate();
       line_t           pools[MAX_CLUSTERS][$];
       int unsigned     prior, seen;
@@ -35,14 +37,24 @@
         if (edge_values[i] != (i + 1) / 2)
           fail($sformatf("SCRUB_STATUS.PASSES reads %0d in a read set up in cycle %0d, expected %0d",
                          edge_values[i], edge_reads[i], (i + 1) / 2));
-      if (eh_tb_walk_pkg::pass_cycle.size() != 2) begin
-        fail($sformatf("%0d scrub pass pulses in the first two idle passes",
-                       eh_tb_walk_pkg::pass_cycle.size()));
-        final_check();
-        return;
+      for (walk_slice = 0; walk_slice < NUM_SLICES; walk_slice++) begin
+        if (eh_tb_walk_pkg::pass_cycle[walk_slice].size() != 2) begin
+          fail($sformatf("%0d scrub pass pulses in the first two idle passes of slice %0d",
+                         eh_tb_walk_pkg::pass_cycle[walk_slice].size(), walk_slice));
+          final_check();
+          return;
+        end
+        spacing = eh_tb_walk_pkg::pass_cycle[walk_slice][1] - eh_tb_walk_pkg::pass_cycle[walk_slice][0];
+        report_scrub(slice_label("idle"), spacing, 1);
       end
-      spacing = eh_tb_walk_pkg::pass_cycle[1] - eh_tb_walk_pkg::pass_cycle[0];
-      report_scrub("idle", spacing, 1);
+
+      // The register edges above are read in slice 0. Every other slice must count the same passes.
+      for (int slice = 1; slice < NUM_SLICES; slice++) begin
+        logic [31:0] value;
+        csr_read_at(slice, REG_SCRUB_STATUS, value);
+        if (value[15:0] != 2)
+          fail($sformatf("SCRUB_STATUS.PASSES of slice %0d reads %0d after two idle passes", slice, value[15:0]));
+      end
 
       for (int c = 0; c < num_clusters; c++) begin
         clusters[c].max_outstanding = 32 / num_clusters + 2;
@@ -58,8 +70,7 @@
       eh_tb_walk_pkg::clear();
       eh_tb_walk_pkg::measuring = 1;
       passes_edge(3, FIRST_PASSES_READ + 2 * PASS_CYCLES - 1000, 6000, prior, seen);
-      while (eh_tb_walk_pkg::pass_cycle.size() < 3 &&
-             eh_tb_walk_pkg::now < FIRST_PASSES_READ + 2 * PASS_CYCLES + 8000)
+      while (!every_slice_passed(3) && eh_tb_walk_pkg::now < FIRST_PASSES_READ + 2 * PASS_CYCLES + 8000)
         wait_cycles(100);
       eh_tb_walk_pkg::measuring = 0;
       stop = 1;
@@ -72,35 +83,50 @@
         if (seen - (FIRST_PASSES_READ + PASS_CYCLES) > 40000)
           fail("PASSES took more than 40000 cycles to count the pass under load");
       end
-      if (eh_tb_walk_pkg::pass_cycle.size() < 3) fail("no scrub pass ended under load");
-      else
-        report_scrub("under load", eh_tb_walk_pkg::pass_cycle[2] - eh_tb_walk_pkg::pass_cycle[1], 0);
+      for (walk_slice = 0; walk_slice < NUM_SLICES; walk_slice++)
+        if (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 3)
+          fail($sformatf("no scrub pass of slice %0d ended under load", walk_slice));
+        else
+          report_scrub(slice_label("under load"),
+                       eh_tb_walk_pkg::pass_cycle[walk_slice][2] - eh_tb_walk_pkg::pass_cycle[walk_slice][1], 0);
+      walk_slice = 0;
       final_check();
     endtask
+
+    function bit every_slice_passed(int unsigned count);
+      for (int slice = 0; slice < NUM_SLICES; slice++)
+        if (eh_tb_walk_pkg::pass_cycle[slice].size() < count) return 0;
+      return 1;
+    endfunction
+
+    // The one-slice builds keep their labels.
+    function string slice_label(string label);
+      return NUM_SLICES > 1 ? $sformatf("%s, slice %0d", label, walk_slice) : label;
+    endfunction
 
     // Rows and slot share of the last pass the probe saw, and the pass length the caller measured.
     // Only an idle pass has to match the grid exactly.
     task automatic report_scrub(string label, longint unsigned length, bit exact);
       int  passes;
       real share;
-      passes = eh_tb_walk_pkg::pass_cycle.size();
+      passes = eh_tb_walk_pkg::pass_cycle[walk_slice].size();
       if (passes == 0) begin
         fail($sformatf("no scrub pass ended %s", label));
         return;
       end
-      share = eh_tb_walk_pkg::cycles == 0 ? 0.0 :
-              100.0 * eh_tb_walk_pkg::taken / eh_tb_walk_pkg::cycles;
+      share = eh_tb_walk_pkg::cycles[walk_slice] == 0 ? 0.0 :
+              100.0 * eh_tb_walk_pkg::taken[walk_slice] / eh_tb_walk_pkg::cycles[walk_slice];
       $display("MEASURE scrub_pass %s: %0d cycles, %0d rows of every bank (%s)", label, length,
-               eh_tb_walk_pkg::pass_rows[passes-1],
-               exact ? "specification 36864 exactly" : "requirement 40000 cycles");
+               eh_tb_walk_pkg::pass_rows[walk_slice][passes-1],
+               exact ? $sformatf("specification %0d exactly", PASS_CYCLES) : "requirement 40000 cycles");
       $display(
           "MEASURE scrub_slots %s: %0.2f %% (%0d of %0d cycles, %0d walk writes, %0d lookups held, %0d cycles with a lookup ready, requirement 3 %%)",
-          label, share, eh_tb_walk_pkg::taken, eh_tb_walk_pkg::cycles, eh_tb_walk_pkg::walk_writes,
-          eh_tb_walk_pkg::blocked, eh_tb_walk_pkg::offered);
+          label, share, eh_tb_walk_pkg::taken[walk_slice], eh_tb_walk_pkg::cycles[walk_slice], eh_tb_walk_pkg::walk_writes[walk_slice],
+          eh_tb_walk_pkg::blocked[walk_slice], eh_tb_walk_pkg::offered[walk_slice]);
       if (exact && length != PASS_CYCLES)
         fail($sformatf("idle scrub pass %s took %0d cycles, not %0d", label, length, PASS_CYCLES));
       if (length > 40000) fail($sformatf("scrub pass %s took more than 40000 cycles", label));
-      if (eh_tb_walk_pkg::pass_rows[passes-1] != ROWS) fail($sformatf("scrub pass %s did not read %0d rows", label, ROWS));
+      if (eh_tb_walk_pkg::pass_rows[walk_slice][passes-1] != ROWS) fail($sformatf("scrub pass %s did not read %0d rows", label, ROWS));
       if (share > 3.0) fail($sformatf("walker took more than 3 %% of lookup slots %s", label));
     endtask
 
@@ -215,7 +241,7 @@
         inject_stream(gap, armed, applied);
         passes_edge(1, FIRST_PASSES_READ - 2000, 8000, prior, seen);
       join_none
-      while (eh_tb_walk_pkg::pass_cycle.size() < 1 && eh_tb_walk_pkg::now < start + 60000)
+      while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 1 && eh_tb_walk_pkg::now < start + 60000)
         wait_cycles(100);
       eh_tb_walk_pkg::measuring = 0;
       inject_stop = 1;
@@ -228,16 +254,16 @@
                seen, prior, FIRST_PASSES_READ);
       report_scrub("with correctable errors", seen - (INIT_CYCLES + 8), 0);
       $display("MEASURE scrub_corr: %0d single-bit flips applied, one every %0d cycles, %0d counted by the end of the pass, %0d walk writes in the pass",
-               applied, gap, ce_count[15:0], eh_tb_walk_pkg::walk_writes);
-      if (eh_tb_walk_pkg::walk_writes == 0) fail("the scrubber made no correction write");
+               applied, gap, ce_count[15:0], eh_tb_walk_pkg::walk_writes[walk_slice]);
+      if (eh_tb_walk_pkg::walk_writes[walk_slice] == 0) fail("the scrubber made no correction write");
 
       // every flip found once by the end of the next pass
       wait_quiet();
-      while (eh_tb_walk_pkg::pass_cycle.size() < 2 && eh_tb_walk_pkg::now < start + 120000)
+      while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 2 && eh_tb_walk_pkg::now < start + 120000)
         wait_cycles(100);
-      if (eh_tb_walk_pkg::pass_cycle.size() < 2) fail("the second scrub pass did not end");
+      if (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 2) fail("the second scrub pass did not end");
       else begin
-        longint unsigned length = eh_tb_walk_pkg::pass_cycle[1] - eh_tb_walk_pkg::pass_cycle[0];
+        longint unsigned length = eh_tb_walk_pkg::pass_cycle[walk_slice][1] - eh_tb_walk_pkg::pass_cycle[walk_slice][0];
         $display("MEASURE scrub_pass after correctable errors: %0d cycles from the end of the first pass (requirement 40000 cycles)",
                  length);
         if (length > 40000) fail("the second scrub pass took more than 40000 cycles");
@@ -266,7 +292,7 @@
     endfunction
 
     function int rows_behind();
-      return int'(rows_due()) - int'(eh_tb_walk_pkg::row_count);
+      return int'(rows_due()) - int'(eh_tb_walk_pkg::row_count[walk_slice]);
     endfunction
 
     task automatic test_scrub_starve();
@@ -306,7 +332,7 @@
       end
       stop = 1;
       behind = rows_behind();
-      offered = eh_tb_walk_pkg::offered;
+      offered = eh_tb_walk_pkg::offered[walk_slice];
       for (int c = 0; c < num_clusters; c++) requests += clusters[c].completed;
       window = cycle - window;
       wait fork;
@@ -319,7 +345,7 @@
       $display("MEASURE scrub_starve: %0d rows behind the grid 1000 cycles after the release", behind);
       if (behind > 2) fail($sformatf("the scrubber is still %0d rows behind 1000 cycles after the release", behind));
       passes_edge(1, FIRST_PASSES_READ - 2000, 8000, prior, seen);
-      while (eh_tb_walk_pkg::pass_cycle.size() < 1 && eh_tb_walk_pkg::now < start + 60000)
+      while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 1 && eh_tb_walk_pkg::now < start + 60000)
         wait_cycles(100);
       eh_tb_walk_pkg::measuring = 0;
       $display("MEASURE scrub_passes after a starve of bank 0: PASSES 1 first read in cycle %0d, last read of 0 in cycle %0d (idle grid %0d)",
@@ -358,8 +384,8 @@
     endtask
 
     function longint unsigned catchup_read();
-      longint unsigned rows = eh_tb_walk_pkg::row_count;
-      foreach (eh_tb_walk_pkg::pass_rows[i]) rows += eh_tb_walk_pkg::pass_rows[i];
+      longint unsigned rows = eh_tb_walk_pkg::row_count[walk_slice];
+      for (int i = 0; i < eh_tb_walk_pkg::pass_rows[walk_slice].size(); i++) rows += eh_tb_walk_pkg::pass_rows[walk_slice][i];
       return rows;
     endfunction
 
@@ -432,12 +458,12 @@
       stop = 1;
       release_at = eh_tb_walk_pkg::now;
       behind     = longint'(catchup_due()) - longint'(catchup_read());
-      offered    = eh_tb_walk_pkg::offered;
+      offered    = eh_tb_walk_pkg::offered[walk_slice];
       for (int c = 0; c < num_clusters; c++) requests += clusters[c].completed;
       for (int p = 0; p < num_io; p++) io_done += masters[p].completed;
       $display("MEASURE scrub_catchup load: %0d cluster requests and %0d I/O bursts on bank 0 in %0d cycles, a lookup ready in %0.1f %% of the cycles, %0.2f %% of slots taken by the walker",
-               requests, io_done, CATCHUP_LOAD, 100.0 * offered / eh_tb_walk_pkg::cycles,
-               100.0 * eh_tb_walk_pkg::taken / eh_tb_walk_pkg::cycles);
+               requests, io_done, CATCHUP_LOAD, 100.0 * offered / eh_tb_walk_pkg::cycles[walk_slice],
+               100.0 * eh_tb_walk_pkg::taken[walk_slice] / eh_tb_walk_pkg::cycles[walk_slice]);
       $display("MEASURE scrub_catchup lag: at most %0d rows behind the grid at period %0d, %0d at the release (count full at %0d)",
                worst, CATCHUP_PERIOD, behind, ROWS);
       wait fork;
@@ -482,30 +508,30 @@
 
       // PASS LENGTH AFTER THE RELEASE
       begin
-        int unsigned first = eh_tb_walk_pkg::pass_cycle.size();
+        int unsigned first = eh_tb_walk_pkg::pass_cycle[walk_slice].size();
         longint unsigned spacing;
-        while (eh_tb_walk_pkg::pass_cycle.size() < first + 2 &&
+        while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < first + 2 &&
                eh_tb_walk_pkg::now - release_at < 40 * ROWS + 3 * ROWS * CATCHUP_PERIOD)
           wait_cycles(100);
-        if (eh_tb_walk_pkg::pass_cycle.size() < first + 2) begin
+        if (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < first + 2) begin
           fail("two scrub passes did not end after the catch-up");
         end else begin
-          spacing = eh_tb_walk_pkg::pass_cycle[first+1] - eh_tb_walk_pkg::pass_cycle[first];
+          spacing = eh_tb_walk_pkg::pass_cycle[walk_slice][first+1] - eh_tb_walk_pkg::pass_cycle[walk_slice][first];
           $display("MEASURE scrub_catchup: idle pass after the catch-up %0d cycles, %0d rows of every bank (specification %0d exactly)",
-                   spacing, eh_tb_walk_pkg::pass_rows[first+1], ROWS * CATCHUP_PERIOD);
+                   spacing, eh_tb_walk_pkg::pass_rows[walk_slice][first+1], ROWS * CATCHUP_PERIOD);
           if (spacing != ROWS * CATCHUP_PERIOD)
             fail($sformatf("idle scrub pass after the catch-up took %0d cycles, not %0d", spacing,
                            ROWS * CATCHUP_PERIOD));
-          if (eh_tb_walk_pkg::pass_rows[first+1] != ROWS)
+          if (eh_tb_walk_pkg::pass_rows[walk_slice][first+1] != ROWS)
             fail($sformatf("idle scrub pass after the catch-up read %0d rows of every bank",
-                           eh_tb_walk_pkg::pass_rows[first+1]));
+                           eh_tb_walk_pkg::pass_rows[walk_slice][first+1]));
         end
       end
       wait_cycles(16);
       csr_read(REG_SCRUB_STATUS, passes);
-      if (passes[15:0] != eh_tb_walk_pkg::pass_cycle.size())
+      if (passes[15:0] != eh_tb_walk_pkg::pass_cycle[walk_slice].size())
         fail($sformatf("SCRUB_STATUS.PASSES reads %0d after %0d pass pulses", passes[15:0],
-                       eh_tb_walk_pkg::pass_cycle.size()));
+                       eh_tb_walk_pkg::pass_cycle[walk_slice].size()));
       csr_write(REG_SCRUB_PERIOD, SCRUB_PERIOD);
       memory.read_latency = 24;
       final_check();

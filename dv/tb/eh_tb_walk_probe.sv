@@ -15,34 +15,57 @@ module eh_tb_walk_probe (
 
   logic would_enter;
   logic held;
+  int   slice;
 
   assign would_enter = (reissue_valid && reissue_lookup_free) || (alloc_valid && alloc_lookup_free);
   assign held        = would_enter && !f0_fire;
 
+  // The tags register at time 0, so the slice is looked up one step later.
+  initial begin
+    slice = 0;
+    #1 slice = slice_at($sformatf("%m"));
+  end
+
   always @(posedge clk) begin
+    // Slice 0 keeps the common time base.
     if (!rst_n) begin
-      now       = 0;
-      row_count = 0;
-      pass_cycle.delete();
-      pass_rows.delete();
+      if (slice == 0) now = 0;
+      row_count[slice] = 0;
+      pass_cycle[slice].delete();
+      pass_rows[slice].delete();
     end else begin
-      now++;
-      if (scrub_row) row_count++;
+      if (slice == 0) now++;
+      if (scrub_row) row_count[slice]++;
       if (scrub_pass) begin
-        pass_cycle.push_back(now);
-        pass_rows.push_back(row_count);
-        row_count = 0;
+        pass_cycle[slice].push_back(now);
+        pass_rows[slice].push_back(row_count[slice]);
+        row_count[slice] = 0;
       end
       if (measuring) begin
-        cycles++;
-        if (walk_write) walk_writes++;
-        if (held) blocked++;
-        if (held || walk_write) taken++;
-        if (would_enter) offered++;
+        cycles[slice]++;
+        if (walk_write) walk_writes[slice]++;
+        if (held) blocked[slice]++;
+        if (held || walk_write) taken[slice]++;
+        if (would_enter) offered[slice]++;
       end
     end
   end
 
+endmodule
+
+// Each slice's home node records its own scope and slice index for the probes inside it.
+module eh_tb_slice_tag #(
+    parameter int unsigned SLICE = 0
+);
+  string path;
+  int    cut;
+
+  initial begin
+    path = $sformatf("%m");
+    cut  = path.len() - 1;
+    while (cut > 0 && path[cut] != ".") cut--;
+    eh_tb_walk_pkg::slice_of_scope[path.substr(0, cut-1)] = SLICE;
+  end
 endmodule
 
 `ifndef EH_GATE_LEVEL
@@ -59,4 +82,8 @@ bind eh_filter_pipe eh_tb_walk_probe u_walk_probe (
     .scrub_row          (walk.scrub_row),
     .scrub_pass         (walk.scrub_pass)
 );
+
+`ifdef EH_TWO_SLICE
+bind eh_home_node eh_tb_slice_tag #(.SLICE(SLICE)) u_slice_tag ();
+`endif
 `endif

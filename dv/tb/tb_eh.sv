@@ -40,13 +40,18 @@ module tb_eh;
   assign apb_psel    = ctl.psel;
   assign apb_penable = ctl.penable;
   assign apb_pwrite  = ctl.pwrite;
-  assign apb_paddr   = ctl.paddr;
   assign apb_pwdata  = ctl.pwdata;
   assign apb_pstrb   = ctl.pstrb;
   assign apb_pprot   = ctl.pprot;
   assign ctl.prdata  = apb_prdata;
   assign ctl.pready  = apb_pready;
   assign ctl.pslverr = apb_pslverr;
+
+  if (NUM_SLICES > 1) begin : g_paddr_slice
+    assign apb_paddr = {ctl.pslice, ctl.paddr};
+  end else begin : g_paddr
+    assign apb_paddr = ctl.paddr;
+  end
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     assign cl_req_valid[c] = link[c].req_valid;
@@ -121,7 +126,7 @@ module tb_eh;
     assign io_wlast[p] = io_bus[p].wlast;
     assign io_wvalid[p] = io_bus[p].wvalid;
     assign io_bus[p].wready = io_wready[p];
-    assign io_bus[p].bid = {1'b0, io_bid[p]};
+    assign io_bus[p].bid = {2'b0, io_bid[p]};
     assign io_bus[p].bresp = io_bresp[p];
     assign io_bus[p].bvalid = io_bvalid[p];
     assign io_bready[p] = io_bus[p].bready;
@@ -135,7 +140,7 @@ module tb_eh;
     assign io_arprot[p] = io_bus[p].arprot;
     assign io_arvalid[p] = io_bus[p].arvalid;
     assign io_bus[p].arready = io_arready[p];
-    assign io_bus[p].rid = {1'b0, io_rid[p]};
+    assign io_bus[p].rid = {2'b0, io_rid[p]};
     assign io_bus[p].rdata = io_rdata[p];
     assign io_bus[p].rresp = io_rresp[p];
     assign io_bus[p].rlast = io_rlast[p];
@@ -145,7 +150,7 @@ module tb_eh;
     initial tests.masters[p] = new(p, io_bus[p]);
   end
 
-  assign mem_bus.awid = mem_awid;
+  assign mem_bus.awid = 6'(mem_awid);
   assign mem_bus.awaddr = mem_awaddr;
   assign mem_bus.awlen = mem_awlen;
   assign mem_bus.awsize = mem_awsize;
@@ -161,11 +166,11 @@ module tb_eh;
   assign mem_bus.wuser = mem_wuser;
   assign mem_bus.wvalid = mem_wvalid;
   assign mem_wready = mem_bus.wready;
-  assign mem_bid = mem_bus.bid;
+  assign mem_bid = PORT_MEM_ID_W'(mem_bus.bid);
   assign mem_bresp = mem_bus.bresp;
   assign mem_bvalid = mem_bus.bvalid;
   assign mem_bus.bready = mem_bready;
-  assign mem_bus.arid = mem_arid;
+  assign mem_bus.arid = 6'(mem_arid);
   assign mem_bus.araddr = mem_araddr;
   assign mem_bus.arlen = mem_arlen;
   assign mem_bus.arsize = mem_arsize;
@@ -175,7 +180,7 @@ module tb_eh;
   assign mem_bus.arprot = mem_arprot;
   assign mem_bus.arvalid = mem_arvalid;
   assign mem_arready = mem_bus.arready;
-  assign mem_rid = mem_bus.rid;
+  assign mem_rid = PORT_MEM_ID_W'(mem_bus.rid);
   assign mem_rdata = mem_bus.rdata;
   assign mem_rresp = mem_bus.rresp;
   assign mem_rlast = mem_bus.rlast;
@@ -251,6 +256,7 @@ module tb_eh;
     ctl.penable = 1'b0;
     ctl.pwrite  = 1'b0;
     ctl.paddr   = '0;
+    ctl.pslice  = 1'b0;
     ctl.pwdata  = '0;
     ctl.pstrb   = '0;
     ctl.pprot   = '0;
