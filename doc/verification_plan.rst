@@ -17,8 +17,8 @@ Command                                               Runs
 ====================================================  ==================================================
 ``make test``                                         Every test in ``dv/tests/unit_tests.txt``,
                                                       ``top_tests.txt`` and ``checks.txt``
-``make top-test TEST=<name> CFG=<build> SEED=<n>``    One top-level test, ``CFG`` is ``payload`` or
-                                                      ``datahandling``
+``make top-test TEST=<name> CFG=<build> SEED=<n>``    One top-level test, ``CFG`` is ``payload``,
+                                                      ``datahandling`` or ``payload_x2``
 ``make unit U=<name> SEED=<n>``                       One unit testbench
 ``make mutants``                                      Every row of the mutant table against its test
 ``make formal``                                       The formal proofs of ``dv/formal``
@@ -229,6 +229,41 @@ CNT_OVERFLOW stays clear, and the wrap is left to the ``regs`` unit testbench.
 Three runs start every register and array of the home node from random values (``START=random`` in
 ``dv/tests/top_tests.txt``), in two-state simulation, so control state must reach its defined value
 through reset alone.
+
+Two-slice build
+---------------
+
+The same testbench runs the two-slice top ``eh_hn_payload_x2`` with ``CFG=payload_x2``. The first line of
+its RTL file list defines ``EH_TWO_SLICE`` for the whole compile, so the package gives the half-size
+filter and the testbench widens the htids and memory IDs to 6 bits and PADDR to 13. The bound checkers of
+``dv/sva/top.f`` bind to ``eh_home_node`` and so check both slices. The checkers of the split units are
+added from ``dv/sva/top_x2.f`` once that list exists. The models change as follows.
+
+- The cluster models keep their protocol credits per slice. A RetryAck must come from the slice of its
+  request's line (the top htid bit), a PCrdGrant is a credit of the slice in its htid, and a retried request
+  is re-sent with allow_retry 0 only once a credit of its own slice is held, the oldest such credit first.
+  Every other htid goes back on the link with its slice bit.
+- The memory slave takes 6-bit IDs and fails an AR or AW whose top ID bit is not the slice of its line.
+  Reads are still answered after 24 cycles.
+- Register tasks take a slice (``csr_read_at``, ``csr_write_at``, ``csr_write_slices``, ``wait_csr_at``
+  and ``expect_csr_at``). PADDR[12] follows the slice only inside such a transfer, so the plain register
+  tasks reach slice 0.
+- The walker probe keeps its figures per slice. A tag bound into each ``eh_home_node`` records its scope
+  and ``SLICE`` parameter, and each probe takes the slice of the node around it. We do not use an upward
+  reference to ``SLICE`` because Verilator resolves it to one instance for both.
+- ``same_set`` takes its twenty lines from one set of slice 0, because the hash uses the top five set bits
+  and a set index alone would spread the lines over both slices.
+- ``scrub_rate`` checks the pass pulses, rows and slot share of every slice. The PASSES edges are read in
+  slice 0 on the grid of that build (512 rows of 36 cycles, so 18,432 cycles a pass), and PASSES of slice 1
+  must read 2 after the two idle passes.
+
+The two-slice rows of ``dv/tests/top_tests.txt`` are ``init_reset``, ``smoke``, ``flows``, ``same_line``,
+``same_set``, ``random`` (seeds 1 and 2, and seed 3 from a random start), ``retry``, ``backpressure``,
+``reset_mid``, ``atomic_random``, ``io_random``, ``poison``, ``lat_miss``, ``mem_occupancy``,
+``scrub_rate`` and ``fence_bound``. The directed tests of the split units are added beside them.
+
+The two-slice top was not in the tree when these rows were added. The testbench was compiled against the
+top's port list with slang and with the simulator, and no two-slice row has been run.
 
 Netlist tests
 -------------
@@ -546,6 +581,19 @@ checks the following.
 - Where the hang leaves open whether a line was lost (a ReadUnique not answered yet, an Evict in flight),
   the first copy seen decides.
 
+On the two-slice build the monitor tells the model the slice count. The model then takes 64 htids, slice 1
+holding 32 to 63, and the memory IDs are the same numbers. It checks these rules as well.
+
+- Every tracker serves only lines of its own slice, whether it is first seen on a snoop, a completion or a
+  memory access.
+- Protocol credits are counted per slice. A RetryAck must come from the slice of the request's line, a
+  PCrdGrant must answer a RetryAck of its own slice, and a request sent with allow_retry 0 must hold a
+  credit of the slice of its line.
+- The ERR-way sets are kept per slice, so a broadcast is legal only where the same slice had an injected
+  error. The testbench names such a set by a line of it (``eh_ref_err_line``) or by its index over the
+  slice number.
+- A hang fences the cluster in both slices, and a re-admission is the joint one.
+
 It does not follow filter contents, PLRU choices, arbitration order or timing, and it does not check that
 an I/O write's B waits for its snoop answers.
 
@@ -762,6 +810,14 @@ within 40,000 cycles   every 64 cycles (``+inject_gap=n``). The
                        correction writes and held lookups, which
                        no port or register shows
 =====================  ==========================================  ===================================================
+
+The two-slice top has the same targets, with these differences. A filter miss has one more stage for the
+link split and the memory merge, and must still reach ARVALID within 6 cycles (``make top-test
+TEST=lat_miss CFG=payload_x2``). The 85 % applies to the one memory read channel that both slices share
+(``TEST=mem_occupancy CFG=payload_x2``). Each slice's idle scrub pass must be exactly 18,432 cycles, and
+each slice must end a pass under load within 40,000 cycles while its walker takes at most 3 % of that
+slice's lookup slots (``TEST=scrub_rate CFG=payload_x2``). The fenced cluster's work in both slices must
+end within 2,000 cycles of the fence (``TEST=fence_bound CFG=payload_x2``).
 
 The under-load miss latency is reported as minimum, mean and maximum only.
 The occupancy requirement names eight clusters, so the payload run measures it. The test applies the same
