@@ -1,0 +1,326 @@
+// Routing, per-ID order and handshake checks on one I/O port split.
+module eh_io_split_sva
+  import eh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    input logic    [AXI_ID_W-1:0] io_awid,
+    input axi_ax_t                io_aw,
+    input logic                   io_awvalid,
+    input logic                   io_awready,
+    input axi_w_t                 io_w,
+    input logic                   io_wvalid,
+    input logic                   io_wready,
+    input logic    [AXI_ID_W-1:0] io_bid,
+    input logic    [ XRESP_W-1:0] io_bresp,
+    input logic                   io_bvalid,
+    input logic                   io_bready,
+    input logic    [AXI_ID_W-1:0] io_arid,
+    input axi_ax_t                io_ar,
+    input logic                   io_arvalid,
+    input logic                   io_arready,
+    input logic    [AXI_ID_W-1:0] io_rid,
+    input axi_r_t                 io_r,
+    input logic                   io_rvalid,
+    input logic                   io_rready,
+
+    input logic    [NUM_SLICES-1:0][AXI_ID_W-1:0] sl_awid,
+    input axi_ax_t [NUM_SLICES-1:0]               sl_aw,
+    input logic    [NUM_SLICES-1:0]               sl_awvalid,
+    input logic    [NUM_SLICES-1:0]               sl_awready,
+    input axi_w_t  [NUM_SLICES-1:0]               sl_w,
+    input logic    [NUM_SLICES-1:0]               sl_wvalid,
+    input logic    [NUM_SLICES-1:0]               sl_wready,
+    input logic    [NUM_SLICES-1:0][AXI_ID_W-1:0] sl_bid,
+    input logic    [NUM_SLICES-1:0][ XRESP_W-1:0] sl_bresp,
+    input logic    [NUM_SLICES-1:0]               sl_bvalid,
+    input logic    [NUM_SLICES-1:0]               sl_bready,
+    input logic    [NUM_SLICES-1:0][AXI_ID_W-1:0] sl_arid,
+    input axi_ax_t [NUM_SLICES-1:0]               sl_ar,
+    input logic    [NUM_SLICES-1:0]               sl_arvalid,
+    input logic    [NUM_SLICES-1:0]               sl_arready,
+    input logic    [NUM_SLICES-1:0][AXI_ID_W-1:0] sl_rid,
+    input axi_r_t  [NUM_SLICES-1:0]               sl_r,
+    input logic    [NUM_SLICES-1:0]               sl_rvalid,
+    input logic    [NUM_SLICES-1:0]               sl_rready
+);
+
+  localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
+  localparam int unsigned OPEN_W = 5;  // bursts open per slice and ID
+  localparam int unsigned BEATS_W = 16;  // W beats owed, AWLEN + 1 a burst
+
+  int unsigned failures = 0;
+
+  function automatic void failed(input string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // HANDSHAKES
+  // ---------------------------------------------------------------------------
+  logic io_aw_fire;
+  logic io_w_fire;
+  logic io_b_fire;
+  logic io_ar_fire;
+  logic io_r_fire;
+
+  assign io_aw_fire = io_awvalid && io_awready;
+  assign io_w_fire  = io_wvalid && io_wready;
+  assign io_b_fire  = io_bvalid && io_bready;
+  assign io_ar_fire = io_arvalid && io_arready;
+  assign io_r_fire  = io_rvalid && io_rready;
+
+  logic [NUM_SLICES-1:0] sl_aw_fire;
+  logic [NUM_SLICES-1:0] sl_w_fire;
+  logic [NUM_SLICES-1:0] sl_b_fire;
+  logic [NUM_SLICES-1:0] sl_ar_fire;
+  logic [NUM_SLICES-1:0] sl_r_last;
+
+  assign sl_aw_fire = sl_awvalid & sl_awready;
+  assign sl_w_fire  = sl_wvalid & sl_wready;
+  assign sl_b_fire  = sl_bvalid & sl_bready;
+  assign sl_ar_fire = sl_arvalid & sl_arready;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_last
+    assign sl_r_last[s] = sl_rvalid[s] && sl_rready[s] && sl_r[s].last;
+  end
+
+  // The first cycle of a reset may still show the state before it.
+  logic in_reset_q;
+
+  always_ff @(posedge clk) in_reset_q <= !rst_n;
+
+  // ---------------------------------------------------------------------------
+  // BURSTS OPEN AT EACH SLICE, PER ID
+  // ---------------------------------------------------------------------------
+  logic [NUM_SLICES-1:0][NUM_IDS-1:0][OPEN_W-1:0] reads_open;  // AR taken, RLAST not yet returned
+  logic [NUM_SLICES-1:0][NUM_IDS-1:0][OPEN_W-1:0] writes_open;  // AW taken, B not yet returned
+  logic [NUM_SLICES-1:0][BEATS_W-1:0] sl_w_owed;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_open
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        reads_open[s]  <= '0;
+        writes_open[s] <= '0;
+        sl_w_owed[s]   <= '0;
+      end else begin
+        for (int id = 0; id < NUM_IDS; id++) begin
+          reads_open[s][id] <= reads_open[s][id] +
+              OPEN_W'(sl_ar_fire[s] && sl_arid[s] == AXI_ID_W'(id)) -
+              OPEN_W'(sl_r_last[s] && sl_rid[s] == AXI_ID_W'(id));
+          writes_open[s][id] <= writes_open[s][id] +
+              OPEN_W'(sl_aw_fire[s] && sl_awid[s] == AXI_ID_W'(id)) -
+              OPEN_W'(sl_b_fire[s] && sl_bid[s] == AXI_ID_W'(id));
+        end
+        sl_w_owed[s] <= sl_w_owed[s] + (sl_aw_fire[s] ? BEATS_W'(sl_aw[s].len) + 1'b1 : '0) -
+            BEATS_W'(sl_w_fire[s]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PORT SIDE STATE
+  // ---------------------------------------------------------------------------
+  logic [NUM_IDS-1:0][OPEN_W+1:0] io_reads_open;
+  logic [NUM_IDS-1:0][OPEN_W+1:0] io_writes_open;
+  logic [BEATS_W-1:0]             io_w_owed;
+  logic                           r_open_q;  // an R burst has started at the port and not ended
+  logic [AXI_ID_W-1:0]            r_id_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      io_reads_open  <= '0;
+      io_writes_open <= '0;
+      io_w_owed      <= '0;
+      r_open_q       <= 1'b0;
+      r_id_q         <= '0;
+    end else begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        io_reads_open[id] <= io_reads_open[id] + (OPEN_W + 2)'(io_ar_fire && io_arid == AXI_ID_W'(id)) -
+            (OPEN_W + 2)'(io_r_fire && io_r.last && io_rid == AXI_ID_W'(id));
+        io_writes_open[id] <= io_writes_open[id] + (OPEN_W + 2)'(io_aw_fire && io_awid == AXI_ID_W'(id)) -
+            (OPEN_W + 2)'(io_b_fire && io_bid == AXI_ID_W'(id));
+      end
+      io_w_owed <= io_w_owed + (io_aw_fire ? BEATS_W'(io_aw.len) + 1'b1 : '0) - BEATS_W'(io_w_fire);
+      if (io_r_fire) begin
+        r_open_q <= !io_r.last;
+        r_id_q   <= io_rid;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HELD REQUESTS
+  // ---------------------------------------------------------------------------
+  logic [NUM_SLICES-1:0]               sl_ar_wait_q;
+  logic [NUM_SLICES-1:0]               sl_aw_wait_q;
+  logic [NUM_SLICES-1:0]               sl_w_wait_q;
+  logic [NUM_SLICES-1:0][AXI_ID_W-1:0] sl_arid_q;
+  axi_ax_t [NUM_SLICES-1:0]            sl_ar_q;
+  logic [NUM_SLICES-1:0][AXI_ID_W-1:0] sl_awid_q;
+  axi_ax_t [NUM_SLICES-1:0]            sl_aw_q;
+  axi_w_t [NUM_SLICES-1:0]             sl_w_q;
+  logic                                io_r_wait_q;
+  logic                                io_b_wait_q;
+  logic [AXI_ID_W-1:0]                 io_rid_q;
+  axi_r_t                              io_r_q;
+  logic [AXI_ID_W-1:0]                 io_bid_q;
+  logic [XRESP_W-1:0]                  io_bresp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sl_ar_wait_q <= '0;
+      sl_aw_wait_q <= '0;
+      sl_w_wait_q  <= '0;
+      io_r_wait_q  <= 1'b0;
+      io_b_wait_q  <= 1'b0;
+    end else begin
+      sl_ar_wait_q <= sl_arvalid & ~sl_arready;
+      sl_aw_wait_q <= sl_awvalid & ~sl_awready;
+      sl_w_wait_q  <= sl_wvalid & ~sl_wready;
+      io_r_wait_q  <= io_rvalid && !io_rready;
+      io_b_wait_q  <= io_bvalid && !io_bready;
+    end
+    sl_arid_q  <= sl_arid;
+    sl_ar_q    <= sl_ar;
+    sl_awid_q  <= sl_awid;
+    sl_aw_q    <= sl_aw;
+    sl_w_q     <= sl_w;
+    io_rid_q   <= io_rid;
+    io_r_q     <= io_r;
+    io_bid_q   <= io_bid;
+    io_bresp_q <= io_bresp;
+  end
+
+  // ---------------------------------------------------------------------------
+  // RULES, ONE EXPRESSION EACH
+  // ---------------------------------------------------------------------------
+  logic no_x;
+  logic ready_after_init;
+  logic ready_in_reset;
+  logic w_after_aw;
+  logic r_whole;
+  logic r_for_open_read;
+  logic b_for_open_write;
+  logic r_held;
+  logic b_held;
+
+  logic [NUM_SLICES-1:0] ar_to_hash;
+  logic [NUM_SLICES-1:0] aw_to_hash;
+  logic [NUM_SLICES-1:0] ar_waits_other;  // no read of an ID open at both slices
+  logic [NUM_SLICES-1:0] aw_waits_other;
+  logic [NUM_SLICES-1:0] sl_w_after_aw;
+  logic [NUM_SLICES-1:0] sl_held;
+
+  assign no_x = !$isunknown(
+      {io_awready, io_wready, io_arready, io_bvalid, io_rvalid, sl_awvalid, sl_wvalid, sl_arvalid,
+       sl_bready, sl_rready}
+  );
+
+  assign ready_after_init = init_done || !(io_awready || io_wready || io_arready);
+  assign ready_in_reset = rst_n || in_reset_q !== 1'b1 || !(io_awready || io_wready || io_arready);
+
+  assign w_after_aw = !io_w_fire || io_w_owed != '0 || io_aw_fire;
+  assign r_whole = !io_rvalid || !r_open_q || io_rid == r_id_q;
+  assign r_for_open_read = !io_rvalid || io_reads_open[io_rid] != '0;
+  assign b_for_open_write = !io_bvalid || io_writes_open[io_bid] != '0;
+  assign r_held = !io_r_wait_q || (io_rvalid && io_rid == io_rid_q && io_r == io_r_q);
+  assign b_held = !io_b_wait_q || (io_bvalid && io_bid == io_bid_q && io_bresp == io_bresp_q);
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rule
+    localparam int unsigned OTHER = NUM_SLICES - 1 - s;
+
+    assign ar_to_hash[s] = !sl_arvalid[s] || slice_of(sl_ar[s].addr) == SLICE_W'(s);
+    assign aw_to_hash[s] = !sl_awvalid[s] || slice_of(sl_aw[s].addr) == SLICE_W'(s);
+
+    // a burst closing at the other slice in the same cycle counts as closed
+    assign ar_waits_other[s] = !sl_ar_fire[s] || reads_open[OTHER][sl_arid[s]] ==
+        OPEN_W'(sl_r_last[OTHER] && sl_rid[OTHER] == sl_arid[s]);
+    assign aw_waits_other[s] = !sl_aw_fire[s] || writes_open[OTHER][sl_awid[s]] ==
+        OPEN_W'(sl_b_fire[OTHER] && sl_bid[OTHER] == sl_awid[s]);
+
+    assign sl_w_after_aw[s] = !sl_w_fire[s] || sl_w_owed[s] != '0 || sl_aw_fire[s];
+
+    assign sl_held[s] = (!sl_ar_wait_q[s] || (sl_arvalid[s] && sl_arid[s] == sl_arid_q[s] &&
+                                              sl_ar[s] == sl_ar_q[s])) &&
+                        (!sl_aw_wait_q[s] || (sl_awvalid[s] && sl_awid[s] == sl_awid_q[s] &&
+                                              sl_aw[s] == sl_aw_q[s])) &&
+                        (!sl_w_wait_q[s] || (sl_wvalid[s] && sl_w[s] == sl_w_q[s]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  a_no_x :
+  assert property (@(posedge clk) disable iff (!rst_n) no_x)
+  else failed("a_no_x");
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_after_init)
+  else failed("a_ready_after_init");
+  a_ready_in_reset :
+  assert property (@(posedge clk) ready_in_reset)
+  else failed("a_ready_in_reset");
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_after_aw)
+  else failed("a_w_after_aw");
+  a_r_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) r_whole)
+  else failed("a_r_whole");
+  a_r_for_open_read :
+  assert property (@(posedge clk) disable iff (!rst_n) r_for_open_read)
+  else failed("a_r_for_open_read");
+  a_b_for_open_write :
+  assert property (@(posedge clk) disable iff (!rst_n) b_for_open_write)
+  else failed("a_b_for_open_write");
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n) r_held)
+  else failed("a_r_held");
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n) b_held)
+  else failed("a_b_held");
+  a_ar_to_hash :
+  assert property (@(posedge clk) disable iff (!rst_n) &ar_to_hash)
+  else failed("a_ar_to_hash");
+  a_aw_to_hash :
+  assert property (@(posedge clk) disable iff (!rst_n) &aw_to_hash)
+  else failed("a_aw_to_hash");
+  a_ar_waits_other :
+  assert property (@(posedge clk) disable iff (!rst_n) &ar_waits_other)
+  else failed("a_ar_waits_other");
+  a_aw_waits_other :
+  assert property (@(posedge clk) disable iff (!rst_n) &aw_waits_other)
+  else failed("a_aw_waits_other");
+  a_sl_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) &sl_w_after_aw)
+  else failed("a_sl_w_after_aw");
+  a_sl_held :
+  assert property (@(posedge clk) disable iff (!rst_n) &sl_held)
+  else failed("a_sl_held");
+
+`ifdef FORMAL
+  // the same rules as immediate assertions for a proof harness
+  always_ff @(posedge clk) begin
+    p_ready_in_reset : assert (ready_in_reset);
+    if (rst_n) begin
+      p_no_x : assert (no_x);
+      p_ready_after_init : assert (ready_after_init);
+      p_w_after_aw : assert (w_after_aw);
+      p_r_whole : assert (r_whole);
+      p_r_for_open_read : assert (r_for_open_read);
+      p_b_for_open_write : assert (b_for_open_write);
+      p_r_held : assert (r_held);
+      p_b_held : assert (b_held);
+      p_ar_to_hash : assert (&ar_to_hash);
+      p_aw_to_hash : assert (&aw_to_hash);
+      p_ar_waits_other : assert (&ar_waits_other);
+      p_aw_waits_other : assert (&aw_waits_other);
+      p_sl_w_after_aw : assert (&sl_w_after_aw);
+      p_sl_held : assert (&sl_held);
+    end
+  end
+`endif
+
+endmodule
