@@ -1,0 +1,10 @@
++define+EH_TWO_SLICE
+rtl/common/eh_pkg.sv
+rtl/split/eh_link_split.sv
+rtl/split/eh_io_split.sv
+rtl/split/eh_mem_merge.sv
+dv/sva/eh_link_split_sva.sv
+dv/sva/eh_io_split_sva.sv
+dv/sva/eh_mem_merge_sva.sv
+dv/sva/eh_split_binds.sv
+dv/unit/link_split/tb_link_split.sv
