@@ -2,7 +2,7 @@
 module eh_link_split_sva
   import eh_pkg::*;
 #(
-    parameter int unsigned DOWN_BUFFERS = (1 << CREDIT_W) - 1  // split entries for one slice and channel
+    parameter int unsigned DOWN_BUFFERS = 4  // split FIFO entries for one slice and downstream channel
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,6 +89,25 @@ module eh_link_split_sva
 
   logic restart;
   assign restart = !rst_n || isolated;
+
+  // After a reopening the split credits a slice only once that slice has sent its first credit.
+  logic                  reopened_q;
+  logic [NUM_SLICES-1:0] slice_heard_q;
+  logic [NUM_SLICES-1:0] slice_heard;
+
+  assign slice_heard = slice_heard_q | sl_req_credit | sl_rspu_credit | sl_datu_credit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reopened_q    <= 1'b0;
+      slice_heard_q <= '0;
+    end else if (isolated) begin
+      reopened_q    <= 1'b1;
+      slice_heard_q <= '0;
+    end else begin
+      slice_heard_q <= slice_heard;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ROUTING OF EACH FLIT
@@ -298,6 +317,7 @@ module eh_link_split_sva
   logic [NUM_SLICES-1:0] dn_credit;  // slice sends only on a credit
   logic [NUM_SLICES-1:0] dn_present;
   logic [NUM_SLICES-1:0] dn_order;
+  logic [NUM_SLICES-1:0] dn_credit_after_slice;
 
   assign no_x = !$isunknown(
       {
@@ -368,6 +388,8 @@ module eh_link_split_sva
         ((!snp_out[s] || dn_snp_flight[s] != '0 || sl_snp_valid[s]) &&
          (!rspd_out[s] || dn_rspd_flight[s] != '0 || sl_rspd_valid[s]) &&
          (!datd_out[s] || dn_datd_flight[s] != '0 || sl_datd_valid[s]));
+    assign dn_credit_after_slice[s] = isolated || !reopened_q || slice_heard[s] ||
+        !(sl_snp_credit[s] || sl_rspd_credit[s] || sl_datd_credit[s]);
     assign dn_order[s] = isolated ||
         ((!snp_out[s] || snp_match[s]) && (!rspd_out[s] || rspd_match[s]) &&
          (!datd_out[s] || datd_match[s]));
@@ -424,6 +446,9 @@ module eh_link_split_sva
   a_dn_order :
   assert property (@(posedge clk) disable iff (!rst_n) &dn_order)
   else failed("a_dn_order");
+  a_dn_credit_after_slice :
+  assert property (@(posedge clk) disable iff (!rst_n) &dn_credit_after_slice)
+  else failed("a_dn_credit_after_slice");
 
 `ifdef FORMAL
   // the same rules as immediate assertions for a proof harness
@@ -443,6 +468,7 @@ module eh_link_split_sva
       p_dn_buffers : assert (&dn_buffers);
       p_dn_present : assert (&dn_present);
       p_dn_order : assert (&dn_order);
+      p_dn_credit_after_slice : assert (&dn_credit_after_slice);
     end
   end
 `endif

@@ -1,8 +1,11 @@
 +define+EH_TWO_SLICE
 rtl/common/eh_pkg.sv
+rtl/common/eh_fifo.sv
+rtl/common/eh_rr_arb.sv
 rtl/split/eh_link_split.sv
 rtl/split/eh_io_split.sv
 rtl/split/eh_mem_merge.sv
+dv/sva/eh_fifo_sva.sv
 dv/sva/eh_link_split_sva.sv
 dv/sva/eh_io_split_sva.sv
 dv/sva/eh_mem_merge_sva.sv

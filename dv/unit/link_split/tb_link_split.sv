@@ -15,6 +15,7 @@ module tb_link_split;
   localparam int unsigned DATD = 2;
   localparam int unsigned UP_CREDITS[CHANNELS] = '{REQ_CREDITS, RSP_UP_CREDITS, DAT_UP_CREDITS};
   localparam int unsigned DOWN_MAX = (1 << CREDIT_W) - 1;
+  localparam int unsigned SPLIT_FIFO = 4;  // split entries per slice and downstream channel
   localparam string UP_NAME[CHANNELS] = '{"REQ", "RSP up", "DAT up"};
   localparam string DOWN_NAME[CHANNELS] = '{"SNP", "RSP down", "DAT down"};
 
@@ -135,6 +136,7 @@ module tb_link_split;
   int unsigned  cluster_held [CHANNELS];  // upstream credits the cluster holds
   int unsigned  cluster_depth[CHANNELS];  // downstream buffers it owns
   int unsigned  cluster_frees[CHANNELS][$];  // cycles at which a downstream credit goes back
+  bit           cluster_waits;  // re-admitted, no credit from the split seen yet
 
   // slices
   int unsigned  slice_held   [NUM_SLICES][CHANNELS];  // downstream credits the slice holds
@@ -142,7 +144,7 @@ module tb_link_split;
   int unsigned  slice_frees  [NUM_SLICES][CHANNELS][$];
   int unsigned  slice_beats  [NUM_SLICES];  // DAT down beats left of the message being sent
   dat_dn_flit_t slice_message[NUM_SLICES];
-  int           slice_count  [NUM_SLICES][CHANNELS];  // what the split returned, -1 until first seen
+  bit           slice_silent [NUM_SLICES];  // reopened, no credit sent to the split yet
   int unsigned  slice_init_at[NUM_SLICES];
 
   // round robin on the merged channels
@@ -217,18 +219,21 @@ module tb_link_split;
     for (int c = 0; c < CHANNELS; c++) cluster_frees[c].delete();
   endtask
 
-  // Every count starts as after reset; the cluster returns its buffers from this cycle on.
-  task automatic restart_link(input bit slices_ready);
+  // Every count starts as after reset. After reset the cluster returns its buffers from the first cycle,
+  // after re-admission once it has seen its first credit.
+  task automatic restart_link(input bit reopened);
     clear_flits();
+    cluster_waits = reopened;
     for (int c = 0; c < CHANNELS; c++) begin
       cluster_held[c]  = 0;
       cluster_depth[c] = $urandom_range(1, DOWN_MAX);
       for (int i = 0; i < cluster_depth[c]; i++) cluster_frees[c].push_back(cycle);
       for (int s = 0; s < NUM_SLICES; s++) begin
         slice_held[s][c] = 0;
-        if (slices_ready) for (int i = 0; i < UP_CREDITS[c]; i++) slice_frees[s][c].push_back(cycle);
+        if (reopened) for (int i = 0; i < UP_CREDITS[c]; i++) slice_frees[s][c].push_back(cycle);
       end
     end
+    for (int s = 0; s < NUM_SLICES; s++) slice_silent[s] = reopened;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -319,6 +324,9 @@ module tb_link_split;
         slice_given[s][REQ] += sl_req_credit[s];
         slice_given[s][RSPU] += sl_rspu_credit[s];
         slice_given[s][DATU] += sl_datu_credit[s];
+        if (sl_req_credit[s] || sl_rspu_credit[s] || sl_datu_credit[s]) slice_silent[s] = 1'b0;
+        if (slice_silent[s] && (sl_snp_credit[s] || sl_rspd_credit[s] || sl_datd_credit[s]))
+          fail($sformatf("split credited slice %0d after re-admission before the slice's first credit", s));
       end
       if (sl_req_valid[s]) begin
         bit present = req_expected[s].size() != 0;
@@ -389,6 +397,7 @@ module tb_link_split;
 
     if (!init_done) early_credits += cl_req_credit + cl_rspu_credit + cl_datu_credit;
     if (!isolated) begin
+      if (cl_req_credit || cl_rspu_credit || cl_datu_credit) cluster_waits = 1'b0;
       cluster_held[REQ] += cl_req_credit;
       cluster_held[RSPU] += cl_rspu_credit;
       cluster_held[DATU] += cl_datu_credit;
@@ -452,11 +461,12 @@ module tb_link_split;
   task automatic drive_next();
     bit isolated = fenced != '0;
     bit junk = isolated && !cluster_quiet;
+    bit back = rst_n && !cluster_waits;
 
     // cluster credits for its downstream buffers, junk while fenced
-    cl_snp_credit  <= rst_n && (isolated ? junk && $urandom_range(9) == 0 : cluster_due(SNP));
-    cl_rspd_credit <= rst_n && (isolated ? junk && $urandom_range(9) == 0 : cluster_due(RSPD));
-    cl_datd_credit <= rst_n && (isolated ? junk && $urandom_range(9) == 0 : cluster_due(DATD));
+    cl_snp_credit  <= back && (isolated ? junk && $urandom_range(9) == 0 : cluster_due(SNP));
+    cl_rspd_credit <= back && (isolated ? junk && $urandom_range(9) == 0 : cluster_due(RSPD));
+    cl_datd_credit <= back && (isolated ? junk && $urandom_range(9) == 0 : cluster_due(DATD));
     drive_cluster(isolated);
     for (int s = 0; s < NUM_SLICES; s++) drive_slice(s);
   endtask
@@ -606,10 +616,9 @@ module tb_link_split;
                        UP_CREDITS[c]));
       if (cluster_frees[c].size() != 0) fail($sformatf("%s: cluster %s credits not returned", when, DOWN_NAME[c]));
       for (int s = 0; s < NUM_SLICES; s++) begin
-        if (slice_count[s][c] < 0) slice_count[s][c] = slice_held[s][c];
-        if (slice_held[s][c] == 0 || slice_held[s][c] != slice_count[s][c]) begin
-          fail($sformatf("%s: slice %0d holds %0d %s credits, %0d before", when, s, slice_held[s][c],
-                         DOWN_NAME[c], slice_count[s][c]));
+        if (slice_held[s][c] != SPLIT_FIFO) begin
+          fail($sformatf("%s: slice %0d holds %0d %s credits, not %0d", when, s, slice_held[s][c],
+                         DOWN_NAME[c], SPLIT_FIFO));
         end
         if (slice_given[s][c] != UP_CREDITS[c] || slice_frees[s][c].size() != 0)
           fail($sformatf("%s: split holds %0d %s credits of slice %0d, not %0d", when, slice_given[s][c],
@@ -685,7 +694,6 @@ module tb_link_split;
     sl_datd_valid  = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
       slice_init_at[s] = 0;
-      for (int c = 0; c < CHANNELS; c++) slice_count[s][c] = -1;
     end
 
     reset_and_init(0, 1);
