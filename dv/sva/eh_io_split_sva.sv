@@ -153,6 +153,40 @@ module eh_io_split_sva
   end
 
   // ---------------------------------------------------------------------------
+  // TURNS OF THE R AND B MERGES
+  // ---------------------------------------------------------------------------
+  // A slice is passed over when a whole R burst or a B of the other slice is taken while it waits.
+  // Passed over twice in a row breaks the turns.
+  logic [NUM_SLICES-1:0] sl_r_fire;
+  logic [NUM_SLICES-1:0] sl_r_first;  // first beat of a burst taken from the slice
+  logic [NUM_SLICES-1:0] sl_r_open_q;
+  logic [NUM_SLICES-1:0] r_waited_q;  // waiting since the other slice's burst began
+  logic [NUM_SLICES-1:0] r_passed_q;
+  logic [NUM_SLICES-1:0] b_passed_q;
+
+  assign sl_r_fire  = sl_rvalid & sl_rready;
+  assign sl_r_first = sl_r_fire & ~sl_r_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sl_r_open_q <= '0;
+      r_waited_q  <= '0;
+      r_passed_q  <= '0;
+      b_passed_q  <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (sl_r_fire[s]) sl_r_open_q[s] <= !sl_r[s].last;
+        if (sl_r_first[NUM_SLICES-1-s]) r_waited_q[s] <= sl_rvalid[s] && !sl_r_fire[s];
+        else if (!sl_rvalid[s]) r_waited_q[s] <= 1'b0;
+        if (sl_r_first[s]) r_passed_q[s] <= 1'b0;
+        else if (sl_r_last[NUM_SLICES-1-s] && r_waited_q[s] && sl_rvalid[s]) r_passed_q[s] <= 1'b1;
+        if (sl_b_fire[s]) b_passed_q[s] <= 1'b0;
+        else if (sl_b_fire[NUM_SLICES-1-s] && sl_bvalid[s]) b_passed_q[s] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // HELD REQUESTS
   // ---------------------------------------------------------------------------
   logic [NUM_SLICES-1:0]               sl_ar_wait_q;
@@ -214,6 +248,8 @@ module eh_io_split_sva
   logic [NUM_SLICES-1:0] aw_waits_other;
   logic [NUM_SLICES-1:0] sl_w_after_aw;
   logic [NUM_SLICES-1:0] sl_held;
+  logic [NUM_SLICES-1:0] r_turns;
+  logic [NUM_SLICES-1:0] b_turns;
 
   assign no_x = !$isunknown(
       {io_awready, io_wready, io_arready, io_bvalid, io_rvalid, sl_awvalid, sl_wvalid, sl_arvalid,
@@ -243,6 +279,9 @@ module eh_io_split_sva
         OPEN_W'(sl_b_fire[OTHER] && sl_bid[OTHER] == sl_awid[s]);
 
     assign sl_w_after_aw[s] = !sl_w_fire[s] || sl_w_owed[s] != '0 || sl_aw_fire[s];
+
+    assign r_turns[s] = !sl_r_first[OTHER] || !r_passed_q[s];
+    assign b_turns[s] = !sl_b_fire[OTHER] || !b_passed_q[s];
 
     assign sl_held[s] = (!sl_ar_wait_q[s] || (sl_arvalid[s] && sl_arid[s] == sl_arid_q[s] &&
                                               sl_ar[s] == sl_ar_q[s])) &&
@@ -299,6 +338,12 @@ module eh_io_split_sva
   a_sl_held :
   assert property (@(posedge clk) disable iff (!rst_n) &sl_held)
   else failed("a_sl_held");
+  a_r_turns :
+  assert property (@(posedge clk) disable iff (!rst_n) &r_turns)
+  else failed("a_r_turns");
+  a_b_turns :
+  assert property (@(posedge clk) disable iff (!rst_n) &b_turns)
+  else failed("a_b_turns");
 
 `ifdef FORMAL
   // the same rules as immediate assertions for a proof harness
@@ -319,6 +364,8 @@ module eh_io_split_sva
       p_aw_waits_other : assert (&aw_waits_other);
       p_sl_w_after_aw : assert (&sl_w_after_aw);
       p_sl_held : assert (&sl_held);
+      p_r_turns : assert (&r_turns);
+      p_b_turns : assert (&b_turns);
     end
   end
 `endif
