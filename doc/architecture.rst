@@ -185,9 +185,11 @@ Bank and set rules:
   bank, and an F0 read of that bank waits a cycle. Reads and writes of different banks go together.
 - The set interlock keeps a read of a set in F0 while an earlier read of the same set is in F1, F2 or F3.
   There is no forwarding, so back-to-back lookups of one set are four cycles apart.
-- The interlock covers walk reads in both directions. A lookup of a set stays in F0 while a walk row of
-  that set is between its read and its write, and a walk read waits while a lookup of the set is in F1 to
-  F3 or another walk row of the set is in flight.
+- The interlock covers walk reads in both directions. A walk read waits while a lookup of the set is in
+  F1 to F3 or another walk row of the set is in flight. A lookup of a set stays in F0 while a clear or
+  sweep row of that set is between its read and its write. A scrub row holds lookups only in W3, unless
+  it claimed its bank. A lookup that leaves F0 while an unclaimed scrub row of its set is in W1 or W2
+  cancels that row (see `Walker`_), so the scrubber never delays a lone read.
 
 Walker
 ------
@@ -232,6 +234,22 @@ W3     Write of the changed ways and PLRU word, with new check bits. A reclaim o
   After a refusal for want of an entry, the pass waits until the table reserves one again.
 - Injection is decided in F2 or W2, and the chosen word is flipped after the encoder in F3 or W3. The arm
   is held as taken from then until the registers drop it, so one arm flips one word.
+
+Scrub cancel:
+
+- F0 compares the set of the lookup leaving it with the scrub rows in W1 and W2. A match cancels the row,
+  which then reports no error, takes no injection and writes nothing. F0's choice is late, so the cancel
+  reaches only registers (the W2 and W3 valids, the grid counters, the redo row and the wait counters),
+  never a read enable.
+- The grid counts a row in W1. A row cancelled there is not counted and stays owed. In the cancel cycle
+  F0 reads that bank, so the bank's offer of its next row is masked anyway.
+- A row cancelled in W2 was counted, so it becomes its bank's redo row, which the bank offers ahead of the
+  rows it owes, as a row on time. An unclaimed scrub row of the same bank in W1 is dropped with it and
+  stays owed. While a redo row is pending its bank reads no other scrub row, so a bank never owes two.
+- Rows read after a wait of 16 cycles (claimed rows) and pass rows are never cancelled and hold lookups
+  of their sets in W1 and W2. Without that, lookups of one set every four cycles could cancel a claimed
+  row each time. A cancelled read and a redo read leave the bank's wait counter running.
+- A redo row is dropped when SCRUB_CTRL.EN falls, as are the rows a bank owes.
 
 Tracker table
 -------------

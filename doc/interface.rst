@@ -1066,22 +1066,33 @@ last cycle of the initialization.
 - A single-bit error is corrected and the way written back. A double-bit error writes the way as ERR, and a
   PLRU parity error resets the set's PLRU bits. Each is counted in the same record as a lookup's error
   and sets the same interrupt, one event of each kind per row, naming the lowest way.
-- A scrub read of a set holds every lookup of that set out of F0 until its write, and it does not start
-  while a lookup of the set is in F1 to F3.
+- A scrub read does not start while a lookup of its set is in F1 to F3. A lookup does not wait behind a
+  scrub read of its set, unless that read has claimed its bank (see below). A lookup that leaves F0 in
+  either of the two cycles after the cycle of a scrub read of its set cancels that read. The cancelled
+  read writes nothing and reports no error, and the lookup corrects what it finds on its own.
+- A row cancelled in the first cycle after its read is still owed and is read again in its bank's order.
+  A row cancelled in the second cycle has already been counted on the grid, so it is read again as its
+  bank's redo row, ahead of the rows that bank owes. If the bank read its next row in the cycle after,
+  that read is cancelled too and the row stays owed. PASSES can therefore count a pass a few cycles
+  before a redo row of that pass is read.
+- Once a scrub read has a correction to write, a lookup of its set waits until that write has gone. With
+  nothing else in the bank that costs the lookup one cycle.
 - A write takes its bank for one cycle, which is the only lookup slot the scrubber takes in normal
   operation. A write that waits for its bank, and a read that has waited 16 cycles, keep lookups out of
   that bank until they go, so a set or bank that lookups use in every cycle cannot starve the scrubber.
-  Such a read also goes ahead of every other row of the walker.
+  Such a read also goes ahead of every other row of the walker. It is never cancelled and, like a clear
+  or sweep read, holds lookups of its set until its write. The 16 cycles of a bank keep running through
+  its cancelled reads and redo reads.
 - A SCRUB_PERIOD write does not restart the grid, and rows already due still go. The interval after a row
   that falls due in cycle t is the value in force in cycle t, so the interval running at the write ends as
   it would have and the following ones take the new value.
 - SCRUB_CTRL.EN and SCRUB_PERIOD act on scrub rows only. A clear or sweep pass runs at its own rate
   whatever their values.
 - A write of SCRUB_CTRL.EN to 0 stops the grid from the cycle after its access phase. Rows due and not yet
-  read are no longer owed, and a row already read still gets its write. Each bank keeps its place in the
-  pass, so no row is skipped. After a write of EN to 1 with its access phase in cycle n, the next rows fall
-  due in cycle n + SCRUB_PERIOD and the pass goes on from where it stopped. PASSES counts the interrupted
-  pass once, when its last row has been read.
+  read are no longer owed, redo rows included, and a row already read still gets its write. Each bank
+  keeps its place in the pass, so no row is skipped. After a write of EN to 1 with its access phase in
+  cycle n, the next rows fall due in cycle n + SCRUB_PERIOD and the pass goes on from where it stopped.
+  PASSES counts the interrupted pass once, when its last row has been read.
 
 Filter error injection
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -109,11 +109,13 @@ module eh_filter_pipe_props
   // READS AND WRITES OF THE WATCHED SET
   // ---------------------------------------------------------------------------
   // A lookup reads its set in F0 and writes it back in F3, three cycles later. A walk row reads in
-  // its issue cycle and ends with its write in W3, or in W2 when it has nothing to write.
+  // its issue cycle and ends with its write in W3, in W2 when it has nothing to write, or when a lookup
+  // of its set cancels it in W1 or W2.
   logic [          1:0] lookup_read;  // re-issue, allocation
   logic                 walk_read;
   logic                 walk_write;
   logic                 walk_retire;
+  logic                 walk_kill;
   logic                 set_write;  // any write of the watched set after initialization
 
   logic [NUM_BANKS-1:0] bank_write;
@@ -123,7 +125,10 @@ module eh_filter_pipe_props
   assign walk_read      = u_dut.walk_rd_valid && {u_dut.walk_rd_row, u_dut.walk_rd_bank} == watched;
   assign walk_write     = (u_dut.walk_wr_entry_en || u_dut.walk_wr_plru_en) &&
                           {u_dut.walk_wr_row, u_dut.walk_wr_bank} == watched;
-  assign walk_retire    = u_dut.u_walk.w2_advance && !u_dut.u_walk.w2_write && u_dut.u_walk.w2_set == watched;
+  assign walk_retire    = u_dut.u_walk.w2_advance && !u_dut.u_walk.w2_cancel && !u_dut.u_walk.w2_write &&
+                          u_dut.u_walk.w2_set == watched;
+  assign walk_kill      = (u_dut.u_walk.w1_kill && u_dut.u_walk.w1_set == watched) ||
+                          (u_dut.u_walk.w2_cancel && u_dut.u_walk.w2_set == watched);
   assign bank_write     = u_dut.bank_entry_wr_en | u_dut.bank_plru_wr_en;
   assign set_write      = !u_dut.init_busy && bank_write[bank_of(watched)] &&
                           u_dut.wr_row[bank_of(watched)] == row_of(watched);
@@ -140,7 +145,7 @@ module eh_filter_pipe_props
       lookup_closed_q <= 1'b0;
     end else begin
       lookup_open_q   <= {lookup_open_q[1:0], lookup_read != '0};
-      walk_open_q     <= walk_open_q + 2'(walk_read) - 2'(walk_write || walk_retire);
+      walk_open_q     <= walk_open_q + 2'(walk_read) - 2'(walk_write || walk_retire || walk_kill);
       lookup_closed_q <= lookup_open_q[2];
     end
   end
@@ -152,9 +157,35 @@ module eh_filter_pipe_props
   logic lookup_alone;
   logic walk_alone;
   logic write_owned;
+  logic scrub_in_front;  // an unclaimed scrub row of the set in W1 or W2
+  logic held_elsewise;
+  logic not_held_by_scrub;
+  logic kill_scrub_only;
 
+  assign scrub_in_front =
+      (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == watched && u_dut.u_walk.w1_scrub &&
+       !u_dut.u_walk.w1_claim) ||
+      (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == watched && !u_dut.u_walk.w2_pass &&
+       !u_dut.u_walk.w2_claim);
+
+  // A lookup reads a set that a walk row holds only when it cancels that row, a scrub row in W1 or W2.
   assign lookup_alone = lookup_read == '0 ||
-                        (lookup_read != 2'b11 && !walk_read && lookup_open_q == '0 && walk_open_q == '0);
+                        (lookup_read != 2'b11 && !walk_read && lookup_open_q == '0 &&
+                         (walk_open_q == '0 || (scrub_in_front && walk_kill)));
+
+  // DR-16: an allocation of the set that nothing but a scrub row in W1 or W2 stands against is taken
+  assign held_elsewise =
+      !u_dut.init_done || (reissue.valid && reissue.ready) || lookup_open_q != '0 ||
+      (u_dut.f3_bank_write && bank_of(u_dut.f3_set) == bank_of(watched)) ||
+      u_dut.walk_hold_banks[bank_of(watched)] ||
+      (u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == watched) ||
+      (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == watched &&
+       (u_dut.u_walk.w2_pass || u_dut.u_walk.w2_claim)) ||
+      (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == watched &&
+       (u_dut.u_walk.w1_pass || u_dut.u_walk.w1_claim));
+  assign not_held_by_scrub = !(alloc.valid && set_of(line_of(alloc.req.addr)) == watched) || held_elsewise ||
+                             alloc.f0_ready;
+  assign kill_scrub_only = !walk_kill || scrub_in_front;
   assign walk_alone   = !walk_read || (lookup_open_q == '0 && walk_open_q == '0);
   assign write_owned  = !set_write || (walk_write && walk_open_q != '0) || (!walk_write && lookup_open_q[2]);
 
@@ -175,6 +206,9 @@ module eh_filter_pipe_props
       // DR-04: no read of a set while another operation has read it and not yet written it back
       lookup_read_alone : assert (lookup_alone);
       walk_read_alone : assert (walk_alone);
+      lookup_not_held_by_scrub : assert (not_held_by_scrub);
+      // pass rows and claimed rows are never cancelled
+      cancel_scrub_only : assert (kill_scrub_only);
       // every write of the set after initialization closes an open window
       write_in_window : assert (write_owned);
       one_window : assert (3'($countones(lookup_open_q)) + 3'(walk_open_q) <= 3'd1);
@@ -199,6 +233,10 @@ module eh_filter_pipe_props
       cover (reissue.valid && set_of(line_of(reissue.req.addr)) == watched && lookup_open_q != '0);
       walk_after_lookup : cover (walk_read && lookup_closed_q);
       walk_row_retired : cover (walk_retire);
+      scrub_cancelled_w1 :
+      cover (lookup_read != '0 && u_dut.u_walk.w1_kill && u_dut.u_walk.w1_set == watched);
+      scrub_cancelled_w2 :
+      cover (lookup_read != '0 && u_dut.u_walk.w2_cancel && u_dut.u_walk.w2_set == watched);
     end
   end
 

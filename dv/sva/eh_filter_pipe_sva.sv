@@ -44,8 +44,17 @@ module eh_filter_pipe_sva
     input logic       [LOCK_SLOTS-1:0]            walk_lock_valid,
     input logic       [LOCK_SLOTS-1:0][SET_W-1:0] walk_lock_set,
     input logic       [ NUM_BANKS-1:0]            walk_hold_banks,
+    input logic       [LOCK_SLOTS-1:0]            walk_row_valid,  // every walk row, W1 to W3
     input logic                                   walk_w1_valid,
+    input logic       [     SET_W-1:0]            walk_w1_set,
+    input logic                                   walk_w1_scrub,
+    input logic                                   walk_w1_pass,
+    input logic                                   walk_w1_claim,
+    input logic                                   walk_w1_kill,
     input logic                                   walk_w2_valid,
+    input logic                                   walk_w2_pass,
+    input logic                                   walk_w2_claim,
+    input logic                                   walk_w2_cancel,
     input logic                                   walk_w2_advance,
     input logic                                   walk_wr_entry_en,
     input logic                                   walk_wr_plru_en,
@@ -103,6 +112,54 @@ module eh_filter_pipe_sva
   a_reissue_wins :
   assert property (reissue_can_enter |-> !alloc_fire)
   else $error("allocation took F0 from a re-issue that could enter");
+
+  logic [SET_W-1:0] alloc_set;
+  logic             alloc_can_enter;
+
+  assign alloc_set = set_of(line_of(alloc_req.addr));
+
+  always_comb begin
+    alloc_can_enter = alloc_valid && init_done && rst_n && !(reissue_valid && reissue_ready) &&
+        !bank_entry_wr_en[bank_of(alloc_set)] && !bank_plru_wr_en[bank_of(alloc_set)] &&
+        !walk_hold_banks[bank_of(alloc_set)];
+    for (int s = 0; s < LOCK_SLOTS; s++) begin
+      if (lock_valid[s] && lock_set[s] == alloc_set) begin
+        alloc_can_enter = 1'b0;
+      end
+      if (walk_lock_valid[s] && walk_lock_set[s] == alloc_set) begin
+        alloc_can_enter = 1'b0;
+      end
+    end
+  end
+
+  a_alloc_taken :
+  assert property (alloc_can_enter |-> alloc_ready)
+  else $error("allocation refused although its set and bank were free");
+
+  // DR-16
+  // Only pass rows and claimed rows hold lookups in W1 and W2. A lookup that leaves F0 cancels a scrub
+  // row of its set there instead.
+  a_scrub_w1_holds_nothing :
+  assert property (disable iff (!rst_n) walk_lock_valid[0] |-> walk_w1_pass || walk_w1_claim)
+  else $error("scrub row in W1 holds lookups of set %h", walk_lock_set[0]);
+
+  a_scrub_w2_holds_nothing :
+  assert property (disable iff (!rst_n) walk_lock_valid[1] |-> walk_w2_pass || walk_w2_claim)
+  else $error("scrub row in W2 holds lookups of set %h", walk_lock_set[1]);
+
+  a_scrub_w1_cancelled :
+  assert property (disable iff (!rst_n) f0_fire && walk_w1_valid && walk_w1_scrub && !walk_w1_claim &&
+                   f0_set == walk_w1_set |-> walk_w1_kill)
+  else $error("lookup of set %h left F0 beside its scrub row in W1", f0_set);
+
+  a_scrub_w2_cancelled :
+  assert property (disable iff (!rst_n) f0_fire && walk_w2_valid && !walk_w2_pass && !walk_w2_claim &&
+                   f0_set == walk_w2_set |-> walk_w2_cancel)
+  else $error("lookup of set %h left F0 beside its scrub row in W2", f0_set);
+
+  a_cancel_needs_lookup :
+  assert property (disable iff (!rst_n) walk_w2_cancel |-> f0_fire && f0_set == walk_w2_set)
+  else $error("scrub row in W2 cancelled without a lookup of its set");
 
   // F1 ENTRY
   a_f1_one_source :
@@ -172,13 +229,14 @@ module eh_filter_pipe_sva
     else $error("lookup of set %h left F0 while a walk of it was in W%0d", f0_set, s + 1);
 
     a_walk_after_walk :
-    assert property (disable iff (!rst_n) walk_rd_valid && walk_lock_valid[s] |-> walk_rd_set != walk_lock_set[s])
+    assert property (disable iff (!rst_n) walk_rd_valid && walk_row_valid[s] |-> walk_rd_set != walk_lock_set[s])
     else $error("walk read of set %h while another walk of it was in W%0d", walk_rd_set, s + 1);
   end
 
   // DR-04
   // A lookup holds its set from the F0 read to the F3 write. A walk row holds its set from its read to
-  // its W3 write, or to W2 when it has nothing to write. Nothing else reads a held set.
+  // its W3 write, or to W2 when it has nothing to write or is cancelled there. Nothing else reads a held
+  // set, apart from a lookup that cancels the scrub row holding it.
   localparam int unsigned WALK_ROWS = 4;  // more than the walker can have in flight
 
   logic                                   lookup_rd;
@@ -195,12 +253,13 @@ module eh_filter_pipe_sva
   logic                                   walk_overflow;
   logic                                   lookup_rd_held;
   logic                                   walk_rd_held;
+  logic [ WALK_ROWS-1:0]                  walk_killed;  // rows cancelled or dropped this cycle
 
   assign lookup_rd     = (reissue_valid && reissue_ready) || alloc_fire;
   assign lookup_rd_set = (reissue_valid && reissue_ready) ? reissue_set : set_of(line_of(alloc_req.addr));
   assign walk_wr       = walk_wr_entry_en || walk_wr_plru_en;
   assign walk_wr_set   = {walk_wr_row, walk_wr_bank};
-  assign walk_retire   = walk_w2_advance && !walk_w2_write;
+  assign walk_retire   = walk_w2_advance && !walk_w2_cancel && !walk_w2_write;
 
   always_comb begin
     lookup_rd_held = 1'b0;
@@ -214,7 +273,10 @@ module eh_filter_pipe_sva
       end
     end
     for (int r = 0; r < WALK_ROWS; r++) begin
-      if (walk_held_q[r] && walk_held_set_q[r] == lookup_rd_set) begin
+      walk_killed[r] = walk_held_q[r] &&
+                       ((walk_w1_kill && walk_held_set_q[r] == walk_w1_set) ||
+                        (walk_w2_cancel && walk_held_set_q[r] == walk_w2_set));
+      if (walk_held_q[r] && !walk_killed[r] && walk_held_set_q[r] == lookup_rd_set) begin
         lookup_rd_held = 1'b1;
       end
       if (walk_held_q[r] && walk_held_set_q[r] == walk_rd_set) begin
@@ -228,7 +290,8 @@ module eh_filter_pipe_sva
     walk_held_next = walk_held_q;
     for (int r = 0; r < WALK_ROWS; r++) begin
       if (walk_held_q[r] && ((walk_wr && walk_held_set_q[r] == walk_wr_set) ||
-                             (walk_retire && walk_held_set_q[r] == walk_w2_set))) begin
+                             (walk_retire && walk_held_set_q[r] == walk_w2_set) ||
+                             walk_killed[r])) begin
         walk_held_next[r] = 1'b0;
       end
     end
@@ -357,6 +420,10 @@ module eh_filter_pipe_sva
   cover property (walk_hold_banks[f3_bank] && f3_bank_write);
   c_scrub_ce :
   cover property (scrub_ce);
+  c_scrub_cancel_w1 :
+  cover property (walk_w1_kill && f0_fire && f0_set == walk_w1_set);
+  c_scrub_cancel_w2 :
+  cover property (walk_w2_cancel);
 
 endmodule
 
@@ -403,8 +470,17 @@ bind eh_filter_pipe eh_filter_pipe_sva #(
     .walk_lock_valid (walk_lock_valid),
     .walk_lock_set   (walk_lock_set),
     .walk_hold_banks (walk_hold_banks),
+    .walk_row_valid  (u_walk.row_valid),
     .walk_w1_valid   (u_walk.w1_valid),
+    .walk_w1_set     (u_walk.w1_set),
+    .walk_w1_scrub   (u_walk.w1_scrub),
+    .walk_w1_pass    (u_walk.w1_pass),
+    .walk_w1_claim   (u_walk.w1_claim),
+    .walk_w1_kill    (u_walk.w1_kill),
     .walk_w2_valid   (u_walk.w2_valid),
+    .walk_w2_pass    (u_walk.w2_pass),
+    .walk_w2_claim   (u_walk.w2_claim),
+    .walk_w2_cancel  (u_walk.w2_cancel),
     .walk_w2_advance (u_walk.w2_advance),
     .walk_wr_entry_en(walk_wr_entry_en),
     .walk_wr_plru_en (walk_wr_plru_en),

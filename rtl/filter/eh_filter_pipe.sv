@@ -106,8 +106,10 @@ module eh_filter_pipe
     end
   end
 
-  // Walk reads hold their sets from the read to the write. A walk write waiting for its bank, or a walk
-  // read that has waited too long, keeps lookups out of that bank so F3 drains from it.
+  // Pass rows and claimed rows hold their sets from the read to the write, and every row holds its set in
+  // W3. A scrub row in W1 or W2 holds nothing, because a lookup of its set cancels it. A walk write
+  // waiting for its bank, or a walk read that has waited too long, keeps lookups out of that bank so F3
+  // drains from it.
   always_comb begin
     reissue_walk_free = 1'b1;
     alloc_walk_free   = 1'b1;
@@ -439,6 +441,8 @@ module eh_filter_pipe
       .f3_bank_write(f3_bank_write),
       .f3_bank      (bank_of(f3_set)),
       .f0_banks     (f0_banks),
+      .f0_fire      (f0_fire),
+      .f0_set       (f0_set),
       .f2_valid     (f2_valid),
       .inj_open     (inj_open),
       .inj_any_set  (inject.filt_any_set),

@@ -19,6 +19,8 @@ module eh_filter_walk
     input logic                               f3_bank_write,
     input logic [      BANK_W-1:0]            f3_bank,
     input logic [   NUM_BANKS-1:0]            f0_banks,      // banks F0 reads this cycle, late
+    input logic                               f0_fire,       // late
+    input logic [       SET_W-1:0]            f0_set,
     input logic                               f2_valid,
 
     // INJECTION
@@ -44,7 +46,7 @@ module eh_filter_walk
     output logic [ ROW_BITS-1:0]                  wr_mask,
 
     // INTERLOCK
-    output logic [LOOKUP_SLOTS-1:0]            lock_valid,  // W1 to W3
+    output logic [LOOKUP_SLOTS-1:0]            lock_valid,  // W1 to W3, rows that hold lookups
     output logic [LOOKUP_SLOTS-1:0][SET_W-1:0] lock_set,
     output logic [   NUM_BANKS-1:0]            hold_banks   // kept from lookups, registered
 );
@@ -65,9 +67,12 @@ module eh_filter_walk
   logic          [       SET_W-1:0]   w1_set;
   logic                               w1_pass;
   logic                               w1_scrub;
+  logic                               w1_claim;  // read after a wait of 16 cycles
+  logic                               w1_redo;
   logic                               w2_valid;
   logic          [       SET_W-1:0]   w2_set;
   logic                               w2_pass;
+  logic                               w2_claim;
   logic          [    ROW_BITS-1:0]   w2_row;
   plru_word_t                         w2_plru;
   logic          [    NUM_WAYS-1:0]   w2_busy;
@@ -88,6 +93,13 @@ module eh_filter_walk
   logic                               w2_advance;
   logic                               w2_write;
   logic                               issue_room;
+  logic          [LOOKUP_SLOTS-1:0]   row_valid;  // every row, for the walker's own interlock
+  logic          [LOOKUP_SLOTS-1:0][SET_W-1:0] row_set;
+  logic                               w1_cancel;
+  logic                               w1_drop;
+  logic                               w1_kill;
+  logic                               w2_cancel;
+  logic                               w2_done;
 
   // A write waits while F3 writes its bank, and a reclaim also while a victim opens, because the table
   // enters one internal entry in the CAM a cycle.
@@ -99,8 +111,24 @@ module eh_filter_walk
   // W1 cannot stall, so a read starts only if its row will find W2 free.
   assign issue_room = (!w1_valid && (!w2_valid || w3_free)) || (w1_valid && !w2_valid && !w3_valid);
 
-  assign lock_valid = {w3_valid, w2_valid, w1_valid};
-  assign lock_set   = {w3_set, w2_set, w1_set};
+  assign row_valid = {w3_valid, w2_valid, w1_valid};
+  assign row_set   = {w3_set, w2_set, w1_set};
+
+  // SCRUB CANCEL
+  // A lookup that leaves F0 for the set of a scrub row in W1 or W2 cancels that row, so a lone read never
+  // waits behind the scrubber. A row cancelled in W1 is not counted and stays owed. A row cancelled in W2
+  // was counted in W1, so it becomes its bank's redo row, and an unclaimed row of the same bank in W1
+  // is dropped with it so that a bank never owes two redo rows. Claimed rows and pass rows are never
+  // cancelled and hold lookups of their sets as a W3 write does, which keeps a claim from starving.
+  assign w2_cancel = f0_fire && w2_valid && !w2_pass && !w2_claim && f0_set == w2_set;
+  assign w1_cancel = f0_fire && w1_valid && w1_scrub && !w1_claim && f0_set == w1_set;
+  assign w1_drop   = w2_cancel && w1_valid && w1_scrub && !w1_claim &&
+                     bank_of(w1_set) == bank_of(w2_set);
+  assign w1_kill   = w1_cancel || w1_drop;
+  assign w2_done   = w2_advance && !w2_cancel;
+
+  assign lock_valid = {w3_valid, w2_valid && (w2_pass || w2_claim), w1_valid && (w1_pass || w1_claim)};
+  assign lock_set   = row_set;
 
   // ---------------------------------------------------------------------------
   // SCRUB GRID
@@ -161,18 +189,22 @@ module eh_filter_walk
   logic [CANDIDATES-1:0]            starved;
   logic [CANDIDATES-1:0]            w1_cand;
   logic [CANDIDATES-1:0]            w1_first;
+  logic [ NUM_BANKS-1:0]            redo_q;
+  logic [ NUM_BANKS-1:0][ROW_W-1:0] redo_row_q;
 
   // A bank whose row is in W1 offers its next row, so a bank that owes several rows can read in
   // consecutive cycles.
   logic [NUM_BANKS-1:0]            in_w1;
   logic [NUM_BANKS-1:0][DUE_W-1:0] owed;
 
+  // A redo row goes before the rows its bank owes.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_scrub_cand
-    assign in_w1[b]     = w1_valid && w1_scrub && bank_of(w1_set) == BANK_W'(b) &&
+    assign in_w1[b]     = w1_valid && w1_scrub && !w1_redo && bank_of(w1_set) == BANK_W'(b) &&
                           row_of(w1_set) == row_q[b];
     assign owed[b]      = pending_q[b] - DUE_W'(in_w1[b]);
-    assign cand_set[b]  = {row_q[b] + ROW_W'(in_w1[b]), BANK_W'(b)};
-    assign cand_want[b] = scrub_on && owed[b] != '0;
+    assign cand_set[b]  = redo_q[b] ? {redo_row_q[b], BANK_W'(b)} :
+                                      {row_q[b] + ROW_W'(in_w1[b]), BANK_W'(b)};
+    assign cand_want[b] = scrub_on && (redo_q[b] || owed[b] != '0);
   end
 
   assign cand_set[PASS_SLOT]  = pass_set_q;
@@ -185,7 +217,7 @@ module eh_filter_walk
         if (lookup_valid[s] && lookup_set[s] == cand_set[c]) begin
           cand_ready[c] = 1'b0;
         end
-        if (lock_valid[s] && lock_set[s] == cand_set[c]) begin
+        if (row_valid[s] && row_set[s] == cand_set[c]) begin
           cand_ready[c] = 1'b0;
         end
       end
@@ -211,7 +243,7 @@ module eh_filter_walk
     if (c == PASS_SLOT) begin : g_pass
       assign cand_first[c] = 1'b0;
     end else begin : g_scrub
-      assign cand_first[c] = owed[c] == DUE_W'(1);
+      assign cand_first[c] = redo_q[c] || owed[c] == DUE_W'(1);
     end
   end
 
@@ -263,13 +295,14 @@ module eh_filter_walk
   // The late F0 banks reach only the read enable, the address and W1. Counters move from W1, and the
   // interlock keeps the row in W1 from being chosen again meanwhile. A row that the grid moved past
   // while its read was in W1 stays owed, so that read counts for nothing.
-  assign scrub_read = in_w1;
+  assign scrub_read = w1_kill ? '0 : in_w1;
 
   // BANK CLAIM
   // Lookups of one set every four cycles, or of one bank every cycle, would starve a walk read that
   // yields to them. A read that has waited 16 cycles keeps lookups out of its bank until it goes, and so
   // does a write waiting for its bank. Each candidate keeps its own wait, because reads of other banks
-  // do not help the one that waits.
+  // do not help the one that waits. A cancelled read or a redo read leaves the wait running, because
+  // neither moves its bank on.
   logic                                claim_q;
   logic [    BANK_W-1:0]               claim_bank_q;
   logic [    BANK_W-1:0]               starved_bank;
@@ -286,7 +319,7 @@ module eh_filter_walk
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDIDATES; c++) begin
-      if (!rst_n || !cand_want[c] || w1_cand[c]) begin
+      if (!rst_n || !cand_want[c] || (w1_cand[c] && !w1_kill && !w1_redo)) begin
         starve_q[c] <= '0;
       end else if (!starved[c]) begin
         starve_q[c] <= starve_q[c] + 1'b1;
@@ -389,9 +422,34 @@ module eh_filter_walk
     if (!rst_n) begin
       w1_cand  <= '0;
       w1_first <= '0;
+      w1_claim <= 1'b0;
+      w1_redo  <= 1'b0;
     end else begin
       w1_cand  <= pick;
       w1_first <= cand_first;
+      w1_claim <= (pick & starved) != '0;
+      w1_redo  <= (pick[NUM_BANKS-1:0] & redo_q) != '0;
+    end
+  end
+
+  // REDO ROWS
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!rst_n || !scrub_on) begin
+        redo_q[b] <= 1'b0;
+      end else if (w2_cancel && bank_of(w2_set) == BANK_W'(b)) begin
+        redo_q[b] <= 1'b1;
+      end else if (w1_valid && w1_redo && !w1_kill && bank_of(w1_set) == BANK_W'(b)) begin
+        redo_q[b] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (w2_cancel && bank_of(w2_set) == BANK_W'(b)) begin
+        redo_row_q[b] <= row_of(w2_set);
+      end
     end
   end
 
@@ -408,20 +466,21 @@ module eh_filter_walk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w2_valid <= 1'b0;
-    end else if (w1_valid) begin
+    end else if (w1_valid && !w1_kill) begin
       w2_valid <= 1'b1;
-    end else if (w2_advance) begin
+    end else if (w2_advance || w2_cancel) begin
       w2_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (w1_valid) begin
-      w2_set  <= w1_set;
-      w2_pass <= w1_pass;
-      w2_row  <= bank_entry_rd[bank_of(w1_set)];
-      w2_plru <= bank_plru_rd[bank_of(w1_set)];
-      w2_busy <= trk.busy_ways;
+      w2_set   <= w1_set;
+      w2_pass  <= w1_pass;
+      w2_claim <= w1_claim;
+      w2_row   <= bank_entry_rd[bank_of(w1_set)];
+      w2_plru  <= bank_plru_rd[bank_of(w1_set)];
+      w2_busy  <= trk.busy_ways;
     end
   end
 
@@ -497,7 +556,7 @@ module eh_filter_walk
 
   assign inj_hit  = inj_open && write_mask != '0 &&
                     (inj_any_set ? !f2_valid : inj_set == w2_set);
-  assign inj_take = w2_advance && inj_hit;
+  assign inj_take = w2_done && inj_hit;
   assign w2_write = write_mask != '0 || w2_plru_bad;
 
   // ---------------------------------------------------------------------------
@@ -506,7 +565,7 @@ module eh_filter_walk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w3_valid <= 1'b0;
-    end else if (w2_advance) begin
+    end else if (w2_done) begin
       w3_valid <= w2_write;
     end else if (w3_fire) begin
       w3_valid <= 1'b0;
@@ -514,7 +573,7 @@ module eh_filter_walk
   end
 
   always_ff @(posedge clk) begin
-    if (w2_advance) begin
+    if (w2_done) begin
       w3_set         <= w2_set;
       w3_entry_write <= write_mask != '0;
       w3_plru_write  <= w2_plru_bad;
@@ -623,7 +682,7 @@ module eh_filter_walk
   eh_filter_err_report u_err_report (
       .clk       (clk),
       .rst_n     (rst_n),
-      .valid     (w2_advance),
+      .valid     (w2_done),
       .set       (w2_set),
       .ce        (w2_ce),
       .ue        (w2_ue),

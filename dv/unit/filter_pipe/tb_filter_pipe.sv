@@ -164,6 +164,8 @@ module tb_filter_pipe;
   int unsigned              p_victim_open;  // percent
   int unsigned              p_walk_busy;  // percent of ways held busy at W1
   int unsigned              m_scrub_reads[NUM_BANKS];  // scrub rows read since reset
+  logic                     m_redo[NUM_BANKS];  // a row cancelled in W2 is owed again
+  logic        [ ROW_W-1:0] m_redo_row[NUM_BANKS];
 
   // scrub catch-up model, bank 0 against the grid of each bank
   logic                     cu_on;
@@ -210,6 +212,11 @@ module tb_filter_pipe;
   int unsigned             n_grid_checked;
   int unsigned             n_catchup_rows;
   int unsigned             n_clear_pass_cycles;
+  int unsigned             n_cancel_w1;
+  int unsigned             n_cancel_w2;
+  int unsigned             n_dropped;
+  int unsigned             n_redo_rows;
+  int unsigned             n_claim_holds;
 
   task automatic fail(input string msg);
     errors++;
@@ -787,19 +794,23 @@ module tb_filter_pipe;
     return 1'b0;
   endfunction
 
-  // the walker holds a set from its read to its write, and the bank of a write that waits
+  // A pass row or a claimed row holds its set from its read to its write. A scrub row holds it only in
+  // W3, because a lookup cancels it in W1 and W2. The bank of a write that waits is held too.
   function automatic logic walk_holds(input logic [SET_W-1:0] set);
-    for (int s = 0; s < 3; s++) begin
-      if (u_dut.walk_lock_valid[s] && u_dut.walk_lock_set[s] == set) return 1'b1;
-    end
+    if (u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == set) return 1'b1;
+    if (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == set &&
+        (u_dut.u_walk.w2_pass || u_dut.u_walk.w2_claim))
+      return 1'b1;
+    if (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == set &&
+        (u_dut.u_walk.w1_pass || u_dut.u_walk.w1_claim))
+      return 1'b1;
     return u_dut.walk_hold_banks[bank_of(set)];
   endfunction
 
   function automatic logic walk_busy(input logic [SET_W-1:0] set);
-    for (int s = 0; s < 3; s++) begin
-      if (u_dut.walk_lock_valid[s] && u_dut.walk_lock_set[s] == set) return 1'b1;
-    end
-    return 1'b0;
+    return (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == set) ||
+           (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == set) ||
+           (u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == set);
   endfunction
 
   function automatic logic [FILTER_WORD_W-1:0] inj_mask();
@@ -842,6 +853,9 @@ module tb_filter_pipe;
       if (open && alloc_if.valid && !set_locked(alloc_set) && !bank_taken(alloc_set) &&
           walk_holds(alloc_set)) begin
         n_walk_stalls++;
+        if ((u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == alloc_set && u_dut.u_walk.w1_claim) ||
+            (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == alloc_set && u_dut.u_walk.w2_claim))
+          n_claim_holds++;
       end
       if (reissue_if.ready !== want_reissue) begin
         fail($sformatf("reissue.ready is %b, expected %b", reissue_if.ready, want_reissue));
@@ -1036,7 +1050,10 @@ module tb_filter_pipe;
     if (plru_bad) n_scrub_plru++;
 
     // order of the rows
-    if (pass_row) begin
+    if (!pass_row && m_redo[bank_of(set)] && row_of(set) == m_redo_row[bank_of(set)]) begin
+      m_redo[bank_of(set)] = 1'b0;
+      n_redo_rows++;
+    end else if (pass_row) begin
       if (set !== m_pass_set) fail($sformatf("pass read set %h, expected %h", set, m_pass_set));
       if (!again) begin
         if (m_pass_set == SET_W'(NUM_SETS - 1)) begin
@@ -1050,8 +1067,15 @@ module tb_filter_pipe;
           m_pass_set++;
         end
       end
-    end else if (cu_on && bank_of(set) == '0 && cu_rotated != 0 && cycle - cu_last_rotate <= cu_period &&
-                 row_of(set) == m_scrub_row[0] - 1'b1) begin
+    end else begin
+      count_scrub_row(set);
+    end
+  endtask
+
+  // A scrub row counted on the grid of its bank, in W2.
+  task automatic count_scrub_row(input logic [SET_W-1:0] set);
+    if (cu_on && bank_of(set) == '0 && cu_rotated != 0 && cycle - cu_last_rotate <= cu_period &&
+        row_of(set) == m_scrub_row[0] - 1'b1) begin
       // The model's due times lead the grid by up to half a period, so its last move of the full count
       // came before this read of the oldest row. It is taken back, and the due row counted instead.
       cu_rotated--;
@@ -1135,6 +1159,7 @@ module tb_filter_pipe;
     for (int b = 0; b < NUM_BANKS; b++) begin
       m_scrub_row[b]   = '0;
       m_scrub_reads[b] = 0;
+      m_redo[b]        = 1'b0;
     end
     m_pass_active = 1'b0;
     m_pass_set    = '0;
@@ -1151,8 +1176,60 @@ module tb_filter_pipe;
     busy_seen.delete();
   endtask
 
+  // A lookup leaving F0 cancels an unclaimed scrub row of its set in W1 or W2. A row cancelled in W2 was
+  // counted on the grid, so it is owed again as its bank's redo row, and an unclaimed scrub row of that
+  // bank in W1 is dropped and stays owed.
+  task automatic scrub_cancel(input logic lookup_fired, input logic [SET_W-1:0] lookup_set,
+                              output logic cancel_w2);
+    logic                    cancel_w1;
+    logic                    drop_w1;
+    logic                    w1_scrub_row;
+    logic [SET_W-1:0]        set;
+    logic [SET_W-1:0]        redo_set;
+    logic [BANK_W-1:0]       bank;
+
+    w1_scrub_row = u_dut.u_walk.w1_valid && u_dut.u_walk.w1_cand[NUM_BANKS-1:0] != '0 &&
+                   !u_dut.u_walk.w1_claim;
+    cancel_w1 = lookup_fired && w1_scrub_row && u_dut.u_walk.w1_set == lookup_set;
+    cancel_w2 = lookup_fired && u_dut.u_walk.w2_valid && !u_dut.u_walk.w2_pass &&
+                !u_dut.u_walk.w2_claim && u_dut.u_walk.w2_set == lookup_set;
+    drop_w1   = cancel_w2 && w1_scrub_row && bank_of(u_dut.u_walk.w1_set) == bank_of(lookup_set);
+    if (u_dut.u_walk.w2_cancel !== cancel_w2)
+      fail($sformatf("W2 cancel is %b, expected %b", u_dut.u_walk.w2_cancel, cancel_w2));
+    if (u_dut.u_walk.w1_kill !== (cancel_w1 || drop_w1))
+      fail($sformatf("W1 cancel is %b, expected %b", u_dut.u_walk.w1_kill, cancel_w1 || drop_w1));
+    if (cancel_w1) n_cancel_w1++;
+    if (drop_w1) n_dropped++;
+
+    // A row cancelled in W2 was counted in W1 and is owed again. The redo row cancelled again stays owed.
+    if (cancel_w2) begin
+      n_cancel_w2++;
+      set  = u_dut.u_walk.w2_set;
+      bank = bank_of(set);
+      if (!(m_redo[bank] && m_redo_row[bank] == row_of(set))) begin
+        if (m_redo[bank]) fail($sformatf("bank %0d owes a second redo row", bank));
+        count_scrub_row(set);
+        m_redo[bank]     = walk_if.scrub_en;
+        m_redo_row[bank] = row_of(set);
+      end
+    end
+
+    // Switching the scrub off drops the redo rows that are not read yet.
+    if (!walk_if.scrub_en) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        redo_set = {m_redo_row[b], BANK_W'(b)};
+        if (m_redo[b] && !(cancel_w2 && bank_of(u_dut.u_walk.w2_set) == BANK_W'(b)) &&
+            !(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == redo_set) &&
+            !(u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == redo_set) &&
+            !(u_dut.walk_rd_valid && {u_dut.walk_rd_row, u_dut.walk_rd_bank} == redo_set))
+          m_redo[b] = 1'b0;
+      end
+    end
+  endtask
+
   // one clock edge of the walker, called from the F0 checks before the stages advance
   task automatic walk_step(input logic lookup_fired, input logic [SET_W-1:0] lookup_set);
+    logic                    cancel_w2;
     logic                    start;
     logic [MAX_CLUSTERS-1:0] pend;
     logic [LINE_ADDR_W-1:0]  line;
@@ -1209,7 +1286,8 @@ module tb_filter_pipe;
 
     // ROW LEAVING W2
     if (cu_on) catchup_tick();
-    if (u_dut.u_walk.w2_advance) begin
+    scrub_cancel(lookup_fired, lookup_set, cancel_w2);
+    if (u_dut.u_walk.w2_advance && !cancel_w2) begin
       walk_row(u_dut.u_walk.w2_set, u_dut.u_walk.w2_pass);
     end
 
@@ -1516,6 +1594,30 @@ module tb_filter_pipe;
     end
   endtask
 
+  task automatic cancel_traffic(input int unsigned cycles);
+    int unsigned             bank;
+    logic        [SET_W-1:0] set;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if (last_fire || !alloc_if.valid || $urandom_range(0, 9) >= 7) begin
+        if ($urandom_range(0, 99) < 80) begin
+          bank = $urandom_range(0, NUM_BANKS - 1);
+          set  = {m_scrub_row[bank] + ROW_W'($urandom_range(0, 2)), BANK_W'(bank)};
+          offer_alloc(set, pick_tag());
+        end else begin
+          alloc_if.valid = 1'b0;
+        end
+      end
+      if ($urandom_range(0, 99) < 10) begin
+        offer_reissue(pick_set(), pick_tag());
+      end else begin
+        reissue_if.valid = 1'b0;
+      end
+      if ($urandom_range(0, 999) < 40) random_flip();
+    end
+    idle_inputs();
+  endtask
+
   // ---------------------------------------------------------------------------
   // WALKER SEQUENCES
   // ---------------------------------------------------------------------------
@@ -1559,15 +1661,35 @@ module tb_filter_pipe;
     drain();
     audit("after idle scrub passes");
 
-    // DR-04, WALK FIRST
-    // A lookup offered while the scrub holds its set waits for the correction and finds none.
-    set_a = {m_scrub_row[1] + ROW_W'(2), BANK_W'(1)};
-    flip_way(set_a, 6, FILTER_WORD_W'(1) << 11);
-    t0 = cycle;
-    while (!(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == set_a) && cycle - t0 < 100) @(negedge clk);
-    if (cycle - t0 >= 100) fail("scrub of the chosen set not seen");
-    lookup(set_a, absent_tag(set_a), t0);
+    // DR-16, SCRUB READ FIRST
+    // A lookup offered while a scrub row of its set is in W1 or W2 leaves F0 in that cycle and cancels
+    // the row, so the lookup finds the flip and corrects it. The row is read again and finds no error.
+    // Offered while the scrub writes its correction in W3, it leaves F0 one cycle later.
+    for (int stage_index = 1; stage_index <= 3; stage_index++) begin
+      set_a = {m_scrub_row[stage_index] + ROW_W'(2), BANK_W'(stage_index)};
+      flip_way(set_a, 6, FILTER_WORD_W'(1) << 11);
+      t0 = cycle;
+      while (!((stage_index == 1 && u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == set_a) ||
+               (stage_index == 2 && u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == set_a) ||
+               (stage_index == 3 && u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == set_a)) &&
+             cycle - t0 < 100)
+        @(negedge clk);
+      if (cycle - t0 >= 100) fail($sformatf("scrub of the chosen set not seen in W%0d", stage_index));
+      offer_alloc(set_a, absent_tag(set_a));
+      t0 = cycle;
+      do @(negedge clk); while (!last_fire && cycle - t0 < 20);
+      idle_inputs();
+      if (last_fire_cycle != t0 + (stage_index == 3 ? 1 : 0))
+        fail($sformatf("lookup met a scrub row of its set in W%0d and left F0 %0d cycles late",
+                       stage_index, last_fire_cycle - t0));
+      t0 = cycle;
+      while ((m_redo[stage_index] || m_scrub_row[stage_index] == row_of(set_a)) && cycle - t0 < 100)
+        @(negedge clk);
+      if (cycle - t0 >= 100) fail($sformatf("row cancelled in W%0d not read again", stage_index));
+    end
+    if (n_cancel_w1 < 1 || n_cancel_w2 < 1 || n_redo_rows < 1) fail("directed scrub cancels not seen");
     drain();
+    audit("after the scrub cancels");
 
     // DR-04, LOOKUP FIRST
     // Lookups of one set back to back hold the scrub of it, which then reads the corrected row.
@@ -1625,6 +1747,15 @@ module tb_filter_pipe;
     walk_if.scrub_en = 1'b0;
     drain();
     audit("after scrub under load");
+
+    // SCRUB CANCEL UNDER LOAD
+    // Lookups aim at the rows the scrubber reads next, so they meet scrub reads of their sets in W1 and
+    // W2, and a bank held up by them reads rows back to back.
+    walk_if.scrub_en = 1'b1;
+    cancel_traffic(8000);
+    walk_if.scrub_en = 1'b0;
+    drain();
+    audit("after scrub cancels under load");
 
     // ERR WAY CLEAR
     // ERR ways placed and made by double flips turn to I while lookups go on.
@@ -2212,6 +2343,11 @@ module tb_filter_pipe;
              n_inject_f2, n_inject_walk, n_grid_checked);
     $display("tb_filter_pipe: %0d clear pass ends, %0d cycles of clear_pass, %0d gaps between queued passes, %0d shared passes",
              clear_ends, n_clear_pass_cycles, n_clear_gaps, n_shared_passes);
+    $display("tb_filter_pipe: scrub rows cancelled %0d in W1 and %0d in W2, %0d dropped beside them, %0d redo rows, %0d lookups held by claimed rows",
+             n_cancel_w1, n_cancel_w2, n_dropped, n_redo_rows, n_claim_holds);
+    if (n_cancel_w1 < 20 || n_cancel_w2 < 20 || n_redo_rows < 20 || n_dropped < 1 || n_claim_holds < 1) begin
+      fail("a scrub cancel case was not reached often enough");
+    end
     if (n_walk_rows < 20000 || n_walk_writes < 100 || n_scrub_ce < 20 || n_scrub_ue < 10 ||
         n_scrub_plru < 10 || n_walk_stalls < 50 || n_walk_after_lookup < 1 || n_lookup_after_walk < 1 ||
         n_reclaims < 20 || n_reclaim_refused < 1 || n_reclaim_busy < 1 || n_sweep_cleared < 20 ||
