@@ -229,6 +229,7 @@ module eh_link_split_sva
   // ---------------------------------------------------------------------------
   // ORDER OF EACH PATH
   // ---------------------------------------------------------------------------
+  // Don't-care fields may be X on both ends, so the flits are compared with ===.
   // One register file a path holds the flits between the two ends. A flit taken out must be the oldest
   // one put in, unchanged, so a duplicate, a reorder or a wrong slice is seen at once. A loss shows as a
   // count that never returns to zero, which the testbench checks once traffic stops.
@@ -259,18 +260,18 @@ module eh_link_split_sva
   endfunction
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_order
-    assign req_match[s] = up_req_flight[s] != '0 ? sl_req_flit[s] == req_order[s][req_head[s]] :
-                          sl_req_flit[s] == cl_req_flit;
-    assign rspu_match[s] = up_rspu_flight[s] != '0 ? sl_rspu_flit[s] == rspu_order[s][rspu_head[s]] :
-                           sl_rspu_flit[s] == cl_rspu_flit;
-    assign datu_match[s] = up_datu_flight[s] != '0 ? sl_datu_flit[s] == datu_order[s][datu_head[s]] :
-                           sl_datu_flit[s] == cl_datu_flit;
-    assign snp_match[s] = dn_snp_flight[s] != '0 ? cl_snp_flit == snp_order[s][snp_head[s]] :
-                          cl_snp_flit == sl_snp_flit[s];
-    assign rspd_match[s] = dn_rspd_flight[s] != '0 ? cl_rspd_flit == rspd_order[s][rspd_head[s]] :
-                           cl_rspd_flit == sl_rspd_flit[s];
-    assign datd_match[s] = dn_datd_flight[s] != '0 ? cl_datd_flit == datd_order[s][datd_head[s]] :
-                           cl_datd_flit == sl_datd_flit[s];
+    assign req_match[s] = up_req_flight[s] != '0 ? sl_req_flit[s] === req_order[s][req_head[s]] :
+                          sl_req_flit[s] === cl_req_flit;
+    assign rspu_match[s] = up_rspu_flight[s] != '0 ? sl_rspu_flit[s] === rspu_order[s][rspu_head[s]] :
+                           sl_rspu_flit[s] === cl_rspu_flit;
+    assign datu_match[s] = up_datu_flight[s] != '0 ? sl_datu_flit[s] === datu_order[s][datu_head[s]] :
+                           sl_datu_flit[s] === cl_datu_flit;
+    assign snp_match[s] = dn_snp_flight[s] != '0 ? cl_snp_flit === snp_order[s][snp_head[s]] :
+                          cl_snp_flit === sl_snp_flit[s];
+    assign rspd_match[s] = dn_rspd_flight[s] != '0 ? cl_rspd_flit === rspd_order[s][rspd_head[s]] :
+                           cl_rspd_flit === sl_rspd_flit[s];
+    assign datd_match[s] = dn_datd_flight[s] != '0 ? cl_datd_flit === datd_order[s][datd_head[s]] :
+                           cl_datd_flit === sl_datd_flit[s];
 
     always_ff @(posedge clk) begin
       if (restart) begin
