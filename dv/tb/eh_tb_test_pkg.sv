@@ -69,6 +69,7 @@ package eh_tb_test_pkg;
         "lb_ce_burst":    test_lb_ce_burst();
         "cover_points":   test_cover_points();
         "model_readmit_poison": test_model_readmit_poison();
+        "scrub_lone":     test_scrub_lone();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1185,6 +1186,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_cover.sv"
 `include "eh_tb_tests_model.sv"
+`include "eh_tb_tests_x2.sv"
   endclass
 
   eh_tb_tests tests = new();

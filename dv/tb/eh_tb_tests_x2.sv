@@ -2,7 +2,7 @@
     // A lone filter-miss read is sent at every phase of the scrub period, in every bank, into the row the
     // scrubber reads next. Some phase puts its F0 on the scrub read of its own set, and even there the
     // read must reach ARVALID within the budget of 6 cycles. Every slice scrubs the same row at the same
-    // time, so row_count steps by the number of slices at each row.
+    // time, so slice 0's row count names the row for both.
     localparam int unsigned LONE_SCRUB_PERIOD = 36;  // reset value of SCRUB_PERIOD
     localparam int unsigned LONE_BUDGET = 6;
 
@@ -15,12 +15,12 @@
       start_up();
       for (int phase = 0; phase < LONE_SCRUB_PERIOD; phase++) begin
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          int unsigned seen = eh_tb_walk_pkg::row_count;
+          longint unsigned seen = eh_tb_walk_pkg::row_count[0];
           int unsigned row;
           line_t       line;
 
-          while (eh_tb_walk_pkg::row_count == seen) @(negedge ctl.clk);
-          row = eh_tb_walk_pkg::row_count / NUM_SLICES;
+          while (eh_tb_walk_pkg::row_count[0] == seen) @(negedge ctl.clk);
+          row = int'(eh_tb_walk_pkg::row_count[0]);
           if (row >= ROWS) begin
             fail("the scrub pass ended before every phase was tried");
             final_check();
