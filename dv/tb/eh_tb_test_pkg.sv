@@ -70,6 +70,10 @@ package eh_tb_test_pkg;
         "cover_points":   test_cover_points();
         "model_readmit_poison": test_model_readmit_poison();
         "scrub_lone":     test_scrub_lone();
+        "x2_hash_pages":  test_x2_hash_pages();
+        "x2_io_alternate": test_x2_io_alternate();
+        "x2_dr15":        test_x2_dr15();
+        "x2_slice_id":    test_x2_slice_id();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask

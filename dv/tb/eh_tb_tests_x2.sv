@@ -54,3 +54,107 @@
                                     LONE_BUDGET));
       final_check();
     endtask
+
+    // LINES IN PAGES ONE HASH BIT APART
+    // Each pair differs in one bit of its page number, so the two lines live in different slices. Both
+    // are shared, upgraded, forwarded and evicted by clusters in turn.
+    task automatic test_x2_hash_pages();
+      eh_tb_cl_req request;
+      start_up();
+      for (int i = 0; i < 20; i++) begin
+        line_t line[2];
+        line[0] = random_line();
+        line[1] = line[0] ^ (line_t'(1) << (HASH_LSB - OFFSET_W + i));
+        if (used_lines.exists(line[1])) continue;
+        used_lines[line[1]] = 1;
+        if (slice_of_line(line[0]) == slice_of_line(line[1]))
+          fail($sformatf("lines 0x%07h and 0x%07h share slice %0d", line[0], line[1], slice_of_line(line[0])));
+        for (int k = 0; k < 2; k++) op(k, REQ_READ_SHARED, line[k], request);
+        for (int k = 0; k < 2; k++) op(1 - k, REQ_READ_SHARED, line[k], request);
+        for (int k = 0; k < 2; k++) op(2 + k, REQ_READ_UNIQUE, line[k], request);
+        for (int k = 0; k < 2; k++) op(3 - k, REQ_READ_UNIQUE, line[k], request);
+        for (int k = 0; k < 2; k++) op(3 - k, REQ_EVICT, line[k], request);
+      end
+      wait_quiet();
+      final_check();
+    endtask
+
+    // ONE I/O ID ACROSS BOTH SLICES
+    // Bursts of one ID alternate between the slices, reads and writes at once. The master model checks
+    // that R data and B come back in the order of their address handshakes.
+    task automatic test_x2_io_alternate();
+      start_up();
+      for (int p = 0; p < num_io; p++) masters[p].ready_low = 30;
+      memory.ready_low = 30;
+      for (int round = 0; round < 4; round++) begin
+        for (int i = 0; i < 12; i++) begin
+          @(negedge ctl.clk);
+          for (int p = 0; p < num_io; p++) begin
+            void'(masters[p].start_read(fresh_line_at((i + p) % NUM_SLICES), 5 + p));
+            void'(masters[p].start_write(fresh_line_at((i + p + 1) % NUM_SLICES), 5 + p));
+          end
+        end
+        wait_quiet();
+      end
+      final_check();
+    endtask
+
+    // WRITES BEHIND A PORT'S FULL TRACKER SHARE
+    // RA reads from slice 0, RB fills the port's 8 trackers of slice 1, then WB writes to slice 1 and WA
+    // to slice 0. The R merge may hold RA's burst while RB waits on slow memory, and neither write may
+    // take a tracker before its data is in, so all four complete.
+    function eh_tb_io_txn x2_burst(bit write, int id, int slice, int lines);
+      eh_tb_io_txn txn = new();
+      line_t       first;
+      do begin
+        first = {20'($urandom), 6'b0};
+        if (slice_of_line(first) != slice) first[OFFSET_W] = !first[OFFSET_W];
+      end while (used_lines.exists(first));
+      for (int n = 0; n < lines; n++) used_lines[first+n] = 1;
+      txn.write = write;
+      txn.id    = id;
+      txn.addr  = {first, 6'b0};
+      txn.len   = lines * BEATS - 1;
+      txn.size  = 4;
+      txn.burst = BURST_INCR;
+      return txn;
+    endfunction
+
+    task automatic test_x2_dr15();
+      eh_tb_io_txn txn[4];
+      string       name[4] = '{"RA", "RB", "WB", "WA"};
+      start_up();
+      memory.read_latency = 60;
+      for (int round = 0; round < 6; round++) begin
+        int p = round % num_io;
+        masters[p].ready_low = round < 3 ? 60 : 0;
+        @(negedge ctl.clk);
+        txn[0] = masters[p].start(x2_burst(0, 1, 0, 4));
+        txn[1] = masters[p].start(x2_burst(0, 2, 1, IO_PORT_TRK));
+        txn[2] = masters[p].start(x2_burst(1, 3, 1, 4));
+        txn[3] = masters[p].start(x2_burst(1, 4, 0, 4));
+        foreach (txn[i]) wait_io(txn[i], $sformatf("round %0d: %s on I/O port %0d", round, name[i], p));
+        masters[p].ready_low = 0;
+        wait_quiet();
+      end
+      final_check();
+    endtask
+
+    // SLICE_ID IN EVERY REGISTER BLOCK
+    // APB answers from the first cycle after reset, before the filters are initialized.
+    localparam logic [11:0] X2_REG_SLICE_ID = 12'h00C;
+
+    task automatic test_x2_slice_id();
+      logic [31:0] value;
+      reset_dut(8);
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        csr_read_at(s, X2_REG_SLICE_ID, value);
+        if (ctl.init_done) fail("the filters were initialized before the first SLICE_ID read");
+        if (value !== {16'b0, 8'(NUM_SLICES), 8'(s)})
+          fail($sformatf("SLICE_ID of slice %0d reads 0x%08h during initialization", s, value));
+      end
+      wait_init();
+      for (int s = 0; s < NUM_SLICES; s++)
+        expect_csr_at(s, "SLICE_ID", X2_REG_SLICE_ID, '1, {16'b0, 8'(NUM_SLICES), 8'(s)});
+      final_check();
+    endtask
