@@ -74,6 +74,7 @@ package eh_tb_test_pkg;
         "x2_io_alternate": test_x2_io_alternate();
         "x2_dr15":        test_x2_dr15();
         "x2_slice_id":    test_x2_slice_id();
+        "x2_fence_joint": test_x2_fence_joint();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask

@@ -158,3 +158,68 @@
         expect_csr_at(s, "SLICE_ID", X2_REG_SLICE_ID, '1, {16'b0, 8'(NUM_SLICES), 8'(s)});
       final_check();
     endtask
+
+    // JOINT RE-ADMISSION AFTER A REGISTER FENCE
+    // Slice 0 fences a cluster by register and slice 1 follows with the cause "peer slice". Each slice
+    // sweeps. Re-admission armed in slice 0 alone must leave the cluster fenced in both slices and send it
+    // nothing; the write to slice 1 then re-admits it in both, and the link restarts as after reset.
+    task automatic test_x2_fence_joint();
+      eh_tb_cl_req request;
+      logic [31:0] status;
+      int          hung = 2;
+      int          healthy = 5;
+
+      start_up();
+      csr_write_slices(REG_IRQ_ENABLE, 32'h7);
+      for (int i = 0; i < 8; i++) begin
+        op(hung, REQ_READ_SHARED, random_line_at(i % NUM_SLICES), request);
+        op(healthy, i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, random_line_at(i % NUM_SLICES), request);
+      end
+      wait_quiet();
+
+      // fence in slice 0, peer fence in slice 1
+      clusters[hung].hang_at = HANG_NOW;
+      wait_cycles(4);
+      csr_write_at(0, REG_FENCE_FORCE, 32'(1) << hung);
+      for (int s = 0; s < NUM_SLICES; s++)
+        wait_csr_at(s, "fenced", REG_FENCE_STATUS, 32'(1) << hung, 32'(1) << hung, 200);
+      for (int s = 0; s < NUM_SLICES; s++)
+        expect_csr_at(s, "ERR_FENCE first", REG_FENCE_FIRST, 32'h8000_0077,
+                      32'h8000_0000 | 32'(hung) | 32'(s == 0 ? 3 : 4) << 4);
+
+      // traffic of the others during the fence and both sweeps
+      for (int i = 0; i < 8; i++)
+        op(healthy, i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, random_line_at(i % NUM_SLICES), request);
+      for (int s = 0; s < NUM_SLICES; s++)
+        wait_csr_at(s, "sweep done", REG_FENCE_STATUS, 32'(1) << (16 + hung), 32'(1) << (16 + hung), 60000);
+
+      // armed in slice 0 only
+      clusters[hung].readmit();
+      csr_write_at(0, REG_READMIT, 32'(1) << hung);
+      for (int i = 0; i < 8; i++)
+        op(healthy, i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, random_line_at(i % NUM_SLICES), request);
+      wait_cycles(200);
+      // still fenced and swept in both, with no second fence
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        expect_csr_at(s, "armed in slice 0 only", REG_FENCE_STATUS, 32'h0001_0001 << hung, 32'h0001_0001 << hung);
+        expect_csr_at(s, "armed in slice 0 only: ERR_FENCE count", REG_FENCE_COUNT, 32'hFFFF, 32'd1);
+      end
+      if (clusters[hung].req_credits != 0 || clusters[hung].grant_cycles.size() != 0)
+        fail($sformatf("cluster %0d got %0d REQ credits and %0d protocol credits while armed in one slice",
+                       hung, clusters[hung].req_credits, clusters[hung].grant_cycles.size()));
+
+      // armed in both: re-admitted in both
+      csr_write_at(1, REG_READMIT, 32'(1) << hung);
+      wait_cycles(64);
+      for (int s = 0; s < NUM_SLICES; s++)
+        expect_csr_at(s, "re-admitted", REG_FENCE_STATUS, 32'(1) << hung, 32'h0);
+      for (int i = 0; i < 8; i++) begin
+        op(hung, i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, random_line_at(i % NUM_SLICES), request);
+        if (!request.done) begin
+          fail($sformatf("re-admitted cluster %0d got no answer in slice %0d", hung, i % NUM_SLICES));
+          break;
+        end
+      end
+      wait_quiet();
+      final_check();
+    endtask
