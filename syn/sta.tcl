@@ -6,6 +6,8 @@ set report_dir $env(STA_REPORT_DIR)
 set macros {
   RM_IHPSG13_1P_1024x64_c2_bm_bist
   RM_IHPSG13_1P_1024x8_c2_bm_bist
+  RM_IHPSG13_1P_512x64_c2_bm_bist
+  RM_IHPSG13_1P_512x8_c3_bm_bist
   RM_IHPSG13_2P_64x32_c2
 }
 
