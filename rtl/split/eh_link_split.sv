@@ -83,8 +83,19 @@ module eh_link_split
   // LINK STATE
   // ---------------------------------------------------------------------------
   logic closed;  // either slice holds the cluster fenced
+  logic closed_q;
+  logic link_open;  // not closed, nor in the reopening cycle
 
   assign closed = |fenced;
+  assign link_open = !closed && !closed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed_q <= 1'b0;
+    end else begin
+      closed_q <= closed;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // REQ BUFFER
@@ -360,41 +371,49 @@ module eh_link_split
   // CREDITS TO THE CLUSTER
   // ---------------------------------------------------------------------------
   // Both slices can free an entry in one cycle, so freed entries are owed and go back one a cycle.
-  // REQ credits leave straight from the count and the others from a register, which gives the
-  // cluster the one-slice timing after reset and after re-admission.
+  // REQ credits leave straight from the count and the others from a register, and none leaves in
+  // the reopening cycle. The cluster thus sees the one-slice timing after reset and re-admission.
   logic [   REQ_CNT_W-1:0] req_owed_q;
   logic [RSP_UP_CNT_W-1:0] rspu_owed_q;
   logic [DAT_UP_CNT_W-1:0] datu_owed_q;
+  logic [   REQ_CNT_W-1:0] req_freed;
+  logic [RSP_UP_CNT_W-1:0] rspu_freed;
+  logic [DAT_UP_CNT_W-1:0] datu_freed;
   logic                    rspu_give;
   logic                    datu_give;
+  logic                    rspu_credit_q;
+  logic                    datu_credit_q;
 
-  assign cl_req_credit = init_done && (req_owed_q != '0) && !closed;
-  assign rspu_give     = init_done && (rspu_owed_q != '0) && !closed;
-  assign datu_give     = init_done && (datu_owed_q != '0) && !closed;
+  assign req_freed      = REQ_CNT_W'($countones(req_send));
+  assign rspu_freed     = RSP_UP_CNT_W'($countones(rspu_send));
+  assign datu_freed     = DAT_UP_CNT_W'($countones(datu_send));
+
+  // A registered credit is held back in the first fenced cycle.
+  assign cl_req_credit  = init_done && (req_owed_q != '0) && link_open;
+  assign cl_rspu_credit = rspu_credit_q && !closed;
+  assign cl_datu_credit = datu_credit_q && !closed;
+  assign rspu_give      = init_done && (rspu_owed_q != '0) && link_open;
+  assign datu_give      = init_done && (datu_owed_q != '0) && link_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_owed_q     <= REQ_CNT_W'(REQ_CREDITS);
-      rspu_owed_q    <= RSP_UP_CNT_W'(RSP_UP_CREDITS);
-      datu_owed_q    <= DAT_UP_CNT_W'(DAT_UP_CREDITS);
-      cl_rspu_credit <= 1'b0;
-      cl_datu_credit <= 1'b0;
+      req_owed_q    <= REQ_CNT_W'(REQ_CREDITS);
+      rspu_owed_q   <= RSP_UP_CNT_W'(RSP_UP_CREDITS);
+      datu_owed_q   <= DAT_UP_CNT_W'(DAT_UP_CREDITS);
+      rspu_credit_q <= 1'b0;
+      datu_credit_q <= 1'b0;
     end else begin
       if (closed) begin
-        req_owed_q  <= '0;
-        rspu_owed_q <= '0;
-        datu_owed_q <= '0;
+        req_owed_q  <= REQ_CNT_W'(REQ_CREDITS);
+        rspu_owed_q <= RSP_UP_CNT_W'(RSP_UP_CREDITS);
+        datu_owed_q <= DAT_UP_CNT_W'(DAT_UP_CREDITS);
       end else begin
-        req_owed_q <= req_owed_q + REQ_CNT_W'($countones(req_send)) - REQ_CNT_W'(cl_req_credit);
-        rspu_owed_q <= rspu_owed_q + RSP_UP_CNT_W'($countones(
-            rspu_send
-        )) - RSP_UP_CNT_W'(rspu_give);
-        datu_owed_q <= datu_owed_q + DAT_UP_CNT_W'($countones(
-            datu_send
-        )) - DAT_UP_CNT_W'(datu_give);
+        req_owed_q  <= req_owed_q + req_freed - REQ_CNT_W'(cl_req_credit);
+        rspu_owed_q <= rspu_owed_q + rspu_freed - RSP_UP_CNT_W'(rspu_give);
+        datu_owed_q <= datu_owed_q + datu_freed - DAT_UP_CNT_W'(datu_give);
       end
-      cl_rspu_credit <= rspu_give;
-      cl_datu_credit <= datu_give;
+      rspu_credit_q <= rspu_give;
+      datu_credit_q <= datu_give;
     end
   end
 
@@ -586,23 +605,30 @@ module eh_link_split
   // ---------------------------------------------------------------------------
   // CREDITS TO THE SLICES
   // ---------------------------------------------------------------------------
-  // A sent entry returns its credit in the same cycle, so one slice alone can keep the link busy
-  // with four entries.
+  // A slice counts these credits only from its restart after reset or re-admission, so they wait
+  // for the slice's first credit, as a re-admitted cluster waits for the home's. A sent entry then
+  // returns its credit in the same cycle, which lets one slice alone keep the link busy with four
+  // entries.
+  logic [NUM_SLICES-1:0] heard_q;  // a credit has come from the slice since the link opened
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_credit
-    assign sl_snp_credit[s]  = ((snp_owed_q[s] != '0) || snp_freed[s]) && !closed;
-    assign sl_rspd_credit[s] = ((rspd_owed_q[s] != '0) || rspd_freed[s]) && !closed;
-    assign sl_datd_credit[s] = ((datd_owed_q[s] != '0) || datd_freed[s]) && !closed;
+    assign sl_snp_credit[s]  = heard_q[s] && ((snp_owed_q[s] != '0) || snp_freed[s]) && !closed;
+    assign sl_rspd_credit[s] = heard_q[s] && ((rspd_owed_q[s] != '0) || rspd_freed[s]) && !closed;
+    assign sl_datd_credit[s] = heard_q[s] && ((datd_owed_q[s] != '0) || datd_freed[s]) && !closed;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        heard_q[s]     <= 1'b0;
         snp_owed_q[s]  <= SNP_CNT_W'(SNP_DEPTH);
         rspd_owed_q[s] <= RSP_DN_CNT_W'(RSP_DN_DEPTH);
         datd_owed_q[s] <= DAT_DN_CNT_W'(DAT_DN_DEPTH);
       end else if (closed) begin
+        heard_q[s]     <= 1'b0;
         snp_owed_q[s]  <= SNP_CNT_W'(SNP_DEPTH);
         rspd_owed_q[s] <= RSP_DN_CNT_W'(RSP_DN_DEPTH);
         datd_owed_q[s] <= DAT_DN_CNT_W'(DAT_DN_DEPTH);
       end else begin
+        heard_q[s] <= heard_q[s] || sl_req_credit[s] || sl_rspu_credit[s] || sl_datu_credit[s];
         snp_owed_q[s] <= snp_owed_q[s] + SNP_CNT_W'(snp_freed[s]) - SNP_CNT_W'(sl_snp_credit[s]);
         rspd_owed_q[s] <= rspd_owed_q[s] + RSP_DN_CNT_W'(rspd_freed[s]) -
             RSP_DN_CNT_W'(sl_rspd_credit[s]);
