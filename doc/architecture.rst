@@ -561,7 +561,7 @@ reaches an empty buffer is offered to its slice in the next cycle, which is the 
 to a filter-miss read.
 
 Downstream, each slice has its own FIFO per channel, and the split returns its depth to that slice as
-credits. The heads of the two FIFOs of a channel take turns toward the cluster whenever the split holds a
+credits once the slice's first credit has come, after reset as after a re-admission. The heads of the two FIFOs of a channel take turns toward the cluster whenever the split holds a
 credit of the cluster. A DAT down message locks the merge to its slice from its first beat until its last
 (beat 3 of CompData, the only beat of AtomicData). A freed entry returns its credit to the slice in the
 same cycle.
@@ -583,10 +583,13 @@ With a round trip of four cycles from a slice's flit to the credit it gets back,
 send at the full link rate. The buffers take about 3,200 flops a cluster, most of them the 8 DAT up beats
 and the 8 DAT down beats, so about 26,000 for the eight clusters.
 
-While either slice holds the cluster fenced, the split drops the cluster's flits, empties its buffers and
-FIFOs, and holds every count in its reset state. In the reopening cycle the counts start again as after
-reset. Toward each slice the split then acts as a re-admitted cluster does and returns its SNP, RSP down
-and DAT down credits only after the slice's first credit has arrived.
+While either slice holds the cluster fenced, the split drops the cluster's flits, ignores every credit
+pulse, and holds every count in its reset state. The upstream buffers are emptied at once, and the
+downstream FIFOs lose one entry a cycle, so they are empty within 4 cycles of the fence, long before the
+sweeps allow a re-admission. In the reopening cycle the counts start again as after reset, and the
+credits to the cluster start a cycle later, in the one-slice order. The model check of the two-slice
+protocol found every order of the four credit returns after the reopening safe, so the split needs no
+order between them.
 
 Why two slices cannot deadlock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

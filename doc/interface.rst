@@ -1298,7 +1298,8 @@ Re-admission is one event for the whole top. Software writes READMIT in each sli
 sweep has completed. A write that the one-slice rules accept only arms the cluster in that slice (see
 `Registers`_). In the first cycle in which both slices are armed, both re-admit the cluster and their
 FENCE_STATUS bits of the cluster clear. Until then both slices treat the cluster as fenced, also while one
-of them is armed. Neither snoops it, grants it a protocol credit, sends it a message or runs a timer on it.
+of them is armed. Neither snoops it (an ERR-way broadcast included), grants it a protocol credit, sends it
+a message or runs a timer on it.
 
 The split reopens the link in the first cycle in which neither slice holds the cluster fenced. Taking that
 cycle as cycle 0, every credit count of the link starts again as after reset:
