@@ -136,19 +136,24 @@ Filter arrays
 -------------
 
 The filter has four banks selected by ``set[1:0]``, each with 1,024 rows. A row holds the 8 ways of one set.
+The geometry comes from ``eh_pkg``. With ``EH_TWO_SLICE`` defined, as in the two-slice build, each slice
+holds 2,048 sets, so a bank has 512 rows and the tag grows to 15 bits, into one of the spare bits.
 
-=====  ===========  =========================================
-Bits   Field        Meaning
-=====  ===========  =========================================
-7:0    presence     One bit per cluster
-9:8    state        I, S, U or ERR
-23:10  tag          ``line[25:12]``
-29:24  check        SECDED over bits 23:0
-31:30  spare        Written 0
-=====  ===========  =========================================
+=====================  ======================  ===========  =========================================
+Bits, one slice        Bits, two slices        Field        Meaning
+=====================  ======================  ===========  =========================================
+7:0                    7:0                     presence     One bit per cluster
+9:8                    9:8                     state        I, S, U or ERR
+23:10                  24:10                   tag          ``line[25:12]``, or ``line[25:11]``
+29:24                  30:25                   check        SECDED over the entry bits
+31:30                  31                      spare        Written 0
+=====================  ======================  ===========  =========================================
+
+Six check bits cover up to 26 entry bits, so the wider entry keeps the same code.
 
 The PLRU word of a set is a 7-bit tree with an even parity bit. Zero is a valid codeword of both, so
-initialization writes zeros to every row of all four banks at once in 1,024 cycles.
+initialization writes zeros to every row of all four banks at once, in one cycle a row (1,024 cycles, or
+512 in a slice of the two-slice build).
 
 ===============  ===================  ==============  ========================================  ==========
 Array            Organisation         Wrapper         Macro                                     Macros
@@ -158,10 +163,22 @@ PLRU             4 banks, 1024 x 8    ``eh_sram_1p``  ``RM_IHPSG13_1P_1024x8_c2_
 Line buffer      2 banks, 64 x 144    ``eh_sram_2p``  ``RM_IHPSG13_2P_64x32_c2``                5 a bank
 ===============  ===================  ==============  ========================================  ==========
 
-That is 30 macros in all.
+That is 30 macros in all. Each slice of the two-slice build has its own arrays, with 512-row filter banks:
 
-The wrappers map an array to macros only when ``EH_SRAM_MACROS`` is defined and the array holds more than
-4,096 bits. Otherwise they hold our own behavioral model, which is what simulation uses.
+===============  ===================  ==============  ========================================  ==========
+Array            Organisation         Wrapper         Macro                                     Macros
+===============  ===================  ==============  ========================================  ==========
+Filter entries   4 banks, 512 x 256   ``eh_sram_1p``  ``RM_IHPSG13_1P_512x64_c2_bm_bist``       4 a bank
+PLRU             4 banks, 512 x 8     ``eh_sram_1p``  ``RM_IHPSG13_1P_512x8_c3_bm_bist``        1 a bank
+Line buffer      2 banks, 64 x 144    ``eh_sram_2p``  ``RM_IHPSG13_2P_64x32_c2``                5 a bank
+===============  ===================  ==============  ========================================  ==========
+
+That is 30 macros a slice and 60 in all.
+
+The wrappers map an array to macros only when ``EH_SRAM_MACROS`` is defined and the array holds 4,096 bits
+or more. Otherwise they hold our own behavioral model, which is what simulation uses. The 512 x 8 PLRU
+array is exactly 4,096 bits and is mapped, because as flops it would take about eight times the area of
+its macro. No array of the one-slice builds has exactly 4,096 bits, so their mapping is unchanged.
 
 Bank and set rules:
 
@@ -169,9 +186,11 @@ Bank and set rules:
   bank, and an F0 read of that bank waits a cycle. Reads and writes of different banks go together.
 - The set interlock keeps a read of a set in F0 while an earlier read of the same set is in F1, F2 or F3.
   There is no forwarding, so back-to-back lookups of one set are four cycles apart.
-- The interlock covers walk reads in both directions. A lookup of a set stays in F0 while a walk row of
-  that set is between its read and its write, and a walk read waits while a lookup of the set is in F1 to
-  F3 or another walk row of the set is in flight.
+- The interlock covers walk reads in both directions. A walk read waits while a lookup of the set is in
+  F1 to F3 or another walk row of the set is in flight. A lookup of a set stays in F0 while a clear or
+  sweep row of that set is between its read and its write. A scrub row holds lookups only in W3, unless
+  it claimed its bank. A lookup that leaves F0 while an unclaimed scrub row of its set is in W1 or W2
+  cancels that row (see `Walker`_), so the scrubber never delays a lone read.
 
 Walker
 ------
@@ -216,6 +235,22 @@ W3     Write of the changed ways and PLRU word, with new check bits. A reclaim o
   After a refusal for want of an entry, the pass waits until the table reserves one again.
 - Injection is decided in F2 or W2, and the chosen word is flipped after the encoder in F3 or W3. The arm
   is held as taken from then until the registers drop it, so one arm flips one word.
+
+Scrub cancel:
+
+- F0 compares the set of the lookup leaving it with the scrub rows in W1 and W2. A match cancels the row,
+  which then reports no error, takes no injection and writes nothing. F0's choice is late, so the cancel
+  reaches only registers (the W2 and W3 valids, the grid counters, the redo row and the wait counters),
+  never a read enable.
+- The grid counts a row in W1. A row cancelled there is not counted and stays owed. In the cancel cycle
+  F0 reads that bank, so the bank's offer of its next row is masked anyway.
+- A row cancelled in W2 was counted, so it becomes its bank's redo row, which the bank offers ahead of the
+  rows it owes, as a row on time. An unclaimed scrub row of the same bank in W1 is dropped with it and
+  stays owed. While a redo row is pending its bank reads no other scrub row, so a bank never owes two.
+- Rows read after a wait of 16 cycles (claimed rows) and pass rows are never cancelled and hold lookups
+  of their sets in W1 and W2. Without that, lookups of one set every four cycles could cancel a claimed
+  row each time. A cancelled read and a redo read leave the bank's wait counter running.
+- A redo row is dropped when SCRUB_CTRL.EN falls, as are the rows a bank owes.
 
 Tracker table
 -------------

@@ -940,11 +940,20 @@ Cause  Expired wait                                                 Line
 1      CompAck, WriteData or an atomic operand, or a reservation    The tracker's line, 0 for a reservation
 2      A snoop or downstream message waiting for a link credit      The tracker's line
 3      FENCE_FORCE                                                  0
+4      None in this slice, the other slice fenced the cluster       0
 =====  ===========================================================  ======================================
 
 When several waits of one cluster run out before it is fenced, the FENCE record may name the cause and
 line of any of them. A FENCE_FORCE write that meets a timeout of the same cluster in one cycle leaves the
 timeout's cause and line in the record.
+
+In the two-slice build each slice fences a cluster on its own timeouts and FENCE_FORCE writes, and the
+other slice follows. A cluster fenced in one slice is fenced in the other in the next cycle, with cause 4
+there. Such a peer fence goes ahead of the fences that wait in that slice, so it is never delayed by
+them. When the cluster has a timeout or FENCE_FORCE of its own in that slice in the same cycle, or waits
+there for its fence cycle, the record takes the own cause instead. Either way the fence is an event of
+both slices' FENCE records and sets IRQ_STATUS.FENCE in both. Each slice then completes its own work for
+the cluster and runs its own sweep, as below.
 
 When cluster F is fenced:
 
@@ -1045,6 +1054,11 @@ SCRUB_CTRL.EN is 1, a row of every bank falls due every SCRUB_PERIOD cycles (res
 as 8), counted from the end of the initialization. A pass over the 1,024 rows therefore takes 1,024
 periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes completed.
 
+Each slice of the two-slice build scrubs its own filter, whose banks have 512 rows. A pass there takes 512
+periods, 18,432 cycles at the reset value, and the first PASSES increment of a slice comes 512 periods
+and 8 cycles after the last cycle of its initialization. Everything else in this section holds for each
+slice, with 512 rows and 18,432 cycles in place of 1,024 rows and 36,864 cycles.
+
 The 36,864 cycles are the spacing of the grid. Every row falls due exactly 1,024 periods after the same row
 of the pass before, and a row that nothing holds up (a lookup, a correction write or a clear or sweep
 read) is read at the same offset from its due time in every pass. The last row reads of two passes that
@@ -1065,29 +1079,41 @@ last cycle of the initialization.
 - A single-bit error is corrected and the way written back. A double-bit error writes the way as ERR, and a
   PLRU parity error resets the set's PLRU bits. Each is counted in the same record as a lookup's error
   and sets the same interrupt, one event of each kind per row, naming the lowest way.
-- A scrub read of a set holds every lookup of that set out of F0 until its write, and it does not start
-  while a lookup of the set is in F1 to F3.
+- A scrub read does not start while a lookup of its set is in F1 to F3. A lookup does not wait behind a
+  scrub read of its set, unless that read has claimed its bank (see below). A lookup that leaves F0 in
+  either of the two cycles after the cycle of a scrub read of its set cancels that read. The cancelled
+  read writes nothing and reports no error, and the lookup corrects what it finds on its own.
+- A row cancelled in the first cycle after its read is still owed and is read again in its bank's order.
+  A row cancelled in the second cycle has already been counted on the grid, so it is read again as its
+  bank's redo row, ahead of the rows that bank owes. If the bank read its next row in the cycle after,
+  that read is cancelled too and the row stays owed. PASSES can therefore count a pass a few cycles
+  before a redo row of that pass is read.
+- Once a scrub read has a correction to write, a lookup of its set waits until that write has gone. With
+  nothing else in the bank that costs the lookup one cycle.
 - A write takes its bank for one cycle, which is the only lookup slot the scrubber takes in normal
   operation. A write that waits for its bank, and a read that has waited 16 cycles, keep lookups out of
   that bank until they go, so a set or bank that lookups use in every cycle cannot starve the scrubber.
-  Such a read also goes ahead of every other row of the walker.
+  Such a read also goes ahead of every other row of the walker. It is never cancelled and, like a clear
+  or sweep read, holds lookups of its set until its write. The 16 cycles of a bank keep running through
+  its cancelled reads and redo reads.
 - A SCRUB_PERIOD write does not restart the grid, and rows already due still go. The interval after a row
   that falls due in cycle t is the value in force in cycle t, so the interval running at the write ends as
   it would have and the following ones take the new value.
 - SCRUB_CTRL.EN and SCRUB_PERIOD act on scrub rows only. A clear or sweep pass runs at its own rate
   whatever their values.
 - A write of SCRUB_CTRL.EN to 0 stops the grid from the cycle after its access phase. Rows due and not yet
-  read are no longer owed, and a row already read still gets its write. Each bank keeps its place in the
-  pass, so no row is skipped. After a write of EN to 1 with its access phase in cycle n, the next rows fall
-  due in cycle n + SCRUB_PERIOD and the pass goes on from where it stopped. PASSES counts the interrupted
-  pass once, when its last row has been read.
+  read are no longer owed, redo rows included, and a row already read still gets its write. Each bank
+  keeps its place in the pass, so no row is skipped. After a write of EN to 1 with its access phase in
+  cycle n, the next rows fall due in cycle n + SCRUB_PERIOD and the pass goes on from where it stopped.
+  PASSES counts the interrupted pass once, when its last row has been read.
 
 Filter error injection
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Software flips one or two bits of a chosen way's stored 32-bit word (INJ_FILT_TARGET, INJ_FILT_BITS) at
 the next write of a chosen set, or of any set with ANY_SET, after setting INJ_CTRL.FILT_ARM. Bits 23:0
-of the word are the entry, 29:24 the check bits and 31:30 are spare.
+of the word are the entry, 29:24 the check bits and 31:30 are spare. In the two-slice build the tag is
+one bit wider, so bits 24:0 are the entry, 30:25 the check bits and bit 31 is spare.
 
 - The write is a lookup's write of the set's ways, or a scrub, clear or sweep write of the set. A write of
   the PLRU bits alone does not count.

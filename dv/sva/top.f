@@ -3,7 +3,6 @@ dv/sva/eh_atomic_unit_sva.sv
 dv/sva/eh_axi_sva.sv
 dv/sva/eh_err_mgr_sva.sv
 dv/sva/eh_fifo_sva.sv
-dv/sva/eh_head_fifo_sva.sv
 dv/sva/eh_filter_pipe_sva.sv
 dv/sva/eh_io_bridge_sva.sv
 dv/sva/eh_line_buffer_sva.sv
@@ -16,5 +15,6 @@ dv/sva/eh_fence_ctl_sva.sv
 dv/sva/eh_req_ingress_sva.sv
 dv/sva/eh_rsp_router_sva.sv
 dv/sva/eh_snoop_unit_sva.sv
+dv/sva/eh_slice_sva.sv
 dv/sva/eh_tracker_table_sva.sv
 dv/sva/eh_top_binds.sv

@@ -3,7 +3,8 @@ module eh_home_node
   import eh_pkg::*;
 #(
     parameter int unsigned NUM_CLUSTERS = 8,
-    parameter int unsigned NUM_IO_PORTS = 2
+    parameter int unsigned NUM_IO_PORTS = 2,
+    parameter int unsigned SLICE        = 0   // slice index, 0 in the one-slice builds
 ) (
     input logic clk,
     input logic rst_n,
@@ -163,7 +164,14 @@ module eh_home_node
     // INTERRUPTS
     output logic irq_ce,
     output logic irq_ue,
-    output logic irq_fence
+    output logic irq_fence,
+
+    // OTHER SLICE
+    output logic init_done,  // filter initialization has ended
+    output logic [NUM_CLUSTERS-1:0] cl_fenced,  // cluster isolated by this slice
+    input logic [NUM_CLUSTERS-1:0] peer_fenced,  // cluster isolated by the other slice
+    output logic [NUM_CLUSTERS-1:0] readmit_armed,  // READMIT taken, waiting for the other slice
+    input logic [NUM_CLUSTERS-1:0] peer_readmit_armed
 );
 
   // ---------------------------------------------------------------------------
@@ -256,14 +264,7 @@ module eh_home_node
   eh_inject_if inject_if ();
   eh_walk_trk_if walk_trk_if ();
 
-  logic init_done;
   assign init_done = alloc_if.init_done;
-
-  // agent timers
-  logic                    timer_tick;
-  logic [MAX_CLUSTERS-1:0] snp_credit_timeout;
-  logic [       TRK_W-1:0] snp_credit_timeout_trk;
-  logic [MAX_CLUSTERS-1:0] resv_timeout;
 
   // ---------------------------------------------------------------------------
   // REQUEST SIDE
@@ -281,9 +282,7 @@ module eh_home_node
       .alloc        (alloc_if.ingress),
       .trk          (trk_if.monitor),
       .retry        (retry_if.source),
-      .fence        (fence_if.unit),
-      .timer_tick   (timer_tick),
-      .resv_timeout (resv_timeout)
+      .fence        (fence_if.unit)
   );
 
   eh_tracker_table u_tracker_table (
@@ -332,17 +331,14 @@ module eh_home_node
   eh_snoop_unit #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
   ) u_snoop_unit (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .snp               (snp_if.snoop),
-      .up                (up_if.sink),
-      .fence             (fence_if.snoop),
-      .timer_tick        (timer_tick),
-      .credit_timeout    (snp_credit_timeout),
-      .credit_timeout_trk(snp_credit_timeout_trk),
-      .cl_snp_valid      (cl_snp_valid),
-      .cl_snp_flit       (snp_flit),
-      .cl_snp_credit     (cl_snp_credit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snp          (snp_if.snoop),
+      .up           (up_if.sink),
+      .fence        (fence_if.snoop),
+      .cl_snp_valid (cl_snp_valid),
+      .cl_snp_flit  (snp_flit),
+      .cl_snp_credit(cl_snp_credit)
   );
 
   // ---------------------------------------------------------------------------
@@ -353,8 +349,7 @@ module eh_home_node
   ) u_rsp_router (
       .clk           (clk),
       .rst_n         (rst_n),
-      .init_done     (init_done),
-      .timer_tick    (timer_tick),
+      .init          (alloc_if.init),
       .fence         (fence_if.router),
       .cl_rspu_valid (cl_rspu_valid),
       .cl_rspu_flit  (rspu_flit),
@@ -407,7 +402,7 @@ module eh_home_node
   eh_mem_if u_mem_if (
       .clk        (clk),
       .rst_n      (rst_n),
-      .init_done  (init_done),
+      .init       (alloc_if.init),
       .req        (mem_if.mem),
       .lbw        (lbw_mem_if.writer),
       .lbr        (lbr_mem_if.reader),
@@ -457,7 +452,7 @@ module eh_home_node
   ) u_io_bridge (
       .clk       (clk),
       .rst_n     (rst_n),
-      .init_done (init_done),
+      .init      (alloc_if.init),
       .io        (io_if.bridge),
       .lbw       (lbw_io_if.writer),
       .lbr       (lbr_io_if.reader),
@@ -525,17 +520,21 @@ module eh_home_node
   eh_fence_ctl #(
       .NUM_CLUSTERS(NUM_CLUSTERS)
   ) u_fence_ctl (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .fence                 (fence_if.ctl),
-      .walk                  (walk_if.fence),
-      .err                   (err_if.fencing),
-      .trk                   (trk_if.monitor),
-      .snp_credit_timeout    (snp_credit_timeout),
-      .snp_credit_timeout_trk(snp_credit_timeout_trk),
-      .resv_timeout          (resv_timeout),
-      .timer_tick            (timer_tick)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .fence(fence_if.ctl),
+      .walk (walk_if.fence),
+      .err  (err_if.fencing),
+      .trk  (trk_if.monitor)
   );
+
+  // OTHER SLICE
+  logic unused_peer;
+
+  assign fence_if.peer_fenced = MAX_CLUSTERS'(peer_fenced);
+  assign cl_fenced            = fence_if.fenced[NUM_CLUSTERS-1:0];
+  assign readmit_armed        = '0;
+  assign unused_peer          = ^peer_readmit_armed;
 
   eh_err_mgr u_err_mgr (
       .clk       (clk),
@@ -550,11 +549,12 @@ module eh_home_node
 
   eh_regs #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
-      .NUM_IO_PORTS(NUM_IO_PORTS)
+      .NUM_IO_PORTS(NUM_IO_PORTS),
+      .SLICE       (SLICE)
   ) u_regs (
       .clk        (clk),
       .rst_n      (rst_n),
-      .init_done  (init_done),
+      .init       (alloc_if.init),
       .csr        (csr_if.regs),
       .walk       (walk_if.regs),
       .fence      (fence_if.regs),
