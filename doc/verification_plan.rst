@@ -260,7 +260,22 @@ added from ``dv/sva/top_x2.f`` once that list exists. The models change as follo
 The two-slice rows of ``dv/tests/top_tests.txt`` are ``init_reset``, ``smoke``, ``flows``, ``same_line``,
 ``same_set``, ``random`` (seeds 1 and 2, and seed 3 from a random start), ``retry``, ``backpressure``,
 ``reset_mid``, ``atomic_random``, ``io_random``, ``poison``, ``lat_miss``, ``mem_occupancy``,
-``scrub_rate`` and ``fence_bound``. The directed tests of the split units are added beside them.
+``scrub_rate``, ``fence_bound``, ``fence_slices`` and ``regs_slices``. The directed tests of the split
+units are added beside them. The last two also run on the one-slice builds.
+
+==================  ========================================================================================
+Test                Purpose
+==================  ========================================================================================
+``fence_slices``    ``fence_bound`` with lines taken from each slice in turn and twice the waiting
+                    requests. The bound is timed per slice from the first cycle of ``irq_fence``. Both
+                    slices must sweep and record the fence. READMIT written in slice 0 alone must leave the
+                    cluster fenced in both slices and without a credit, and the write in slice 1 re-admits
+                    it
+``regs_slices``     Both slices count the same eight events over all agents under light traffic on lines of
+                    both. Each counter must equal the events of its own slice at the ports (a request by
+                    its line, a snoop, RetryAck or PCrdGrant by its htid, a memory access by its ID), and
+                    SLICE_ID must give the slice and the slice count
+==================  ========================================================================================
 
 The two-slice top was not in the tree when these rows were added. The testbench was compiled against the
 top's port list with slang and with the simulator, and no two-slice row has been run.

@@ -69,6 +69,8 @@ package eh_tb_test_pkg;
         "lb_ce_burst":    test_lb_ce_burst();
         "cover_points":   test_cover_points();
         "model_readmit_poison": test_model_readmit_poison();
+        "regs_slices":    test_regs_slices();
+        "fence_slices":   test_fence_slices();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -579,7 +581,7 @@ package eh_tb_test_pkg;
       start_up();
       for (int i = 0; i < 16; i++) begin
         miss_latency.delete();
-        op(i % num_clusters, i % 3 == 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, random_line(),
+        op(i % num_clusters, i % 3 == 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, random_line_at(i % NUM_SLICES),
            request);
         wait_quiet();
         if (miss_latency.size() != 1)
