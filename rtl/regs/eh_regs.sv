@@ -9,7 +9,7 @@ module eh_regs
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
-    input  logic                           init_done,
+           eh_alloc_if.init                init,
            eh_csr_if.regs                  csr,
            eh_walk_if.regs                 walk,
            eh_fence_if.regs                fence,
@@ -162,7 +162,7 @@ module eh_regs
       TIMEOUT:         merged = APB_DATA_W'(timeout_q);
       SCRUB_CTRL:      merged = APB_DATA_W'(scrub_en_q);
       SCRUB_PERIOD:    merged = APB_DATA_W'(scrub_period_q);
-      INJ_FILT_TARGET: merged = {15'd0, inj_any_set_q, 1'b0, inj_way_q, inj_set_q};
+      INJ_FILT_TARGET: merged = {15'd0, inj_any_set_q, 1'b0, inj_way_q, SET_FIELD_W'(inj_set_q)};
       INJ_FILT_BITS:   merged = {15'd0, inj_filt_two_q, 3'd0, inj_filt_bit1_q, 3'd0, inj_filt_bit0_q};
       INJ_LB_TARGET:   merged = {22'd0, inj_beat_q, 3'd0, inj_trk_q};
       INJ_LB_BITS:     merged = {15'd0, inj_lb_two_q, inj_lb_bit1_q, inj_lb_bit0_q};
@@ -335,7 +335,7 @@ module eh_regs
       BUILD:           read_data = {8'd0, 8'(NUM_TRK), 8'(NUM_IO_PORTS), 8'(NUM_CLUSTERS)};
       SLICE_ID:        read_data = {16'd0, 8'(NUM_SLICES), 8'(SLICE)};
       CTRL:            read_data = ctrl_q;
-      STATUS:          read_data = APB_DATA_W'(init_done);
+      STATUS:          read_data = APB_DATA_W'(init.init_done);
       IRQ_STATUS:      read_data = APB_DATA_W'(csr.irq_status);
       IRQ_ENABLE:      read_data = APB_DATA_W'(irq_enable_q);
       TIMEOUT:         read_data = APB_DATA_W'(timeout_q);
@@ -349,7 +349,7 @@ module eh_regs
       READMIT:         read_data = '0;
       ERR_CLEAR:       read_data = '0;
       ERR_FENCE_LINE:  read_data = APB_DATA_W'(csr.fence_line);
-      INJ_FILT_TARGET: read_data = {15'd0, inj_any_set_q, 1'b0, inj_way_q, inj_set_q};
+      INJ_FILT_TARGET: read_data = {15'd0, inj_any_set_q, 1'b0, inj_way_q, SET_FIELD_W'(inj_set_q)};
       INJ_FILT_BITS:   read_data = {15'd0, inj_filt_two_q, 3'd0, inj_filt_bit1_q, 3'd0, inj_filt_bit0_q};
       INJ_LB_TARGET:   read_data = {22'd0, inj_beat_q, 3'd0, inj_trk_q};
       INJ_LB_BITS:     read_data = {15'd0, inj_lb_two_q, inj_lb_bit1_q, inj_lb_bit0_q};
