@@ -1595,6 +1595,10 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
       if (ack_count) ERR_LINE(cluster, t->line, "Comp for Evict carries ack_count %d", ack_count);
       if (l->owner == cluster) l->owner = -1;
       l->state[cluster] = ST_I;
+
+      /* The cluster drops its copy at this Comp, so no SnpInv of an earlier I/O write is owed to it. An Evict
+         looked up ahead of the write is why that write never snooped it. */
+      l->inv_due &= (uint8_t)~(1u << cluster);
       r->valid = 0;
     }
   } else {

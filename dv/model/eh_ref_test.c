@@ -534,6 +534,27 @@ static void legal_io_write_before_snoop(void) {
   expect("legal I/O write reaches memory before a credit-stalled SnpInv", 0);
 }
 
+static void legal_io_write_after_evict_lookup(void) {
+  start(8, 2);
+  read_shared_miss(0, 0, 2, 0xa800, 104);
+  read_shared_miss(3, 0, 3, 0xa800, 104);
+  eh_ref_req(3, EV, 1, 0xa800, 1, 0, 0);
+  tick();
+  io_write_data(1, 7, 0xa800, 105);
+  /* the Evict was looked up first, so only cluster 0 is snooped, and its Comp leaves after the write */
+  eh_ref_snp(0, S_INV, 10, 0xa800 >> 6, 9, 7);
+  tick();
+  eh_ref_rsp_up(0, U_INV_ACK, 10, 1, 0, 0, 0);
+  tick();
+  mem_write(10, 0xa800, 105, -1);
+  eh_ref_rsp_dn(3, D_COMP, 1, 4, 0, I);
+  tick();
+  eh_ref_io_b(1, 7, 0);
+  tick();
+  read_shared_miss(1, 0, 11, 0xa800, 105);
+  expect("legal I/O write to memory while an Evict looked up ahead of it waits for its Comp", 0);
+}
+
 /* unaligned FIXED burst of 8-byte beats at 0x19 of a line owned clean, masked memory write of lanes 9-15 */
 static void io_fixed_to_clean_owner(uint32_t addr, int strobe_lane_8) {
   uint32_t w[4], last[4], zero[4] = {0, 0, 0, 0};
@@ -1690,6 +1711,7 @@ int main(void) {
   legal_io_read_owned_then_read_unique();
   legal_io_write_owned();
   legal_io_write_before_snoop();
+  legal_io_write_after_evict_lookup();
   legal_io_fixed_unaligned_clean_owner();
   legal_io_partial_keeps_poison();
   legal_io_partial_clean_owner_same_tracker();

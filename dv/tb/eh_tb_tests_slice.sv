@@ -267,8 +267,10 @@
 
       for (int slice = 1; slice < NUM_SLICES; slice++) csr_write_at(slice, REG_READMIT, 32'(1) << hung);
       wait_cycles(64);
-      for (int slice = 0; slice < NUM_SLICES; slice++)
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
         expect_csr_at(slice, "FENCE_STATUS.FENCED after READMIT", REG_FENCE_STATUS, 32'(1) << hung, 32'h0);
+        expect_csr_at(slice, "ERR_FENCE count after READMIT", REG_FENCE_COUNT, 32'hFFFF, 32'd1);
+      end
       for (int i = 0; i < 2 * NUM_SLICES; i++) begin
         line_t line = fresh_line_at(i % NUM_SLICES);
         op(hung, i / NUM_SLICES % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, line, request);
