@@ -75,6 +75,15 @@ package eh_tb_test_pkg;
         "x2_dr15":        test_x2_dr15();
         "x2_slice_id":    test_x2_slice_id();
         "x2_fence_joint": test_x2_fence_joint();
+        "x2_retry_split": test_x2_retry_split();
+        "x2_io_rule_order": test_x2_io_rule_order();
+        "x2_atomic_dirty": test_x2_atomic_dirty();
+        "x2_err_slices":  test_x2_err_slices();
+        "x2_fence_timeout": test_x2_fence_timeout();
+        "x2_fence_credit": test_x2_fence_credit();
+        "x2_reset_access": test_x2_reset_access();
+        "x2_init_credits": test_x2_init_credits();
+        "x2_apb_slices":  test_x2_apb_slices();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask

@@ -223,3 +223,954 @@
       wait_quiet();
       final_check();
     endtask
+
+    // TWO-SLICE HELPERS
+    localparam logic [11:0] X2_REG_ID = 12'h000;
+    localparam logic [11:0] X2_REG_VERSION = 12'h004;
+    localparam logic [11:0] X2_REG_BUILD = 12'h008;
+    localparam logic [11:0] X2_REG_CTRL = 12'h010;
+    localparam logic [11:0] X2_REG_STATUS = 12'h014;
+    localparam int unsigned X2_TIMEOUT = 256;
+
+    function logic [31:0] x2_sel(int unsigned event_code, int agent);
+      return 32'(event_code) | 32'(1) << (16 + agent);
+    endfunction
+
+    // Counter n of every slice takes the n-th selection of the list and starts from zero.
+    task automatic x2_count(logic [31:0] selects[$]);
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        foreach (selects[n]) csr_write_at(s, REG_CNT_SEL + 12'(4 * n), selects[n]);
+        csr_write_at(s, REG_CNT_CLEAR, 32'hFF);
+        csr_write_at(s, REG_CNT_CTRL, 32'hFF);
+      end
+    endtask
+
+    task automatic x2_expect_count(int s, int n, string what, int unsigned expected);
+      logic [31:0] value;
+      csr_read_at(s, REG_CNT_LO + 12'(8 * n), value);
+      if (value != expected)
+        fail($sformatf("%s: counter %0d of slice %0d reads %0d, expected %0d", what, n, s, value, expected));
+    endtask
+
+    // Drives a transfer from the current negative edge, so the setup phase is in the next cycle.
+    task automatic x2_apb_now(int s, logic [11:0] address, bit write, logic [31:0] value, logic [3:0] strobes,
+                              output logic [31:0] read_value, output bit error, output int unsigned setup,
+                              output int unsigned waits);
+      setup = cycle + 1 - reset_cycle;
+      waits = 0;
+      ctl.psel    <= 1'b1;
+      ctl.penable <= 1'b0;
+      ctl.pwrite  <= write;
+      ctl.pslice  <= 1'(s);
+      ctl.paddr   <= address;
+      ctl.pwdata  <= value;
+      ctl.pstrb   <= write ? strobes : 4'h0;
+      ctl.pprot   <= '0;
+      @(negedge ctl.clk);
+      ctl.penable <= 1'b1;
+      forever begin
+        @(posedge ctl.clk);
+        if (ctl.pready === 1'b1 || waits == 16) break;
+        waits++;
+      end
+      read_value = ctl.prdata;
+      error = ctl.pslverr === 1'b1;
+      @(negedge ctl.clk);
+      ctl.psel    <= 1'b0;
+      ctl.penable <= 1'b0;
+      ctl.pwrite  <= 1'b0;
+      ctl.pslice  <= 1'b0;
+    endtask
+
+    task automatic x2_apb(int s, logic [11:0] address, bit write, logic [31:0] value, logic [3:0] strobes,
+                          output logic [31:0] read_value, output bit error);
+      int unsigned setup, waits;
+      apb_lock.get(1);
+      @(negedge ctl.clk);
+      x2_apb_now(s, address, write, value, strobes, read_value, error, setup, waits);
+      apb_lock.put(1);
+      if (waits != 0) fail($sformatf("APB access to 0x%03h of slice %0d took %0d wait states", address, s, waits));
+    endtask
+
+    // FILTER INJECTION IN ONE SLICE
+    task automatic x2_arm_filter(int s, int unsigned set, int unsigned way, bit two);
+      csr_write_at(s, REG_INJ_FILT_TARGET, 32'(set) | 32'(way) << 12);
+      csr_write_at(s, REG_INJ_FILT_BITS, two ? (32'd3 | 32'd17 << 8 | 32'd1 << 16) : 32'd5);
+      csr_write_at(s, REG_INJ_CTRL, 32'd1);
+    endtask
+
+    task automatic x2_arm_applied(int s, output bit applied);
+      logic [31:0] value;
+      csr_read_at(s, REG_INJ_CTRL, value);
+      applied = !value[0];
+    endtask
+
+    // The reference model keys a set of slice s as s * NUM_SETS + set.
+    task automatic x2_flip_every_way(int s, int unsigned set, line_t kick_line, int first, int second);
+      eh_ref_err_set(s * NUM_SETS + set);
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        bit applied;
+        x2_arm_filter(s, set, way, 1);
+        for (int attempt = 0; attempt < 4 && !applied; attempt++) begin
+          kick(kick_line, first, second);
+          x2_arm_applied(s, applied);
+        end
+        if (!applied) fail($sformatf("injection into set 0x%03h way %0d of slice %0d was never applied", set, way, s));
+      end
+      kick(kick_line, first, second);
+    endtask
+
+    task automatic x2_clear_err_ways(int s);
+      logic [31:0] count_before, count_after;
+      for (int round = 0; round < 4; round++) begin
+        csr_read_at(s, REG_FILT_UE_COUNT, count_before);
+        flush_caches();
+        csr_write_at(s, REG_ERR_WAY_CLEAR, 32'd1);
+        wait_cycles(4);
+        wait_csr_at(s, "ERR-way clear pass", REG_ERR_WAY_STATUS, 32'h1, 32'h0, 60000);
+        csr_read_at(s, REG_FILT_UE_COUNT, count_after);
+        if (count_after == count_before) break;
+      end
+      eh_ref_err_clear();
+    endtask
+
+    task automatic x2_clear_records();
+      csr_write_slices(REG_ERR_CLEAR, 32'hFFFF_FFFF);
+      csr_write_slices(REG_IRQ_STATUS, 32'h7);
+    endtask
+
+    // FENCES SEEN IN BOTH SLICES
+    // Back-to-back FENCE_STATUS reads of one slice. The fence fell after the setup of the read before
+    // the one that saw it.
+    task automatic x2_wait_fence(int s, int cluster, int unsigned limit, output int unsigned prior,
+                                 output int unsigned seen);
+      logic [31:0] value;
+      int unsigned start = cycle;
+      prior = cycle;
+      seen  = 0;
+      while (cycle - start < limit) begin
+        csr_read_at(s, REG_FENCE_STATUS, value);
+        if (value[cluster]) begin
+          seen = last_setup + reset_cycle;
+          return;
+        end
+        prior = last_setup + reset_cycle;
+      end
+      fail($sformatf("cluster %0d was not fenced in slice %0d within %0d cycles", cluster, s, limit));
+    endtask
+
+    task automatic x2_expect_fence(int s, string what, int cluster, int cause, logic [25:0] line, bit any_line);
+      expect_csr_at(s, {what, ": FENCE_STATUS"}, REG_FENCE_STATUS, 32'hFF, 32'(1) << cluster);
+      expect_csr_at(s, {what, ": ERR_FENCE count"}, REG_FENCE_COUNT, 32'hFFFF, 32'd1);
+      expect_csr_at(s, {what, ": ERR_FENCE first"}, REG_FENCE_FIRST, 32'hC000_0077,
+                    32'h8000_0000 | 32'(cluster) | 32'(cause) << 4);
+      if (!any_line) expect_csr_at(s, {what, ": ERR_FENCE line"}, REG_FENCE_LINE, 32'h03FF_FFFF, 32'(line));
+      expect_csr_at(s, {what, ": IRQ_STATUS.FENCE"}, REG_IRQ_STATUS, 32'h4, 32'h4);
+    endtask
+
+    task automatic x2_wait_sweeps(int cluster);
+      for (int s = 0; s < NUM_SLICES; s++)
+        wait_csr_at(s, "sweep done", REG_FENCE_STATUS, 32'(1) << (16 + cluster), 32'(1) << (16 + cluster), 60000);
+    endtask
+
+    // End check for a test that leaves one cluster fenced. Every other cluster is flushed, and memory
+    // must hold the golden value of every line.
+    task automatic x2_final_without(int skip);
+      wait_healthy_quiet(skip);
+      for (int c = 0; c < num_clusters; c++) begin
+        line_t lines[$];
+        if (c == skip) continue;
+        foreach (clusters[c].state[line]) lines.push_back(line);
+        foreach (lines[i]) begin
+          while (clusters[c].outstanding() >= 8) @(negedge ctl.clk);
+          if (clusters[c].busy(lines[i]) || !clusters[c].state.exists(lines[i])) continue;
+          void'(clusters[c].start(clusters[c].state[lines[i]] == CST_UD ? REQ_WRITE_BACK : REQ_EVICT, lines[i]));
+        end
+      end
+      wait_healthy_quiet(skip);
+      for (int c = 0; c < num_clusters; c++) begin
+        if (c == skip) continue;
+        if (clusters[c].state.num() != 0)
+          fail($sformatf("cluster %0d still holds %0d lines after the flush", c, clusters[c].state.num()));
+        if (!clusters[c].credits_home_full())
+          fail($sformatf("cluster %0d holds REQ %0d RSP %0d DAT %0d credits after drain", c,
+                         clusters[c].req_credits, clusters[c].rspu_credits, clusters[c].datu_credits));
+        if (clusters[c].protocol_credits != 0 || clusters[c].retries_open != 0)
+          fail($sformatf("cluster %0d: %0d protocol credits unused, %0d retries unanswered", c,
+                         clusters[c].protocol_credits, clusters[c].retries_open));
+      end
+      foreach (golden.touched[i]) begin
+        line_t      line = golden.touched[i];
+        line_data_t expected = golden.get(line);
+        line_data_t actual = memory.line_of_image(line);
+        logic [3:0] bits = golden.get_poison(line);
+        for (int beat = 0; beat < BEATS; beat++)
+          if (!bits[beat] && beat_of(actual, beat) !== beat_of(expected, beat))
+            fail($sformatf("memory line 0x%07h beat %0d holds %h, expected %h", line, beat, beat_of(actual, beat),
+                           beat_of(expected, beat)));
+        if (memory.poison_of_image(line) !== bits)
+          fail($sformatf("memory line 0x%07h poison %b, expected %b", line, memory.poison_of_image(line), bits));
+      end
+      $display("final check: %0d lines compared with the golden memory, cluster %0d left fenced",
+               golden.touched.size(), skip);
+    endtask
+
+    // RETRY IN ONE SLICE WHILE THE OTHER SERVES
+    // Slow reads of seven clusters fill the 28 agent trackers of one slice. The asking cluster's reads
+    // of that slice are retried, and its reads of the other slice complete meanwhile. Grants and
+    // re-sends must stay in the retrying slice.
+    localparam int unsigned X2_SLICE_INDICES = 2;  // sized for two slices in every build, so the report compiles
+    int unsigned x2_seen_retry[X2_SLICE_INDICES];
+    int unsigned x2_seen_grant[X2_SLICE_INDICES];
+    int unsigned x2_seen_resend[X2_SLICE_INDICES];
+    bit          x2_watching;
+
+    task automatic x2_watch_link(int c);
+      x2_seen_retry  = '{default: 0};
+      x2_seen_grant  = '{default: 0};
+      x2_seen_resend = '{default: 0};
+      x2_watching    = 1;
+      while (x2_watching) begin
+        @(negedge ctl.clk);
+        if (clusters[c].vif.rspd_valid === 1'b1) begin
+          int s = slice_of_htid(int'(clusters[c].vif.rspd_htid));
+          if (clusters[c].vif.rspd_opcode == RSPD_RETRY_ACK) x2_seen_retry[s]++;
+          if (clusters[c].vif.rspd_opcode == RSPD_PCRD_GRANT) x2_seen_grant[s]++;
+        end
+        if (clusters[c].vif.req_valid === 1'b1 && clusters[c].vif.req_allow_retry === 1'b0)
+          x2_seen_resend[slice_of_line(clusters[c].vif.req_addr[ADDR_W-1:OFFSET_W])]++;
+      end
+    endtask
+
+    task automatic test_x2_retry_split();
+      int asker = 0;
+      int slow = 1500;
+      start_up();
+      for (int busy = 0; busy < NUM_SLICES; busy++) begin
+        int other = NUM_SLICES - 1 - busy;
+        eh_tb_cl_req fillers[$], retried[$], passing[$];
+        int unsigned retries_before = retries;
+
+        x2_count('{x2_sel(EV_RETRY, asker), x2_sel(EV_CREDIT_GRANT, asker), x2_sel(EV_READ_SHARED, asker),
+                   32'(EV_RETRY) | AGENTS_ALL << 16});
+        fork
+          x2_watch_link(asker);
+        join_none
+
+        // fill one slice
+        for (int c = 0; c < num_clusters; c++) begin
+          if (c == asker) continue;
+          for (int i = 0; i < AGENT_TRK / (num_clusters - 1); i++) begin
+            line_t line = fresh_line_at(busy);
+            memory.latency_of[line] = slow;
+            fillers.push_back(clusters[c].start(REQ_READ_SHARED, line));
+          end
+        end
+        wait_cycles(200);
+        if (retries != retries_before)
+          fail($sformatf("slice %0d retried %0d of the first %0d requests", busy, retries - retries_before,
+                         AGENT_TRK));
+
+        // retried there, served here
+        for (int i = 0; i < 2; i++) retried.push_back(clusters[asker].start(REQ_READ_SHARED, fresh_line_at(busy)));
+        wait_cycles(100);
+        foreach (retried[i])
+          if (!retried[i].retried) fail($sformatf("read %0d of slice %0d was not retried with its trackers full", i, busy));
+        for (int i = 0; i < 4; i++) begin
+          eh_tb_cl_req request;
+          op(asker, i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, fresh_line_at(other), request);
+          passing.push_back(request);
+          if (!request.done) fail($sformatf("read %0d of slice %0d did not complete while slice %0d retried", i, other, busy));
+          else if (slice_of_htid(request.htid) != other)
+            fail($sformatf("read of slice %0d completed by slice %0d", other, slice_of_htid(request.htid)));
+        end
+        if (x2_seen_grant[busy] + x2_seen_grant[other] != 0)
+          fail("a grant reached the asker before the filled slice freed a tracker");
+
+        foreach (retried[i]) begin
+          wait_done(retried[i], "retried read");
+          if (retried[i].done && (retried[i].resend_cycle == 0 || slice_of_htid(retried[i].htid) != busy))
+            fail($sformatf("retried read %0d: re-sent in cycle %0d, completed by slice %0d, expected slice %0d", i,
+                           retried[i].resend_cycle, slice_of_htid(retried[i].htid), busy));
+        end
+        foreach (fillers[i]) wait_done(fillers[i], "read that fills the slice");
+        wait_quiet();
+        x2_watching = 0;
+        foreach (fillers[i]) memory.latency_of.delete(fillers[i].line);
+
+        // link flits by slice
+        $display("x2_retry_split: slice %0d busy, RetryAck %0d/%0d, PCrdGrant %0d/%0d, re-sends %0d/%0d (slice 0/1)",
+                 busy, x2_seen_retry[0], x2_seen_retry[1], x2_seen_grant[0], x2_seen_grant[1], x2_seen_resend[0],
+                 x2_seen_resend[1]);
+        if (x2_seen_retry[busy] != 2 || x2_seen_grant[busy] != 2 || x2_seen_resend[busy] != 2)
+          fail($sformatf("slice %0d: %0d RetryAcks, %0d grants and %0d re-sends, expected 2 of each", busy,
+                         x2_seen_retry[busy], x2_seen_grant[busy], x2_seen_resend[busy]));
+        if (x2_seen_retry[other] + x2_seen_grant[other] + x2_seen_resend[other] != 0)
+          fail($sformatf("slice %0d, which had trackers free, sent %0d RetryAcks and %0d grants and got %0d re-sends",
+                         other, x2_seen_retry[other], x2_seen_grant[other], x2_seen_resend[other]));
+
+        // each slice counts its own
+        x2_expect_count(busy, 0, "RETRY of the asker", 2);
+        x2_expect_count(busy, 1, "CREDIT_GRANT of the asker", 2);
+        x2_expect_count(busy, 2, "REQ_READ_SHARED of the asker", 2);
+        x2_expect_count(busy, 3, "RETRY of every agent", 2);
+        x2_expect_count(other, 0, "RETRY of the asker", 0);
+        x2_expect_count(other, 1, "CREDIT_GRANT of the asker", 0);
+        x2_expect_count(other, 2, "REQ_READ_SHARED of the asker", 2);
+        x2_expect_count(other, 3, "RETRY of every agent", 0);
+        flush_all();
+      end
+      final_check();
+    endtask
+
+    // A RULE-BREAKING BURST BETWEEN BURSTS OF ITS ID IN THE OTHER SLICE
+    // A slow legal burst of one ID in the other slice goes first, then the rule break, which starts in
+    // slice s, then a legal burst again. The answers must follow the address order, and only slice s
+    // may count the SLVERR beats.
+    function logic [19:0] x2_even_page(int s);
+      logic [19:0] page;
+      do begin
+        page = 20'($urandom) & ~20'h1;
+        if (^page != 1'(s)) page ^= 20'h2;
+      end while (used_lines.exists({page, 6'd0}));
+      for (int i = 0; i < 64; i++) begin
+        used_lines[{page, 6'(i)}] = 1;
+        used_lines[{page + 20'd1, 6'(i)}] = 1;
+      end
+      return page;
+    endfunction
+
+    task automatic test_x2_io_rule_order();
+      int p = 0;
+      start_up();
+      for (int round = 0; round < 8; round++) begin
+        int          s = round % NUM_SLICES;
+        bit          wrap = round / 2 % 2;
+        bit          write = round / 4;
+        int          id = 3 + round;
+        int          agent = num_clusters + p;
+        logic [19:0] page = x2_even_page(s);
+        line_t       ahead_line = {page + 20'd1, 6'd5};
+        line_t       behind_line = {page + 20'd1, 6'd9};
+        eh_tb_io_txn ahead, broken, behind;
+        string       what = $sformatf("round %0d: %s %s starting in slice %0d", round, write ? "write" : "read",
+                                      wrap ? "WRAP of 3 beats" : "INCR across 4 KiB", s);
+
+        if (slice_of_line(ahead_line) == s || slice_of_line({page, 6'd0}) != s)
+          fail($sformatf("page 0x%05h does not start in slice %0d with the next page in the other", page, s));
+        x2_count('{x2_sel(EV_POISON_BEAT, agent), x2_sel(EV_IO_READ, agent), x2_sel(EV_IO_WRITE, agent)});
+        broken = new();
+        broken.write   = write;
+        broken.illegal = 1;
+        broken.id      = id;
+        broken.size    = 4;
+        if (wrap) begin
+          broken.burst = BURST_WRAP;
+          broken.addr  = {page, 6'd20, 6'd0};
+          broken.len   = 2;
+        end else begin
+          broken.burst = BURST_INCR;
+          broken.addr  = {page, 6'd63, 6'd32};
+          broken.len   = 3;
+        end
+        for (int i = 0; i < 64; i++) golden.touch({page, 6'(i)});
+        golden.touch({page + 20'd1, 6'd0});
+
+        // slow answer ahead of the rule break
+        if (write) memory.write_latency = 400;
+        else memory.latency_of[ahead_line] = 400;
+        @(negedge ctl.clk);
+        ahead = write ? masters[p].start_write(ahead_line, id) : masters[p].start_read(ahead_line, id);
+        void'(masters[p].start(broken));
+        behind = write ? masters[p].start_write(behind_line, id) : masters[p].start_read(behind_line, id);
+        wait_io(ahead, {what, ": burst before"});
+        memory.write_latency = 4;
+        wait_io(broken, what);
+        wait_io(behind, {what, ": burst after"});
+        memory.latency_of.delete(ahead_line);
+        wait_quiet();
+
+        if (broken.resp != RESP_SLVERR) fail($sformatf("%s: answered %0d, not SLVERR", what, broken.resp));
+        if (!(ahead.done_cycle < broken.done_cycle && broken.done_cycle < behind.done_cycle))
+          fail($sformatf("%s: answers in cycles %0d, %0d, %0d, not in address order", what, ahead.done_cycle,
+                         broken.done_cycle, behind.done_cycle));
+        x2_expect_count(s, 0, {what, ": POISON_BEAT"}, write ? 0 : broken.len + 1);
+        x2_expect_count(NUM_SLICES - 1 - s, 0, {what, ": POISON_BEAT"}, 0);
+        x2_expect_count(s, 1, {what, ": REQ_IO_READ"}, 0);
+        x2_expect_count(s, 2, {what, ": REQ_IO_WRITE"}, 0);
+        x2_expect_count(NUM_SLICES - 1 - s, 1, {what, ": REQ_IO_READ"}, write ? 0 : 2);
+        x2_expect_count(NUM_SLICES - 1 - s, 2, {what, ": REQ_IO_WRITE"}, write ? 2 : 0);
+        $display("%s: SLVERR in cycle %0d, between the other slice's answers in cycles %0d and %0d", what,
+                 broken.done_cycle, ahead.done_cycle, behind.done_cycle);
+      end
+      final_check();
+    endtask
+
+    // ATOMICS ON LINES DIRTY IN ANOTHER CLUSTER, IN BOTH SLICES AT ONCE
+    // Each slice serves every operation and size. The owner's dirty line comes in on SnpRespData, so
+    // memory is not read, and the result is written once.
+    task automatic x2_atomics_on_dirty(int s, int first);
+      line_t       lines[$];
+      int unsigned reads_before[$], writes_before[$];
+      for (int n = 0; n < 2 * (int'(ATOM_UMAX) + 1); n++) begin
+        atomic_op_e     kind = atomic_op_e'(n / 2);
+        int             bytes = n % 2 ? 8 : 4;
+        int             owner = first + n % 2;
+        int             requester = first + 2 + n / 2 % 2;
+        int             offset = urand_range(0, 64 / bytes - 1) * bytes;
+        line_t          line = random_line_at(s);
+        logic [63:0]    operand = edge_value(bytes);
+        eh_tb_cl_req    request;
+        eh_tb_cl_atomic atomic_request;
+        int unsigned    unique_before;
+        string          what = $sformatf("slice %0d %s of %0d bytes", s, kind.name(), bytes);
+
+        op(owner, REQ_READ_UNIQUE, line, request);
+        clusters[owner].store(line, offset / STRB_W);
+        if (kind == ATOM_CAS && n % 4 == 0) operand = golden.bytes_at(line, offset, bytes);
+        reads_before.push_back(reads_of(line));
+        writes_before.push_back(writes_of(line));
+        lines.push_back(line);
+        unique_before = snoops_of(owner, SNP_UNIQUE);
+        atomic(requester, line, offset, kind, bytes, operand, edge_value(bytes), atomic_request);
+        if (atomic_request == null || !atomic_request.answered) begin
+          fail($sformatf("%s: no AtomicData", what));
+          continue;
+        end
+        if (atomic_request.err) fail($sformatf("%s: answered err", what));
+        if (slice_of_htid(atomic_request.htid) != s)
+          fail($sformatf("%s: AtomicData from slice %0d", what, slice_of_htid(atomic_request.htid)));
+        if (snoops_of(owner, SNP_UNIQUE) != unique_before + 1)
+          fail($sformatf("%s: the dirty owner got %0d SnpUnique", what, snoops_of(owner, SNP_UNIQUE) - unique_before));
+        expect_state(what, owner, line, CST_I);
+        expect_state(what, requester, line, CST_I);
+      end
+      wait_quiet();
+      foreach (lines[i]) begin
+        if (reads_of(lines[i]) != reads_before[i])
+          fail($sformatf("slice %0d atomic %0d read line 0x%07h from memory", s, i, lines[i]));
+        if (writes_of(lines[i]) != writes_before[i] + 1)
+          fail($sformatf("slice %0d atomic %0d wrote line 0x%07h %0d times", s, i, lines[i],
+                         writes_of(lines[i]) - writes_before[i]));
+      end
+    endtask
+
+    task automatic test_x2_atomic_dirty();
+      start_up();
+      for (int round = 0; round < 2; round++) begin
+        fork
+          x2_atomics_on_dirty(0, 0);
+          x2_atomics_on_dirty(NUM_SLICES - 1, num_clusters / 2);
+        join
+      end
+      report_atomics();
+      final_check();
+    endtask
+
+    // FILTER ERRORS IN ONE SLICE WHILE THE OTHER RUNS TRAFFIC
+    // A single-bit flip and a whole set of double-bit flips go into slice s. Records, counters and
+    // IRQ_STATUS change in slice s alone, and the dirty lines lost with their ways come back by
+    // broadcast with the owners' data.
+    task automatic x2_inject_in_slice(int s);
+      int unsigned ce_set = urand_range(0, NUM_SETS - 1);
+      int unsigned ue_set = (ce_set + NUM_SETS / 2 + urand_range(1, 100)) % NUM_SETS;
+      int          quiet = NUM_SLICES - 1 - s;
+      line_t       ce_lines[$], dirty[$];
+      line_t       kick_line = line_in_slice_set(s, ue_set, 1);
+      eh_tb_cl_req request;
+      logic [31:0] value;
+      bit          applied;
+
+      // correctable
+      for (int n = 1; n <= 3; n++) ce_lines.push_back(line_in_slice_set(s, ce_set, n));
+      foreach (ce_lines[i]) op(i, REQ_READ_SHARED, ce_lines[i], request);
+      x2_clear_records();
+      x2_arm_filter(s, ce_set, 2, 0);
+      op(num_clusters - 1, REQ_READ_SHARED, ce_lines[0], request);
+      for (int poll = 0; poll < 20 && !applied; poll++) x2_arm_applied(s, applied);
+      if (!applied) fail($sformatf("slice %0d: the correctable flip was never applied", s));
+      op(num_clusters - 1, REQ_READ_SHARED, ce_lines[1], request);
+      op(num_clusters - 1, REQ_READ_SHARED, ce_lines[2], request);
+      expect_csr_at(s, "FILT_CE count", REG_FILT_CE_COUNT, 32'hFFFF, 32'd1);
+      expect_csr_at(s, "FILT_CE first", REG_FILT_CE_FIRST, 32'h8000_7FFF, 32'h8000_0000 | 32'(ce_set) | 32'd2 << 12);
+      expect_csr_at(s, "IRQ_STATUS after a correctable error", REG_IRQ_STATUS, 32'h7, 32'h1);
+      expect_csr_at(quiet, "FILT_CE count of the quiet slice", REG_FILT_CE_COUNT, 32'hFFFF, 32'd0);
+      expect_csr_at(quiet, "FILT_CE first of the quiet slice", REG_FILT_CE_FIRST, 32'h8000_0000, 32'h0);
+      expect_csr_at(quiet, "IRQ_STATUS of the quiet slice", REG_IRQ_STATUS, 32'h7, 32'h0);
+
+      // uncorrectable, every way of a set
+      for (int n = 0; n < 5; n++) begin
+        line_t line = line_in_slice_set(s, ue_set, 2 + n);
+        int    owner = n % 4;
+        op(owner, REQ_READ_UNIQUE, line, request);
+        clusters[owner].store(line, n % BEATS);
+        dirty.push_back(line);
+      end
+      op(4, REQ_READ_SHARED, kick_line, request);
+      x2_clear_records();
+      x2_flip_every_way(s, ue_set, kick_line, 4, 5);
+      expect_csr_at(s, "FILT_UE first", REG_FILT_UE_FIRST, 32'h8000_0FFF, 32'h8000_0000 | 32'(ue_set));
+      csr_read_at(s, REG_FILT_UE_COUNT, value);
+      if (value[15:0] == 0) fail($sformatf("slice %0d counted no uncorrectable error", s));
+      expect_csr_at(s, "IRQ_STATUS after uncorrectable errors", REG_IRQ_STATUS, 32'h2, 32'h2);
+      expect_csr_at(quiet, "FILT_UE count of the quiet slice", REG_FILT_UE_COUNT, 32'hFFFF, 32'd0);
+      expect_csr_at(quiet, "IRQ_STATUS of the quiet slice", REG_IRQ_STATUS, 32'h7, 32'h0);
+
+      // broadcast recovery keeps the dirty data
+      foreach (dirty[i]) begin
+        int unsigned unique_before = x2_unique_snoops_of(dirty[i]);
+        int          reader = 6 + i % 2;
+        op(reader, REQ_READ_SHARED, dirty[i], request);
+        if (x2_unique_snoops_of(dirty[i]) - unique_before != num_clusters - 1)
+          fail($sformatf("slice %0d: dirty line 0x%07h was read with %0d SnpUnique, not a broadcast to %0d clusters",
+                         s, dirty[i], x2_unique_snoops_of(dirty[i]) - unique_before, num_clusters - 1));
+        if (request.done) void'(clusters[reader].load(dirty[i]));
+      end
+      expect_csr_at(quiet, "FILT_UE count of the quiet slice after the recovery", REG_FILT_UE_COUNT, 32'hFFFF, 32'd0);
+    endtask
+
+    function int unsigned x2_unique_snoops_of(line_t line);
+      int unsigned count = 0;
+      for (int c = 0; c < num_clusters; c++)
+        foreach (clusters[c].snoop_log[i])
+          if (clusters[c].snoop_log[i].line == line && clusters[c].snoop_log[i].op == SNP_UNIQUE) count++;
+      return count;
+    endfunction
+
+    task automatic test_x2_err_slices();
+      for (int c = 0; c < num_clusters; c++) clusters[c].log_snoops = 1;
+      start_up();
+      csr_write_slices(REG_IRQ_ENABLE, 32'h7);
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        line_t pool[$];
+        int    quiet = NUM_SLICES - 1 - s;
+        for (int i = 0; i < 24; i++) pool.push_back(random_line_at(quiet));
+        fork
+          all_traffic(100000, 100000, pool, 30, 4);
+          begin
+            x2_inject_in_slice(s);
+            stop = 1;
+          end
+        join
+        stop = 0;
+        wait_quiet();
+        x2_clear_err_ways(s);
+        expect_csr_at(s, "ERR_WAY_STATUS after the clear", REG_ERR_WAY_STATUS, 32'h3, 32'h0);
+      end
+      final_check();
+    endtask
+
+    // TIMEOUT FENCE IN ONE SLICE, PEER FENCE IN THE OTHER
+    // The hung cluster stops at a snoop of slice s. Snoops of the other slice and I/O writes reach it
+    // 150 cycles later, so the other slice's own timers cannot run out before the peer fence. All
+    // work that waited on it must end within 2,000 cycles of the timeout in both slices.
+    task automatic test_x2_fence_timeout();
+      int          hung = 3;
+      int          reader = 0;
+      int          s = NUM_SLICES - 1;
+      int          peer = 0;
+      line_t       snooped = random_line_at(s);
+      line_t       peer_lines[$], io_lines[$];
+      eh_tb_cl_req request, waiting[$];
+      eh_tb_io_txn writes[$];
+      int unsigned start, prior, seen, last_done, took;
+
+      start_up();
+      csr_write_slices(REG_IRQ_ENABLE, 32'h7);
+      csr_write_slices(REG_TIMEOUT, X2_TIMEOUT);
+      op(hung, REQ_READ_SHARED, snooped, request);
+      for (int i = 0; i < 3; i++) begin
+        peer_lines.push_back(random_line_at(peer));
+        op(hung, REQ_READ_SHARED, peer_lines[i], request);
+      end
+      for (int i = 0; i < 4; i++) begin
+        io_lines.push_back(random_line_at(i % NUM_SLICES));
+        op(hung, REQ_READ_SHARED, io_lines[i], request);
+      end
+      wait_quiet();
+      x2_clear_records();
+
+      // its own reads stay open across the fence
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        line_t line = random_line_at(sl);
+        memory.latency_of[line] = 600;
+        request = clusters[hung].start(REQ_READ_SHARED, line);
+        while (request.sent_cycle == 0) @(negedge ctl.clk);
+      end
+
+      // hung at a snoop of slice s
+      clusters[hung].hang_at = HANG_SNOOP;
+      waiting.push_back(clusters[reader].start(REQ_READ_UNIQUE, snooped));
+      wait_snoop(hung, snooped, start);
+      wait_until(start + 150, "work of the peer slice");
+      foreach (peer_lines[i]) waiting.push_back(clusters[4 + i].start(REQ_READ_UNIQUE, peer_lines[i]));
+      foreach (io_lines[i]) writes.push_back(masters[i % num_io].start_write(io_lines[i], i));
+
+      x2_wait_fence(s, hung, 4000, prior, seen);
+      clusters[hung].fence_seen = seen;
+      if (!clusters[hung].hung) fail("the cluster was fenced before it hung");
+      x2_expect_fence(s, "timeout", hung, 0, snooped, 0);
+      x2_expect_fence(peer, "peer fence", hung, 4, '0, 0);
+
+      // everything that waited on it, in both slices
+      foreach (waiting[i]) begin
+        wait_done(waiting[i], "request that waited on the hung cluster");
+        if (waiting[i].done_cycle > last_done) last_done = waiting[i].done_cycle;
+      end
+      foreach (writes[i]) begin
+        wait_io(writes[i], "I/O write that waited on the hung cluster");
+        if (writes[i].done_cycle > last_done) last_done = writes[i].done_cycle;
+      end
+      took = last_done - prior;
+      $display("MEASURE x2_fence_timeout: snoop sent in cycle %0d, fence between cycles %0d and %0d, last waiting request done in cycle %0d",
+               start, prior, seen, last_done);
+      $display("MEASURE x2_fence_timeout: at most %0d cycles from the timeout to the last of %0d waiting requests (requirement 2000)",
+               took, waiting.size() + writes.size());
+      if (took > 2000) fail($sformatf("work that waited on the fenced cluster took up to %0d cycles", took));
+
+      x2_wait_sweeps(hung);
+      for (int sl = 0; sl < NUM_SLICES; sl++)
+        expect_csr_at(sl, "ERR_FENCE count after the sweep", REG_FENCE_COUNT, 32'hFFFF, 32'd1);
+      memory.latency_of.delete();
+      x2_final_without(hung);
+    endtask
+
+    // WITHHELD DAT DOWN CREDITS
+    // The cluster spends its DAT down credits on two reads of the other slice and returns none. Its
+    // misaligned atomics of slice s then wait for a credit with their AtomicData, which nothing else
+    // follows, so the only timer that can run out is the link credit's.
+    task automatic test_x2_fence_credit();
+      int          hung = 5;
+      int          s = 0;
+      int          peer = NUM_SLICES - 1;
+      eh_tb_cl_req request, atomics[$], others[$];
+      bit          atomic_line[line_t];
+      logic [31:0] value;
+      int unsigned prior, seen;
+
+      start_up();
+      csr_write_slices(REG_IRQ_ENABLE, 32'h7);
+      csr_write_slices(REG_TIMEOUT, X2_TIMEOUT);
+      clusters[hung].hold_datd_credits = 1;
+      for (int i = 0; i < 2; i++) op(hung, REQ_READ_SHARED, random_line_at(peer), request);
+      wait_quiet();
+      if (clusters[hung].datd_home_credits != 0)
+        fail($sformatf("the home still holds %0d DAT down credits of cluster %0d", clusters[hung].datd_home_credits,
+                       hung));
+      x2_clear_records();
+
+      for (int i = 0; i < 12; i++) begin
+        line_t line = random_line_at(s);
+        atomic_line[line] = 1;
+        atomics.push_back(clusters[hung].start_atomic(line, 1 + 4 * (i % 4), ATOM_ADD, i % 2, 128'(i + 1)));
+      end
+      for (int c = 0; c < 4; c++)
+        for (int i = 0; i < 6; i++) others.push_back(clusters[c].start(REQ_READ_SHARED, random_line_at(i % NUM_SLICES)));
+
+      x2_wait_fence(s, hung, 4000, prior, seen);
+      clusters[hung].hang_at = HANG_NOW;
+      x2_expect_fence(s, "withheld credit", hung, 2, '0, 1);
+      csr_read_at(s, REG_FENCE_LINE, value);
+      if (!atomic_line.exists(value[25:0]))
+        fail($sformatf("ERR_FENCE_LINE 0x%07h is not the line of a waiting AtomicData", value[25:0]));
+      x2_expect_fence(peer, "peer fence", hung, 4, '0, 0);
+      foreach (atomics[i])
+        if (atomics[i].done) fail($sformatf("misaligned atomic %0d was answered without a DAT down credit", i));
+      $display("x2_fence_credit: fence between cycles %0d and %0d", prior, seen);
+
+      foreach (others[i]) wait_done(others[i], "read of a healthy cluster");
+      x2_wait_sweeps(hung);
+      for (int sl = 0; sl < NUM_SLICES; sl++)
+        expect_csr_at(sl, "ERR_FENCE count after the sweep", REG_FENCE_COUNT, 32'hFFFF, 32'd1);
+      x2_final_without(hung);
+    endtask
+
+    // PORT ACTIVITY AFTER A RESET
+    // Cycles are counted from reset as in the specification, cycle 1 being the first with rst_n high.
+    int unsigned x2_req_credit_at [MAX_CLUSTERS][$];
+    int unsigned x2_rspu_credit_at[MAX_CLUSTERS][$];
+    int unsigned x2_datu_credit_at[MAX_CLUSTERS][$];
+    int unsigned x2_ready_first   [  NUM_AGENTS];
+    int unsigned x2_ar_at         [  NUM_AGENTS];
+    int unsigned x2_aw_at         [  NUM_AGENTS];
+    int unsigned x2_memory_first;
+
+    // Samples 1 ns after each falling edge, when the inputs of the next rising edge have settled.
+    task automatic x2_watch_release(int unsigned last);
+      int unsigned now = 0;
+      for (int c = 0; c < num_clusters; c++) begin
+        x2_req_credit_at[c].delete();
+        x2_rspu_credit_at[c].delete();
+        x2_datu_credit_at[c].delete();
+      end
+      x2_ready_first  = '{default: 0};
+      x2_ar_at        = '{default: 0};
+      x2_aw_at        = '{default: 0};
+      x2_memory_first = 0;
+      while (now < last) begin
+        @(negedge ctl.clk);
+        #1ns;
+        if (ctl.rst_n !== 1'b1) continue;
+        now = cycle + 1 - reset_cycle;
+        for (int c = 0; c < num_clusters; c++) begin
+          if (clusters[c].vif.req_credit === 1'b1) x2_req_credit_at[c].push_back(now);
+          if (clusters[c].vif.rspu_credit === 1'b1) x2_rspu_credit_at[c].push_back(now);
+          if (clusters[c].vif.datu_credit === 1'b1) x2_datu_credit_at[c].push_back(now);
+        end
+        for (int p = 0; p < num_io; p++) begin
+          if (x2_ready_first[p] == 0 &&
+              (masters[p].vif.awready === 1'b1 || masters[p].vif.wready === 1'b1 || masters[p].vif.arready === 1'b1))
+            x2_ready_first[p] = now;
+          if (x2_ar_at[p] == 0 && masters[p].vif.arvalid === 1'b1 && masters[p].vif.arready === 1'b1) x2_ar_at[p] = now;
+          if (x2_aw_at[p] == 0 && masters[p].vif.awvalid === 1'b1 && masters[p].vif.awready === 1'b1) x2_aw_at[p] = now;
+        end
+        if (x2_memory_first == 0 && (memory.vif.arvalid === 1'b1 || memory.vif.awvalid === 1'b1 ||
+                                     memory.vif.wvalid === 1'b1))
+          x2_memory_first = now;
+      end
+    endtask
+
+    // Pulses after the first count are credits returned for traffic, and the cluster model fails any
+    // pulse beyond the link's own count.
+    function void x2_expect_pulses(string what, int c, int unsigned seen[$], int unsigned first, int unsigned count);
+      string list = "";
+      bit    wrong = seen.size() < count;
+      foreach (seen[i]) begin
+        list = {list, $sformatf(" %0d", seen[i])};
+        if (i < count && seen[i] != first + i) wrong = 1;
+      end
+      if (wrong)
+        fail($sformatf("cluster %0d: %s credits in cycles%s, expected %0d pulses from cycle %0d", c, what, list, count,
+                       first));
+    endfunction
+
+    localparam int unsigned X2_INIT_CYCLES = ROWS;  // filter initialization of each slice
+
+    function void x2_expect_release(string what);
+      for (int c = 0; c < num_clusters; c++) begin
+        x2_expect_pulses({what, ": REQ"}, c, x2_req_credit_at[c], X2_INIT_CYCLES + 1, REQ_CREDITS);
+        x2_expect_pulses({what, ": RSP up"}, c, x2_rspu_credit_at[c], X2_INIT_CYCLES + 2, RSP_UP_CREDITS);
+        x2_expect_pulses({what, ": DAT up"}, c, x2_datu_credit_at[c], X2_INIT_CYCLES + 2, DAT_UP_CREDITS);
+      end
+      for (int p = 0; p < num_io; p++) begin
+        if (x2_ready_first[p] <= X2_INIT_CYCLES)
+          fail($sformatf("%s: I/O port %0d READY in cycle %0d, before both slices initialized", what, p,
+                         x2_ready_first[p]));
+        if (x2_ar_at[p] != X2_INIT_CYCLES + 1)
+          fail($sformatf("%s: I/O port %0d took its waiting AR in cycle %0d, expected %0d", what, p, x2_ar_at[p],
+                         X2_INIT_CYCLES + 1));
+      end
+      if (x2_memory_first != 0 && x2_memory_first <= X2_INIT_CYCLES)
+        fail($sformatf("%s: memory VALID in cycle %0d, before both slices initialized", what, x2_memory_first));
+    endfunction
+
+    // RESET IN MID-TRAFFIC, THEN THE FIRST ACCESSES
+    // At the release every cluster has a read queued and every port an AR, one for each slice, and APB
+    // reads both register blocks from cycle 1.
+    task automatic test_x2_reset_access();
+      line_t       pool[$];
+      eh_tb_cl_req first[$];
+      eh_tb_io_txn reads[$];
+      logic [31:0] value;
+      bit          error;
+      int unsigned setup, waits;
+
+      start_up();
+      for (int i = 0; i < 24; i++) pool.push_back(random_line_at(i % NUM_SLICES));
+      fork
+        all_traffic(100000, 100000, pool, 30, 2);
+      join_none
+      wait_cycles(3000);
+      stop = 1;
+      @(negedge ctl.clk);
+      ctl.rst_n <= 1'b0;
+      wait fork;
+      wait_cycles(4);
+      golden.reset_to(memory.image, memory.image_poison);
+      golden.poison_bytes = memory.poison_bytes;
+      stop = 0;
+
+      // the release
+      fork
+        x2_watch_release(X2_INIT_CYCLES + 40);
+      join_none
+      for (int c = 0; c < num_clusters; c++) first.push_back(clusters[c].start(REQ_READ_SHARED, pool[c]));
+      for (int p = 0; p < num_io; p++) reads.push_back(masters[p].start_read(pool[8 + p], p));
+      apb_lock.get(1);
+      ctl.rst_n <= 1'b1;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        x2_apb_now(s, X2_REG_SLICE_ID, 0, '0, '0, value, error, setup, waits);
+        if (setup != 1 + 2 * s || waits != 0 || error || value !== {16'b0, 8'(NUM_SLICES), 8'(s)})
+          fail($sformatf("slice %0d: SLICE_ID read with setup in cycle %0d took %0d wait states, PSLVERR %0d, read 0x%08h",
+                         s, setup, waits, error, value));
+      end
+      apb_lock.put(1);
+      wait fork;
+      x2_expect_release("after a reset in mid-traffic");
+
+      foreach (first[i]) begin
+        wait_done(first[i], $sformatf("first read of cluster %0d after the reset", i));
+        if (first[i].sent_cycle - reset_cycle != X2_INIT_CYCLES + 2)
+          fail($sformatf("cluster %0d sent its queued read in cycle %0d, expected %0d", i,
+                         first[i].sent_cycle - reset_cycle, X2_INIT_CYCLES + 2));
+        if (first[i].done && slice_of_htid(first[i].htid) != slice_of_line(first[i].line))
+          fail($sformatf("cluster %0d: read of slice %0d answered by slice %0d", i, slice_of_line(first[i].line),
+                         slice_of_htid(first[i].htid)));
+      end
+      foreach (reads[i]) wait_io(reads[i], "first AR after the reset");
+      for (int c = 0; c < num_clusters; c++) if (first[c].done) void'(clusters[c].load(pool[c]));
+      all_traffic(200, 50, pool, 30, 2);
+      final_check();
+    endtask
+
+    // NOTHING ACCEPTED BEFORE BOTH SLICES INITIALIZE
+    // Four resets, each with a read queued at every cluster and an AR and AW at every port. STATUS of
+    // one slice is read in the last cycle of the initialization or the one before, and of the other
+    // slice two cycles later.
+    task automatic test_x2_init_credits();
+      for (int round = 0; round < 4; round++) begin
+        int          early = round % NUM_SLICES;
+        int          late = NUM_SLICES - 1 - early;
+        int unsigned target = round < 2 ? X2_INIT_CYCLES : X2_INIT_CYCLES - 1;
+        eh_tb_cl_req first[$];
+        eh_tb_io_txn transfers[$];
+        logic [31:0] value;
+        bit          error;
+        int unsigned setup, waits;
+
+        @(negedge ctl.clk);
+        ctl.rst_n <= 1'b0;
+        wait_cycles(4 + round);
+        golden.reset_to(memory.image, memory.image_poison);
+        golden.poison_bytes = memory.poison_bytes;
+        fork
+          x2_watch_release(X2_INIT_CYCLES + 40);
+        join_none
+        for (int c = 0; c < num_clusters; c++)
+          first.push_back(clusters[c].start(REQ_READ_SHARED, fresh_line_at((c + round) % NUM_SLICES)));
+        for (int p = 0; p < num_io; p++) begin
+          transfers.push_back(masters[p].start_read(fresh_line_at((p + round) % NUM_SLICES), p));
+          transfers.push_back(masters[p].start_write(fresh_line_at((p + round + 1) % NUM_SLICES), p));
+        end
+        ctl.rst_n <= 1'b1;
+
+        // INIT_DONE on either side of the end of the initialization
+        while (cycle + 1 - reset_cycle < target) @(negedge ctl.clk);
+        apb_lock.get(1);
+        x2_apb_now(early, X2_REG_STATUS, 0, '0, '0, value, error, setup, waits);
+        if (setup != target || error || waits != 0 || value[0] !== 1'b0)
+          fail($sformatf("round %0d: STATUS of slice %0d with setup in cycle %0d reads 0x%08h (PSLVERR %0d, %0d waits), expected INIT_DONE 0 up to cycle %0d",
+                         round, early, setup, value, error, waits, X2_INIT_CYCLES));
+        x2_apb_now(late, X2_REG_STATUS, 0, '0, '0, value, error, setup, waits);
+        if (setup != target + 2 || error || waits != 0 || value[0] !== 1'b1)
+          fail($sformatf("round %0d: STATUS of slice %0d with setup in cycle %0d reads 0x%08h (PSLVERR %0d, %0d waits), expected INIT_DONE 1 from cycle %0d",
+                         round, late, setup, value, error, waits, X2_INIT_CYCLES + 1));
+        apb_lock.put(1);
+        wait fork;
+        x2_expect_release($sformatf("round %0d", round));
+        for (int p = 0; p < num_io; p++)
+          if (x2_aw_at[p] != X2_INIT_CYCLES + 1)
+            fail($sformatf("round %0d: I/O port %0d took its waiting AW in cycle %0d, expected %0d", round, p,
+                           x2_aw_at[p], X2_INIT_CYCLES + 1));
+        $display("x2_init_credits round %0d: cluster 0 credits REQ from %0d, RSP up from %0d, DAT up from %0d; AR and AW of port 0 in %0d and %0d",
+                 round, x2_req_credit_at[0].size() ? x2_req_credit_at[0][0] : 0,
+                 x2_rspu_credit_at[0].size() ? x2_rspu_credit_at[0][0] : 0,
+                 x2_datu_credit_at[0].size() ? x2_datu_credit_at[0][0] : 0, x2_ar_at[0], x2_aw_at[0]);
+
+        foreach (first[i]) wait_done(first[i], $sformatf("round %0d: read of cluster %0d", round, i));
+        foreach (transfers[i]) wait_io(transfers[i], $sformatf("round %0d: I/O transfer", round));
+        foreach (first[i]) if (first[i].done) void'(clusters[i].load(first[i].line));
+        wait_quiet();
+      end
+      final_check();
+    endtask
+
+    // APB TO BOTH REGISTER BLOCKS
+    task automatic x2_reg(int s, logic [11:0] address, bit write, logic [31:0] value, bit error_expected,
+                          output logic [31:0] read_value);
+      bit error;
+      x2_apb(s, address, write, value, 4'hF, read_value, error);
+      if (error != error_expected)
+        fail($sformatf("%s of 0x%03h in slice %0d answered PSLVERR %0d, expected %0d", write ? "write" : "read",
+                       address, s, error, error_expected));
+    endtask
+
+    task automatic x2_expect_reg(int s, string what, logic [11:0] address, logic [31:0] mask, logic [31:0] expected);
+      logic [31:0] value;
+      x2_reg(s, address, 0, '0, 0, value);
+      if ((value & mask) !== (expected & mask))
+        fail($sformatf("%s: 0x%03h of slice %0d reads 0x%08h, expected 0x%08h under mask 0x%08h", what, address, s,
+                       value, expected, mask));
+    endtask
+
+    task automatic test_x2_apb_slices();
+      logic [11:0] unmapped[5] = '{12'h018, 12'h028, 12'h0FC, 12'h300, 12'hFFC};
+      logic [31:0] value;
+      bit          error;
+
+      start_up();
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        x2_expect_reg(s, "ID", X2_REG_ID, '1, 32'h4548_4E00);
+        x2_expect_reg(s, "VERSION", X2_REG_VERSION, '1, 32'h0000_0102);
+        x2_expect_reg(s, "BUILD", X2_REG_BUILD, '1, 32'h0020_0208);
+        x2_expect_reg(s, "SLICE_ID", X2_REG_SLICE_ID, '1, {16'b0, 8'(NUM_SLICES), 8'(s)});
+        x2_expect_reg(s, "SLICE_ID with PADDR[1:0] set", X2_REG_SLICE_ID + 12'h2, '1, {16'b0, 8'(NUM_SLICES), 8'(s)});
+      end
+
+      // each block keeps its own settings
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        x2_reg(s, X2_REG_CTRL, 1, 32'hC0DE_0000 | 32'(s), 0, value);
+        x2_reg(s, REG_TIMEOUT, 1, s ? 32'h0456 : 32'h0123, 0, value);
+        x2_reg(s, REG_SCRUB_PERIOD, 1, s ? 32'h050 : 32'h030, 0, value);
+      end
+      x2_reg(NUM_SLICES - 1, REG_IRQ_ENABLE, 1, 32'h5, 0, value);
+      x2_reg(0, REG_CNT_SEL, 1, 32'h0001_0002, 0, value);
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        x2_expect_reg(s, "CTRL", X2_REG_CTRL, '1, 32'hC0DE_0000 | 32'(s));
+        x2_expect_reg(s, "TIMEOUT", REG_TIMEOUT, '1, s ? 32'h0456 : 32'h0123);
+        x2_expect_reg(s, "SCRUB_PERIOD", REG_SCRUB_PERIOD, '1, s ? 32'h050 : 32'h030);
+        x2_expect_reg(s, "IRQ_ENABLE", REG_IRQ_ENABLE, '1, s == NUM_SLICES - 1 ? 32'h5 : 32'h0);
+        x2_expect_reg(s, "CNT0_SEL", REG_CNT_SEL, '1, s == 0 ? 32'h0001_0002 : 32'h03FF_0000);
+      end
+
+      // byte strobes reach one block only
+      x2_apb(NUM_SLICES - 1, X2_REG_CTRL, 1, 32'hFFFF_FFFF, 4'b0110, value, error);
+      if (error) fail("strobed write of CTRL answered PSLVERR");
+      x2_expect_reg(NUM_SLICES - 1, "CTRL after a strobed write", X2_REG_CTRL, '1,
+                    32'hC0FF_FF00 | 32'(NUM_SLICES - 1));
+      x2_expect_reg(0, "CTRL of the other block after a strobed write", X2_REG_CTRL, '1, 32'hC0DE_0000);
+
+      // read-only, write-only and the SET field of a half-size filter
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        x2_reg(s, X2_REG_ID, 1, 32'h0, 0, value);
+        x2_reg(s, X2_REG_SLICE_ID, 1, 32'hFFFF_FFFF, 0, value);
+        x2_expect_reg(s, "ID after a write", X2_REG_ID, '1, 32'h4548_4E00);
+        x2_expect_reg(s, "SLICE_ID after a write", X2_REG_SLICE_ID, '1, {16'b0, 8'(NUM_SLICES), 8'(s)});
+        x2_expect_reg(s, "ERR_CLEAR", REG_ERR_CLEAR, '1, 32'h0);
+        x2_reg(s, REG_IRQ_STATUS, 1, 32'h7, 0, value);
+        x2_expect_reg(s, "IRQ_STATUS after a clear of nothing", REG_IRQ_STATUS, '1, 32'h0);
+        x2_reg(s, REG_INJ_FILT_TARGET, 1, 32'h0001_7FFF, 0, value);
+        x2_expect_reg(s, "INJ_FILT_TARGET", REG_INJ_FILT_TARGET, '1,
+                      NUM_SLICES > 1 ? 32'h0001_77FF : 32'h0001_7FFF);
+        x2_reg(s, REG_INJ_FILT_TARGET, 1, 32'h0, 0, value);
+      end
+
+      // addresses outside the map
+      for (int s = 0; s < NUM_SLICES; s++)
+        foreach (unmapped[i]) begin
+          x2_reg(s, unmapped[i], 0, '0, 1, value);
+          if (value != 0) fail($sformatf("unmapped 0x%03h of slice %0d reads 0x%08h", unmapped[i], s, value));
+          x2_reg(s, unmapped[i], 1, 32'hFFFF_FFFF, 1, value);
+        end
+      x2_expect_reg(NUM_SLICES - 1, "CTRL after unmapped writes", X2_REG_CTRL, '1, 32'hC0FF_FF00 | 32'(NUM_SLICES - 1));
+      x2_expect_reg(0, "CTRL after unmapped writes", X2_REG_CTRL, '1, 32'hC0DE_0000);
+
+      // traffic runs with the settings restored
+      csr_write_slices(REG_TIMEOUT, 32'h400);
+      csr_write_slices(REG_SCRUB_PERIOD, 32'h24);
+      for (int i = 0; i < 8; i++) begin
+        eh_tb_cl_req request;
+        op(i, REQ_READ_SHARED, random_line_at(i % NUM_SLICES), request);
+      end
+      final_check();
+    endtask
