@@ -1015,8 +1015,13 @@ A pass reads at most one set every three cycles, so it takes at least 12,288 cyc
 reclaims wait for trackers. The sweep is not part of the 2,000-cycle bound.
 
 Software re-admits F through READMIT after the sweep. The write is ignored unless F is fenced, its sweep
-has completed since the fence, and no request of F's own is still open. F's caches must be empty by then,
-and F must come back as after its own reset, holding no credit. On re-admission:
+has completed since the fence, and no request of F's own is still open. A write that is taken arms F, and
+F is re-admitted in the cycle after the first cycle in which it is armed in every slice of the build. In
+the one-slice builds this is the cycle after the arm is set. In the two-slice build software writes
+READMIT to each slice once that slice's sweep is done, and both slices and the link split re-admit F in
+the same cycle. Until then F stays fenced in both slices, armed or not, so neither slice snoops it (a
+broadcast recovery included), grants it a credit or PCrdGrant, or runs a timer on it. F's caches must be
+empty by then, and F must come back as after its own reset, holding no credit. On re-admission:
 
 - The home returns 4 REQ, 4 RSP up and 8 DAT up credits to F, one pulse a cycle on each channel. Taking
   the first cycle in which F is no longer fenced as cycle 0, REQ credits start in cycle 1 and RSP up and

@@ -257,24 +257,32 @@ and ignore writes. SWEPT is set when the sweep reports a full pass for a fenced 
 when the cluster is re-admitted. A READMIT bit of a cluster whose SWEPT bit is 0 is ignored, so software
 polls SWEPT before it writes READMIT.
 
+A READMIT write that is taken only arms the cluster, and ARMED stays set until the cluster is re-admitted.
+The cluster is re-admitted once it is armed in every slice of the build, so in the two-slice build
+software writes READMIT to each slice after that slice's sweep. Until then the cluster stays fenced in
+both slices. Both slices re-admit it in the same cycle, and an arm cannot be withdrawn except by reset.
+
 FENCED is read from the fence state itself and does not follow the cycle rule of the error records. A
 read whose setup phase is in the first fenced cycle returns it set. The fence is reported on the error
 interface in the cycle after that, so IRQ_STATUS.FENCE and the FENCE record are seen by reads three cycles
 later than FENCED. After a FENCE_FORCE write whose access phase is in cycle n, the first fenced cycle is
 n+2, or later by a cycle for each other cluster fenced first. A READMIT write that is taken, with its
-access phase in cycle n, clears FENCED for reads whose setup phase is in cycle n+2 or later, and SWEPT for
-those in cycle n+3 or later.
+access phase in cycle n, sets ARMED for reads whose setup phase is in cycle n+2 or later. Take m as the
+first cycle in which the cluster is armed in every slice. Reads whose setup phase is in cycle m+1 or later
+find FENCED and ARMED clear, and those in cycle m+2 or later find SWEPT clear. In the one-slice builds m
+is n+2, so FENCED clears for reads from cycle n+3 on and SWEPT from cycle n+4 on.
 
 FENCE_STATUS (0x080)
 ^^^^^^^^^^^^^^^^^^^^
 
-=====  ==========  ======  =====  ========================================================
+=====  ==========  ======  =====  ==========================================================
 Bits   Field       Access  Reset  Description
-=====  ==========  ======  =====  ========================================================
+=====  ==========  ======  =====  ==========================================================
 7:0    FENCED      RO      0x00   Cluster c is fenced
 8      SWEEP_BUSY  RO      0      The sweep is running
 23:16  SWEPT       RO      0x00   The sweep has finished for cluster c since it was fenced
-=====  ==========  ======  =====  ========================================================
+31:24  ARMED       RO      0x00   READMIT was taken for cluster c, which is still fenced
+=====  ==========  ======  =====  ==========================================================
 
 FENCE_FORCE (0x084)
 ^^^^^^^^^^^^^^^^^^^
@@ -288,11 +296,11 @@ Bits  Field    Access  Reset  Description
 READMIT (0x088)
 ^^^^^^^^^^^^^^^
 
-====  =======  ======  =====  ==========================================
+====  =======  ======  =====  ======================================================
 Bits  Field    Access  Reset  Description
-====  =======  ======  =====  ==========================================
-7:0   CLUSTER  WO      0x00   Re-admits cluster c if SWEPT is set for it
-====  =======  ======  =====  ==========================================
+====  =======  ======  =====  ======================================================
+7:0   CLUSTER  WO      0x00   Arms cluster c for re-admission if SWEPT is set for it
+====  =======  ======  =====  ======================================================
 
 Error records
 ~~~~~~~~~~~~~

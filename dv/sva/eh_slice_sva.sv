@@ -62,6 +62,21 @@ module eh_slice_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         peer_fenced[c] && !cl_fenced[c] |=> cl_fenced[c])
     else $error("slice %0d: cluster %0d fenced by the other slice but not here", SLICE, c);
+
+    a_readmit_when_both_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        readmit_armed[c] && peer_readmit_armed[c] |=> !cl_fenced[c] && !readmit_armed[c])
+    else $error("slice %0d: cluster %0d armed in both slices but not re-admitted", SLICE, c);
+
+    a_readmit_only_when_both_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $fell(cl_fenced[c]) |-> $past(readmit_armed[c] && peer_readmit_armed[c]))
+    else $error("slice %0d: cluster %0d re-admitted without both arms", SLICE, c);
+
+    a_readmit_with_peer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $fell(cl_fenced[c]) |-> !peer_fenced[c])
+    else $error("slice %0d: cluster %0d re-admitted while the other slice keeps it fenced", SLICE, c);
   end
 
 endmodule

@@ -5,10 +5,11 @@ interface eh_fence_if;
   // registers
   logic [TIMEOUT_W-1:0]    limit;         // agent timer limit in cycles
   logic [MAX_CLUSTERS-1:0] force_fence;   // pulse: fence these clusters now
-  logic [MAX_CLUSTERS-1:0] readmit_req;   // pulse: re-admit these clusters, ignored before their sweep is done
+  logic [MAX_CLUSTERS-1:0] readmit_req;   // pulse: arm these clusters, ignored before their sweep is done
 
   // other slice
   logic [MAX_CLUSTERS-1:0] peer_fenced;   // level, the other slice has fenced these clusters
+  logic [MAX_CLUSTERS-1:0] peer_armed;    // level, armed in the other slice, all ones with one slice
 
   // shared agent timer tick, a quarter of the limit apart
   logic                    tick;
@@ -27,6 +28,7 @@ interface eh_fence_if;
   // fence state
   logic [MAX_CLUSTERS-1:0] fenced;        // level, from the cycle after the timeout until re-admission
   logic [MAX_CLUSTERS-1:0] fence_now;     // pulse in the first cycle of fenced
+  logic [MAX_CLUSTERS-1:0] armed;         // level, READMIT taken, fenced until armed in both slices
   logic [MAX_CLUSTERS-1:0] readmit;       // pulse: fenced falls, full link credits are returned again
 
   modport ctl(
@@ -34,6 +36,7 @@ interface eh_fence_if;
       input force_fence,
       input readmit_req,
       input peer_fenced,
+      input peer_armed,
       input snp_timeout,
       input snp_timeout_trk,
       input trk_timeout,
@@ -46,9 +49,10 @@ interface eh_fence_if;
       output tick,
       output fenced,
       output fence_now,
+      output armed,
       output readmit
   );
-  modport regs(output limit, output force_fence, output readmit_req, input fenced);
+  modport regs(output limit, output force_fence, output readmit_req, input fenced, input armed);
   modport snoop(
       input limit,
       input tick,
@@ -75,6 +79,7 @@ interface eh_fence_if;
       input force_fence,
       input readmit_req,
       input peer_fenced,
+      input peer_armed,
       input snp_timeout,
       input snp_timeout_trk,
       input trk_timeout,
@@ -87,6 +92,7 @@ interface eh_fence_if;
       input tick,
       input fenced,
       input fence_now,
+      input armed,
       input readmit
   );
 endinterface

@@ -98,7 +98,8 @@ module eh_fence_ctl
   end
 
   assign ask = (fence.snp_timeout | fence.trk_timeout | fence.link_timeout | fence.snp_credit_timeout |
-                fence.resv_timeout | fence.force_fence | fence.peer_fenced) & CLUSTER_MASK & ~fenced_q & ~asked_q;
+                fence.resv_timeout | fence.force_fence | fence.peer_fenced) &
+               CLUSTER_MASK & ~fenced_q & ~asked_q;
 
   // ---------------------------------------------------------------------------
   // ONE FENCE A CYCLE
@@ -109,6 +110,8 @@ module eh_fence_ctl
   logic   [MAX_CLUSTERS-1:0] pick_from;
   logic   [MAX_CLUSTERS-1:0] pick;
   logic   [MAX_CLUSTERS-1:0] readmit_ok;
+  logic   [MAX_CLUSTERS-1:0] armed_q;     // READMIT taken, waiting for the other slice
+  logic   [MAX_CLUSTERS-1:0] rejoin;
   logic   [MAX_CLUSTERS-1:0] swept_q;
   logic   [MAX_CLUSTERS-1:0] own_open_q;  // a tracker of the cluster's own requests is open
   logic   [MAX_CLUSTERS-1:0] sweep_req;
@@ -133,15 +136,21 @@ module eh_fence_ctl
   assign sweep_req  = fenced_q & ~swept_q;
   assign readmit_ok = fence.readmit_req & fenced_q & swept_q & ~own_open_q;
 
+  // Both slices decide from the same two armed registers, so they re-admit the cluster in the same cycle
+  // and the link split reopens with them. An armed cluster stays fenced here until then.
+  assign rejoin = armed_q & fence.peer_armed;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fenced_q <= '0;
       asked_q  <= '0;
       swept_q  <= '0;
+      armed_q  <= '0;
     end else begin
-      fenced_q <= (fenced_q | pick) & ~readmit_ok;
+      fenced_q <= (fenced_q | pick) & ~rejoin;
       asked_q  <= candidates & ~pick;
-      swept_q  <= (swept_q | (walk.sweep_done & sweep_req)) & fenced_q & ~readmit_ok;
+      swept_q  <= (swept_q | (walk.sweep_done & sweep_req)) & fenced_q & ~rejoin;
+      armed_q  <= (armed_q | readmit_ok) & ~rejoin;
     end
   end
 
@@ -161,11 +170,12 @@ module eh_fence_ctl
       fence.readmit   <= '0;
     end else begin
       fence.fence_now <= pick;
-      fence.readmit   <= readmit_ok;
+      fence.readmit   <= rejoin;
     end
   end
 
   assign fence.fenced  = fenced_q;
+  assign fence.armed   = armed_q;
   assign walk.sweep_req = sweep_req;
 
   // OWN TRACKERS

@@ -129,6 +129,7 @@ module eh_regs
   logic                                  slverr_q;
   logic [ ERR_KINDS-1:0][APB_DATA_W-1:0] count_word;
   logic [ ERR_KINDS-1:0][APB_DATA_W-1:0] first_word;
+  logic [APB_DATA_W-1:0]                 fence_status;
   logic                                  unused_apb;
 
   assign unused_apb = ^{apb_pprot, apb_paddr[1:0]};
@@ -326,6 +327,10 @@ module eh_regs
     };
   end
 
+  assign fence_status = {
+    fence.armed & CLUSTER_MASK, swept_q, 7'd0, walk.sweep_busy, fence.fenced & CLUSTER_MASK
+  };
+
   always_comb begin
     read_data = '0;
     read_hit  = 1'b1;
@@ -344,7 +349,7 @@ module eh_regs
       SCRUB_STATUS:    read_data = APB_DATA_W'(passes_q);
       ERR_WAY_CLEAR:   read_data = '0;
       ERR_WAY_STATUS:  read_data = APB_DATA_W'({walk.err_parked, walk.clear_busy || clear_start_q});
-      FENCE_STATUS:    read_data = {8'd0, swept_q, 7'd0, walk.sweep_busy, fence.fenced & CLUSTER_MASK};
+      FENCE_STATUS:    read_data = fence_status;
       FENCE_FORCE:     read_data = '0;
       READMIT:         read_data = '0;
       ERR_CLEAR:       read_data = '0;

@@ -529,12 +529,10 @@ module eh_home_node
   );
 
   // OTHER SLICE
-  logic unused_peer;
-
   assign fence_if.peer_fenced = MAX_CLUSTERS'(peer_fenced);
+  assign fence_if.peer_armed  = MAX_CLUSTERS'(peer_readmit_armed);
   assign cl_fenced            = fence_if.fenced[NUM_CLUSTERS-1:0];
-  assign readmit_armed        = '0;
-  assign unused_peer          = ^peer_readmit_armed;
+  assign readmit_armed        = fence_if.armed[NUM_CLUSTERS-1:0];
 
   eh_err_mgr u_err_mgr (
       .clk       (clk),

@@ -195,6 +195,7 @@ module tb_fence_ctl;
     wait_run     = 1'b0;
     idle();
     fence_if.peer_fenced = '0;
+    fence_if.peer_armed  = '1;
     fence_if.limit = TIMEOUT_W'(1024);
     trk_if.open    = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
@@ -294,7 +295,8 @@ module tb_fence_ctl;
     check("every fenced cluster is swept", walk_if.sweep_req == fence_if.fenced);
 
     // SWEEP AND RE-ADMISSION
-    // A READMIT before the sweep, or while a request of the cluster is open, is ignored.
+    // A READMIT before the sweep, or while a request of the cluster is open, is ignored. With the other
+    // slice's arm tied high a taken READMIT re-admits the cluster one cycle after it arms it.
     fence_if.readmit_req = 8'b0000_0110;
     step();
     check("no re-admission before the sweep", fence_if.fenced == 8'b0110_1111 && fence_if.readmit == '0);
@@ -305,12 +307,15 @@ module tb_fence_ctl;
     repeat (2) step();
     fence_if.readmit_req = 8'b0000_0110;
     step();
-    check("cluster 1 re-admitted, cluster 2 held by its open request",
-          fence_if.readmit == 8'b0000_0010 && fence_if.fenced == 8'b0110_1101);
+    check("cluster 1 armed, cluster 2 held by its open request",
+          fence_if.armed == 8'b0000_0010 && fence_if.readmit == '0 && fence_if.fenced == 8'b0110_1111);
+    step();
+    check("cluster 1 re-admitted the cycle after its arm",
+          fence_if.readmit == 8'b0000_0010 && fence_if.fenced == 8'b0110_1101 && fence_if.armed == '0);
     trk_if.open[12] = 1'b0;
     repeat (2) step();
     fence_if.readmit_req = 8'b0000_0100;
-    step();
+    repeat (2) step();
     check("cluster 2 re-admitted once its request closed", fence_if.readmit == 8'b0000_0100);
 
     // a cluster fenced while another's sweep runs waits for a pass of its own
@@ -322,7 +327,7 @@ module tb_fence_ctl;
     step();
     check("only cluster 3 swept", walk_if.sweep_req == 8'b0111_0001);
     fence_if.readmit_req = 8'b0001_1000;
-    step();
+    repeat (2) step();
     check("only the swept cluster re-admitted", fence_if.readmit == 8'b0000_1000);
     fence_if.trk_timeout[3] = 1'b1;
     fence_if.trk_timeout_trk = TRK_W'(3);
@@ -361,6 +366,34 @@ module tb_fence_ctl;
     check("a peer fence of a cluster fenced here is ignored", fence_if.fence_now == '0);
     repeat (3) step();
     check("every peer record seen", expected_records.size() == 0);
+
+    // JOINT RE-ADMISSION
+    // Clusters 1 and 2 are fenced in both slices. Both are armed here and stay fenced until the other
+    // slice arms them too, and the cluster the other slice re-admits with this one is not fenced again.
+    fence_if.peer_armed = '0;
+    walk_if.sweep_done  = 8'b0000_0110;
+    step();
+    fence_if.readmit_req = 8'b0000_0110;
+    step();
+    check("clusters 1 and 2 armed", fence_if.armed == 8'b0000_0110);
+    for (int k = 0; k < 20; k++) begin
+      if (k == 10) fence_if.readmit_req = 8'b0000_0110;
+      step();
+      check("armed clusters stay fenced until the other slice arms them",
+            fence_if.armed == 8'b0000_0110 && fence_if.fenced[2:1] == 2'b11 && fence_if.readmit == '0 &&
+            walk_if.sweep_req[2:1] == 2'b00);
+    end
+    fence_if.peer_armed[2] = 1'b1;
+    step();
+    check("cluster 2 re-admitted in the cycle after both arms",
+          fence_if.readmit == 8'b0000_0100 && !fence_if.fenced[2] && fence_if.armed == 8'b0000_0010);
+    fence_if.peer_armed[2]  = 1'b0;
+    fence_if.peer_fenced[2] = 1'b0;
+    repeat (4) begin
+      step();
+      check("no fence after the joint re-admission", !fence_if.fenced[2] && fence_if.fence_now == '0);
+    end
+    check("cluster 1 still fenced and armed", fence_if.fenced[1] && fence_if.armed == 8'b0000_0010);
 
     check("tick checker clean", u_dut.u_fence_ctl_sva.failures == 0);
     if (errors == 0) $display("tb_fence_ctl: PASS (%0d checks)", checks);

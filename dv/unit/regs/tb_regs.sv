@@ -96,6 +96,7 @@ module tb_regs;
     logic                    wr_valid;
     logic                    wr_ready;
     logic [MAX_CLUSTERS-1:0] fenced;
+    logic [MAX_CLUSTERS-1:0] armed;
     logic [MAX_CLUSTERS-1:0] datd_poison;
     logic [5:0]              io_poison;
     logic                    scrub_row;
@@ -203,6 +204,7 @@ module tb_regs;
     assign mem_if.wr_valid           = us[b].wr_valid;
     assign mem_if.wr_ready           = us[b].wr_ready;
     assign fence_if.fenced           = us[b].fenced;
+    assign fence_if.armed            = us[b].armed;
     assign walk_if.scrub_row         = us[b].scrub_row;
     assign walk_if.scrub_pass        = us[b].scrub_pass;
     assign walk_if.clear_busy        = us[b].clear_busy;
@@ -529,7 +531,8 @@ module tb_regs;
     end
     if (i == fence_status_reg) begin
       return place("FENCE_STATUS_FENCED", us[b].fenced & cluster_mask(b)) |
-          place("FENCE_STATUS_SWEEP_BUSY", us[b].sweep_busy) | place("FENCE_STATUS_SWEPT", swept[b]);
+          place("FENCE_STATUS_SWEEP_BUSY", us[b].sweep_busy) | place("FENCE_STATUS_SWEPT", swept[b]) |
+          place("FENCE_STATUS_ARMED", us[b].armed & cluster_mask(b));
     end
     if (i == inj_ctrl_reg) return place("INJ_CTRL_FILT_ARM", filt_arm[b]) | place("INJ_CTRL_LB_ARM", lb_arm[b]);
     if (i == cnt_overflow_reg) begin
@@ -937,6 +940,7 @@ module tb_regs;
       u.filt_done      = chance(percent);
       u.lb_done        = chance(percent);
       u.fenced         = chance(5) ? u.fenced : us[b].fenced;
+      u.armed          = (chance(5) ? u.armed : us[b].armed) & u.fenced;
       u.err_parked     = chance(10) ? u.err_parked : us[b].err_parked;
       us[b]            = u;
       es[b]            = e;
@@ -1210,7 +1214,10 @@ module tb_regs;
     us[b].sweep_busy = 1'b0;
     read_model(b, reg_offset[fence_status_reg]);
     write_reg(b, reg_offset[readmit_reg], 32'hFF);
+    us[b].armed = 8'h04;
+    read_model(b, reg_offset[fence_status_reg]);
     us[b].fenced = 8'h01;
+    us[b].armed  = 8'h00;
     @(negedge clk);
     read_model(b, reg_offset[fence_status_reg]);
     us[b].fenced = 8'h00;
