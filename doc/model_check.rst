@@ -1,14 +1,16 @@
 Model check
 ===========
 
-We check the coherence protocol and the filter pipeline with two Murphi models, verified by rumur. The
+We check the coherence protocol and the filter pipeline with three Murphi models, verified by rumur. The
 message model (``model/eh_protocol.m``) holds two clusters, one I/O port and one filter set, and checks
 ownership, data and progress over every order in which messages can arrive. The pipeline model
 (``model/eh_pipeline.m``) runs the filter stages F0 to F3 and the tracker table cycle by cycle and checks
 that no lookup works on stale filter contents, that same-line requests stay in order and that no lookup is
-left parked or waiting for good.
+left parked or waiting for good. The two-slice model (``model/eh_slices.m``) checks the link split, the
+credits of every hop, the protocol credits of each slice, the fence across slices and the joint
+re-admission of the two-slice build.
 
-``make model`` runs both, outside CI. Each configuration is translated to C, compiled with
+``make model`` runs all three, outside CI. Each configuration is translated to C, compiled with
 ``-O2 -mcx16``, run under a limit of 300 s and reported as one line. The target fails if a configuration
 finds an error, misses a cover, runs out of time or ends without the verifier's verdict. Build products
 go to ``build/model``. ``THREADS`` sets the verifier threads (all cores by default).
@@ -618,3 +620,238 @@ hung.
 Taking out the parking of undecided entries behind a new victim (``CUT_VICTIM_CAM``) does not fail. With
 the set interlock and the busy mask registered in F1, no undecided entry of the victim's line can exist
 when the victim is chosen. The rule is kept because it costs little.
+
+Two-slice model
+---------------
+
+The two-slice model holds two clusters and two homes (slices). Each home owns one line, so the hash puts
+every line in exactly one home, and homes and lines form one symmetric set. Each cluster has one link,
+joined to both homes by its link split.
+
+- REQ goes to the home of its line. RSP up and DAT up go to the home named in the message, which stands
+  for the top htid bit.
+- SNP, RSP down and DAT down of the two homes wait in one buffer per home and channel in the split, and
+  the split passes any home's head next, so every merge order is explored and each home's order is kept.
+- Every channel is credited at both hops, between the cluster and the split and between the split and
+  each home. Every buffer holds one message. A credit goes back in the step that frees its buffer.
+
+The cluster issues ReadShared and ReadUnique for lines it does not hold, stores once into a line it
+holds unique, answers SnpShared and SnpUnique (with SnpRespData on DAT up for a dirty line) and sends
+CompAck after CompData. A retried request is re-sent with allow_retry 0 once the cluster holds a protocol
+credit of that request's home. The cluster counts credits and unanswered RetryAcks per home.
+
+Each home has one agent tracker, so two requests to one home collide there and the second is retried.
+The home keeps the owed order, reservations and PCrdGrant of the specification, with RetryAck and
+PCrdGrant on RSP down. A request with allow_retry 0 uses its cluster's reservation. Without one it is
+never retried. It waits at the head of that cluster's buffer until no agent is owed a tracker and one is
+free beyond the reservations. A ReadShared that finds the line unique snoops the owner with SnpShared, and
+a ReadUnique snoops every other holder with SnpUnique. The home collects every answer before it sends
+CompData. An uncorrectable error turns the home's entry into ERR, and the next lookup broadcasts
+SnpUnique to every live cluster except the requester before it allocates as a miss. That miss is poisoned
+if no answer said held and a fence has happened.
+
+A cluster may stop answering at any point. A home's timer expires when the home waits on a cluster that
+has stopped or that the split has isolated, for a snoop answer, a CompData or CompAck of the cluster's own
+request, an unused reservation or a PCrdGrant that cannot leave. Fencing then runs as follows:
+
+- The first fence isolates the link. The split drops the flits it holds both ways, discards downstream
+  flits that reach it later without returning their credits, holds its counts at zero and ignores
+  credit pulses. The cluster's state is cleared, because nothing reads it until it is restarted.
+- The other home fences the cluster in a later step with cause "peer slice", unless its own timer comes
+  first.
+- Each home answers snoops on the cluster's behalf, poisons a line whose owner was the fenced cluster,
+  ends the cluster's request, drops the cluster's flits in its buffers, releases its reservation and owed
+  place and sweeps its own entry.
+- Software restarts the cluster once both homes have fenced it, and then writes READMIT to each home. A
+  write arms the home when the cluster is fenced there, swept and has no request of its own open.
+- In the step after both homes are armed, both re-admit the cluster and the split reopens. Every count of
+  the link starts again as after reset. The split's counts toward the homes and the cluster and the
+  homes' counts toward the split start at zero. Each receiver then returns its full counts in a later
+  step of its own, and the cluster returns its SNP, RSP down and DAT down counts once it has seen a
+  credit from the split. These returns come in any order.
+
+Checks
+~~~~~~
+
+- One writer or many readers per line, and a U entry names one owner.
+- The presence bits of each home cover every holder of its line. A holder is also covered by an ERR
+  entry or by a snoop to it that is pending or in flight.
+- Cached data and CompData equal the last written value, unless poisoned.
+- Every request completes exactly once. A message that the receiving state does not expect is an error,
+  and a state without an enabled rule that is not drained is a hang. The request budget makes every path
+  finite.
+- Each RetryAck of home h is answered by exactly one PCrdGrant of home h. A PCrdGrant without an
+  unanswered RetryAck of its home is an error, and a cluster's credits and unanswered RetryAcks of home h
+  always equal its retried requests to h. A re-send must spend a credit of its own home, which the home
+  checks.
+- On every open hop and channel, the sender's count, the message in the receiver's buffer and the count
+  still to be returned add up to the buffer depth, and a return past the depth is an error. No credit is
+  lost or gained, before or after the reopening.
+- Every message reaches the home it names. The split discards messages only while it isolates the
+  cluster, a duplicate would be an unexpected message and a lost one a hang.
+- A timer fences only a cluster that has stopped, and a peer fence only follows a fence at the other home.
+- The split isolates the cluster exactly while a home fences it, a home is armed only while fenced and
+  swept, and each home's buffers for the cluster are empty when the split reopens.
+
+=============================================================  ==================================
+Cover                                                          Configurations
+=============================================================  ==================================
+RetryAck from one home and PCrdGrant from the other in flight  slices-retry, slices-credit
+to one cluster
+Cluster fenced by a home on its own timeout                    slices, slices-err
+Peer fence                                                     slices, slices-err
+Both homes fence on their own timeouts                         slices, slices-err
+Armed at one home while the other has not armed                slices, slices-err
+Armed at both homes, before the re-admission                   slices, slices-err
+Broadcast while a cluster is armed                             slices-err
+Re-admitted cluster holds a line again                         slices, slices-err
+Re-sent request waits at a home where it holds no reservation  slices-credit
+=============================================================  ==================================
+
+Homes are symmetric, so a cover reached at one home stands for both. A fence from either home, and
+re-admission armed first in either home, are one case each.
+
+Configurations
+~~~~~~~~~~~~~~
+
+Every configuration has two clusters, two homes of one line each, values 0 to 1 and at most one request
+per line and cluster. Clusters drop shared lines silently only in slices-retry and slices-credit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Configuration
+     - Features
+     - Requests
+   * - slices
+     - A cluster stops, fences, peer fence, sweep, joint re-admission
+     - Budget 3
+   * - slices-err
+     - As slices, with one uncorrectable filter error
+     - Budget 2
+   * - slices-retry
+     - Retries and protocol credits, no stop
+     - Budget 4
+   * - slices-credit
+     - As slices-retry, and a cluster may re-send with the other home's credit
+     - Budget 4
+
+What the two-slice model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Flows other than ReadShared and ReadUnique, forwards and InvAck relays. The home collects the snoop
+  answers and grants with AckCount 0. The one-slice flows are checked by the message model, and the split
+  routes every opcode of a channel alike.
+- Sets, ways, victims and the ERR-way clear sequence. A home's entry is exact again after its broadcast,
+  because its set holds one line, and the poison state that a fence sets is never ended.
+- More than one agent tracker per home, internal trackers and same-line chains.
+- Buffer depths and credit counts above one (4 REQ, 4 RSP up and 8 DAT up, 1 to 15 downstream). The
+  counts follow the same rules at any depth. After a restart each hop returns the full counts of its
+  three channels in one step.
+- Cycle timing. The split's register stage, its round robin and the limit of two cycles for the peer fence
+  are not modeled.
+- Reset and initialization. The run starts after the credit exchange that follows reset, and the
+  reopening runs the same exchange.
+- A second stop in one run, so a re-admitted cluster does not stop again.
+- Starvation. A re-send waiting at a home without a reservation is only shown to go on in every finite
+  run.
+- slices-err has a budget of two. With three requests it passed with 2,113,557 states in 256 s, which is
+  too near the limit to keep.
+
+Results
+~~~~~~~
+
+These are from ``make -C model THREADS=4 <config>``, each run alone on the shared machine at a load
+average of 14 to 18 on eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 14 42
+
+   * - Configuration
+     - States
+     - Time (s)
+     - Verdict
+   * - slices
+     - 374,167
+     - 37
+     - No error, every cover reached
+   * - slices-err
+     - 90,342
+     - 7
+     - No error, every cover reached
+   * - slices-retry
+     - 471,361
+     - 65
+     - No error, every cover reached
+   * - slices-credit
+     - 483,959
+     - 35
+     - No error, every cover reached
+
+slices-credit shows what a home does when a cluster breaks the rule of protocol credits per slice. A
+re-send that spends the other home's credit reaches a home where its cluster holds no reservation and
+waits there (the cover), behind which that cluster's later requests to the home wait too. It is never
+retried. It goes once the home grants the cluster the tracker it is owed, or once no agent is owed and a
+tracker is free. No check fails and no run hangs.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each switch puts back a rule that was replaced, and ``make -C model plan`` passes only if each of them
+fails a check. The first three are the rules that the review of the two-slice plan replaced, the last one
+a way of carrying the peer fence that the model showed to fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 22 44
+
+   * - Switch, configuration
+     - States to failure
+     - Check that fails
+     - Case and rule that removes it
+   * - ``PLAN_READMIT_KEEP``, slices
+     - 1,465
+     - Credit count exceeds the buffers
+     - C1 stops with a read open in home 1. Home 1 fences it on its timeout and home 0 as peer, and home 0
+       sweeps. Software restarts C1 and writes READMIT to home 0 alone, which re-admits it and returns its
+       REQ, RSP up and DAT up counts. The split still holds its own counts toward home 0, so it holds
+       twice the buffer. Rule: re-admission is one event, and the split's counts restart with it.
+   * - ``PLAN_READMIT_ZERO``, slices
+     - 4,377
+     - Link credits of an open link add up to the buffers
+     - As above, but the isolated split ignores the counts that the first home returns. When the second
+       home re-admits, the split reopens with no REQ credit toward the first, which has none left to
+       return. With that check switched off, the run ends in a hang: the cluster's next request to the
+       first home waits in the split for good. Rule: as above.
+   * - ``PLAN_EARLY_LIVE``, slices-err
+     - 5,902
+     - Timeout of a cluster that has not stopped
+     - C1 stops with a read open in home 1, and home 0's entry takes an uncorrectable error. Home 1 fences
+       C1 on its timeout, home 0 as peer, and home 0 sweeps. Software restarts C1 and writes READMIT to
+       home 0, which re-admits it alone. C0 reads home 0's line, the broadcast includes C1, the isolated
+       link cannot deliver it and home 0's timer fences the healthy C1 again. Rule: an armed home treats
+       the cluster as fenced until the joint re-admission.
+   * - ``PLAN_PEER_DELAY``, slices
+     - 5,313
+     - Peer fence without a fence at the other home
+     - Home 1 fences C1 on its timeout, home 0 follows as peer and so sets home 1's registered copy of
+       its fence. Both sweep and re-admit C1 jointly, and home 1's copy, still set, fences the healthy
+       C1 again. Rule: the peer fence uses the other slice's fence register directly, or a copy of it
+       is cleared in the re-admission cycle.
+
+Decisions taken for the two-slice build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Re-admission is one event. In the cycle both armed bits are set, both slices re-admit the cluster and
+  the split reopens, and every count of the link restarts from its reset value in that cycle. The four
+  returns that follow (the split's to the cluster and to each slice, each slice's to the split, and the
+  cluster's) need no order among them.
+- While the link is isolated, the split holds its counts toward both slices at zero and ignores their
+  credit pulses, and no slice returns credits for the cluster before the reopening.
+- An armed slice treats the cluster as fenced. It sends it no snoop, ERR-way broadcasts included, grants
+  it no credit and runs no timer on it.
+- A copy of the other slice's fence that a slice registers must not fence the cluster after the joint
+  re-admission, because in the first cycle after it the copy is still set while the slice's own fence is
+  already clear.

@@ -9,7 +9,7 @@ RFLAGS  ?= --threads $(THREADS)
 # CONFIGURATIONS
 # name: source model and constant overrides
 CONFIGS := protocol-core protocol-atomic protocol-io protocol-err protocol-err2 protocol-err-atomic protocol-err-io \
-           protocol-fence protocol-fence2 pipeline pipeline-clear
+           protocol-fence protocol-fence2 pipeline pipeline-clear slices slices-err slices-retry slices-credit
 
 protocol-core.src     := eh_protocol.m
 protocol-core.set     := USE_IO=false USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=false MAX_REQ=4
@@ -30,6 +30,14 @@ protocol-fence.set    := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true U
 protocol-fence2.src   := eh_protocol.m
 protocol-fence2.set   := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true USE_READMIT=true MAX_HANG=2 AGENT_TRK=1 ONE_REQ=true NW=2 RSPD_CAP=1 NV=2 REQ_CAP=1 USE_DROP=false MAX_REQ=2
 protocol.rflags       := --deadlock-detection stuck --symmetry-reduction heuristic
+slices.src            := eh_slices.m
+slices.set            := USE_DROP=false USE_UE=false
+slices-err.src        := eh_slices.m
+slices-err.set        := USE_DROP=false MAX_REQ=2
+slices-retry.src      := eh_slices.m
+slices-retry.set      := USE_UE=false USE_HANG=false USE_READMIT=false MAX_REQ=4
+slices-credit.src     := eh_slices.m
+slices-credit.set     := USE_UE=false USE_HANG=false USE_READMIT=false MAX_REQ=4 ANY_CREDIT=true
 pipeline.src          := eh_pipeline.m
 pipeline.rflags       := --deadlock-detection off
 pipeline.set          :=
@@ -41,7 +49,8 @@ PLANS := protocol-core:PLAN_RESERVATION protocol-io:PLAN_IO_ORDER \
          protocol-fence:PLAN_TIMER protocol-fence:PLAN_FENCE_ERR protocol-fence:PLAN_RESV_TIMER \
          protocol-fence:PLAN_READMIT protocol-err2:PLAN_ERR_PARK protocol-err2:PLAN_FLUSH_RUN \
          pipeline:PLAN_WAKE pipeline:PLAN_RELEASE pipeline:PLAN_INT_WAKE pipeline:PLAN_CAM_CLOSE pipeline:PLAN_ERR_PARK \
-         pipeline:CUT_INTERLOCK pipeline:CUT_BUSY
+         pipeline:CUT_INTERLOCK pipeline:CUT_BUSY \
+         slices:PLAN_READMIT_ZERO slices:PLAN_READMIT_KEEP slices-err:PLAN_EARLY_LIVE slices:PLAN_PEER_DELAY
 
 .PHONY: all run plan clean $(CONFIGS)
 
@@ -57,7 +66,7 @@ $(BUILD)/$(1).m: $$($(1).src) Makefile | $(BUILD)
 	sed -e '' $$(foreach kv,$$($(1).set),-e 's/^  $$(firstword $$(subst =, ,$$(kv))) *: [^;]*;/  $$(firstword $$(subst =, ,$$(kv))) : $$(lastword $$(subst =, ,$$(kv)));/') $$< > $$@
 
 $(BUILD)/$(1): $(BUILD)/$(1).m
-	$(RUMUR) $(RFLAGS) $$(if $$(filter protocol%,$(1)),$$(protocol.rflags),$$(pipeline.rflags)) --output $$@.c $$<
+	$(RUMUR) $(RFLAGS) $$(if $$(filter protocol% slices%,$(1)),$$(protocol.rflags),$$(pipeline.rflags)) --output $$@.c $$<
 	$(CC) $(CFLAGS) -o $$@ $$@.c -lpthread
 
 $(1): $(BUILD)/$(1)
@@ -81,7 +90,7 @@ $(BUILD)/$(1).$(2).result: $(BUILD)/$(1).m
 	  $(if $(3),-e 's/^  $(word 1,$(subst =, ,$(3))) *: [^;]*;/  $(word 1,$(subst =, ,$(3))) : $(word 2,$(subst =, ,$(3)));/') \
 	  $$< > $(BUILD)/$(1).$(2).m
 	grep -q '^  $(2) : true;' $(BUILD)/$(1).$(2).m
-	$(RUMUR) $(RFLAGS) $$(if $$(filter protocol%,$(1)),$$(protocol.rflags),$$(pipeline.rflags)) \
+	$(RUMUR) $(RFLAGS) $$(if $$(filter protocol% slices%,$(1)),$$(protocol.rflags),$$(pipeline.rflags)) \
 	  --output $(BUILD)/$(1).$(2).c $(BUILD)/$(1).$(2).m
 	$(CC) $(CFLAGS) -o $(BUILD)/$(1).$(2) $(BUILD)/$(1).$(2).c -lpthread
 	./check.sh $(BUILD)/$(1).$(2) $(LIMIT) > $$@ || true
