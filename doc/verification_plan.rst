@@ -277,8 +277,30 @@ Test                Purpose
                     SLICE_ID must give the slice and the slice count
 ==================  ========================================================================================
 
-The two-slice top was not in the tree when these rows were added. The testbench was compiled against the
-top's port list with slang and with the simulator, and no two-slice row has been run.
+Every two-slice row was run with its listed seed, and so were ``random`` with seeds 4 and 5,
+``io_random``, ``atomic_random`` and ``backpressure`` with seed 2, ``same_line`` with seed 2, ``reset_mid``
+with seed 3 from a random start and ``mem_occupancy_rw``. All pass except two.
+
+- ``fence_bound`` writes READMIT in slice 0 only, which on this build only arms the cluster, so the cluster
+  stays fenced and its requests after the re-admission are never answered. The measured bound is not
+  affected.
+- ``fence_slices`` re-admits the cluster in both slices, and both slices fence it again at once (FENCE_STATUS
+  shows it fenced and sweeping 3 cycles after the second READMIT, and the fence count reads 2 in each
+  slice).
+
+These figures were measured on the two-slice top.
+
+=======================================  ======================================================  =================
+Target                                   Measured                                                Test
+=======================================  ======================================================  =================
+Filter miss to ARVALID, alone            5 cycles in each of 16 reads, both slices               ``lat_miss``
+Filter miss to ARVALID, under load       min 5, mean 6.24, max 47 cycles over 960 reads          ``lat_miss``
+Memory R channel busy, 8 clusters        100.0 % of 20,000 cycles                                ``mem_occupancy``
+Idle scrub pass                          18,432 cycles and 512 rows in each slice                ``scrub_rate``
+Scrub pass under load                    18,432 cycles (slice 0) and 18,433 (slice 1)            ``scrub_rate``
+Lookup slots taken by the walker         0.01 % (slice 0) and 0.00 % (slice 1) under load        ``scrub_rate``
+Fenced work after the first fence        28 cycles (slice 0) and 29 (slice 1)                    ``fence_slices``
+=======================================  ======================================================  =================
 
 Netlist tests
 -------------
