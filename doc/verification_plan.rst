@@ -284,9 +284,9 @@ with seed 3 from a random start and ``mem_occupancy_rw``. All pass except two.
 - ``fence_bound`` writes READMIT in slice 0 only, which on this build only arms the cluster, so the cluster
   stays fenced and its requests after the re-admission are never answered. The measured bound is not
   affected.
-- ``fence_slices`` re-admits the cluster in both slices, and both slices fence it again at once (FENCE_STATUS
-  shows it fenced and sweeping 3 cycles after the second READMIT, and the fence count reads 2 in each
-  slice).
+- ``fence_slices`` finds the fence count of slice 0 at 2 after READMIT is written there alone, so the write
+  that should only arm the cluster fences it again. After the READMIT of slice 1 the cluster is still
+  fenced and sweeping in both slices, and each slice's fence count reads 2.
 
 These figures were measured on the two-slice top.
 

@@ -261,6 +261,7 @@
         if (NUM_SLICES == 1 && status[hung]) fail($sformatf("cluster %0d still fenced after READMIT", hung));
         if (NUM_SLICES > 1 && !status[hung])
           fail($sformatf("cluster %0d re-admitted in slice %0d by the READMIT of slice 0 alone", hung, slice));
+        if (NUM_SLICES > 1) expect_csr_at(slice, "ERR_FENCE count while armed", REG_FENCE_COUNT, 32'hFFFF, 32'd1);
       end
       if (NUM_SLICES > 1 && !clusters[hung].awaiting_home)
         fail($sformatf("cluster %0d got a credit before every slice had re-admitted it", hung));
