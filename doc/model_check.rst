@@ -756,14 +756,17 @@ What the two-slice model leaves out
 - A second stop in one run, so a re-admitted cluster does not stop again.
 - Starvation. A re-send waiting at a home without a reservation is only shown to go on in every finite
   run.
+- slices has a budget of three, so a retry at one home while the other grants is reached only in the
+  runs without a stop. With a budget of four it had explored 2,880,000 states without an error when it
+  was stopped after 354 s.
 - slices-err has a budget of two. With three requests it passed with 2,113,557 states in 256 s, which is
   too near the limit to keep.
 
 Results
 ~~~~~~~
 
-These are from ``make -C model THREADS=4 <config>``, each run alone on the shared machine at a load
-average of 14 to 18 on eight cores.
+These are from ``make -C model THREADS=4 slices slices-err slices-retry slices-credit``, one run after
+another on the shared machine at a load average of 14 to 18 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -775,19 +778,19 @@ average of 14 to 18 on eight cores.
      - Verdict
    * - slices
      - 374,167
-     - 37
+     - 46
      - No error, every cover reached
    * - slices-err
      - 90,342
-     - 7
+     - 5
      - No error, every cover reached
    * - slices-retry
      - 471,361
-     - 65
+     - 50
      - No error, every cover reached
    * - slices-credit
      - 483,959
-     - 35
+     - 31
      - No error, every cover reached
 
 slices-credit shows what a home does when a cluster breaks the rule of protocol credits per slice. A
@@ -801,7 +804,8 @@ Counterexamples
 
 Each switch puts back a rule that was replaced, and ``make -C model plan`` passes only if each of them
 fails a check. The first three are the rules that the review of the two-slice plan replaced, the last one
-a way of carrying the peer fence that the model showed to fail.
+a way of carrying the peer fence that the model showed to fail. The state counts are from one run of the
+four results with four threads, so they vary from run to run with the search order.
 
 .. list-table::
    :header-rows: 1
@@ -812,21 +816,21 @@ a way of carrying the peer fence that the model showed to fail.
      - Check that fails
      - Case and rule that removes it
    * - ``PLAN_READMIT_KEEP``, slices
-     - 1,465
+     - 3,620
      - Credit count exceeds the buffers
      - C1 stops with a read open in home 1. Home 1 fences it on its timeout and home 0 as peer, and home 0
        sweeps. Software restarts C1 and writes READMIT to home 0 alone, which re-admits it and returns its
        REQ, RSP up and DAT up counts. The split still holds its own counts toward home 0, so it holds
        twice the buffer. Rule: re-admission is one event, and the split's counts restart with it.
    * - ``PLAN_READMIT_ZERO``, slices
-     - 4,377
+     - 5,116
      - Link credits of an open link add up to the buffers
      - As above, but the isolated split ignores the counts that the first home returns. When the second
        home re-admits, the split reopens with no REQ credit toward the first, which has none left to
        return. With that check switched off, the run ends in a hang: the cluster's next request to the
        first home waits in the split for good. Rule: as above.
    * - ``PLAN_EARLY_LIVE``, slices-err
-     - 5,902
+     - 8,219
      - Timeout of a cluster that has not stopped
      - C1 stops with a read open in home 1, and home 0's entry takes an uncorrectable error. Home 1 fences
        C1 on its timeout, home 0 as peer, and home 0 sweeps. Software restarts C1 and writes READMIT to
@@ -834,12 +838,12 @@ a way of carrying the peer fence that the model showed to fail.
        link cannot deliver it and home 0's timer fences the healthy C1 again. Rule: an armed home treats
        the cluster as fenced until the joint re-admission.
    * - ``PLAN_PEER_DELAY``, slices
-     - 5,313
+     - 5,143
      - Peer fence without a fence at the other home
-     - Home 1 fences C1 on its timeout, home 0 follows as peer and so sets home 1's registered copy of
-       its fence. Both sweep and re-admit C1 jointly, and home 1's copy, still set, fences the healthy
-       C1 again. Rule: the peer fence uses the other slice's fence register directly, or a copy of it
-       is cleared in the re-admission cycle.
+     - Home 1 fences C0 on its timeout and home 0 follows as peer. Both sweep and re-admit C0 jointly,
+       and home 0's registered copy of home 1's fence, still set, fences the healthy C0 again. Rule: the
+       peer fence uses the other slice's fence register directly, or a copy of it is cleared in the
+       re-admission cycle.
 
 Decisions taken for the two-slice build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -243,7 +243,6 @@ begin
   Push(spDn[c][h][d], m);
 end;
 
--- An isolated split holds its counts at zero and ignores credit pulses, unless it keeps its counts.
 procedure ReturnUp(h : Home; c : Clu; u : UpCh);
 begin
   if spOpen[c] | PLAN_READMIT_KEEP then AddCredit(spCr[c][h][u]); endif;
@@ -742,7 +741,7 @@ ruleset c : Clu; h : Home do
     spRetDn[c][h] := false;
   end;
 
-  -- pulses reaching an isolated split are lost unless it keeps its counts
+  -- pulses to an isolated split
   rule "home returns REQ, RSP up and DAT up credits to the split"
     hm[h].retUp[c] & !hm[h].fenced[c]
   ==>
