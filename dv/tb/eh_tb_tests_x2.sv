@@ -368,6 +368,21 @@
       expect_csr_at(s, {what, ": IRQ_STATUS.FENCE"}, REG_IRQ_STATUS, 32'h4, 32'h4);
     endtask
 
+    // irq_fence is the OR of the slices' lines, so it stays up until both FENCE bits are cleared.
+    task automatic x2_expect_fence_irq(int first);
+      int second = NUM_SLICES - 1 - first;
+      wait_cycles(2);
+      if (ctl.irq_fence !== 1'b1) fail("irq_fence is low with IRQ_STATUS.FENCE set in both slices");
+      csr_write_at(first, REG_IRQ_STATUS, 32'h4);
+      wait_cycles(3);
+      expect_csr_at(first, "IRQ_STATUS.FENCE after its clear", REG_IRQ_STATUS, 32'h4, 32'h0);
+      if (ctl.irq_fence !== 1'b1)
+        fail($sformatf("irq_fence fell when slice %0d cleared its FENCE bit and slice %0d kept it", first, second));
+      csr_write_at(second, REG_IRQ_STATUS, 32'h4);
+      wait_cycles(3);
+      if (ctl.irq_fence !== 1'b0) fail("irq_fence is still high with IRQ_STATUS.FENCE clear in both slices");
+    endtask
+
     task automatic x2_wait_sweeps(int cluster);
       for (int s = 0; s < NUM_SLICES; s++)
         wait_csr_at(s, "sweep done", REG_FENCE_STATUS, 32'(1) << (16 + cluster), 32'(1) << (16 + cluster), 60000);
@@ -827,6 +842,7 @@
       $display("MEASURE x2_fence_timeout: at most %0d cycles from the timeout to the last of %0d waiting requests (requirement 2000)",
                took, waiting.size() + writes.size());
       if (took > 2000) fail($sformatf("work that waited on the fenced cluster took up to %0d cycles", took));
+      x2_expect_fence_irq(s);
 
       x2_wait_sweeps(hung);
       for (int sl = 0; sl < NUM_SLICES; sl++)
@@ -877,6 +893,7 @@
       foreach (atomics[i])
         if (atomics[i].done) fail($sformatf("misaligned atomic %0d was answered without a DAT down credit", i));
       $display("x2_fence_credit: fence between cycles %0d and %0d", prior, seen);
+      x2_expect_fence_irq(peer);
 
       foreach (others[i]) wait_done(others[i], "read of a healthy cluster");
       x2_wait_sweeps(hung);
