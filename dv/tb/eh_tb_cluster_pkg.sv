@@ -86,7 +86,7 @@ package eh_tb_cluster_pkg;
     dat_up_op_e         op;
     int                 htid;
     line_t              line;
-    cache_state_e       state = CST_I;  // FwdData only, the field is driven known on every beat
+    cache_state_e       state = CST_I;  // used on FwdData, driven known on every message
     bit                 dirty;
     bit                 shared;
     bit                 still_valid;
