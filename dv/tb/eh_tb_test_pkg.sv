@@ -1192,13 +1192,13 @@ package eh_tb_test_pkg;
     endtask
 
 `include "eh_tb_tests_err.sv"
-`include "eh_tb_tests_slice.sv"
 `include "eh_tb_tests_scrub.sv"
 `include "eh_tb_tests_io.sv"
 `include "eh_tb_tests_atomic_random.sv"
 `include "eh_tb_tests_axi.sv"
 `include "eh_tb_tests_perf.sv"
 `include "eh_tb_tests_regs.sv"
+`include "eh_tb_tests_slice.sv"
 `include "eh_tb_tests_atomic.sv"
 `include "eh_tb_tests_cover.sv"
 `include "eh_tb_tests_model.sv"
