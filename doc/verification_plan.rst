@@ -277,9 +277,10 @@ Test                Purpose
                     SLICE_ID must give the slice and the slice count
 ==================  ========================================================================================
 
-Every two-slice row was run with its listed seed, and so were ``random`` with seeds 4 and 5,
-``io_random``, ``atomic_random`` and ``backpressure`` with seed 2, ``same_line`` with seed 2, ``reset_mid``
-with seed 3 from a random start and ``mem_occupancy_rw``. All pass except two.
+Every two-slice row above was run with its listed seed, and all pass except two. Runs outside the list
+also passed: ``random`` with seeds 4 and 5, ``io_random``, ``atomic_random``, ``backpressure`` and
+``same_line`` with seed 2, ``reset_mid`` with seed 3 from a random start and ``mem_occupancy_rw``. Those ran
+on the RTL before the last changes to the walker and the link split, and were not repeated.
 
 - ``fence_bound`` writes READMIT in slice 0 only, which on this build only arms the cluster, so the cluster
   stays fenced and its requests after the re-admission are never answered. The measured bound is not
@@ -298,7 +299,7 @@ Filter miss to ARVALID, under load       min 5, mean 6.24, max 47 cycles over 96
 Memory R channel busy, 8 clusters        100.0 % of 20,000 cycles                                ``mem_occupancy``
 Idle scrub pass                          18,432 cycles and 512 rows in each slice                ``scrub_rate``
 Scrub pass under load                    18,432 cycles (slice 0) and 18,433 (slice 1)            ``scrub_rate``
-Lookup slots taken by the walker         0.01 % (slice 0) and 0.00 % (slice 1) under load        ``scrub_rate``
+Lookup slots taken by the walker         0.00 % in each slice under load                         ``scrub_rate``
 Fenced work after the first fence        28 cycles (slice 0) and 29 (slice 1)                    ``fence_slices``
 =======================================  ======================================================  =================
 
