@@ -1212,6 +1212,17 @@ A link split joins each cluster link to the two slices. Toward the cluster it be
   other slice comes between its beats.
 - The split holds each flit for one cycle in each direction, so a request reaches its slice one cycle
   later than at the one-slice top, and a downstream flit leaves one cycle after its slice sends it.
+- A slice counts a downstream flit as sent when the split takes it, and the flit may then wait in the
+  split for a credit of the cluster. A tracker can therefore close, and its htid be used again, while
+  the last message of its earlier transaction still waits in the split. That message reaches the cluster
+  ahead of every later flit of its slice on the same channel. Flits of the new transaction on other
+  channels may reach the cluster first, as they may when the earlier message is still in the cluster's
+  own buffers in the one-slice builds.
+- A flit that waits in the split for a cluster credit runs no timer. A cluster that withholds its credits
+  is fenced by the waits that the slices time: a message of a slice that finds the split's buffer full, a
+  snoop answer, a CompAck, WriteData or operand, or an unused reservation. A message that ends its
+  transaction, such as AtomicData or the Comp of an Evict, can therefore wait in the split without a
+  fence, while no other agent waits on it.
 
 The cluster sees the credit counts of the one-slice builds:
 
