@@ -1088,8 +1088,12 @@ last cycle of the initialization.
   bank's redo row, ahead of the rows that bank owes. If the bank read its next row in the cycle after,
   that read is cancelled too and the row stays owed. PASSES can therefore count a pass a few cycles
   before a redo row of that pass is read.
-- Once a scrub read has a correction to write, a lookup of its set waits until that write has gone. With
-  nothing else in the bank that costs the lookup one cycle.
+- Once a scrub read has a correction to write, the write takes its bank for one cycle, and a lookup of
+  that bank offered in that cycle waits for it. With nothing else in the bank that costs the lookup one
+  cycle. A bank that owes rows can read its next row one cycle after the row being written. A lookup of
+  the bank offered in the write cycle cancels that next row too, unless it has claimed its bank, as a
+  row cancelled in the second cycle after its read. Two corrections of one bank in a row therefore cost
+  a lookup one cycle, not two.
 - A write takes its bank for one cycle, which is the only lookup slot the scrubber takes in normal
   operation. A write that waits for its bank, and a read that has waited 16 cycles, keep lookups out of
   that bank until they go, so a set or bank that lookups use in every cycle cannot starve the scrubber.

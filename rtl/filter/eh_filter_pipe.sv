@@ -72,6 +72,7 @@ module eh_filter_pipe
   logic                                 alloc_lookup_free;
   logic                                 reissue_walk_free;
   logic                                 alloc_walk_free;
+  logic     [ NUM_BANKS-1:0]            f0_wait_banks;
 
   // Only registered state feeds the checks below, so F2 decisions never reach the SRAM enables in one
   // cycle. Reset gates the readies because a transfer taken in a reset cycle would be lost.
@@ -136,6 +137,17 @@ module eh_filter_pipe
   assign reissue_enter  = reissue.valid && reissue_free;
   assign reissue.ready  = reissue_free;
   assign alloc.f0_ready = !reissue_enter && alloc_free;
+
+  // banks of waiting lookups, for the walker's cancel
+  always_comb begin
+    f0_wait_banks = '0;
+    if (reissue.valid) begin
+      f0_wait_banks[bank_of(reissue_set)] = 1'b1;
+    end
+    if (alloc.valid) begin
+      f0_wait_banks[bank_of(alloc_set)] = 1'b1;
+    end
+  end
 
   assign f0_fire        = reissue_enter || alloc.fire;
   assign f0_set         = reissue_enter ? reissue_set : alloc_set;
@@ -441,6 +453,7 @@ module eh_filter_pipe
       .f3_bank_write(f3_bank_write),
       .f3_bank      (bank_of(f3_set)),
       .f0_banks     (f0_banks),
+      .f0_wait_banks(f0_wait_banks),
       .f0_fire      (f0_fire),
       .f0_set       (f0_set),
       .f2_valid     (f2_valid),

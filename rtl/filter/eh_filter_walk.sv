@@ -19,6 +19,7 @@ module eh_filter_walk
     input logic                               f3_bank_write,
     input logic [      BANK_W-1:0]            f3_bank,
     input logic [   NUM_BANKS-1:0]            f0_banks,      // banks F0 reads this cycle, late
+    input logic [   NUM_BANKS-1:0]            f0_wait_banks,  // banks of the lookups offered to F0, late
     input logic                               f0_fire,       // late
     input logic [       SET_W-1:0]            f0_set,
     input logic                               f2_valid,
@@ -99,6 +100,7 @@ module eh_filter_walk
   logic                               w1_drop;
   logic                               w1_kill;
   logic                               w2_cancel;
+  logic                               w2_yield;
   logic                               w2_done;
 
   // A write waits while F3 writes its bank, and a reclaim also while a victim opens, because the table
@@ -120,7 +122,10 @@ module eh_filter_walk
   // was counted in W1, so it becomes its bank's redo row, and an unclaimed row of the same bank in W1
   // is dropped with it so that a bank never owes two redo rows. Claimed rows and pass rows are never
   // cancelled and hold lookups of their sets as a W3 write does, which keeps a claim from starving.
-  assign w2_cancel = f0_fire && w2_valid && !w2_pass && !w2_claim && f0_set == w2_set;
+  // A lookup held by the W3 write of its bank also cancels an unclaimed scrub row of that bank in W2,
+  // whose own write would otherwise hold the lookup for a second cycle.
+  assign w2_yield  = w3_valid && bank_of(w3_set) == bank_of(w2_set) && f0_wait_banks[bank_of(w2_set)];
+  assign w2_cancel = w2_valid && !w2_pass && !w2_claim && ((f0_fire && f0_set == w2_set) || w2_yield);
   assign w1_cancel = f0_fire && w1_valid && w1_scrub && !w1_claim && f0_set == w1_set;
   assign w1_drop   = w2_cancel && w1_valid && w1_scrub && !w1_claim &&
                      bank_of(w1_set) == bank_of(w2_set);
