@@ -186,8 +186,41 @@ module eh_filter_pipe_props
   assign not_held_by_scrub = !(alloc.valid && set_of(line_of(alloc.req.addr)) == watched) || held_elsewise ||
                              alloc.f0_ready;
   assign kill_scrub_only = !walk_kill || scrub_in_front;
+
   assign walk_alone   = !walk_read || (lookup_open_q == '0 && walk_open_q == '0);
   assign write_owned  = !set_write || (walk_write && walk_open_q != '0) || (!walk_write && lookup_open_q[2]);
+
+  // DR-16: an allocation of the set that waited for a walk write of its bank is not held by the walker
+  // in the next cycle. Pass rows and claimed rows in W2 behind that write keep their own rule.
+  logic walk_write_wait;
+  logic walk_write_wait_q;
+  logic held_by_others;
+  logic one_walk_write;
+
+  assign walk_write_wait =
+      alloc.valid && set_of(line_of(alloc.req.addr)) == watched && !alloc.fire &&
+      u_dut.u_walk.w3_fire && bank_of(u_dut.u_walk.w3_set) == bank_of(watched) &&
+      !(u_dut.u_walk.claim_q && u_dut.u_walk.claim_bank_q == bank_of(watched)) &&
+      !(u_dut.u_walk.w2_valid && bank_of(u_dut.u_walk.w2_set) == bank_of(watched) &&
+        (u_dut.u_walk.w2_pass || u_dut.u_walk.w2_claim));
+  assign held_by_others =
+      !u_dut.init_done || (reissue.valid && reissue.ready) || lookup_open_q != '0 ||
+      (u_dut.f3_bank_write && bank_of(u_dut.f3_set) == bank_of(watched)) ||
+      (u_dut.u_walk.claim_q && u_dut.u_walk.claim_bank_q == bank_of(watched)) ||
+      (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == watched &&
+       (u_dut.u_walk.w2_pass || u_dut.u_walk.w2_claim)) ||
+      (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == watched &&
+       (u_dut.u_walk.w1_pass || u_dut.u_walk.w1_claim));
+  assign one_walk_write = !(walk_write_wait_q && alloc.valid && set_of(line_of(alloc.req.addr)) == watched) ||
+                          held_by_others || alloc.f0_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_write_wait_q <= 1'b0;
+    end else begin
+      walk_write_wait_q <= walk_write_wait;
+    end
+  end
 
   logic [2:0] lookup_stages;
   logic [1:0] walk_stages;
@@ -207,6 +240,7 @@ module eh_filter_pipe_props
       lookup_read_alone : assert (lookup_alone);
       walk_read_alone : assert (walk_alone);
       lookup_not_held_by_scrub : assert (not_held_by_scrub);
+      lookup_waits_one_walk_write : assert (one_walk_write);
       // pass rows and claimed rows are never cancelled
       cancel_scrub_only : assert (kill_scrub_only);
       // every write of the set after initialization closes an open window
@@ -237,6 +271,7 @@ module eh_filter_pipe_props
       cover (lookup_read != '0 && u_dut.u_walk.w1_kill && u_dut.u_walk.w1_set == watched);
       scrub_cancelled_w2 :
       cover (lookup_read != '0 && u_dut.u_walk.w2_cancel && u_dut.u_walk.w2_set == watched);
+      walk_write_then_lookup : cover (walk_write_wait_q && lookup_read[1]);
     end
   end
 

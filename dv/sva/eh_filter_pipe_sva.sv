@@ -56,6 +56,8 @@ module eh_filter_pipe_sva
     input logic                                   walk_w2_claim,
     input logic                                   walk_w2_cancel,
     input logic                                   walk_w2_advance,
+    input logic                                   walk_w3_valid,
+    input logic       [     SET_W-1:0]            walk_w3_set,
     input logic                                   walk_wr_entry_en,
     input logic                                   walk_wr_plru_en,
     input logic       [    BANK_W-1:0]            walk_wr_bank,
@@ -157,9 +159,29 @@ module eh_filter_pipe_sva
                    f0_set == walk_w2_set |-> walk_w2_cancel)
   else $error("lookup of set %h left F0 beside its scrub row in W2", f0_set);
 
+  // A lookup that waits for a walk write of its bank cancels the scrub row of that bank in W2, so the
+  // next cycle brings it no second walk write.
+  logic [NUM_BANKS-1:0] wait_banks;  // banks of the lookups offered to F0
+  logic                 w2_behind_write;
+
+  always_comb begin
+    wait_banks = '0;
+    if (reissue_valid) wait_banks[bank_of(reissue_set)] = 1'b1;
+    if (alloc_valid) wait_banks[bank_of(set_of(line_of(alloc_req.addr)))] = 1'b1;
+  end
+
+  assign w2_behind_write = walk_w2_valid && walk_w3_valid && bank_of(walk_w3_set) == bank_of(walk_w2_set);
+
+  a_scrub_w2_yields :
+  assert property (disable iff (!rst_n) w2_behind_write && !walk_w2_pass && !walk_w2_claim &&
+                   wait_banks[bank_of(walk_w2_set)] |-> walk_w2_cancel)
+  else $error("lookup of bank %0d waited for a walk write beside a scrub row of the bank in W2",
+              bank_of(walk_w2_set));
+
   a_cancel_needs_lookup :
-  assert property (disable iff (!rst_n) walk_w2_cancel |-> f0_fire && f0_set == walk_w2_set)
-  else $error("scrub row in W2 cancelled without a lookup of its set");
+  assert property (disable iff (!rst_n) walk_w2_cancel |->
+                   (f0_fire && f0_set == walk_w2_set) || (w2_behind_write && wait_banks[bank_of(walk_w2_set)]))
+  else $error("scrub row in W2 cancelled without a lookup of its set or a waiting lookup of its bank");
 
   // F1 ENTRY
   a_f1_one_source :
@@ -339,6 +361,12 @@ module eh_filter_pipe_sva
   assert property (disable iff (!rst_n) (walk_wr_entry_en || walk_wr_plru_en) |-> !(f3_bank_write && f3_bank == walk_wr_bank))
   else $error("walk write and F3 write in one bank");
 
+  a_one_walk_write :
+  assert property (disable iff (!rst_n) walk_wr && wait_banks[walk_wr_bank] &&
+                   !(w2_behind_write && (walk_w2_pass || walk_w2_claim)) |=>
+                   !(walk_w3_valid && bank_of(walk_w3_set) == $past(walk_wr_bank)))
+  else $error("lookup of bank %0d waited for two walk writes in a row", $past(walk_wr_bank));
+
   a_walk_write_no_lookup :
   assert property (disable iff (!rst_n) (walk_wr_entry_en || walk_wr_plru_en) |-> !f0_banks[walk_wr_bank])
   else $error("walk write beside a lookup read of its bank");
@@ -424,6 +452,8 @@ module eh_filter_pipe_sva
   cover property (walk_w1_kill && f0_fire && f0_set == walk_w1_set);
   c_scrub_cancel_w2 :
   cover property (walk_w2_cancel);
+  c_scrub_yield_w2 :
+  cover property (walk_w2_cancel && !(f0_fire && f0_set == walk_w2_set));
 
 endmodule
 
@@ -482,6 +512,8 @@ bind eh_filter_pipe eh_filter_pipe_sva #(
     .walk_w2_claim   (u_walk.w2_claim),
     .walk_w2_cancel  (u_walk.w2_cancel),
     .walk_w2_advance (u_walk.w2_advance),
+    .walk_w3_valid   (u_walk.w3_valid),
+    .walk_w3_set     (u_walk.w3_set),
     .walk_wr_entry_en(walk_wr_entry_en),
     .walk_wr_plru_en (walk_wr_plru_en),
     .walk_wr_bank    (walk_wr_bank),
