@@ -217,6 +217,7 @@ module tb_filter_pipe;
   int unsigned             n_dropped;
   int unsigned             n_redo_rows;
   int unsigned             n_claim_holds;
+  int unsigned             n_yields;  // W2 rows cancelled for a lookup waiting on a walk write
 
   task automatic fail(input string msg);
     errors++;
@@ -1176,24 +1177,32 @@ module tb_filter_pipe;
     busy_seen.delete();
   endtask
 
-  // A lookup leaving F0 cancels an unclaimed scrub row of its set in W1 or W2. A row cancelled in W2 was
-  // counted on the grid, so it is owed again as its bank's redo row, and an unclaimed scrub row of that
-  // bank in W1 is dropped and stays owed.
+  // A lookup leaving F0 cancels an unclaimed scrub row of its set in W1 or W2, and a lookup offered while
+  // a walk write in W3 holds its bank cancels an unclaimed scrub row of that bank in W2. A row cancelled
+  // in W2 was counted on the grid, so it is owed again as its bank's redo row, and an unclaimed scrub row
+  // of that bank in W1 is dropped and stays owed.
   task automatic scrub_cancel(input logic lookup_fired, input logic [SET_W-1:0] lookup_set,
                               output logic cancel_w2);
     logic                    cancel_w1;
     logic                    drop_w1;
     logic                    w1_scrub_row;
+    logic                    w2_scrub_row;
+    logic                    waiting;
     logic [SET_W-1:0]        set;
     logic [SET_W-1:0]        redo_set;
     logic [BANK_W-1:0]       bank;
 
     w1_scrub_row = u_dut.u_walk.w1_valid && u_dut.u_walk.w1_cand[NUM_BANKS-1:0] != '0 &&
                    !u_dut.u_walk.w1_claim;
+    w2_scrub_row = u_dut.u_walk.w2_valid && !u_dut.u_walk.w2_pass && !u_dut.u_walk.w2_claim;
+    waiting      = (alloc_if.valid && bank_of(set_of(line_of(alloc_if.req.addr))) == bank_of(u_dut.u_walk.w2_set)) ||
+                   (reissue_if.valid && bank_of(set_of(line_of(reissue_if.req.addr))) == bank_of(u_dut.u_walk.w2_set));
     cancel_w1 = lookup_fired && w1_scrub_row && u_dut.u_walk.w1_set == lookup_set;
-    cancel_w2 = lookup_fired && u_dut.u_walk.w2_valid && !u_dut.u_walk.w2_pass &&
-                !u_dut.u_walk.w2_claim && u_dut.u_walk.w2_set == lookup_set;
-    drop_w1   = cancel_w2 && w1_scrub_row && bank_of(u_dut.u_walk.w1_set) == bank_of(lookup_set);
+    cancel_w2 = w2_scrub_row && ((lookup_fired && u_dut.u_walk.w2_set == lookup_set) ||
+                                 (waiting && u_dut.u_walk.w3_valid &&
+                                  bank_of(u_dut.u_walk.w3_set) == bank_of(u_dut.u_walk.w2_set)));
+    drop_w1   = cancel_w2 && w1_scrub_row && bank_of(u_dut.u_walk.w1_set) == bank_of(u_dut.u_walk.w2_set);
+    if (cancel_w2 && !(lookup_fired && u_dut.u_walk.w2_set == lookup_set)) n_yields++;
     if (u_dut.u_walk.w2_cancel !== cancel_w2)
       fail($sformatf("W2 cancel is %b, expected %b", u_dut.u_walk.w2_cancel, cancel_w2));
     if (u_dut.u_walk.w1_kill !== (cancel_w1 || drop_w1))
@@ -1624,7 +1633,13 @@ module tb_filter_pipe;
   task automatic walk_sequences();
     logic        [SET_W-1:0] set_a;
     logic        [SET_W-1:0] set_b;
+    logic        [SET_W-1:0] set_c;
     logic        [SET_W-1:0] sweep_sets[$];
+    int unsigned             cancels0;
+    int unsigned             yields0;
+    int unsigned             hold;
+    int unsigned             attempts;
+    logic                    met;
     int unsigned             t0;
     int unsigned             rows0;
     int unsigned             passes0;
@@ -1688,6 +1703,79 @@ module tb_filter_pipe;
       if (cycle - t0 >= 100) fail($sformatf("row cancelled in W%0d not read again", stage_index));
     end
     if (n_cancel_w1 < 1 || n_cancel_w2 < 1 || n_redo_rows < 1) fail("directed scrub cancels not seen");
+    drain();
+
+    // DR-16, LONE LOOKUP AT EVERY PHASE
+    // With no errors in the array, a lone lookup of the row a bank scrubs next leaves F0 in the cycle it
+    // is offered, at every offset from that row's read, in every bank.
+    cancels0 = n_cancel_w1 + n_cancel_w2;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int offset = 0; offset < 12; offset++) begin
+        t0 = cycle;
+        while (!(u_dut.walk_rd_valid && u_dut.walk_rd_bank == BANK_W'(b)) && cycle - t0 < 100) @(negedge clk);
+        if (cycle - t0 >= 100) fail($sformatf("no scrub read of bank %0d seen", b));
+        set_a = {u_dut.walk_rd_row + 1'b1, BANK_W'(b)};
+        repeat (offset) @(negedge clk);
+        offer_alloc(set_a, absent_tag(set_a));
+        t0 = cycle;
+        do @(negedge clk); while (!last_fire && cycle - t0 < 20);
+        idle_inputs();
+        if (last_fire_cycle != t0)
+          fail($sformatf("lone lookup of set %h, %0d cycles after the read before its row, left F0 %0d cycles late",
+                         set_a, offset, last_fire_cycle - t0));
+        drain();
+      end
+    end
+    if (n_cancel_w1 + n_cancel_w2 - cancels0 < NUM_BANKS)
+      fail($sformatf("lone lookups at every phase cancelled only %0d scrub rows", n_cancel_w1 + n_cancel_w2 - cancels0));
+
+    // DR-16, TWO CORRECTIONS IN ONE BANK
+    // Lookups keep bank 1 from the walker for 8 to 15 cycles, so the bank can owe two rows and read them
+    // back to back. The rows next in line hold flips. A lookup of the second row offered while the first
+    // writes its correction waits for that write only, because it cancels the second row in W2, which is
+    // then read again. The hold length moves against the grid until the case is met.
+    yields0 = n_yields;
+    met     = 1'b0;
+    attempts = 0;
+    while (attempts < 60 && !met) begin
+      attempts++;
+      for (int k = 0; k < 4; k++) begin
+        set_c = {m_scrub_row[1] + ROW_W'(k), BANK_W'(1)};
+        if (get_set(set_c).flips[3] == '0) flip_way(set_c, 3, FILTER_WORD_W'(1) << 9);
+      end
+      hold = $urandom_range(8, 15);
+      for (int c = 0; c < hold; c++) begin
+        @(negedge clk);
+        if (last_fire || !alloc_if.valid) begin
+          set_c = {m_scrub_row[1] + ROW_W'(16 + c % 8), BANK_W'(1)};
+          offer_alloc(set_c, absent_tag(set_c));
+        end
+      end
+      idle_inputs();
+      t0 = cycle;
+      while (!(u_dut.u_walk.w3_valid && bank_of(u_dut.u_walk.w3_set) == BANK_W'(1) &&
+               u_dut.u_walk.w2_valid && bank_of(u_dut.u_walk.w2_set) == BANK_W'(1) &&
+               !u_dut.u_walk.w2_pass && !u_dut.u_walk.w2_claim && !bank_taken(u_dut.u_walk.w3_set)) &&
+             cycle - t0 < 24)
+        @(negedge clk);
+      if (cycle - t0 < 24) begin
+        met   = 1'b1;
+        set_b = u_dut.u_walk.w2_set;
+        offer_alloc(set_b, absent_tag(set_b));
+        t0 = cycle;
+        do @(negedge clk); while (!last_fire && cycle - t0 < 20);
+        idle_inputs();
+        if (last_fire_cycle != t0 + 1)
+          fail($sformatf("lookup behind two corrections of its bank left F0 %0d cycles late", last_fire_cycle - t0));
+        if (n_yields != yields0 + 1) fail("row behind a correction not cancelled for the waiting lookup");
+        t0 = cycle;
+        while ((m_redo[1] || m_scrub_row[1] == row_of(set_b)) && cycle - t0 < 100) @(negedge clk);
+        if (cycle - t0 >= 100) fail("row cancelled behind a correction not read again");
+      end
+      drain();
+    end
+    if (!met) fail("two corrections of bank 1 never met back to back");
+    else $display("tb_filter_pipe: two corrections of bank 1 met back to back after %0d holds", attempts);
     drain();
     audit("after the scrub cancels");
 
@@ -2343,9 +2431,10 @@ module tb_filter_pipe;
              n_inject_f2, n_inject_walk, n_grid_checked);
     $display("tb_filter_pipe: %0d clear pass ends, %0d cycles of clear_pass, %0d gaps between queued passes, %0d shared passes",
              clear_ends, n_clear_pass_cycles, n_clear_gaps, n_shared_passes);
-    $display("tb_filter_pipe: scrub rows cancelled %0d in W1 and %0d in W2, %0d dropped beside them, %0d redo rows, %0d lookups held by claimed rows",
-             n_cancel_w1, n_cancel_w2, n_dropped, n_redo_rows, n_claim_holds);
-    if (n_cancel_w1 < 20 || n_cancel_w2 < 20 || n_redo_rows < 20 || n_dropped < 1 || n_claim_holds < 1) begin
+    $display("tb_filter_pipe: scrub rows cancelled %0d in W1 and %0d in W2 (%0d behind a walk write), %0d dropped beside them, %0d redo rows, %0d lookups held by claimed rows",
+             n_cancel_w1, n_cancel_w2, n_yields, n_dropped, n_redo_rows, n_claim_holds);
+    if (n_cancel_w1 < 20 || n_cancel_w2 < 20 || n_redo_rows < 20 || n_dropped < 1 || n_claim_holds < 1 ||
+        n_yields < 1) begin
       fail("a scrub cancel case was not reached often enough");
     end
     if (n_walk_rows < 20000 || n_walk_writes < 100 || n_scrub_ce < 20 || n_scrub_ue < 10 ||
