@@ -569,14 +569,19 @@
     // restarts before the write, so no credit the home returns on re-admission is missed.
     task automatic readmit_cluster(int cluster, output int unsigned swept);
       logic [31:0] status;
-      wait_csr("sweep done", REG_FENCE_STATUS, 32'(1) << (16 + cluster), 32'(1) << (16 + cluster),
-               60000);
+      // every slice sweeps on its own, and READMIT only arms the cluster until every slice has it
+      for (int slice = 0; slice < NUM_SLICES; slice++)
+        wait_csr_at(slice, "sweep done", REG_FENCE_STATUS, 32'(1) << (16 + cluster),
+                    32'(1) << (16 + cluster), 60000);
       swept = cycle;
       clusters[cluster].readmit();
-      csr_write(REG_READMIT, 32'(1) << cluster);
+      csr_write_slices(REG_READMIT, 32'(1) << cluster);
       wait_cycles(64);
-      csr_read(REG_FENCE_STATUS, status);
-      if (status[cluster]) fail($sformatf("cluster %0d still fenced after READMIT", cluster));
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        csr_read_at(slice, REG_FENCE_STATUS, status);
+        if (status[cluster])
+          fail($sformatf("cluster %0d still fenced in slice %0d after READMIT", cluster, slice));
+      end
     endtask
 
     task automatic readmitted_traffic(int cluster);
