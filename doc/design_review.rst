@@ -171,3 +171,68 @@ replaced rule back into the model and passes only if every one of them fails a c
        logged.
      - Top ``fence_err``. ``make model`` holds with the rule, and ``make -C model plan`` fails with
        ``PLAN_FENCE_ERR``
+
+Two-slice build
+---------------
+
+The two-slice build was reviewed in the same way, against the requirements and its plan alone. Its rows
+continue the numbering above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-19
+     - F hangs and both slices fence it. Software re-admits F in slice 0, which returns its full REQ count
+       to the link split, and later in slice 1, when the split restarts its credits. If the restart zeroes
+       the counts toward slice 0, F's next request to slice 0 waits for good at the head of the split's
+       queue. If it keeps them, the split holds 8 credits for a 4-deep queue and overflows it.
+     - Hang or lost request
+     - Re-admission is one event. READMIT only arms a slice. In the first cycle in which both slices are
+       armed, both re-admit and the split reopens, and every credit count of the link restarts as after
+       reset.
+     - Top ``x2_fence_joint``, ``fence_slices``, ``fence_bound`` (payload_x2), unit ``link_split``.
+       ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_READMIT_KEEP``
+       and ``PLAN_READMIT_ZERO``
+   * - DR-20
+     - After slice 0 alone re-admits F, a miss in a set with an ERR way broadcasts SnpUnique to F. The
+       split, still closed, discards it, slice 0 times out and fences the healthy F again, and F's new
+       unique lines are treated as lost.
+     - Poisoned lines, repeated fence
+     - As DR-19. Until the joint re-admission both slices treat F as fenced: no snoop, ERR-way
+       broadcasts included, no grant and no timer.
+     - Top ``x2_fence_joint``. ``make model`` holds with the rule, and ``make -C model plan`` fails with
+       ``PLAN_EARLY_LIVE``
+   * - DR-21
+     - Reads RA (slice 0) and RB (slice 1, holding all 8 of the port's slice-1 trackers), then writes WB
+       (slice 1) and WA (slice 0), all on one port. The R merge keeps RA's burst whole. If slice 0 had
+       given trackers to WA's lines before their data, RA waits on the port limit, WB's beats wait for
+       slice-1 trackers held by RB, and WA's beats are behind them.
+     - Deadlock
+     - A slice's bridge asks for a write line's tracker only once all the line's data is in, so a write
+       that waits for W beats holds no tracker in either slice.
+     - Top ``x2_dr15``, ``x2_io_alternate``
+   * - DR-22
+     - A scrub read of set s enters F1 as a lone read of s reaches F0. The set interlock holds the read
+       through the scrub's F1 to F3, and ARVALID rises in cycle 8 on the two-slice build (7 on one slice)
+       against 6.
+     - Target missed, all builds
+     - A lookup cancels an unclaimed scrub read of its set in F1 or F2, which makes no write and is read
+       again later. A lookup held by a scrub correction of its bank also cancels the bank's next unclaimed
+       scrub read, so a correction costs it at most one cycle.
+     - Top ``scrub_lone`` on all three builds, unit ``filter_pipe``, the filter-pipe proof
+       (``lookup_not_held_by_scrub``, ``lookup_waits_one_walk_write``)
+   * - DR-23
+     - The requirements name one 128-bit AXI4 master to the DDR controller. Two masters with colliding
+       tracker IDs would need an interconnect outside the block, and 85 % on each would be 170 % of the
+       controller's one channel.
+     - Requirement broken
+     - A memory merge gives one master. IDs are the slice over the tracker, AR and AW take turns, W follows
+       the AW order, and R and B return by the top ID bit. The split and the merge together add one cycle
+       to a miss, and the occupancy target is 85 % of the one channel.
+     - Unit ``mem_merge``, the memory-merge proof, top ``mem_occupancy`` and ``lat_miss`` (payload_x2)
