@@ -76,6 +76,7 @@ typedef struct {
   int atomic_op;
   int atomic_size;
   int htid;          /* bound tracker, or -1 */
+  int cycle;         /* cycle the REQ was seen */
 } request_t;
 
 /* TRANSACTIONS */
@@ -224,6 +225,15 @@ static int num_trk = SLICE_TRK;
 static int credits_owed[MAX_CLUSTERS][MAX_SLICES]; /* protocol credits are per slice */
 static int credits_held[MAX_CLUSTERS][MAX_SLICES];
 static trk_t trk[MAX_TRK];
+
+/*
+ * Two slices: an AtomicData that waits in the link split for a DAT down credit while its htid serves a new
+ * transaction. It must reach the cluster ahead of every later DAT down flit of its slice.
+ */
+#define MAX_PARKED MAX_TRK
+static trk_t parked[MAX_PARKED];
+static int parked_htid[MAX_PARKED];    /* -1 when the entry is free */
+static int parked_cycle[MAX_PARKED];   /* cycle the htid was seen in use again */
 
 static int dn_msg_htid[MAX_CLUSTERS];   /* DAT down message in progress, or -1 */
 static int dn_msg_beats[MAX_CLUSTERS];
@@ -710,6 +720,65 @@ static void trk_close(int htid, const char *why) {
   trk_reset(t);
 }
 
+/* an Atomic whose AtomicData alone is missing, and whose old value is settled */
+static int atomic_data_waits(const trk_t *t) {
+  if (t->kind != TK_CLUSTER || t->req_op != REQ_ATOMIC || t->requester_fenced) return 0;
+  if (!snoops_done(t) || !memory_done(t) || t->io_claim) return 0;
+  return t->dbid && t->operand && t->atomic_applied && !t->atomic_out && (t->atomic_err || t->b);
+}
+
+/*
+ * An htid is seen serving a new transaction. On two slices the slice may have closed the old one once the split
+ * took its AtomicData, which can still wait there for a cluster credit, so that record is parked, not closed.
+ */
+static void trk_reuse(int htid) {
+  trk_t *t = &trk[htid];
+  int p;
+  if (num_slices > 1 && t->open && atomic_data_waits(t)) {
+    p = 0;
+    while (p < MAX_PARKED && parked_htid[p] >= 0) p++;
+    if (p < MAX_PARKED) {
+      parked[p] = *t;
+      parked_htid[p] = htid;
+      parked_cycle[p] = now;
+      trace("htid %d used again while its AtomicData to cluster %d waits in the split", htid, t->req_cluster);
+      trk_reset(t);
+      return;
+    }
+    ERR(t->req_cluster, "more than %d AtomicData messages wait in the link split", MAX_PARKED);
+  }
+  trk_close(htid, "reused");
+}
+
+static int parked_find(int cluster, int txn, int htid) {
+  int p;
+  for (p = 0; p < MAX_PARKED; p++)
+    if (parked_htid[p] == htid && parked[p].req_cluster == cluster && parked[p].req_txn == txn) return p;
+  return -1;
+}
+
+/* a DAT down flit for a request seen after an AtomicData was parked must not overtake it */
+static void parked_order_check(int cluster, int txn, int htid, const char *what) {
+  const request_t *r = &requests[cluster][txn];
+  int p;
+  if (!r->valid) return;
+  for (p = 0; p < MAX_PARKED; p++) {
+    if (parked_htid[p] < 0 || parked[p].req_cluster != cluster) continue;
+    if (slice_of_htid(parked_htid[p]) != slice_of_htid(htid) || r->cycle < parked_cycle[p]) continue;
+    ERR_LINE(cluster, r->addr >> 6,
+             "%s htid %d for txn %d (requested cycle %d) overtook the AtomicData of htid %d txn %d, waiting in the "
+             "split since cycle %d",
+             what, htid, txn, r->cycle, parked_htid[p], parked[p].req_txn, parked_cycle[p]);
+  }
+}
+
+/* the split discards what it holds for a fenced cluster */
+static void parked_drop(int cluster) {
+  int p;
+  for (p = 0; p < MAX_PARKED; p++)
+    if (parked_htid[p] >= 0 && parked[p].req_cluster == cluster) parked_htid[p] = -1;
+}
+
 static void trk_retire_if_done(int htid) {
   trk_t *t = &trk[htid];
   if (!t->open) return;
@@ -732,7 +801,7 @@ static trk_t *trk_for_output(int htid, int has_line, uint32_t line, int cluster,
     if (cluster >= 0 && t->kind == TK_UNKNOWN && t->line_known && trk_done(t) && !t->ar && !t->broadcast &&
         (t->named_cluster != cluster || t->named_txn != txn))
       conflict = 1;
-    if (conflict) trk_close(htid, "reused");
+    if (conflict) trk_reuse(htid);
   }
   if (!t->open) trk_open(htid);
   if (has_line && !t->line_known) trk_set_line(t, line);
@@ -866,6 +935,7 @@ void eh_ref_reset(void) {
   memset(credits_owed, 0, sizeof credits_owed);
   memset(credits_held, 0, sizeof credits_held);
   for (h = 0; h < MAX_TRK; h++) trk_reset(&trk[h]);
+  for (h = 0; h < MAX_PARKED; h++) parked_htid[h] = -1;
   for (c = 0; c < MAX_CLUSTERS; c++) {
     dn_msg_htid[c] = -1;
     dn_msg_beats[c] = 0;
@@ -1017,6 +1087,7 @@ static void hang_apply(int cluster) {
       line_maybe_lost(line_get(r->addr >> 6), 0xf);
   }
   if (dn_msg_htid[cluster] >= 0) dn_msg_htid[cluster] = -1;
+  parked_drop(cluster);
 }
 
 /* re-admitted with an empty cache and nothing outstanding */
@@ -1028,6 +1099,7 @@ void eh_ref_readmit(int cluster) {
   memset(requests[cluster], 0, sizeof requests[cluster]);
   memset(credits_owed[cluster], 0, sizeof credits_owed[cluster]);
   memset(credits_held[cluster], 0, sizeof credits_held[cluster]);
+  parked_drop(cluster);
   dn_msg_htid[cluster] = -1;
   dn_msg_beats[cluster] = 0;
   for (x = 0; x < line_capacity; x++)
@@ -1094,6 +1166,7 @@ int eh_ref_req(int cluster, int opcode, int txn_id, uint32_t addr, int allow_ret
   r->atomic_op = atomic_op;
   r->atomic_size = atomic_size;
   r->htid = -1;
+  r->cycle = now;
   return call_errors;
 }
 
@@ -1689,9 +1762,10 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
     ERR(cluster, "DAT down beat of htid %d inside the CompData of htid %d", htid, dn_msg_htid[cluster]);
 
   if (opcode == DATD_ATOMIC_DATA) {
-    int bytes, i;
-    t = completion_target(cluster, txn_id, htid, "AtomicData");
+    int bytes, i, p = num_slices > 1 ? parked_find(cluster, txn_id, htid) : -1;
+    t = p >= 0 ? &parked[p] : completion_target(cluster, txn_id, htid, "AtomicData");
     if (!t) return call_errors;
+    if (p < 0 && num_slices > 1) parked_order_check(cluster, txn_id, htid, "AtomicData");
     if (t->req_op != REQ_ATOMIC) {
       ERR_LINE(cluster, t->line, "AtomicData answers a %s", req_name[t->req_op]);
       return call_errors;
@@ -1721,7 +1795,12 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
         ERR_LINE(cluster, t->line, "AtomicData poison %d, expected %d", poison, t->atomic_old_poison);
     }
     requests[cluster][txn_id].valid = 0;
-    trk_retire_if_done(htid);
+    if (p >= 0) {
+      check_flow(htid, t);
+      parked_htid[p] = -1;
+    } else {
+      trk_retire_if_done(htid);
+    }
     return call_errors;
   }
   if (opcode != DATD_COMP_DATA) {
@@ -1735,6 +1814,7 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
     dn_msg_beats[cluster] = 0;
     t = completion_target(cluster, txn_id, htid, "CompData");
     if (!t) return call_errors;
+    if (num_slices > 1) parked_order_check(cluster, txn_id, htid, "CompData");
     l = line_get(t->line);
     if (t->req_op > REQ_CLEAN_UNIQUE) {
       ERR_LINE(cluster, t->line, "CompData answers a %s", req_name[t->req_op]);
@@ -1826,7 +1906,7 @@ int eh_ref_mem_ar(int id, uint32_t addr, int len, int size, int burst) {
   if (mem_ar_open[id]) ERR_LINE(-1, line, "memory read id %d issued while its last read is open", id);
   t = trk_for_output(id, 1, line, -1, 0);
   if (t->ar) {
-    trk_close(id, "reused");
+    trk_reuse(id);
     t = trk_for_output(id, 1, line, -1, 0);
   }
   t->ar = 1;
@@ -2111,7 +2191,7 @@ int eh_ref_mem_aw(int id, uint32_t addr, int len, int size, int burst) {
              burst);
   if (trk[id].open && trk[id].aw) {
     if (!trk[id].b) ERR_LINE(-1, line, "memory write id %d issued while its last write is open", id);
-    trk_close(id, "reused");
+    trk_reuse(id);
   }
   alone = !trk[id].open || (trk[id].line_known && trk[id].line != line);
   t = trk_for_output(id, 1, line, -1, 0);
@@ -2450,6 +2530,10 @@ int eh_ref_end(void) {
     else
       trk_close(h, "left open at the end of the test");
   }
+  for (x = 0; x < MAX_PARKED; x++)
+    if (parked_htid[x] >= 0)
+      ERR_LINE(parked[x].req_cluster, parked[x].line, "AtomicData of htid %d txn %d never reached cluster %d",
+               parked_htid[x], parked[x].req_txn, parked[x].req_cluster);
   for (x = 0; x < (int)line_capacity; x++)
     if (line_table[x].used) inv_due_check(&line_table[x], "end of test");
   for (c = 0; c < num_clusters; c++) {

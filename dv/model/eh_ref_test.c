@@ -1693,6 +1693,78 @@ static void bad_x2_fence_one_slice(void) {
   expect("error: two-slice fence where slice 0 serves the lost line clean", 1);
 }
 
+/*
+ * A 64-bit atomic add of 5 at 0x3010 (slice 0, htid 5) whose AtomicData is seen only after htid 5 serves a
+ * ReadShared of cluster 1. With overtake set, a later ReadShared of cluster 0 gets its CompData first.
+ * Without deliver, the AtomicData never comes.
+ */
+static void atomic_data_after_reuse(int slices, int overtake, int wrong_value, int deliver) {
+  uint32_t operand[4] = {5, 0, 0, 0};
+  uint32_t old[4] = {0, 0, 0, 0};
+  uint32_t w[4];
+  uint64_t sum;
+  int b;
+  eh_ref_init(8, 2);
+  eh_ref_set_slices(slices);
+  cycle = 0;
+  tick();
+
+  eh_ref_req(0, AT, 2, 0x3010, 1, 0, 1);
+  tick();
+  mem_read(5, 0x3000, 81, -1);
+  eh_ref_rsp_dn(0, D_DBID, 2, 5, 0, 0);
+  tick();
+  eh_ref_dat_up(0, UD_ATOMIC, 5, 0, 0, 0, 0, 0, 0, operand);
+  tick();
+
+  pattern(81, 1, w);
+  old[0] = w[0] ^ (uint32_t)wrong_value;
+  old[1] = w[1];
+  sum = (((uint64_t)w[1] << 32) | w[0]) + 5;
+  eh_ref_mem_aw(5, 0x3000, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    pattern(81, b, w);
+    if (b == 1) {
+      w[0] = (uint32_t)sum;
+      w[1] = (uint32_t)(sum >> 32);
+    }
+    eh_ref_mem_w(w, 0xffff, b == 3, 0);
+    tick();
+  }
+  eh_ref_mem_b(5, 0);
+  tick();
+
+  read_shared_miss(1, 4, 5, 0x3080, 82);
+  if (overtake) read_shared_miss(0, 3, 6, 0x3100, 83);
+  if (deliver) eh_ref_dat_dn(0, DD_ATOMIC, 2, 5, 0, 0, 0, 0, 0, old);
+  tick();
+}
+
+static void legal_x2_atomic_data_waits_in_split(void) {
+  atomic_data_after_reuse(2, 0, 0, 1);
+  expect("legal two-slice AtomicData reaches the cluster after its htid serves a new request", 0);
+}
+
+static void bad_x2_atomic_data_overtaken(void) {
+  atomic_data_after_reuse(2, 1, 0, 1);
+  expect("error: two-slice CompData of a later request overtakes the AtomicData waiting in the split", 1);
+}
+
+static void bad_x2_atomic_data_waits_wrong_value(void) {
+  atomic_data_after_reuse(2, 0, 1, 1);
+  expect("error: two-slice AtomicData that waited in the split carries a wrong old value", 1);
+}
+
+static void bad_x2_atomic_data_never_arrives(void) {
+  atomic_data_after_reuse(2, 0, 0, 0);
+  expect("error: two-slice AtomicData parked at the reuse of its htid never arrives", 1);
+}
+
+static void bad_one_slice_atomic_data_after_reuse(void) {
+  atomic_data_after_reuse(1, 0, 0, 1);
+  expect("error: one-slice htid reused before its AtomicData was sent", 1);
+}
+
 int main(void) {
   legal_read_shared();
   legal_fence_compdata_after_hang();
@@ -1782,6 +1854,11 @@ int main(void) {
   bad_x2_resend_other_slice_credit();
   bad_x2_err_set_other_slice();
   bad_x2_fence_one_slice();
+  legal_x2_atomic_data_waits_in_split();
+  bad_x2_atomic_data_overtaken();
+  bad_x2_atomic_data_waits_wrong_value();
+  bad_x2_atomic_data_never_arrives();
+  bad_one_slice_atomic_data_after_reuse();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
