@@ -1029,6 +1029,13 @@ package eh_tb_cluster_pkg;
     // The cluster comes back as after its own reset, with an empty cache, and returns its downstream
     // credits only once the home's first credit shows that the fence has fallen.
     function void readmit();
+      restart();
+      eh_ref_readmit(id);
+    endfunction
+
+    // A test that re-admits in two slices restarts the cluster first and tells the reference model
+    // only at the joint re-admission, because until then both slices treat the cluster as fenced.
+    function void restart();
       hung       = 0;
       hang_at    = HANG_NONE;
       fence_seen = 0;
@@ -1040,7 +1047,6 @@ package eh_tb_cluster_pkg;
       foreach (rspd_due[i]) rspd_due[i] = '1;
       foreach (datd_due[i]) datd_due[i] = '1;
       awaiting_home = 1;
-      eh_ref_readmit(id);
     endfunction
 
     function void release_credits();

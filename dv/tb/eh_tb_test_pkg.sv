@@ -86,6 +86,10 @@ package eh_tb_test_pkg;
         "x2_reset_access": test_x2_reset_access();
         "x2_init_credits": test_x2_init_credits();
         "x2_apb_slices":  test_x2_apb_slices();
+        "x2_readmit_credit": test_x2_readmit_credit();
+        "x2_readmit_armed_err": test_x2_readmit_armed_err();
+        "x2_readmit_no_refence": test_x2_readmit_no_refence();
+        "x2_atomic_credit_wait": test_x2_atomic_credit_wait();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask

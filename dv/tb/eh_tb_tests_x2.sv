@@ -778,7 +778,8 @@
     // TIMEOUT FENCE IN ONE SLICE, PEER FENCE IN THE OTHER
     // The hung cluster stops at a snoop of slice s. Snoops of the other slice and I/O writes reach it
     // 150 cycles later, so the other slice's own timers cannot run out before the peer fence. All
-    // work that waited on it must end within 2,000 cycles of the timeout in both slices.
+    // work that waited on it must end within 2,000 cycles of the timeout in both slices. The cluster
+    // is then re-admitted, armed first in the peer slice, and runs traffic in both.
     task automatic test_x2_fence_timeout();
       int          hung = 3;
       int          reader = 0;
@@ -848,13 +849,17 @@
       for (int sl = 0; sl < NUM_SLICES; sl++)
         expect_csr_at(sl, "ERR_FENCE count after the sweep", REG_FENCE_COUNT, 32'hFFFF, 32'd1);
       memory.latency_of.delete();
-      x2_final_without(hung);
+      wait_healthy_quiet(hung);
+      x2_readmit_joint(hung, peer);
+      x2_readmitted_traffic(hung);
+      final_check();
     endtask
 
     // WITHHELD DAT DOWN CREDITS
     // The cluster spends its DAT down credits on two reads of the other slice and returns none. Its
     // misaligned atomics of slice s then wait for a credit with their AtomicData, which nothing else
-    // follows, so the only timer that can run out is the link credit's.
+    // follows, so the only timer that can run out is the link credit's. After the sweeps the cluster
+    // is re-admitted, armed first in slice s, and runs traffic in both.
     task automatic test_x2_fence_credit();
       int          hung = 5;
       int          s = 0;
@@ -899,7 +904,10 @@
       x2_wait_sweeps(hung);
       for (int sl = 0; sl < NUM_SLICES; sl++)
         expect_csr_at(sl, "ERR_FENCE count after the sweep", REG_FENCE_COUNT, 32'hFFFF, 32'd1);
-      x2_final_without(hung);
+      wait_healthy_quiet(hung);
+      x2_readmit_joint(hung, s);
+      x2_readmitted_traffic(hung);
+      final_check();
     endtask
 
     // PORT ACTIVITY AFTER A RESET
@@ -1191,3 +1199,305 @@
       end
       final_check();
     endtask
+
+    // JOINT RE-ADMISSION, STEP BY STEP
+    // Flits and credit pulses on one link, and the interrupt lines, while the cluster must hear nothing.
+    int unsigned x2_silent_flits;
+    int unsigned x2_silent_snoops;
+    int unsigned x2_silent_credits;
+    int unsigned x2_silent_irq;
+    bit          x2_silent_watching;
+
+    task automatic x2_watch_silent(int c);
+      x2_silent_flits    = 0;
+      x2_silent_snoops   = 0;
+      x2_silent_credits  = 0;
+      x2_silent_irq      = 0;
+      x2_silent_watching = 1;
+      while (x2_silent_watching) begin
+        @(negedge ctl.clk);
+        if (clusters[c].vif.snp_valid === 1'b1) x2_silent_snoops++;
+        if (clusters[c].vif.snp_valid === 1'b1 || clusters[c].vif.rspd_valid === 1'b1 ||
+            clusters[c].vif.datd_valid === 1'b1)
+          x2_silent_flits++;
+        if (clusters[c].vif.req_credit === 1'b1 || clusters[c].vif.rspu_credit === 1'b1 ||
+            clusters[c].vif.datu_credit === 1'b1)
+          x2_silent_credits++;
+        if (ctl.irq_fence === 1'b1) x2_silent_irq++;
+      end
+    endtask
+
+    // The cluster stops with a slow read open in slice 1, so slice 1 fences it when the CompAck runs
+    // out and slice 0 follows as peer. Both slices then sweep.
+    task automatic x2_stop_with_read(int c, output line_t open_line);
+      eh_tb_cl_req request;
+      int unsigned prior, seen;
+
+      open_line = fresh_line_at(1);
+      memory.latency_of[open_line] = 400;
+      request = clusters[c].start(REQ_READ_SHARED, open_line);
+      while (request.sent_cycle == 0) @(negedge ctl.clk);
+      clusters[c].hang_at = HANG_NOW;
+
+      x2_wait_fence(1, c, 4000, prior, seen);
+      clusters[c].fence_seen = seen;
+      x2_expect_fence(1, "own timeout", c, 1, open_line, 0);
+      x2_expect_fence(0, "peer fence", c, 4, '0, 0);
+      $display("x2 re-admission: cluster %0d fenced between cycles %0d and %0d", c, prior, seen);
+      memory.latency_of.delete(open_line);
+      x2_wait_sweeps(c);
+    endtask
+
+    // READMIT in one slice only must leave the cluster fenced in both, with its own link silent.
+    task automatic x2_armed_alone(int c, int armed, string what);
+      int other = NUM_SLICES - 1 - armed;
+      for (int s = 0; s < NUM_SLICES; s++)
+        expect_csr_at(s, {what, ": FENCE_STATUS"}, REG_FENCE_STATUS, 32'h0101_0001 << c,
+                      (s == armed ? 32'h0101_0001 : 32'h0001_0001) << c);
+      for (int s = 0; s < NUM_SLICES; s++)
+        expect_csr_at(s, {what, ": ERR_FENCE count"}, REG_FENCE_COUNT, 32'hFFFF, 32'd1);
+      expect_csr_at(other, {what, ": IRQ_STATUS.FENCE of the slice not armed"}, REG_IRQ_STATUS, 32'h4, 32'h0);
+      if (x2_silent_flits != 0 || x2_silent_credits != 0)
+        fail($sformatf("%s: cluster %0d got %0d flits and %0d upstream credit pulses while armed in slice %0d only",
+                       what, c, x2_silent_flits, x2_silent_credits, armed));
+      if (x2_silent_irq != 0) fail($sformatf("%s: irq_fence was high for %0d cycles", what, x2_silent_irq));
+      if (clusters[c].req_credits != 0 || clusters[c].grant_cycles.size() != 0)
+        fail($sformatf("%s: cluster %0d holds %0d REQ credits and %0d protocol credits", what, c,
+                       clusters[c].req_credits, clusters[c].grant_cycles.size()));
+    endtask
+
+    // The second READMIT, with its access phase in cycle n, arms the cluster from cycle n+2 in both
+    // slices, so cycle n+3 is the first one not fenced. REQ credits are due from n+4, RSP up and DAT
+    // up credits from n+5, and the cluster sends nothing in the window, so no other pulse may come.
+    // The fence must not come back in the 128 cycles after.
+    localparam int unsigned X2_READMIT_WINDOW = 64;
+
+    function void x2_exact_pulses(string what, int c, int unsigned seen[$], int unsigned first,
+                                  int unsigned count);
+      x2_expect_pulses(what, c, seen, first, count);
+      if (seen.size() != count)
+        fail($sformatf("cluster %0d: %0d %s credits after the re-admission, expected %0d", c, seen.size(), what,
+                       count));
+    endfunction
+
+    task automatic x2_readmit_last(int c, int second);
+      int unsigned access;
+      logic [31:0] status;
+
+      fork
+        x2_watch_release(cycle + 1 - reset_cycle + X2_READMIT_WINDOW);
+      join_none
+      csr_write_at(second, REG_READMIT, 32'(1) << c);
+      access = last_setup + 1;
+      eh_ref_readmit(c);
+      wait_cycles(X2_READMIT_WINDOW + 4);
+      x2_exact_pulses("REQ", c, x2_req_credit_at[c], access + 4, REQ_CREDITS);
+      x2_exact_pulses("RSP up", c, x2_rspu_credit_at[c], access + 5, RSP_UP_CREDITS);
+      x2_exact_pulses("DAT up", c, x2_datu_credit_at[c], access + 5, DAT_UP_CREDITS);
+      if (clusters[c].awaiting_home) fail($sformatf("cluster %0d saw no credit after the re-admission", c));
+      $display("x2 re-admission: READMIT access phase in cycle %0d, first REQ, RSP up and DAT up credits in cycles %0d, %0d, %0d",
+               access, x2_req_credit_at[c].size() ? x2_req_credit_at[c][0] : 0,
+               x2_rspu_credit_at[c].size() ? x2_rspu_credit_at[c][0] : 0,
+               x2_datu_credit_at[c].size() ? x2_datu_credit_at[c][0] : 0);
+
+      // no fence after the joint re-admission
+      for (int poll = 0; poll < 16; poll++)
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          csr_read_at(s, REG_FENCE_STATUS, status);
+          if (status & (32'h0101_0101 << c))
+            fail($sformatf("FENCE_STATUS 0x%08h of slice %0d, %0d cycles after the re-admission", status, s,
+                           cycle - reset_cycle - access));
+        end
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        expect_csr_at(s, "after the re-admission: ERR_FENCE count", REG_FENCE_COUNT, 32'hFFFF, 32'd1);
+        expect_csr_at(s, "after the re-admission: IRQ_STATUS.FENCE", REG_IRQ_STATUS, 32'h4, 32'h0);
+      end
+      if (ctl.irq_fence !== 1'b0) fail("irq_fence is high after the re-admission");
+    endtask
+
+    // The re-admitted cluster reads, upgrades and writes lines of both slices.
+    task automatic x2_readmitted_traffic(int c);
+      eh_tb_cl_req request;
+      for (int i = 0; i < 8; i++) begin
+        int    s = i % NUM_SLICES;
+        line_t line = fresh_line_at(s);
+        op(c, i / 2 % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, line, request);
+        if (!request.done) begin
+          fail($sformatf("re-admitted cluster %0d got no answer from slice %0d", c, s));
+          continue;
+        end
+        if (slice_of_htid(request.htid) != s)
+          fail($sformatf("re-admitted cluster %0d: read of slice %0d answered by slice %0d", c, s,
+                         slice_of_htid(request.htid)));
+        void'(clusters[c].load(line));
+        if (i / 2 % 2) clusters[c].store(line, i % BEATS);
+      end
+      wait_quiet();
+    endtask
+
+    // Whole re-admission of a cluster that both slices have fenced: sweeps, restart, READMIT in the
+    // slice first, 200 cycles armed there alone, then READMIT in the other slice.
+    task automatic x2_readmit_joint(int c, int first);
+      x2_wait_sweeps(c);
+      csr_write_slices(REG_IRQ_STATUS, 32'h4);
+      clusters[c].hold_datd_credits = 0;
+      clusters[c].hold_rspd_credits = 0;
+      clusters[c].restart();
+      fork
+        x2_watch_silent(c);
+      join_none
+      csr_write_at(first, REG_READMIT, 32'(1) << c);
+      wait_cycles(200);
+      x2_silent_watching = 0;
+      x2_armed_alone(c, first, $sformatf("armed in slice %0d only", first));
+      x2_readmit_last(c, NUM_SLICES - 1 - first);
+    endtask
+
+    // T-A/B: credits restart only with the joint re-admission. Other clusters run traffic in both
+    // slices while the cluster is armed in slice 0 alone.
+    // T-C: as above, and an ERR-way broadcast in the armed slice must leave the cluster out.
+    // T-D: READMIT in slice 1 first, and no fence may follow the joint re-admission.
+    task automatic x2_readmit_case(int variant);
+      int          c = 2;
+      int          first = variant == 2 ? 1 : 0;
+      line_t       open_line;
+      eh_tb_cl_req request;
+
+      for (int k = 0; k < num_clusters; k++) clusters[k].log_snoops = 1;
+      start_up();
+      csr_write_slices(REG_IRQ_ENABLE, 32'h7);
+      csr_write_slices(REG_TIMEOUT, X2_TIMEOUT);
+      for (int i = 0; i < 8; i++) begin
+        op(c, i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, fresh_line_at(i % NUM_SLICES), request);
+        op(5, REQ_READ_SHARED, fresh_line_at(i % NUM_SLICES), request);
+      end
+      wait_quiet();
+      x2_clear_records();
+
+      x2_stop_with_read(c, open_line);
+      csr_write_slices(REG_IRQ_STATUS, 32'h4);
+      clusters[c].restart();
+      fork
+        x2_watch_silent(c);
+      join_none
+      csr_write_at(first, REG_READMIT, 32'(1) << c);
+
+      // the armed slice alone
+      if (variant == 1) begin
+        int unsigned set = urand_range(0, NUM_SETS - 1);
+        line_t       kick_line = line_in_slice_set(0, set, 1);
+        line_t       x = line_in_slice_set(0, set, 2);
+        int unsigned unique_before;
+        op(3, REQ_READ_SHARED, x, request);
+        op(1, REQ_READ_SHARED, kick_line, request);
+        x2_flip_every_way(0, set, kick_line, 1, 4);
+        unique_before = x2_unique_snoops_of(x);
+        op(6, REQ_READ_SHARED, x, request);
+        if (!request.done) fail($sformatf("read of line 0x%07h after the ERR ways got no answer", x));
+        else void'(clusters[6].load(x));
+        if (x2_unique_snoops_of(x) - unique_before != num_clusters - 2)
+          fail($sformatf("line 0x%07h read with %0d SnpUnique, expected a broadcast to the %0d clusters other than the requester and the armed one",
+                         x, x2_unique_snoops_of(x) - unique_before, num_clusters - 2));
+        $display("x2_readmit_armed_err: broadcast for line 0x%07h in set 0x%03h of slice 0 while cluster %0d was armed",
+                 x, set, c);
+      end else begin
+        for (int i = 0; i < 8; i++) begin
+          op(5, i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, fresh_line_at(i % NUM_SLICES), request);
+          if (!request.done) fail($sformatf("read %0d of cluster 5 got no answer while cluster %0d was armed", i, c));
+        end
+      end
+      wait_cycles(200);
+      x2_silent_watching = 0;
+      if (x2_silent_snoops != 0) fail($sformatf("cluster %0d got %0d snoops while armed", c, x2_silent_snoops));
+      x2_armed_alone(c, first, $sformatf("armed in slice %0d only", first));
+
+      // joint re-admission
+      x2_readmit_last(c, NUM_SLICES - 1 - first);
+      x2_readmitted_traffic(c);
+      if (variant == 1) x2_clear_err_ways(0);
+      final_check();
+    endtask
+
+    task automatic test_x2_readmit_credit();
+      x2_readmit_case(0);
+    endtask
+
+    task automatic test_x2_readmit_armed_err();
+      x2_readmit_case(1);
+    endtask
+
+    task automatic test_x2_readmit_no_refence();
+      x2_readmit_case(2);
+    endtask
+
+    // ATOMICDATA WAITING FOR A WITHHELD CREDIT
+    // The cluster spends its DAT down credits on reads and returns none. One aligned atomic per slice
+    // leaves its AtomicData waiting in the link split, which ends its transaction and runs no timer,
+    // so the cluster must not be fenced while every other cluster's traffic completes. The credits
+    // then return and each AtomicData must carry the old value.
+    task automatic test_x2_atomic_credit_wait();
+      int             c = 5;
+      line_t          lines[NUM_SLICES];
+      logic    [63:0] old_value[NUM_SLICES];
+      logic    [63:0] operand[NUM_SLICES];
+      int unsigned    offset[NUM_SLICES];
+      eh_tb_cl_atomic atomics[NUM_SLICES];
+      eh_tb_cl_req    request, others[$];
+
+      start_up();
+      csr_write_slices(REG_IRQ_ENABLE, 32'h7);
+      csr_write_slices(REG_TIMEOUT, X2_TIMEOUT);
+      clusters[c].hold_datd_credits = 1;
+      for (int i = 0; i < 2; i++) op(c, REQ_READ_SHARED, fresh_line_at(i % NUM_SLICES), request);
+      wait_quiet();
+      if (clusters[c].datd_home_credits != 0)
+        fail($sformatf("the home still holds %0d DAT down credits of cluster %0d", clusters[c].datd_home_credits, c));
+      x2_clear_records();
+
+      // one atomic per slice
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        lines[s]     = fresh_line_at(s);
+        offset[s]    = 8 * urand_range(0, 7);
+        operand[s]   = {$urandom, $urandom};
+        old_value[s] = golden.bytes_at(lines[s], offset[s], 8);
+        atomics[s]   = start_atomic_at(c, lines[s], offset[s], ATOM_ADD, 8, operand[s], '0);
+      end
+
+      // everyone else, for longer than the timeout bound
+      for (int k = 0; k < num_clusters; k++) begin
+        if (k == c) continue;
+        for (int i = 0; i < 6; i++)
+          others.push_back(clusters[k].start(i % 3 == 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, fresh_line_at(i % NUM_SLICES)));
+      end
+      foreach (others[i]) wait_done(others[i], "read of another cluster while the AtomicData waits");
+      wait_cycles(4 * X2_TIMEOUT);
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        expect_csr_at(s, "AtomicData waiting: FENCE_STATUS", REG_FENCE_STATUS, 32'hFF, 32'h0);
+        expect_csr_at(s, "AtomicData waiting: ERR_FENCE count", REG_FENCE_COUNT, 32'hFFFF, 32'd0);
+        if (atomics[s].answered)
+          fail($sformatf("AtomicData of slice %0d reached cluster %0d without a DAT down credit", s, c));
+      end
+      if (ctl.irq_fence !== 1'b0) fail("irq_fence is high while only AtomicData waits for a credit");
+
+      // the credits come back
+      clusters[c].hold_datd_credits = 0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        wait_done(atomics[s], $sformatf("atomic of slice %0d", s));
+        if (!atomics[s].answered || atomics[s].err) begin
+          fail($sformatf("atomic of slice %0d: answered %0d, err %0d", s, atomics[s].answered, atomics[s].err));
+          continue;
+        end
+        if (slice_of_htid(atomics[s].htid) != s)
+          fail($sformatf("atomic of slice %0d answered by slice %0d", s, slice_of_htid(atomics[s].htid)));
+        if (atomics[s].returned[63:0] !== old_value[s])
+          fail($sformatf("atomic of slice %0d on line 0x%07h offset %0d returned %h, expected %h", s, lines[s],
+                         offset[s], atomics[s].returned[63:0], old_value[s]));
+        if (golden.bytes_at(lines[s], offset[s], 8) !== old_value[s] + operand[s])
+          fail($sformatf("golden line 0x%07h holds %h after the add, expected %h", lines[s],
+                         golden.bytes_at(lines[s], offset[s], 8), old_value[s] + operand[s]));
+      end
+      for (int s = 0; s < NUM_SLICES; s++)
+        expect_csr_at(s, "after the credits: ERR_FENCE count", REG_FENCE_COUNT, 32'hFFFF, 32'd0);
+      final_check();
+    endtask
+
