@@ -21,6 +21,8 @@ interface eh_tb_ctl_if (
   // STATUS
   logic               init_done;  // a credit or READY was seen since the last reset
   int unsigned        init_cycles;  // reset release to that first credit or READY
-  logic               irq_fence;  // the home's interrupt output, OR of the slices at the two-slice top
+  logic               irq_ce;  // interrupt outputs, each the OR of the slices at the two-slice top
+  logic               irq_ue;
+  logic               irq_fence;
 
 endinterface

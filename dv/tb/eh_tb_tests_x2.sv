@@ -772,6 +772,7 @@
         x2_clear_err_ways(s);
         expect_csr_at(s, "ERR_WAY_STATUS after the clear", REG_ERR_WAY_STATUS, 32'h3, 32'h0);
       end
+      x2_irq_both_slices();
       final_check();
     endtask
 
@@ -1501,3 +1502,63 @@
       final_check();
     endtask
 
+    // EACH INTERRUPT OUTPUT IS THE OR OF THE SLICES
+    function logic x2_irq(int index);
+      case (index)
+        0:       return ctl.irq_ce;
+        1:       return ctl.irq_ue;
+        default: return ctl.irq_fence;
+      endcase
+    endfunction
+
+    task automatic x2_expect_irq_or(int index, string name, int first);
+      int          second = NUM_SLICES - 1 - first;
+      logic [31:0] status_bit = 32'(1) << index;
+      wait_cycles(2);
+      if (x2_irq(index) !== 1'b1) fail($sformatf("%s is low with its IRQ_STATUS bit set in both slices", name));
+      csr_write_at(first, REG_IRQ_STATUS, status_bit);
+      wait_cycles(3);
+      expect_csr_at(first, {name, ": IRQ_STATUS after its clear"}, REG_IRQ_STATUS, status_bit, 32'h0);
+      if (x2_irq(index) !== 1'b1)
+        fail($sformatf("%s fell when slice %0d cleared its bit and slice %0d kept it", name, first, second));
+      csr_write_at(second, REG_IRQ_STATUS, status_bit);
+      wait_cycles(3);
+      if (x2_irq(index) !== 1'b0) fail($sformatf("%s is still high with its IRQ_STATUS bit clear in both slices", name));
+    endtask
+
+    // A correctable filter error and a poisoned memory beat in each slice.
+    task automatic x2_irq_both_slices();
+      eh_tb_cl_req request;
+      x2_clear_records();
+      wait_cycles(3);
+      if (ctl.irq_ce !== 1'b0 || ctl.irq_ue !== 1'b0) fail("irq_ce or irq_ue is high with IRQ_STATUS clear in both slices");
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        int unsigned set = urand_range(0, NUM_SETS - 1);
+        line_t       poisoned = fresh_line_at(s);
+        line_t       lines[3];
+        bit          applied;
+
+        foreach (lines[n]) begin
+          lines[n] = line_in_slice_set(s, set, 8 + n);
+          op(n, REQ_READ_SHARED, lines[n], request);
+        end
+        x2_arm_filter(s, set, 2, 0);
+        op(num_clusters - 1, REQ_READ_SHARED, lines[0], request);
+        for (int poll = 0; poll < 20 && !applied; poll++) x2_arm_applied(s, applied);
+        if (!applied) fail($sformatf("slice %0d: the correctable flip was never applied", s));
+        op(num_clusters - 1, REQ_READ_SHARED, lines[1], request);
+        op(num_clusters - 1, REQ_READ_SHARED, lines[2], request);
+
+        memory.inject[poisoned] = 4'b0010;
+        golden.poison[poisoned] = 4'b0010;
+        golden.touch(poisoned);
+        op(0, REQ_READ_SHARED, poisoned, request);
+        void'(clusters[0].load(poisoned));
+        expect_csr_at(s, "IRQ_STATUS after a correctable error and a poisoned beat", REG_IRQ_STATUS, 32'h3, 32'h3);
+        if (ctl.irq_ce !== 1'b1 || ctl.irq_ue !== 1'b1)
+          fail($sformatf("slice %0d: irq_ce %b and irq_ue %b with IRQ_STATUS.CE and UE set", s, ctl.irq_ce,
+                         ctl.irq_ue));
+      end
+      x2_expect_irq_or(0, "irq_ce", 0);
+      x2_expect_irq_or(1, "irq_ue", NUM_SLICES - 1);
+    endtask

@@ -46,6 +46,8 @@ module tb_eh;
   assign ctl.prdata  = apb_prdata;
   assign ctl.pready  = apb_pready;
   assign ctl.pslverr = apb_pslverr;
+  assign ctl.irq_ce    = irq_ce;
+  assign ctl.irq_ue    = irq_ue;
   assign ctl.irq_fence = irq_fence;
 
   if (NUM_SLICES > 1) begin : g_paddr_slice
