@@ -531,6 +531,7 @@ static int trk_done(const trk_t *t) {
 }
 
 static int atomic_waits_for_line(uint32_t line);
+static void atomic_try_apply(int htid, trk_t *t);
 static int others_hold(const line_t *l, int requester, int unique_only);
 static void proxy_answer(int htid, trk_t *t, int cluster);
 static void broadcast_settle(trk_t *t);
@@ -734,6 +735,11 @@ static int atomic_data_waits(const trk_t *t) {
 static void trk_reuse(int htid) {
   trk_t *t = &trk[htid];
   int p;
+
+  /* a misaligned atomic is settled as an error without the line, which its AtomicData would otherwise show */
+  if (num_slices > 1 && t->open && t->kind == TK_CLUSTER && t->req_op == REQ_ATOMIC && t->operand &&
+      (t->req_addr & (uint32_t)(t->atomic_size ? 7 : 3)))
+    atomic_try_apply(htid, t);
   if (num_slices > 1 && t->open && atomic_data_waits(t)) {
     p = 0;
     while (p < MAX_PARKED && parked_htid[p] >= 0) p++;

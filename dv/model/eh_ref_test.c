@@ -1760,6 +1760,22 @@ static void bad_x2_atomic_data_never_arrives(void) {
   expect("error: two-slice AtomicData parked at the reuse of its htid never arrives", 1);
 }
 
+static void legal_x2_misaligned_atomic_waits_in_split(void) {
+  uint32_t operand[4] = {5, 0, 0, 0};
+  uint32_t none[4] = {0, 0, 0, 0};
+  start_x2();
+  eh_ref_req(0, AT, 2, 0x3011, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(0, D_DBID, 2, 5, 0, 0);
+  tick();
+  eh_ref_dat_up(0, UD_ATOMIC, 5, 0, 0, 0, 0, 0, 0, operand);
+  tick();
+  read_shared_miss(1, 4, 5, 0x3080, 86);
+  eh_ref_dat_dn(0, DD_ATOMIC, 2, 5, 0, 0, 0, 1, 0, none);
+  tick();
+  expect("legal two-slice misaligned AtomicData with err reaches the cluster after its htid serves a new request", 0);
+}
+
 static void bad_one_slice_atomic_data_after_reuse(void) {
   atomic_data_after_reuse(1, 0, 0, 1);
   expect("error: one-slice htid reused before its AtomicData was sent", 1);
@@ -1855,6 +1871,7 @@ int main(void) {
   bad_x2_err_set_other_slice();
   bad_x2_fence_one_slice();
   legal_x2_atomic_data_waits_in_split();
+  legal_x2_misaligned_atomic_waits_in_split();
   bad_x2_atomic_data_overtaken();
   bad_x2_atomic_data_waits_wrong_value();
   bad_x2_atomic_data_never_arrives();
