@@ -1577,6 +1577,38 @@ static trk_t *completion_target(int cluster, int txn_id, int htid, const char *w
   return t;
 }
 
+/*
+ * Two slices: the Comp of an Evict can wait in the link split after its tracker closed, so it may arrive
+ * while its htid serves a later transaction. The Evict was looked up before any open transaction of its
+ * line that has not snooped the cluster, so those take the cluster as not holding the line.
+ */
+static int evict_comp_late(int cluster, int txn_id, int htid, int state, int ack_count) {
+  request_t *r = &requests[cluster][txn_id];
+  trk_t *t = &trk[htid];
+  uint32_t line = r->addr >> 6;
+  line_t *l;
+  int h;
+  if (num_slices == 1 || !r->valid || r->opcode != REQ_EVICT || !t->open) return 0;
+  if (t->kind == TK_CLUSTER && t->req_cluster == cluster && t->req_txn == txn_id) return 0;
+  if (t->kind == TK_UNKNOWN && (!t->line_known || t->line == line)) return 0;
+
+  trace("Comp of the Evict of cluster %d txn %d on htid %d, which serves a later transaction", cluster, txn_id,
+        htid);
+  if (slice_of_htid(htid) != slice_of_line(line))
+    ERR_LINE(cluster, line, "Comp from slice %d for an Evict of slice %d", slice_of_htid(htid), slice_of_line(line));
+  if (state != CST_I) ERR_LINE(cluster, line, "Comp for Evict carries state %d, not I", state);
+  if (ack_count) ERR_LINE(cluster, line, "Comp for Evict carries ack_count %d", ack_count);
+  l = line_get(line);
+  if (l->owner == cluster) l->owner = -1;
+  l->state[cluster] = ST_I;
+  l->inv_due &= (uint8_t)~(1u << cluster);
+  r->valid = 0;
+  for (h = 0; h < MAX_TRK; h++)
+    if (trk[h].open && trk[h].line_known && trk[h].line == line && trk[h].snp_op[cluster] < 0)
+      trk[h].snap[cluster] = ST_I;
+  return 1;
+}
+
 /* RSP DOWN */
 int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, int state) {
   trk_t *t;
@@ -1643,6 +1675,7 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
       return call_errors;
   }
 
+  if (opcode == RSPD_COMP && evict_comp_late(cluster, txn_id, htid, state, ack_count)) return call_errors;
   t = completion_target(cluster, txn_id, htid, opcode == RSPD_COMP ? "Comp" : "DBIDResp");
   if (!t) return call_errors;
   l = line_get(t->line);

@@ -1776,6 +1776,38 @@ static void legal_x2_misaligned_atomic_waits_in_split(void) {
   expect("legal two-slice misaligned AtomicData with err reaches the cluster after its htid serves a new request", 0);
 }
 
+/*
+ * Cluster 1 evicts its shared copy of 0x3040 (slice 0) on htid 4, whose Comp is seen only after htid 4
+ * serves cluster 2's ReadUnique of the same line, which snooped nobody.
+ */
+static void evict_comp_after_reuse(int slices) {
+  eh_ref_init(8, 2);
+  eh_ref_set_slices(slices);
+  cycle = 0;
+  tick();
+  read_shared_miss(1, 1, 3, 0x3040, 87);
+  eh_ref_req(1, EV, 2, 0x3040, 1, 0, 0);
+  tick();
+  eh_ref_req(2, RU, 5, 0x3040, 1, 0, 0);
+  tick();
+  mem_read(4, 0x3040, 87, -1);
+  comp_data(2, 5, 4, UC, 0, 87, -1);
+  eh_ref_rsp_dn(1, D_COMP, 2, 4, 0, I);
+  tick();
+  eh_ref_rsp_up(2, U_COMP_ACK, 4, 0, 0, 0, 0);
+  tick();
+}
+
+static void legal_x2_evict_comp_waits_in_split(void) {
+  evict_comp_after_reuse(2);
+  expect("legal two-slice Comp of an Evict reaches the cluster after its htid serves a later request of the line", 0);
+}
+
+static void bad_one_slice_evict_comp_after_reuse(void) {
+  evict_comp_after_reuse(1);
+  expect("error: one-slice Comp of an Evict after a later request of the line skipped the evicting sharer", 1);
+}
+
 static void bad_one_slice_atomic_data_after_reuse(void) {
   atomic_data_after_reuse(1, 0, 0, 1);
   expect("error: one-slice htid reused before its AtomicData was sent", 1);
@@ -1876,6 +1908,8 @@ int main(void) {
   bad_x2_atomic_data_waits_wrong_value();
   bad_x2_atomic_data_never_arrives();
   bad_one_slice_atomic_data_after_reuse();
+  legal_x2_evict_comp_waits_in_split();
+  bad_one_slice_evict_comp_after_reuse();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
