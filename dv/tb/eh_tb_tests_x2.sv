@@ -1249,15 +1249,29 @@
       x2_wait_sweeps(c);
     endtask
 
-    // READMIT in one slice only must leave the cluster fenced in both, with its own link silent.
-    task automatic x2_armed_alone(int c, int armed, string what);
-      int other = NUM_SLICES - 1 - armed;
-      for (int s = 0; s < NUM_SLICES; s++)
+    // The cluster restarts as after its own reset and READMIT arms it in one slice. The reference
+    // model hears of the restart only at the joint re-admission, because both slices treat the
+    // cluster as fenced until then.
+    task automatic x2_arm_alone(int c, int armed);
+      csr_write_slices(REG_IRQ_STATUS, 32'h4);
+      clusters[c].hold_datd_credits = 0;
+      clusters[c].hold_rspd_credits = 0;
+      clusters[c].restart();
+      fork
+        x2_watch_silent(c);
+      join_none
+      csr_write_at(armed, REG_READMIT, 32'(1) << c);
+    endtask
+
+    // Armed in one slice only, the cluster stays fenced in both, with its own link silent.
+    task automatic x2_expect_armed_alone(int c, int armed, string what);
+      x2_silent_watching = 0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
         expect_csr_at(s, {what, ": FENCE_STATUS"}, REG_FENCE_STATUS, 32'h0101_0001 << c,
                       (s == armed ? 32'h0101_0001 : 32'h0001_0001) << c);
-      for (int s = 0; s < NUM_SLICES; s++)
         expect_csr_at(s, {what, ": ERR_FENCE count"}, REG_FENCE_COUNT, 32'hFFFF, 32'd1);
-      expect_csr_at(other, {what, ": IRQ_STATUS.FENCE of the slice not armed"}, REG_IRQ_STATUS, 32'h4, 32'h0);
+        expect_csr_at(s, {what, ": IRQ_STATUS.FENCE"}, REG_IRQ_STATUS, 32'h4, 32'h0);
+      end
       if (x2_silent_flits != 0 || x2_silent_credits != 0)
         fail($sformatf("%s: cluster %0d got %0d flits and %0d upstream credit pulses while armed in slice %0d only",
                        what, c, x2_silent_flits, x2_silent_credits, armed));
@@ -1270,8 +1284,9 @@
     // The second READMIT, with its access phase in cycle n, arms the cluster from cycle n+2 in both
     // slices, so cycle n+3 is the first one not fenced. REQ credits are due from n+4, RSP up and DAT
     // up credits from n+5, and the cluster sends nothing in the window, so no other pulse may come.
-    // The fence must not come back in the 128 cycles after.
+    // FENCE_STATUS is then polled in both slices up to cycle n+160.
     localparam int unsigned X2_READMIT_WINDOW = 64;
+    localparam int unsigned X2_REFENCE_WINDOW = 160;
 
     function void x2_exact_pulses(string what, int c, int unsigned seen[$], int unsigned first,
                                   int unsigned count);
@@ -1302,12 +1317,12 @@
                x2_datu_credit_at[c].size() ? x2_datu_credit_at[c][0] : 0);
 
       // no fence after the joint re-admission
-      for (int poll = 0; poll < 16; poll++)
+      while (cycle + 1 - reset_cycle < access + X2_REFENCE_WINDOW)
         for (int s = 0; s < NUM_SLICES; s++) begin
           csr_read_at(s, REG_FENCE_STATUS, status);
           if (status & (32'h0101_0101 << c))
-            fail($sformatf("FENCE_STATUS 0x%08h of slice %0d, %0d cycles after the re-admission", status, s,
-                           cycle - reset_cycle - access));
+            fail($sformatf("FENCE_STATUS 0x%08h of slice %0d, read %0d cycles after the READMIT", status, s,
+                           last_setup - access));
         end
       for (int s = 0; s < NUM_SLICES; s++) begin
         expect_csr_at(s, "after the re-admission: ERR_FENCE count", REG_FENCE_COUNT, 32'hFFFF, 32'd1);
@@ -1336,21 +1351,13 @@
       wait_quiet();
     endtask
 
-    // Whole re-admission of a cluster that both slices have fenced: sweeps, restart, READMIT in the
-    // slice first, 200 cycles armed there alone, then READMIT in the other slice.
+    // Re-admission of a cluster that both slices have fenced, armed for 200 cycles in the first slice
+    // alone.
     task automatic x2_readmit_joint(int c, int first);
       x2_wait_sweeps(c);
-      csr_write_slices(REG_IRQ_STATUS, 32'h4);
-      clusters[c].hold_datd_credits = 0;
-      clusters[c].hold_rspd_credits = 0;
-      clusters[c].restart();
-      fork
-        x2_watch_silent(c);
-      join_none
-      csr_write_at(first, REG_READMIT, 32'(1) << c);
+      x2_arm_alone(c, first);
       wait_cycles(200);
-      x2_silent_watching = 0;
-      x2_armed_alone(c, first, $sformatf("armed in slice %0d only", first));
+      x2_expect_armed_alone(c, first, $sformatf("armed in slice %0d only", first));
       x2_readmit_last(c, NUM_SLICES - 1 - first);
     endtask
 
@@ -1376,12 +1383,7 @@
       x2_clear_records();
 
       x2_stop_with_read(c, open_line);
-      csr_write_slices(REG_IRQ_STATUS, 32'h4);
-      clusters[c].restart();
-      fork
-        x2_watch_silent(c);
-      join_none
-      csr_write_at(first, REG_READMIT, 32'(1) << c);
+      x2_arm_alone(c, first);
 
       // the armed slice alone
       if (variant == 1) begin
@@ -1408,9 +1410,8 @@
         end
       end
       wait_cycles(200);
-      x2_silent_watching = 0;
       if (x2_silent_snoops != 0) fail($sformatf("cluster %0d got %0d snoops while armed", c, x2_silent_snoops));
-      x2_armed_alone(c, first, $sformatf("armed in slice %0d only", first));
+      x2_expect_armed_alone(c, first, $sformatf("armed in slice %0d only", first));
 
       // joint re-admission
       x2_readmit_last(c, NUM_SLICES - 1 - first);
