@@ -1693,6 +1693,126 @@ static void bad_x2_fence_one_slice(void) {
   expect("error: two-slice fence where slice 0 serves the lost line clean", 1);
 }
 
+/*
+ * A 64-bit atomic add of 5 at 0x3010 (slice 0, htid 5) whose AtomicData is seen only after htid 5 serves a
+ * ReadShared of cluster 1. With overtake set, a later ReadShared of cluster 0 gets its CompData first.
+ * Without deliver, the AtomicData never comes.
+ */
+static void atomic_data_after_reuse(int slices, int overtake, int wrong_value, int deliver) {
+  uint32_t operand[4] = {5, 0, 0, 0};
+  uint32_t old[4] = {0, 0, 0, 0};
+  uint32_t w[4];
+  uint64_t sum;
+  int b;
+  eh_ref_init(8, 2);
+  eh_ref_set_slices(slices);
+  cycle = 0;
+  tick();
+
+  eh_ref_req(0, AT, 2, 0x3010, 1, 0, 1);
+  tick();
+  mem_read(5, 0x3000, 81, -1);
+  eh_ref_rsp_dn(0, D_DBID, 2, 5, 0, 0);
+  tick();
+  eh_ref_dat_up(0, UD_ATOMIC, 5, 0, 0, 0, 0, 0, 0, operand);
+  tick();
+
+  pattern(81, 1, w);
+  old[0] = w[0] ^ (uint32_t)wrong_value;
+  old[1] = w[1];
+  sum = (((uint64_t)w[1] << 32) | w[0]) + 5;
+  eh_ref_mem_aw(5, 0x3000, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    pattern(81, b, w);
+    if (b == 1) {
+      w[0] = (uint32_t)sum;
+      w[1] = (uint32_t)(sum >> 32);
+    }
+    eh_ref_mem_w(w, 0xffff, b == 3, 0);
+    tick();
+  }
+  eh_ref_mem_b(5, 0);
+  tick();
+
+  read_shared_miss(1, 4, 5, 0x3080, 82);
+  if (overtake) read_shared_miss(0, 3, 6, 0x3100, 83);
+  if (deliver) eh_ref_dat_dn(0, DD_ATOMIC, 2, 5, 0, 0, 0, 0, 0, old);
+  tick();
+}
+
+static void legal_x2_atomic_data_waits_in_split(void) {
+  atomic_data_after_reuse(2, 0, 0, 1);
+  expect("legal two-slice AtomicData reaches the cluster after its htid serves a new request", 0);
+}
+
+static void bad_x2_atomic_data_overtaken(void) {
+  atomic_data_after_reuse(2, 1, 0, 1);
+  expect("error: two-slice CompData of a later request overtakes the AtomicData waiting in the split", 1);
+}
+
+static void bad_x2_atomic_data_waits_wrong_value(void) {
+  atomic_data_after_reuse(2, 0, 1, 1);
+  expect("error: two-slice AtomicData that waited in the split carries a wrong old value", 1);
+}
+
+static void bad_x2_atomic_data_never_arrives(void) {
+  atomic_data_after_reuse(2, 0, 0, 0);
+  expect("error: two-slice AtomicData parked at the reuse of its htid never arrives", 1);
+}
+
+static void legal_x2_misaligned_atomic_waits_in_split(void) {
+  uint32_t operand[4] = {5, 0, 0, 0};
+  uint32_t none[4] = {0, 0, 0, 0};
+  start_x2();
+  eh_ref_req(0, AT, 2, 0x3011, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(0, D_DBID, 2, 5, 0, 0);
+  tick();
+  eh_ref_dat_up(0, UD_ATOMIC, 5, 0, 0, 0, 0, 0, 0, operand);
+  tick();
+  read_shared_miss(1, 4, 5, 0x3080, 86);
+  eh_ref_dat_dn(0, DD_ATOMIC, 2, 5, 0, 0, 0, 1, 0, none);
+  tick();
+  expect("legal two-slice misaligned AtomicData with err reaches the cluster after its htid serves a new request", 0);
+}
+
+/*
+ * Cluster 1 evicts its shared copy of 0x3040 (slice 0) on htid 4, whose Comp is seen only after htid 4
+ * serves cluster 2's ReadUnique of the same line, which snooped nobody.
+ */
+static void evict_comp_after_reuse(int slices) {
+  eh_ref_init(8, 2);
+  eh_ref_set_slices(slices);
+  cycle = 0;
+  tick();
+  read_shared_miss(1, 1, 3, 0x3040, 87);
+  eh_ref_req(1, EV, 2, 0x3040, 1, 0, 0);
+  tick();
+  eh_ref_req(2, RU, 5, 0x3040, 1, 0, 0);
+  tick();
+  mem_read(4, 0x3040, 87, -1);
+  comp_data(2, 5, 4, UC, 0, 87, -1);
+  eh_ref_rsp_dn(1, D_COMP, 2, 4, 0, I);
+  tick();
+  eh_ref_rsp_up(2, U_COMP_ACK, 4, 0, 0, 0, 0);
+  tick();
+}
+
+static void legal_x2_evict_comp_waits_in_split(void) {
+  evict_comp_after_reuse(2);
+  expect("legal two-slice Comp of an Evict reaches the cluster after its htid serves a later request of the line", 0);
+}
+
+static void bad_one_slice_evict_comp_after_reuse(void) {
+  evict_comp_after_reuse(1);
+  expect("error: one-slice Comp of an Evict after a later request of the line skipped the evicting sharer", 1);
+}
+
+static void bad_one_slice_atomic_data_after_reuse(void) {
+  atomic_data_after_reuse(1, 0, 0, 1);
+  expect("error: one-slice htid reused before its AtomicData was sent", 1);
+}
+
 int main(void) {
   legal_read_shared();
   legal_fence_compdata_after_hang();
@@ -1782,6 +1902,14 @@ int main(void) {
   bad_x2_resend_other_slice_credit();
   bad_x2_err_set_other_slice();
   bad_x2_fence_one_slice();
+  legal_x2_atomic_data_waits_in_split();
+  legal_x2_misaligned_atomic_waits_in_split();
+  bad_x2_atomic_data_overtaken();
+  bad_x2_atomic_data_waits_wrong_value();
+  bad_x2_atomic_data_never_arrives();
+  bad_one_slice_atomic_data_after_reuse();
+  legal_x2_evict_comp_waits_in_split();
+  bad_one_slice_evict_comp_after_reuse();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
