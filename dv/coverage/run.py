@@ -37,16 +37,22 @@ def testbenches():
     """Top, files and defines of each testbench, and its runs as name, testbench, seed, plusargs, PASS line."""
     benches = {f"top-{cfg}": ("tb_eh", files_of(f"rtl/eh_{cfg}.f", "dv/sva/top.f", f"dv/tb/files_{cfg}.f"), defines)
                for cfg, defines in (("payload", []), ("datahandling", ["+define+EH_BUILD_DH"]))}
-    runs = []
+    runs, skipped = [], []
     for unit, seed, *_ in rows("dv/tests/unit_tests.txt"):
         benches[f"unit-{unit}"] = (f"tb_{unit}", files_of(f"dv/unit/{unit}/files.f"), [])
         runs.append((f"unit:{unit}:{seed}", f"unit-{unit}", seed, [], re.compile(r"\bPASS\b|\b0 failed\b")))
     for test, cfg, seed, *extra in rows("dv/tests/top_tests.txt"):
+        # The two-slice top is the one-slice RTL twice with the split units, whose own benches run above.
+        if f"top-{cfg}" not in benches:
+            skipped.append(f"top:{cfg}:{test}:{seed}")
+            continue
         # Verilator randomizes every variable for START=random, the testbench included.
         args = [f"+test={test}"] + ["+verilator+rand+reset+2" if field == "START=random" else field
                                     for field in extra if field == "START=random" or not field.startswith("START=")]
         name = f"top:{cfg}:{test}:{seed}" + "".join(":" + f.lower() for f in extra if f.startswith("START="))
         runs.append((name, f"top-{cfg}", seed, args, re.compile(re.escape(f"TEST {test} PASS"))))
+    if skipped:
+        print(f"{len(skipped)} two-slice runs left to the simulator, not run for coverage", flush=True)
     return benches, runs
 
 
