@@ -24,7 +24,7 @@ START_random      = $(call SIM_RANDOM_START,$(SEED))
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test elab unit top-test model ci synth pnr mutants ref-selftest formal formal-faults coverage \
+.PHONY: lint test test-long elab unit top-test model ci synth pnr mutants ref-selftest formal formal-faults coverage \
   gate-test xstart gl-models equiv
 
 # LINT
@@ -40,6 +40,10 @@ lint:
 # TESTS
 test:
 	BUILD=$(BUILD) python3 dv/run_tests.py
+
+# the two-slice runs that CI leaves out, listed in dv/tests/top_tests_long.txt
+test-long:
+	BUILD=$(BUILD) python3 dv/run_tests.py --long
 
 unit:
 	@test -n "$(U)" || { echo "usage: make unit U=<name>"; exit 2; }

@@ -13,7 +13,7 @@ WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT_S", "1200"))
 def main():
     logs = os.path.join(ROOT, BUILD, "logs")
     os.makedirs(logs, exist_ok=True)
-    suite, known = tests(), known_failures()
+    suite, known = tests(long_list="--long" in sys.argv[1:]), known_failures()
     if not suite:
         print("no tests listed")
         return 1

@@ -15,18 +15,21 @@ def rows(path):
                 yield fields
 
 
-def tests(build=BUILD):
-    """Name and make command of every test in the suite lists."""
+def tests(build=BUILD, long_list=False):
+    """Name and make command of every test in the suite lists, or of the long list alone."""
     make = ["make", "--no-print-directory"]
-    result = [(f"unit:{unit}:{seed}", make + ["unit", f"U={unit}", f"SEED={seed}", f"BUILD={build}"])
-              for unit, seed, *_ in rows("dv/tests/unit_tests.txt")]
-    for test, cfg, seed, *extra in rows("dv/tests/top_tests.txt"):
+    result = [] if long_list else \
+        [(f"unit:{unit}:{seed}", make + ["unit", f"U={unit}", f"SEED={seed}", f"BUILD={build}"])
+         for unit, seed, *_ in rows("dv/tests/unit_tests.txt")]
+    top_list = "dv/tests/top_tests_long.txt" if long_list else "dv/tests/top_tests.txt"
+    for test, cfg, seed, *extra in rows(top_list):
         start = [field for field in extra if field.startswith("START=")]
         plusargs = " ".join(field for field in extra if field not in start)
         name = f"top:{cfg}:{test}:{seed}" + "".join(":" + field.lower() for field in start)
         result.append((name, make + ["top-test", f"TEST={test}", f"CFG={cfg}", f"SEED={seed}",
                                      f"PLUSARGS={plusargs}", f"BUILD={build}"] + start))
-    result += [(f"check:{name}", command) for name, *command in rows("dv/tests/checks.txt")]
+    if not long_list:
+        result += [(f"check:{name}", command) for name, *command in rows("dv/tests/checks.txt")]
     return result
 
 
