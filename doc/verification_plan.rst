@@ -905,6 +905,9 @@ Snoop unit       2 clusters, 32 trackers                             k-induction
 Tracker table    32 entries, four lines in two sets                  entries by k-induction, unbounded, order and
                                                                      progress bounded, 16 cycles after reset
 Filter pipeline  4,096 sets with the walker, RAM contents free       k-induction, unbounded
+Link split       1 cluster, 2 slices, cluster buffers 1 to 15 free   k-induction, unbounded
+I/O split        1 port, 2 slices, two free AXI IDs                  k-induction, unbounded
+Memory merge     2 slices of 32 trackers                             k-induction, unbounded
 ===============  ==================================================  ==================================================
 
 The tracker table's sizes are fixed by the package, so it is checked at full size. Its properties are
@@ -983,6 +986,12 @@ Proof                               Mode    Depth  Engine            Time (s)
 ``eh_tracker_table_reclaim``        bmc     12     smtbmc bitwuzla   74
 ``eh_filter_pipe_prove``            prove   2      smtbmc bitwuzla   6
 ``eh_filter_pipe_cover``            cover   16     smtbmc bitwuzla   50
+``eh_link_split_prove``             prove   2      smtbmc bitwuzla   90
+``eh_link_split_cover``             cover   12     smtbmc yices      7
+``eh_io_split_prove``               prove   3      smtbmc yices      77
+``eh_io_split_cover``               cover   12     smtbmc yices      6
+``eh_mem_merge_prove``              prove   2      smtbmc yices      8
+``eh_mem_merge_cover``              cover   12     smtbmc yices      3
 ==================================  ======  =====  ================  ==========
 
 The tracker table's assertions are immediate assertions in combinational blocks, except the progress
@@ -1024,6 +1033,83 @@ its candidate, or F0 checks only W1 for walk rows of an allocation. Both fail th
 (``run.py --faults eh_filter_pipe``), and each fires the interlock assertions of the bound checker in
 ``make unit U=filter_pipe``. A third candidate, dropping the W3 check for allocations, was not kept,
 because the bank hold of a waiting walk write already keeps those lookups out.
+
+Split units
+~~~~~~~~~~~
+
+The link split, the I/O split and the memory merge of the two-slice build each have a harness that is
+read with ``EH_TWO_SLICE``, so the package gives two slices. The link split is checked for one cluster
+link and the I/O split for one port. All three are proved by k-induction, with invariants that tie the
+harness's counts to the unit's buffers, FIFOs, age matrices and arbiters.
+
+Instead of a model of every buffer, the harnesses follow single items. On each channel one flit or beat
+is chosen freely as it enters the unit, and the harness counts the items of the same slice that are
+ahead of it. When that count is zero, the next item of the slice to leave must equal the chosen one.
+Because any item can be chosen, this covers every position of the stream, so an item that is lost,
+repeated, reordered within its slice, altered or sent to the wrong slice fails. A second check fails any
+item that leaves while none of its slice is in flight.
+
+Properties:
+
+- Link split: a REQ, RSP up or DAT up flit goes to a slice only while the split holds a credit of that
+  slice, and a SNP, RSP down or DAT down flit goes to the cluster only while the split holds one of the
+  cluster's credits. The credits out at the cluster plus the flits the split holds for the slices never
+  exceed 4 REQ, 4 RSP up and 8 DAT up. The credits out at a slice plus the flits the split holds from it
+  never exceed the split's buffer of 4 for that slice and channel. Every upstream flit reaches the slice
+  of its address (REQ) or htid bit (RSP up, DAT up), and every downstream flit reaches the cluster with
+  its slice bit, each in its slice's order. A DAT down message is never interleaved. From the first
+  fenced cycle nothing is sent either way and no credit goes to the cluster, and no credit goes to it
+  before ``init_done``.
+- I/O split: AR and AW reach the slice of their start address unchanged and in port order. An address
+  handshake at a slice never finds a burst of the same ID and direction open at the other slice, a burst
+  being open from its handshake at a slice to its RLAST or B at the port. A W beat goes to the slice of
+  the oldest burst still owed beats, once that burst's AW has gone there. R bursts are taken whole from a
+  slice and leave the port whole, and R beats and B responses leave in the order they were taken. W beats
+  reach the slices in port order. Outputs stay stable while they wait, and no READY is high before
+  ``init_done`` or in reset.
+- Memory merge: every AR and AW handshake at the memory is exactly one at the slice of the top ID bit,
+  carrying that slice's ID and fields. Every W beat at the memory is exactly one beat of the slice of the
+  oldest AW whose burst is not complete. R and B go to the slice of the top ID bit, with the lower ID bits,
+  and only for a read or write that this slice issued and has not seen closed. AR, AW and W stay stable
+  while they wait, the slices take turns when both wait, and RREADY and BREADY are high from the second
+  cycle out of reset.
+
+The harnesses assume the neighbours' rules:
+
+- The cluster sends only with a credit and lends the split at most its own buffers downstream, a free
+  constant from 1 to 15 per channel. A slice lends the split at most the one-slice counts upstream and
+  sends downstream only with a credit, each DAT down message whole and in beat order. Every count
+  restarts at the re-admission, and the cluster then returns its credits only after its first credit from
+  the split. While the link is closed, the cluster and the slices may send and pulse anything.
+- Each slice's fence rises freely, and both fall together after at least 4 closed cycles. The split
+  drains its downstream FIFOs one flit a cycle while closed, so shorter fences are not covered. The
+  sweeps before a re-admission take far longer.
+- The I/O master keeps a shown request or beat until it is taken and uses two IDs, each a free constant.
+  The split treats every ID alike, and two IDs are enough for one to wait behind the other at a stage
+  head. A slice sends R bursts whole and answers only bursts open at it.
+- A memory-side slice keeps a shown request until it is taken, has at most one read and one write per
+  tracker, and takes R and B from the second cycle out of reset. The memory answers only IDs it holds
+  open.
+
+The link split never looks at data, so its harness keeps bits 127:8 of every DAT beat at zero. A fault
+that touches only those bits is not seen by the proof. The same harness without its invariants took
+4 minutes for a 10-cycle BMC from reset, so the induction is also the quicker check. Yices gave no
+verdict on its induction step at depth 3 within 9 minutes, and bitwuzla proves it at depth 2 in under
+2 minutes. The six tasks of the split units, timed the same way at a 15-minute load average of 17.5,
+took 1 min 37 s together, and their times are in the table above. Each of the three proofs has a cover
+task that reaches traffic on both slices within 12 cycles, the link split's including a REQ delivered
+after a re-admission in cycle 10.
+
+One fault row per unit is in ``dv/formal/faults.tsv``, and each fails its proof. The memory merge row
+queues a waiting AW's slice again in every cycle it waits (p_w_routed fails). The I/O split row lets a
+burst leave for one slice while its ID is open at the other (p_aw_id_order). The link split row drops the
+owner check of the DAT down merge, and p_datd_whole fails within its 10-cycle BMC.
+
+Some harness properties have no concurrent assertion in the bound checkers yet. In the I/O split these
+are the followed items, the W order to the slices and the whole R bursts taken from a slice, and its
+checker closes a burst at the slice's RLAST or B rather than at the port. In the memory merge they are
+the W order, the one-to-one AW, R and B handshakes and the field checks of AW, W, R and B. The link
+split's checker allows flits in the first fenced cycle, which its harness does not.
 
 Model check
 -----------

@@ -522,7 +522,6 @@ module eh_io_split_props
   // AW order is the W order queue followed by the AW stage, and each ID's open bursts are at its slice
   // or are RLASTs and Bs in the return stages.
   localparam int unsigned STAGE_DEPTH = 2;
-  localparam int unsigned ENTRY_ID_LSB = $bits(axi_ax_t) + SLICE_W;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
