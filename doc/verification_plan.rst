@@ -726,6 +726,26 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
      - ``eh_event_counters``
      - A clear empties the counter and its overflow bit. Bounded steps, a stable value once frozen, a wrap
        sets the overflow bit
+   * - ``eh_link_split_sva``
+     - ``eh_link_split``
+     - Valid and credit known, no credit before initialization. Credits and buffers counted at both ends.
+       Every flit reaches the slice of its address hash or the cluster unchanged and in order. DAT down
+       messages whole and from beat 0. From the first fenced cycle in either slice no flit and no credit
+       passes either way
+   * - ``eh_io_split_sva``
+     - ``eh_io_split``
+     - Every AW, W, AR, R and B item leaves in the order it was taken and unchanged, at most one slice
+       handshake per channel and cycle. AR and AW to the slice of the address hash, W beats to the slice of
+       the oldest burst still owed beats. R bursts whole at the port and taken whole from each slice, R and
+       B merges take turns. A burst goes to a slice only while no burst of its ID is open at the other, open
+       meaning from the address handshake at the slice to RLAST or B at the port. No READY in reset or
+       before initialization, held payloads
+   * - ``eh_mem_merge_sva``
+     - ``eh_mem_merge``
+     - Each memory handshake on AR, AW, R and B is exactly one at the slice named by the top ID bit, with
+       its fields unchanged. W beats come unchanged from the slice of the oldest AW shown at the memory whose
+       burst is not complete. AR and AW take turns, held requests, RREADY and BREADY high, R and B only for
+       open trackers
 
 Coverage
 --------

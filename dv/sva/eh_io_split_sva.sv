@@ -94,30 +94,64 @@ module eh_io_split_sva
   always_ff @(posedge clk) in_reset_q <= !rst_n;
 
   // ---------------------------------------------------------------------------
-  // BURSTS OPEN AT EACH SLICE, PER ID
+  // BURSTS OPEN PER ID
   // ---------------------------------------------------------------------------
-  logic [NUM_SLICES-1:0][NUM_IDS-1:0][OPEN_W-1:0] reads_open;  // AR taken, RLAST not yet returned
-  logic [NUM_SLICES-1:0][NUM_IDS-1:0][OPEN_W-1:0] writes_open;  // AW taken, B not yet returned
+  // A burst is open from its address handshake at a slice to its RLAST or B at the port. The slice of
+  // the latest burst of each ID is kept, and every open burst of the ID must be there.
+  logic [SLICE_W-1:0] aw_from;  // the slice of a slice-side handshake, when there is one
+  logic [SLICE_W-1:0] w_to;
+  logic [SLICE_W-1:0] ar_from;
+  logic [SLICE_W-1:0] r_from;
+  logic [SLICE_W-1:0] b_from;
+
+  function automatic logic [SLICE_W-1:0] fired(input logic [NUM_SLICES-1:0] fire);
+    fired = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (fire[s]) fired = SLICE_W'(s);
+    end
+  endfunction
+
+  assign aw_from = fired(sl_aw_fire);
+  assign w_to    = fired(sl_w_fire);
+  assign ar_from = fired(sl_ar_fire);
+  assign r_from  = fired(sl_rvalid & sl_rready);
+  assign b_from  = fired(sl_b_fire);
+
+  logic [NUM_IDS-1:0][OPEN_W+1:0]  reads_open;
+  logic [NUM_IDS-1:0][OPEN_W+1:0]  writes_open;
+  logic [NUM_IDS-1:0][SLICE_W-1:0] read_slice_q;
+  logic [NUM_IDS-1:0][SLICE_W-1:0] write_slice_q;
+  logic [NUM_IDS-1:0]              read_opened;
+  logic [NUM_IDS-1:0]              write_opened;
+  logic [NUM_IDS-1:0]              read_closed;
+  logic [NUM_IDS-1:0]              write_closed;
   logic [NUM_SLICES-1:0][BEATS_W-1:0] sl_w_owed;
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_open
+  for (genvar id = 0; id < NUM_IDS; id++) begin : g_id
+    assign read_opened[id]  = sl_ar_fire != '0 && sl_arid[ar_from] == AXI_ID_W'(id);
+    assign write_opened[id] = sl_aw_fire != '0 && sl_awid[aw_from] == AXI_ID_W'(id);
+    assign read_closed[id]  = io_r_fire && io_r.last && io_rid == AXI_ID_W'(id);
+    assign write_closed[id] = io_b_fire && io_bid == AXI_ID_W'(id);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        reads_open[s]  <= '0;
-        writes_open[s] <= '0;
-        sl_w_owed[s]   <= '0;
+        reads_open[id]    <= '0;
+        writes_open[id]   <= '0;
+        read_slice_q[id]  <= '0;
+        write_slice_q[id] <= '0;
       end else begin
-        for (int id = 0; id < NUM_IDS; id++) begin
-          reads_open[s][id] <= reads_open[s][id] +
-              OPEN_W'(sl_ar_fire[s] && sl_arid[s] == AXI_ID_W'(id)) -
-              OPEN_W'(sl_r_last[s] && sl_rid[s] == AXI_ID_W'(id));
-          writes_open[s][id] <= writes_open[s][id] +
-              OPEN_W'(sl_aw_fire[s] && sl_awid[s] == AXI_ID_W'(id)) -
-              OPEN_W'(sl_b_fire[s] && sl_bid[s] == AXI_ID_W'(id));
-        end
-        sl_w_owed[s] <= sl_w_owed[s] + (sl_aw_fire[s] ? BEATS_W'(sl_aw[s].len) + 1'b1 : '0) -
-            BEATS_W'(sl_w_fire[s]);
+        reads_open[id]  <= reads_open[id] + (OPEN_W + 2)'(read_opened[id]) - (OPEN_W + 2)'(read_closed[id]);
+        writes_open[id] <= writes_open[id] + (OPEN_W + 2)'(write_opened[id]) - (OPEN_W + 2)'(write_closed[id]);
+        if (read_opened[id]) read_slice_q[id] <= ar_from;
+        if (write_opened[id]) write_slice_q[id] <= aw_from;
       end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_owed
+    always_ff @(posedge clk) begin
+      if (!rst_n) sl_w_owed[s] <= '0;
+      else sl_w_owed[s] <= sl_w_owed[s] + (sl_aw_fire[s] ? BEATS_W'(sl_aw[s].len) + 1'b1 : '0) - BEATS_W'(sl_w_fire[s]);
     end
   end
 
@@ -230,6 +264,87 @@ module eh_io_split_sva
   end
 
   // ---------------------------------------------------------------------------
+  // BEATS INSIDE THE SPLIT
+  // ---------------------------------------------------------------------------
+  // Every item taken at one end is queued until it leaves the other end, where it must be the oldest one
+  // queued, unchanged. Don't-care fields may be X on both ends, so the items are compared with ===.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    axi_ax_t             ax;
+  } address_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    axi_r_t              r;
+  } read_beat_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [XRESP_W-1:0]  resp;
+  } write_resp_t;
+
+`define EH_IO_SPLIT_FOLLOW(name, kind, in_fire, in_item, out_fire, out_item) \
+  kind         name``_queue[$]; \
+  kind         name``_head_q; \
+  int unsigned name``_held_q; \
+  logic        name``_kept; \
+  assign name``_kept = !(out_fire) || (name``_held_q != 0 ? (out_item) === name``_head_q : \
+                                       (in_fire) && (out_item) === (in_item)); \
+  always @(posedge clk) begin \
+    if (!rst_n) begin \
+      name``_queue.delete(); \
+    end else begin \
+      if (in_fire) name``_queue.push_back(in_item); \
+      if ((out_fire) && name``_queue.size() != 0) void'(name``_queue.pop_front()); \
+    end \
+    name``_held_q <= name``_queue.size(); \
+    if (name``_queue.size() != 0) name``_head_q <= name``_queue[0]; \
+  end
+
+  `EH_IO_SPLIT_FOLLOW(aw, address_t, io_aw_fire, address_t'({io_awid, io_aw}), sl_aw_fire != '0,
+                      address_t'({sl_awid[aw_from], sl_aw[aw_from]}))
+  `EH_IO_SPLIT_FOLLOW(w, axi_w_t, io_w_fire, io_w, sl_w_fire != '0, sl_w[w_to])
+  `EH_IO_SPLIT_FOLLOW(ar, address_t, io_ar_fire, address_t'({io_arid, io_ar}), sl_ar_fire != '0,
+                      address_t'({sl_arid[ar_from], sl_ar[ar_from]}))
+  `EH_IO_SPLIT_FOLLOW(r, read_beat_t, (sl_rvalid & sl_rready) != '0, read_beat_t'({sl_rid[r_from], sl_r[r_from]}),
+                      io_r_fire, read_beat_t'({io_rid, io_r}))
+  `EH_IO_SPLIT_FOLLOW(b, write_resp_t, sl_b_fire != '0, write_resp_t'({sl_bid[b_from], sl_bresp[b_from]}),
+                      io_b_fire, write_resp_t'({io_bid, io_bresp}))
+
+`undef EH_IO_SPLIT_FOLLOW
+
+  // ---------------------------------------------------------------------------
+  // W ORDER
+  // ---------------------------------------------------------------------------
+  // The slice and length of every AW taken at the port, in order, until its last W beat reaches a slice
+  typedef struct packed {
+    logic [SLICE_W-1:0] slice;
+    logic [AXLEN_W-1:0] len;
+  } burst_t;
+
+  burst_t             w_order[$];
+  logic [SLICE_W-1:0] w_slice_q;  // slice of the oldest burst still owed beats
+  int unsigned        w_bursts_q;
+  logic [AXLEN_W-1:0] w_beat_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_order.delete();
+      w_beat_q <= '0;
+    end else begin
+      if (sl_w_fire != '0 && w_order.size() != 0 && w_beat_q == w_order[0].len) begin
+        void'(w_order.pop_front());
+        w_beat_q <= '0;
+      end else if (sl_w_fire != '0) begin
+        w_beat_q <= w_beat_q + 1'b1;
+      end
+      if (io_aw_fire) w_order.push_back('{slice: slice_of(io_aw.addr), len: io_aw.len});
+    end
+    w_bursts_q <= w_order.size();
+    if (w_order.size() != 0) w_slice_q <= w_order[0].slice;
+  end
+
+  // ---------------------------------------------------------------------------
   // RULES, ONE EXPRESSION EACH
   // ---------------------------------------------------------------------------
   logic no_x;
@@ -241,10 +356,13 @@ module eh_io_split_sva
   logic b_for_open_write;
   logic r_held;
   logic b_held;
+  logic one_each;  // at most one slice-side handshake a channel and cycle
+  logic w_to_burst;
+  logic r_take_whole;
 
   logic [NUM_SLICES-1:0] ar_to_hash;
   logic [NUM_SLICES-1:0] aw_to_hash;
-  logic [NUM_SLICES-1:0] ar_waits_other;  // no read of an ID open at both slices
+  logic [NUM_SLICES-1:0] ar_waits_other;  // no ID open at both slices
   logic [NUM_SLICES-1:0] aw_waits_other;
   logic [NUM_SLICES-1:0] sl_w_after_aw;
   logic [NUM_SLICES-1:0] sl_held;
@@ -266,17 +384,31 @@ module eh_io_split_sva
   assign r_held = !io_r_wait_q || (io_rvalid && io_rid == io_rid_q && io_r == io_r_q);
   assign b_held = !io_b_wait_q || (io_bvalid && io_bid == io_bid_q && io_bresp == io_bresp_q);
 
+  assign one_each = $onehot0(sl_aw_fire) && $onehot0(sl_w_fire) && $onehot0(sl_ar_fire) &&
+                    $onehot0(sl_rvalid & sl_rready) && $onehot0(sl_b_fire);
+
+  // a W beat goes to the slice of the oldest burst still owed beats
+  assign w_to_burst = sl_w_fire == '0 || (w_bursts_q != 0 && w_to == w_slice_q);
+
+  // no burst starts at one slice while a burst of the other slice is being taken
+  always_comb begin
+    r_take_whole = 1'b1;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (sl_r_first[s] && (sl_r_open_q & ~(NUM_SLICES'(1) << s)) != '0) r_take_whole = 1'b0;
+    end
+  end
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rule
     localparam int unsigned OTHER = NUM_SLICES - 1 - s;
 
     assign ar_to_hash[s] = !sl_arvalid[s] || slice_of(sl_ar[s].addr) == SLICE_W'(s);
     assign aw_to_hash[s] = !sl_awvalid[s] || slice_of(sl_aw[s].addr) == SLICE_W'(s);
 
-    // a burst closing at the other slice in the same cycle counts as closed
-    assign ar_waits_other[s] = !sl_ar_fire[s] || reads_open[OTHER][sl_arid[s]] ==
-        OPEN_W'(sl_r_last[OTHER] && sl_rid[OTHER] == sl_arid[s]);
-    assign aw_waits_other[s] = !sl_aw_fire[s] || writes_open[OTHER][sl_awid[s]] ==
-        OPEN_W'(sl_b_fire[OTHER] && sl_bid[OTHER] == sl_awid[s]);
+    // a burst closing at the port in the same cycle counts as closed
+    assign ar_waits_other[s] = !sl_ar_fire[s] || read_slice_q[sl_arid[s]] == SLICE_W'(s) ||
+        reads_open[sl_arid[s]] == (OPEN_W + 2)'(read_closed[sl_arid[s]]);
+    assign aw_waits_other[s] = !sl_aw_fire[s] || write_slice_q[sl_awid[s]] == SLICE_W'(s) ||
+        writes_open[sl_awid[s]] == (OPEN_W + 2)'(write_closed[sl_awid[s]]);
 
     assign sl_w_after_aw[s] = !sl_w_fire[s] || sl_w_owed[s] != '0 || sl_aw_fire[s];
 
@@ -344,6 +476,30 @@ module eh_io_split_sva
   a_b_turns :
   assert property (@(posedge clk) disable iff (!rst_n) &b_turns)
   else failed("a_b_turns");
+  a_one_each :
+  assert property (@(posedge clk) disable iff (!rst_n) one_each)
+  else failed("a_one_each");
+  a_aw_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_kept)
+  else failed("a_aw_kept");
+  a_w_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) w_kept)
+  else failed("a_w_kept");
+  a_ar_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_kept)
+  else failed("a_ar_kept");
+  a_r_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) r_kept)
+  else failed("a_r_kept");
+  a_b_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) b_kept)
+  else failed("a_b_kept");
+  a_w_to_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) w_to_burst)
+  else failed("a_w_to_burst");
+  a_r_take_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take_whole)
+  else failed("a_r_take_whole");
 
 `ifdef FORMAL
   // the same rules as immediate assertions for a proof harness

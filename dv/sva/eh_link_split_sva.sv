@@ -78,14 +78,8 @@ module eh_link_split_sva
   // Every count is held at its reset value while either slice fences the cluster. Pulses are counted
   // again from the first cycle with both fenced bits low, as from the first cycle out of reset.
   logic isolated;
-  logic isolated_q;
 
   assign isolated = fenced != '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) isolated_q <= 1'b0;
-    else isolated_q <= isolated;
-  end
 
   logic restart;
   assign restart = !rst_n || isolated;
@@ -339,8 +333,7 @@ module eh_link_split_sva
 
   assign credits_after_init = init_done || !(cl_req_credit || cl_rspu_credit || cl_datu_credit);
 
-  // The first fenced cycle may still carry a flit that an output register already held.
-  assign quiet_isolated = !(isolated && isolated_q) ||
+  assign quiet_isolated = !isolated ||
                           !(cl_req_credit || cl_rspu_credit || cl_datu_credit ||
                             cl_snp_valid || cl_rspd_valid || cl_datd_valid ||
                             sl_req_valid != '0 || sl_rspu_valid != '0 || sl_datu_valid != '0);

@@ -69,10 +69,14 @@ module eh_mem_merge_sva
   logic                    mem_r_fire;
   logic [   SLICE_W-1:0]   ar_slice;
   logic [   SLICE_W-1:0]   aw_slice;
+  logic [   SLICE_W-1:0]   r_slice;
+  logic [   SLICE_W-1:0]   b_slice;
   logic [  MEM_ID_W-1:0]   ar_trk;
   logic [  MEM_ID_W-1:0]   aw_trk;
   logic [NUM_SLICES-1:0]   sl_aw_fire;
   logic [NUM_SLICES-1:0]   sl_ar_fire;
+  logic [NUM_SLICES-1:0]   sl_w_fire;
+  logic [NUM_SLICES-1:0]   sl_r_fire;
   logic [NUM_SLICES-1:0]   sl_r_last;
   logic [NUM_SLICES-1:0]   sl_b_fire;
   logic [NUM_SLICES-1:0]   mem_aw_to;  // memory AW handshake of each slice
@@ -85,10 +89,14 @@ module eh_mem_merge_sva
   assign mem_r_fire  = mem_rvalid && mem_rready;
   assign ar_slice    = mem_arid[TOP_MEM_ID_W-1-:SLICE_W];
   assign aw_slice    = mem_awid[TOP_MEM_ID_W-1-:SLICE_W];
+  assign r_slice     = mem_rid[TOP_MEM_ID_W-1-:SLICE_W];
+  assign b_slice     = mem_bid[TOP_MEM_ID_W-1-:SLICE_W];
   assign ar_trk      = mem_arid[MEM_ID_W-1:0];
   assign aw_trk      = mem_awid[MEM_ID_W-1:0];
   assign sl_aw_fire  = sl_awvalid & sl_awready;
   assign sl_ar_fire  = sl_arvalid & sl_arready;
+  assign sl_w_fire   = sl_wvalid & sl_wready;
+  assign sl_r_fire   = sl_rvalid & sl_rready;
   assign sl_b_fire   = sl_bvalid & sl_bready;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_fire
@@ -170,6 +178,29 @@ module eh_mem_merge_sva
   end
 
   // ---------------------------------------------------------------------------
+  // W ORDER
+  // ---------------------------------------------------------------------------
+  // The slice of every AW in the order it is shown at the memory. A shown AW is held until taken, so this
+  // is also the handshake order, and a W burst may start while its AW waits.
+  logic [SLICE_W-1:0] w_order[$];
+  logic [SLICE_W-1:0] w_slice_q;  // slice of the oldest write whose W burst is not complete
+  int unsigned        w_bursts_q;
+  logic               aw_shown;
+
+  assign aw_shown = mem_awvalid && !aw_wait_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_order.delete();
+    end else begin
+      if (mem_w_fire && mem_w.last && w_order.size() != 0) void'(w_order.pop_front());
+      if (aw_shown) w_order.push_back(aw_slice);
+    end
+    w_bursts_q <= w_order.size();
+    if (w_order.size() != 0) w_slice_q <= w_order[0];
+  end
+
+  // ---------------------------------------------------------------------------
   // RULES, ONE EXPRESSION EACH
   // ---------------------------------------------------------------------------
   logic no_x;
@@ -183,9 +214,17 @@ module eh_mem_merge_sva
   logic ar_held;
   logic aw_held;
   logic w_held;
+  logic aw_routed;  // one handshake at the slice of the top ID bit for each at the memory
+  logic aw_fields;
+  logic w_routed;
+  logic w_fields;
+  logic r_routed;
+  logic b_routed;
 
   logic [NUM_SLICES-1:0] r_for_open_read;
   logic [NUM_SLICES-1:0] b_for_open_write;
+  logic [NUM_SLICES-1:0] r_fields;
+  logic [NUM_SLICES-1:0] b_fields;
 
   assign no_x = !$isunknown(
       {mem_awvalid, mem_wvalid, mem_arvalid, mem_rready, mem_bready, sl_awready, sl_wready, sl_arready,
@@ -204,6 +243,14 @@ module eh_mem_merge_sva
   assign aw_from_slice = !mem_awvalid || aw_flight[aw_slice] != '0 || sl_awvalid[aw_slice];
   assign aw_turns = !mem_aw_fire || !aw_passed_q[NUM_SLICES-1-aw_slice];
 
+  assign aw_routed = sl_aw_fire == (mem_aw_fire ? NUM_SLICES'(1) << aw_slice : '0);
+  assign aw_fields = !mem_awvalid ||
+      (sl_awvalid[aw_slice] && sl_awid[aw_slice] == aw_trk && sl_aw[aw_slice] == mem_aw);
+  assign w_routed = mem_w_fire ? w_bursts_q != 0 && sl_w_fire == NUM_SLICES'(1) << w_slice_q : sl_w_fire == '0;
+  assign w_fields = !mem_w_fire || (sl_w[w_slice_q] === mem_w && sl_wuser[w_slice_q] === mem_wuser);
+  assign r_routed = sl_r_fire == (mem_r_fire ? NUM_SLICES'(1) << r_slice : '0);
+  assign b_routed = sl_b_fire == (mem_b_fire ? NUM_SLICES'(1) << b_slice : '0);
+
   assign ar_held = !ar_wait_q || (mem_arvalid && mem_arid == arid_q && mem_ar == ar_q);
   assign aw_held = !aw_wait_q || (mem_awvalid && mem_awid == awid_q && mem_aw == aw_q);
   assign w_held = !w_wait_q || (mem_wvalid && mem_w == w_q && mem_wuser == wuser_q);
@@ -211,6 +258,9 @@ module eh_mem_merge_sva
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rule
     assign r_for_open_read[s] = !sl_rvalid[s] || read_open[s][sl_rid[s]];
     assign b_for_open_write[s] = !sl_bvalid[s] || write_open[s][sl_bid[s]];
+    assign r_fields[s] = !sl_rvalid[s] ||
+        (sl_rid[s] == mem_rid[MEM_ID_W-1:0] && sl_r[s] === mem_r && sl_ruser[s] === mem_ruser);
+    assign b_fields[s] = !sl_bvalid[s] || (sl_bid[s] == mem_bid[MEM_ID_W-1:0] && sl_bresp[s] == mem_bresp);
   end
 
   // ---------------------------------------------------------------------------
@@ -255,6 +305,30 @@ module eh_mem_merge_sva
   a_b_for_open_write :
   assert property (@(posedge clk) disable iff (!rst_n) &b_for_open_write)
   else failed("a_b_for_open_write");
+  a_aw_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_routed)
+  else failed("a_aw_routed");
+  a_aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fields)
+  else failed("a_aw_fields");
+  a_w_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) w_routed)
+  else failed("a_w_routed");
+  a_w_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fields)
+  else failed("a_w_fields");
+  a_r_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) r_routed)
+  else failed("a_r_routed");
+  a_r_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) &r_fields)
+  else failed("a_r_fields");
+  a_b_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) b_routed)
+  else failed("a_b_routed");
+  a_b_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) &b_fields)
+  else failed("a_b_fields");
 
 `ifdef FORMAL
   // the same rules as immediate assertions for a proof harness
