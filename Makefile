@@ -12,7 +12,9 @@ include tools/pnr.mk
 include tools/gl.mk
 include tools/equiv.mk
 
-BUILDS           := payload datahandling
+BUILDS           := payload datahandling payload_x2
+# the layout's config and the netlist benches cover the one-slice builds
+SIGNOFF_BUILDS   := payload datahandling
 TOP_payload      := eh_hn_payload
 TOP_datahandling := eh_hn_datahandling
 TOP_payload_x2   := eh_hn_payload_x2
@@ -34,7 +36,8 @@ lint:
 	  verilator --lint-only -Wall --timing $(LINT_WAIVERS) -f rtl/eh_$$b.f --top-module eh_hn_$$b; \
 	  slang -q -f rtl/eh_$$b.f --top eh_hn_$$b; \
 	  defs=; if [ $$b = datahandling ]; then defs=-DEH_BUILD_DH; fi; \
-	  slang -q $$defs -f rtl/eh_$$b.f -f dv/sva/top.f $$(grep -v '\.c$$' dv/tb/files_$$b.f) --top tb_eh; \
+	  sva=dv/sva/top.f; if [ $$b = payload_x2 ]; then sva="$$sva -f dv/sva/top_x2.f"; fi; \
+	  slang -q $$defs -f rtl/eh_$$b.f -f $$sva $$(grep -v '\.c$$' dv/tb/files_$$b.f) --top tb_eh; \
 	done
 
 # TESTS
@@ -124,7 +127,7 @@ synth:
 
 # LAYOUT, outside CI: the synthesis netlists through the router, then the sign-off check
 # PNR_NETLISTS names a folder of earlier netlists (<build>/eh_hn_<build>.v) and skips synthesis.
-PNR_BUILDS   ?= $(BUILDS)
+PNR_BUILDS   ?= $(SIGNOFF_BUILDS)
 PNR_NETLISTS ?=
 PNR_SOURCE   := $(abspath $(or $(PNR_NETLISTS),$(BUILD)/synth))
 
@@ -139,7 +142,7 @@ pnr: $(if $(PNR_NETLISTS),,synth)
 
 # NETLIST SIMULATION, outside CI
 # GL_NETLIST names each build's netlist, with % for the build. Bound checkers and probes stay out.
-GL_BUILDS  ?= $(BUILDS)
+GL_BUILDS  ?= $(SIGNOFF_BUILDS)
 GL_NETLIST ?= $(BUILD)/synth/%/eh_hn_%.v
 GL_TEST    ?= smoke
 
@@ -172,7 +175,7 @@ $(BUILD)/gl-%/xstart.f: rtl/eh_%.f dv/gl/models.f
 # so that it runs after make pnr. It is proved in two steps: the synthesized netlist it was laid out from
 # (EQUIV_SYNTH) against the RTL of EQUIV_COMMIT, guided by the stages of that synthesis, then the laid-out
 # netlist against the synthesized one, register by register. Only a proof passes.
-EQUIV_BUILDS  ?= $(BUILDS)
+EQUIV_BUILDS  ?= $(SIGNOFF_BUILDS)
 EQUIV_NETLIST ?= $(BUILD)/pnr/%/results/ihp-sg13g2/eh_hn_%/base/6_final.v
 EQUIV_SYNTH   ?= $(BUILD)/synth/%/eh_hn_%.v
 EQUIV_STAGES  ?= $(BUILD)/synth/%/stages

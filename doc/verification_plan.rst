@@ -1126,11 +1126,9 @@ queues a waiting AW's slice again in every cycle it waits (p_w_routed fails). Th
 burst leave for one slice while its ID is open at the other (p_aw_id_order). The link split row drops the
 owner check of the DAT down merge, and p_datd_whole fails within its 10-cycle BMC.
 
-Some harness properties have no concurrent assertion in the bound checkers yet. In the I/O split these
-are the followed items, the W order to the slices and the whole R bursts taken from a slice, and its
-checker closes a burst at the slice's RLAST or B rather than at the port. In the memory merge they are
-the W order, the one-to-one AW, R and B handshakes and the field checks of AW, W, R and B. The link
-split's checker allows flits in the first fenced cycle, which its harness does not.
+Every harness property of the split units has a concurrent twin in its bound checker. The I/O split's
+checker closes a burst at the port's RLAST or B, as the harness does, and the link split's checker allows
+no flit from the first fenced cycle.
 
 Model check
 -----------
