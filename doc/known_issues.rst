@@ -11,6 +11,12 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
+- Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
+  8 cycles on the two-slice build, against the 6 that this test holds every build to. The link split's
+  stage makes a lone miss take 5 cycles, the one F0 slot a cycle delays the third miss by two more, and
+  two slices that raise ARVALID in one cycle take turns at the memory merge. A read alone meets 6 (see
+  Targets).
+
 Targets
 -------
 
@@ -33,6 +39,16 @@ Targets
   (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
   synthesis first and run outside the per-landing CI. Their figures in the README are those of the
   release RTL.
+
+- Two-slice build, layout and netlist checks. ``make pnr``, ``make equiv``, ``make gate-test`` and
+  ``make xstart`` cover the one-slice builds only. The layout's config has no macro placement for the
+  two-slice filter and no run has laid the two-slice build out, so it has no layout, equivalence or
+  netlist figure.
+- Two-slice build, coverage. ``make coverage`` runs the unit benches of the link split, the I/O split and
+  the memory merge, but not the top-level runs of the two-slice build, so the coverage figures include
+  the split units only as their own benches exercise them.
+- Two-slice build, scrub tests. ``scrub_corr``, ``scrub_starve`` and ``scrub_catchup`` pick their lines and
+  sets for one slice and are not run on the two-slice build. ``scrub_rate`` and ``scrub_lone`` are.
 
 Weaknesses found by reading the design or by the model check
 ------------------------------------------------------------
@@ -106,8 +122,18 @@ Weaknesses found by reading the design or by the model check
 - The equivalence check takes values that the RTL leaves unknown (case statements without a default) as
   free, so it proves the netlists equal wherever the RTL defines a value. The netlist tests run with zero
   cell and wire delays, clock tree included, so they check the logic and the reset, not the timing.
-- Four signals pass between units as plain wires in ``eh_home_node`` rather than through an interface:
-  the end of the filter initialization, the agent timer tick, and the SNP credit and reservation
-  timeouts. Moving the last three into ``eh_fence_if`` would change the ports of the ingress, the snoop
-  unit and the fence control, and with them the harnesses of their proofs and unit testbenches, so they
-  were left as ports.
+- Two-slice build: a flit that waits in the link split for a cluster credit runs no timer, as the
+  specification states. A cluster that withholds its credits is fenced only through a wait that a slice
+  times, so an AtomicData or the Comp of an Evict can wait there for good while nothing else waits on it
+  (``x2_atomic_credit_wait``).
+- Two-slice build: a burst whose AXI ID still has bursts open at the other slice waits at the head of its
+  port's two-entry address stage in the I/O split, and holds back the bursts of other IDs behind it.
+- Two-slice build: the cluster's 4 REQ credits are shared by both slices. Requests waiting in the link
+  split for one slice's credits can hold all four, and a request to the other slice then waits for a
+  credit too. The model check ran with one-message buffers and does not measure this.
+- Two-slice build: the reference model sets aside a transaction whose htid serves a newer one while its
+  AtomicData or an Evict's Comp still waits in the link split. An Evict's Comp held that way is not
+  checked for order against later transactions on its line that close before it arrives.
+- The link-split proof narrows data to bits 7:0 and assumes fences of at least 4 cycles, and the I/O-split
+  proof uses two AXI IDs. The I/O-split checker's queues are not checked empty at the end of a run, so a
+  loss of the very last item of a run is seen only by the testbench.
