@@ -5,7 +5,9 @@ Version 1.0
 Eranthis-HN is the coherent home node of a radiation-tolerant multi-core payload processor. It sits
 between the cluster L2 caches, the I/O-coherent AXI4 ports and the DDR controller, keeps an inclusive
 SECDED-protected snoop filter of 32,768 lines, and runs every coherent transaction of the chip through
-32 trackers. Lines move directly between caches, relayed whole through the home.
+32 trackers. Lines move directly between caches, relayed whole through the home. A third build runs the
+payload configuration on two home slices, each with its own trackers, filter half and line buffer, chosen
+by a hash of the line address.
 
 ```
              cluster links (REQ, SNP, RSP up/down, DAT up/down, credited)
@@ -29,10 +31,39 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
                                                     DDR controller
 ```
 
+The two-slice build puts split units between the ports and two such slices:
+
+```
+   cluster 0 ... 7 links          I/O port 0 ... 1          APB
+        |                               |                     |
+   link split (x8)                I/O split (x2)          APB split
+   REQ by address hash,           AR/AW by address hash,  PADDR[12]
+   responses by htid bit 5,       per-ID order across         |
+   SNP/RSP/DAT merged             slices, R/B merged          |
+      |          |                   |          |             |
+   +--v----------|-------------------v--+    +--v-------------v--+
+   |  slice 0 (eh_home_node, SLICE 0)   |    |  slice 1           |
+   |  2,048-set filter, 32 trackers     |<-->|  peer fence,       |
+   +-----------------|------------------+    |  joint re-admission|
+                     |                       +---------|----------+
+                     +-------- memory merge ----------+
+                               {slice, tracker} IDs
+                                        |
+                                  DDR controller
+```
+
 ## Features
 
-- Two builds from one top (`eh_home_node`): payload (`eh_hn_payload`, 8 clusters and 2 I/O ports) and
-  data-handling (`eh_hn_datahandling`, 4 clusters and 6 I/O ports).
+- Three builds from one home (`eh_home_node`): payload (`eh_hn_payload`, 8 clusters and 2 I/O ports),
+  data-handling (`eh_hn_datahandling`, 4 clusters and 6 I/O ports), and the two-slice payload build
+  (`eh_hn_payload_x2`, 8 clusters and 2 I/O ports on two slices).
+- Two-slice build: every line belongs to the slice given by the parity of its 4 KiB page number. A link
+  split per cluster routes requests by the hash and responses by the htid's slice bit and merges the
+  slices' downstream messages, keeping each slice's order and DAT messages whole. An I/O split per port
+  sends each burst to one slice and keeps read and write order per AXI ID across the slices. A memory
+  merge gives one AXI4 master with {slice, tracker} IDs, and an APB split selects a slice's registers by
+  PADDR[12]. Protocol credits are per slice, a fence in one slice fences the cluster in the other, and
+  re-admission is one event for both slices and the link.
 - ReadShared, ReadUnique, CleanUnique, WriteBack and Evict flows, with forwards from a unique owner
   relayed as whole lines through the tracker's slot, sharer invalidation with the sharer count in the
   grant, and InvAcks relayed to the requester.
@@ -48,7 +79,8 @@ SECDED-protected snoop filter of 32,768 lines, and runs every coherent transacti
   any dirty data that comes back and looks the line up again. The last ERR way of a set is kept until
   software clears the ERR ways, so no lookup waits for the clear.
 - A scrubber beside the lookups, on a fixed grid of one row per bank every 36 cycles, in banks that no
-  lookup uses and inside the set interlock.
+  lookup uses and inside the set interlock. A lookup cancels a scrub read of its set, which is read again
+  later, so the scrubber does not delay a lone read.
 - Agent timers on every wait for a cluster. A cluster that misses one is fenced: its links are isolated,
   its pending snoops are answered on its behalf, lines it owned are poisoned when next used, and a sweep
   clears its presence and writes its unique lines poisoned. Software re-admits it after the sweep.
@@ -77,7 +109,10 @@ Release 1.0 is the first release of the block. It contains:
   `make pnr`, `make equiv`, `make gate-test`, `make xstart`), whose figures in the table below are those
   of this release's RTL.
 
-The release is tagged `v1.0`.
+The release is tagged `v1.0`. Since then the two-slice build has been added, the scrubber gives way to
+lookups of its set, and the DAT queues and unit wiring have been reworked. The layout, equivalence and
+netlist figures below are still those of release 1.0's RTL, and the present RTL misses the clock in
+synthesis (see the table).
 
 ## Measured results
 
@@ -88,15 +123,21 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 |---|---|---|---|
 | Filter-miss read, REQ handshake to ARVALID, read alone, scrubber running | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
 | Same, under load | reported | min 4, mean 8.95, max 34 cycles over 960 reads (payload); min 4, mean 4.81, max 24 over 480 (data handling) | `make top-test TEST=lat_miss` |
+| Same, two-slice build | 6 cycles or fewer | 5 cycles (16 reads); under load min 5, mean 6.24, max 47 over 960 reads | `make top-test TEST=lat_miss CFG=payload_x2` |
+| Lone filter miss sent at every phase of the scrub grid into the row scrubbed next | 6 cycles or fewer | 4 cycles in 144 of 144 reads (payload, data handling), 5 in 144 of 144 (two-slice) | `make top-test TEST=scrub_lone` |
+| Three misses accepted in one cycle | 6 cycles or fewer (held to the same figure) | 6 (payload, data handling); 8 on the two-slice build, a listed known issue | `make top-test TEST=lat_pair` |
 | Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles (payload), 100.0 % with 4 clusters (data handling) | `make top-test TEST=mem_occupancy` |
+| Same, two-slice build, the one memory channel | 85 % or more | 100.0 % | `make top-test TEST=mem_occupancy CFG=payload_x2` |
 | Same, clusters reading and writing random lines (dirty evictions) | 85 % or more (held to the same figure) | 85.1 % (payload), 86.3 % (data handling), seed 1 | `make top-test TEST=mem_occupancy_rw` |
 | Scrub pass over the whole filter | 40,000 cycles | 36,864 cycles from pass end to pass end, idle and under the eight-cluster read load (payload), 36,866 under load (data handling) | `make top-test TEST=scrub_rate` |
+| Scrub pass of each slice's filter, two-slice build | 40,000 cycles | 18,432 cycles in each slice idle, 18,432 and 18,433 under the eight-cluster read load; 0.00 % of each slice's lookup slots | `make top-test TEST=scrub_rate CFG=payload_x2` |
 | Lookup slots taken by the scrubber, no errors | 3 % or less | 0.00 % idle and under load on both builds | `make top-test TEST=scrub_rate` |
 | Same, one single-bit filter flip every 64 cycles under the read load | 3 % or less, pass within 40,000 cycles | 1.15 % with 423 correction writes (payload), 1.17 % with 431 (data handling); pass 36,867 and 36,864 cycles | `make top-test TEST=scrub_corr` |
 | Scrub pass after bank 0 was kept busy by lookups for 330 scrub periods | 40,000 cycles, 3 % of slots | 36,864 cycles on both builds, at most 1 row behind the grid; 2.53 % (payload) and 2.04 % (data handling) of slots | `make top-test TEST=scrub_starve` |
 | Scrub catch-up at SCRUB_PERIOD 8 after every agent worked on lines of bank 0 for 30,000 cycles | reported; the next idle pass 1,024 periods | deepest lag 1,026 rows, back on the grid 6,063 cycles after the agents went idle, next pass 8,192 cycles (payload); 411 rows, 2,408 cycles and 8,192 cycles (data handling) | `make top-test TEST=scrub_catchup` |
 | Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 26 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound` |
-| Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling) | `make top-test TEST=fence_bound` |
+| Same, two-slice build, work in both slices after the first timeout | 2,000 cycles | 28 cycles (slice 0) and 29 (slice 1) after the first fence; 23 cycles for the 28 waiting requests of `fence_bound` | `make top-test TEST=fence_slices CFG=payload_x2`, `TEST=fence_bound` |
+| Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling), 7,374 in a slice of the two-slice build | `make top-test TEST=fence_bound` |
 | Far atomic that misses in the filter, operand at the home to AtomicData | reported | 45 cycles | `make top-test TEST=atomic_basic` |
 | Atomics on distinct lines | reported | 22.5 per 100 cycles (8 clusters), 21.1 (4 clusters) | `make top-test TEST=atomic_basic` |
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
@@ -121,21 +162,22 @@ what these need and calls it.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, and slang on the top-level testbench of each build; waivers in `rtl/lint_waivers.vlt`, each with its reason |
+| `make lint` | Verilator `-Wall` and slang on the three builds, and slang on the top-level testbench of each build with its bound checkers; waivers in `rtl/lint_waivers.vlt`, each with its reason |
 | `make test` | every unit testbench, every top-level test of `dv/tests/top_tests.txt` on its build and seed, and the checks of `dv/tests/checks.txt` (register header, reference model self-test); ends with a count of passed and failed tests |
-| `make elab` | synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make top-test TEST=t CFG=payload SEED=n` | one top-level test |
+| `make test-long` | the runs of `dv/tests/top_tests.txt`'s companion `dv/tests/top_tests_long.txt`: further seeds of the two-slice random and re-admission tests, which CI leaves out to stay near half an hour (outside CI) |
+| `make elab` | synthesis reads the three builds and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make top-test TEST=t CFG=payload SEED=n` | one top-level test (`CFG` is `payload`, `datahandling` or `payload_x2`) |
 | `make unit U=name SEED=n` | one unit testbench (`dv/unit/name`) |
-| `make model` | the Murphi models of the protocol and the filter pipeline (outside CI) |
-| `make synth` | synthesis of both builds with the IHP SG13G2 SRAM macros and static timing of the netlists (outside CI) |
-| `make pnr` | synthesis, then layout of each build whole through the stock OpenROAD flow, and the sign-off check of its reports (outside CI, see `syn/README.rst`) |
+| `make model` | the Murphi models of the protocol, the filter pipeline and the two-slice link (outside CI) |
+| `make synth` | synthesis of the three builds with the IHP SG13G2 SRAM macros and static timing of the netlists (outside CI) |
+| `make pnr` | synthesis, then layout of each one-slice build whole through the stock OpenROAD flow, and the sign-off check of its reports (outside CI, see `syn/README.rst`) |
 | `make equiv` | equivalence of each build's routed netlist with its RTL, through the synthesized netlist (outside CI, after `make pnr`) |
 | `make gate-test` | the `smoke` test on each build's synthesized netlist, with the kit's cell models and the SRAM models of `dv/gl` (outside CI, after `make synth`) |
 | `make xstart` | each synthesized netlist started from X, every control output checked known after reset (outside CI, after `make synth`) |
 | `make mutants` | every row of the mutant table applied to a copy and run against its test |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make formal-faults` | every proof against the faulty copies of `dv/formal/faults.tsv`, each of which must fail (outside CI) |
-| `make coverage` | Verilator line and branch coverage of every unit and top-level test |
+| `make coverage` | Verilator line and branch coverage of every unit test and every one-slice top-level test |
 
 The tool commands live in `tools/`, whose README gives the versions and the step each tool runs.
 
@@ -143,7 +185,7 @@ The tool commands live in `tools/`, whose README gives the versions and the step
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder a unit, shared package and interfaces in `rtl/common`, top and build wrappers in `rtl/top`, file lists `eh_payload.f` and `eh_datahandling.f` |
+| `rtl/` | RTL, one folder a unit, shared package and interfaces in `rtl/common`, top and build wrappers in `rtl/top`, the two-slice split units in `rtl/split`, file lists `eh_payload.f`, `eh_datahandling.f` and `eh_payload_x2.f` |
 | `dv/` | top-level testbench (`dv/tb`), C reference model (`dv/model`), bound checkers (`dv/sva`), unit testbenches (`dv/unit`), test lists (`dv/tests`), mutants (`dv/mutants`), proofs (`dv/formal`), coverage (`dv/coverage`), SRAM models and X-start bench for netlist runs (`dv/gl`) |
 | `doc/` | interface specification, register map, architecture, verification plan, design review, model check, known issues |
 | `model/` | Murphi models |
