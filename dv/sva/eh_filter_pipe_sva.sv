@@ -58,6 +58,7 @@ module eh_filter_pipe_sva
     input logic                                   walk_w2_advance,
     input logic                                   walk_w3_valid,
     input logic       [     SET_W-1:0]            walk_w3_set,
+    input logic       [ NUM_BANKS-1:0][ROW_W+1:0] walk_lead,
     input logic                                   walk_wr_entry_en,
     input logic                                   walk_wr_plru_en,
     input logic       [    BANK_W-1:0]            walk_wr_bank,
@@ -253,6 +254,13 @@ module eh_filter_pipe_sva
     a_walk_after_walk :
     assert property (disable iff (!rst_n) walk_rd_valid && walk_row_valid[s] |-> walk_rd_set != walk_lock_set[s])
     else $error("walk read of set %h while another walk of it was in W%0d", walk_rd_set, s + 1);
+  end
+
+  // The walker's row count tests a zero lead in place of the sum, so a lead must never wrap.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_walk_lead
+    a_walk_lead_bound :
+    assert property (disable iff (!rst_n) walk_lead[b] <= (ROW_W + 2)'(ROWS))
+    else $error("bank %0d is %0d rows ahead of the slowest bank", b, $sampled(walk_lead[b]));
   end
 
   // DR-04
@@ -514,6 +522,7 @@ bind eh_filter_pipe eh_filter_pipe_sva #(
     .walk_w2_advance (u_walk.w2_advance),
     .walk_w3_valid   (u_walk.w3_valid),
     .walk_w3_set     (u_walk.w3_set),
+    .walk_lead       (u_walk.lead_q),
     .walk_wr_entry_en(walk_wr_entry_en),
     .walk_wr_plru_en (walk_wr_plru_en),
     .walk_wr_bank    (walk_wr_bank),

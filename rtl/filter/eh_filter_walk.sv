@@ -189,7 +189,6 @@ module eh_filter_walk
   logic [CANDIDATES-1:0]            cand_ready;  // registered state only
   logic [CANDIDATES-1:0]            cand_go;
   logic [CANDIDATES-1:0]            pick;
-  logic [ NUM_BANKS-1:0]            scrub_read;  // the bank's next row entered W1
   logic [CANDIDATES-1:0][ STARVE_W-1:0] starve_q;
   logic [CANDIDATES-1:0]            starved;
   logic [CANDIDATES-1:0]            w1_cand;
@@ -300,7 +299,6 @@ module eh_filter_walk
   // The late F0 banks reach only the read enable, the address and W1. Counters move from W1, and the
   // interlock keeps the row in W1 from being chosen again meanwhile. A row that the grid moved past
   // while its read was in W1 stays owed, so that read counts for nothing.
-  assign scrub_read = w1_kill ? '0 : in_w1;
 
   // BANK CLAIM
   // Lookups of one set every four cycles, or of one bank every cycle, would starve a walk read that
@@ -359,20 +357,76 @@ module eh_filter_walk
   // ---------------------------------------------------------------------------
   // A bank that owes a whole pass keeps its place on the grid. When its next row falls due, the oldest
   // row it owes becomes the newest, so no row is owed twice, and the move counts as a row passed.
-  logic [NUM_BANKS-1:0][LEAD_W-1:0] lead_next;
-  logic [NUM_BANKS-1:0]             rotate;
-  logic [NUM_BANKS-1:0]             advance;
-  logic                             row_all;
+  localparam int unsigned OUTCOMES = 2;  // the row in W1 cancelled, or counted
+  localparam int unsigned CANCELLED = 0;
+  localparam int unsigned COUNTED = 1;
+
+  logic [NUM_BANKS-1:0][LEAD_W-1:0]                lead_up;
+  logic [NUM_BANKS-1:0][LEAD_W-1:0]                lead_down;
+  logic [NUM_BANKS-1:0][ DUE_W-1:0]                pending_up;
+  logic [NUM_BANKS-1:0][ DUE_W-1:0]                pending_down;
+  logic [NUM_BANKS-1:0][ ROW_W-1:0]                row_up;
+  logic [    ROW_W-1:0]                            rows_done_up;
+  logic [NUM_BANKS-1:0]                            lead_zero;
+  logic [NUM_BANKS-1:0]                            pending_full;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0]             reads;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0]             advance;
+  logic [ OUTCOMES-1:0]                            row_all;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][LEAD_W-1:0] lead_next;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ DUE_W-1:0] pending_next;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ ROW_W-1:0] row_next;
+  logic [ OUTCOMES-1:0][    ROW_W-1:0]             rows_done_next;
+  logic                                            counted;
+
+  // The cancel settles late in the cycle, after the ingress pick, the allocation and the F0 fire. Both
+  // outcomes of the row in W1 are therefore worked out from registers, and the cancel only picks one at
+  // the end. The selects are AND-OR so that synthesis does not fold them back into the adders. Every
+  // bank has passed one more row when each has a lead or a row this cycle, which needs a lead that
+  // never wraps (checked in the bound checker).
+  assign reads[CANCELLED] = '0;
+  assign reads[COUNTED]   = in_w1;
+  assign counted          = !w1_kill;
 
   always_comb begin
-    row_all = 1'b1;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      rotate[b]    = tick && !scrub_read[b] && pending_q[b] == DUE_MAX;
-      advance[b]   = scrub_read[b] || rotate[b];
-      lead_next[b] = lead_q[b] + LEAD_W'(advance[b]);
-      if (lead_next[b] == '0) begin
-        row_all = 1'b0;
+      lead_zero[b]    = lead_q[b] == '0;
+      pending_full[b] = pending_q[b] == DUE_MAX;
+      lead_up[b]      = lead_q[b] + 1'b1;
+      lead_down[b]    = lead_q[b] - 1'b1;
+      pending_up[b]   = pending_q[b] + 1'b1;
+      pending_down[b] = pending_q[b] - 1'b1;
+      row_up[b]       = row_q[b] + 1'b1;
+    end
+    rows_done_up = rows_done_q + 1'b1;
+
+    for (int k = 0; k < OUTCOMES; k++) begin
+      row_all[k] = 1'b1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        advance[k][b] = reads[k][b] || (tick && pending_full[b]);
+        if (lead_zero[b] && !advance[k][b]) begin
+          row_all[k] = 1'b0;
+        end
       end
+
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic lead_inc;
+        logic lead_dec;
+        logic pending_inc;
+        logic pending_dec;
+
+        lead_inc    = advance[k][b] && !row_all[k];
+        lead_dec    = !advance[k][b] && row_all[k];
+        pending_inc = tick && !reads[k][b] && !pending_full[b];
+        pending_dec = !tick && reads[k][b];
+
+        lead_next[k][b]    = ({LEAD_W{lead_inc}} & lead_up[b]) | ({LEAD_W{lead_dec}} & lead_down[b]) |
+                             ({LEAD_W{!lead_inc && !lead_dec}} & lead_q[b]);
+        pending_next[k][b] = ({DUE_W{pending_inc}} & pending_up[b]) |
+                             ({DUE_W{pending_dec}} & pending_down[b]) |
+                             ({DUE_W{!pending_inc && !pending_dec}} & pending_q[b]);
+        row_next[k][b]     = ({ROW_W{advance[k][b]}} & row_up[b]) | ({ROW_W{!advance[k][b]}} & row_q[b]);
+      end
+      rows_done_next[k] = ({ROW_W{row_all[k]}} & rows_done_up) | ({ROW_W{!row_all[k]}} & rows_done_q);
     end
   end
 
@@ -388,21 +442,16 @@ module eh_filter_walk
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (!scrub_on) begin
           pending_q[b] <= '0;
-        end else if (tick && !scrub_read[b] && pending_q[b] != DUE_MAX) begin
-          pending_q[b] <= pending_q[b] + 1'b1;
-        end else if (!tick && scrub_read[b]) begin
-          pending_q[b] <= pending_q[b] - 1'b1;
+        end else begin
+          pending_q[b] <= counted ? pending_next[COUNTED][b] : pending_next[CANCELLED][b];
         end
-        if (advance[b]) begin
-          row_q[b] <= row_q[b] + 1'b1;
-        end
-        lead_q[b] <= row_all ? lead_next[b] - 1'b1 : lead_next[b];
+        row_q[b]  <= counted ? row_next[COUNTED][b] : row_next[CANCELLED][b];
+        lead_q[b] <= counted ? lead_next[COUNTED][b] : lead_next[CANCELLED][b];
       end
-      if (row_all) begin
-        rows_done_q <= rows_done_q + 1'b1;
-      end
-      walk.scrub_row  <= row_all;
-      walk.scrub_pass <= row_all && rows_done_q == ROW_W'(ROWS - 1);
+      rows_done_q     <= counted ? rows_done_next[COUNTED] : rows_done_next[CANCELLED];
+      walk.scrub_row  <= counted ? row_all[COUNTED] : row_all[CANCELLED];
+      walk.scrub_pass <= (counted ? row_all[COUNTED] : row_all[CANCELLED]) &&
+                         rows_done_q == ROW_W'(ROWS - 1);
     end
   end
 
@@ -577,8 +626,10 @@ module eh_filter_walk
     end
   end
 
+  // The stage loads on w2_advance, which is early, and only w3_valid waits for the cancel. The contents
+  // of an empty W3 are never used.
   always_ff @(posedge clk) begin
-    if (w2_done) begin
+    if (w2_advance) begin
       w3_set         <= w2_set;
       w3_entry_write <= write_mask != '0;
       w3_plru_write  <= w2_plru_bad;

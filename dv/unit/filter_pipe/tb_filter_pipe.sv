@@ -218,6 +218,7 @@ module tb_filter_pipe;
   int unsigned             n_redo_rows;
   int unsigned             n_claim_holds;
   int unsigned             n_yields;  // W2 rows cancelled for a lookup waiting on a walk write
+  int unsigned             n_cancel_last_row;  // W1 cancels of the row that would end a row of every bank
 
   task automatic fail(input string msg);
     errors++;
@@ -1209,6 +1210,7 @@ module tb_filter_pipe;
       fail($sformatf("W1 cancel is %b, expected %b", u_dut.u_walk.w1_kill, cancel_w1 || drop_w1));
     if (cancel_w1) n_cancel_w1++;
     if (drop_w1) n_dropped++;
+    if ((cancel_w1 || drop_w1) && u_dut.u_walk.row_all[1] && !u_dut.u_walk.row_all[0]) n_cancel_last_row++;
 
     // A row cancelled in W2 was counted in W1 and is owed again. The redo row cancelled again stays owed.
     if (cancel_w2) begin
@@ -2433,8 +2435,9 @@ module tb_filter_pipe;
              clear_ends, n_clear_pass_cycles, n_clear_gaps, n_shared_passes);
     $display("tb_filter_pipe: scrub rows cancelled %0d in W1 and %0d in W2 (%0d behind a walk write), %0d dropped beside them, %0d redo rows, %0d lookups held by claimed rows",
              n_cancel_w1, n_cancel_w2, n_yields, n_dropped, n_redo_rows, n_claim_holds);
+    $display("tb_filter_pipe: %0d W1 cancels of the last row of a row of every bank", n_cancel_last_row);
     if (n_cancel_w1 < 20 || n_cancel_w2 < 20 || n_redo_rows < 20 || n_dropped < 1 || n_claim_holds < 1 ||
-        n_yields < 1) begin
+        n_yields < 1 || n_cancel_last_row < 1) begin
       fail("a scrub cancel case was not reached often enough");
     end
     if (n_walk_rows < 20000 || n_walk_writes < 100 || n_scrub_ce < 20 || n_scrub_ue < 10 ||
