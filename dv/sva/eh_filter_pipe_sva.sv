@@ -232,6 +232,10 @@ module eh_filter_pipe_sva
   // WALKER
   logic [SET_W-1:0] walk_rd_set;
 
+  a_one_f0_fire :
+  assert property (disable iff (!rst_n) !(alloc_fire && reissue_valid && reissue_ready))
+  else $error("re-issue and allocation both left F0");
+
   assign walk_rd_set = {walk_rd_row, walk_rd_bank};
 
   a_walk_own_bank :

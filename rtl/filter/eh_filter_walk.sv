@@ -20,8 +20,10 @@ module eh_filter_walk
     input logic [      BANK_W-1:0]            f3_bank,
     input logic [   NUM_BANKS-1:0]            f0_banks,      // banks F0 reads this cycle, late
     input logic [   NUM_BANKS-1:0]            f0_wait_banks,  // banks of the lookups offered to F0, late
-    input logic                               f0_fire,       // late
-    input logic [       SET_W-1:0]            f0_set,
+    input logic                               reissue_fire,  // late
+    input logic [       SET_W-1:0]            reissue_set,
+    input logic                               alloc_fire,    // late
+    input logic [       SET_W-1:0]            alloc_set,
     input logic                               f2_valid,
 
     // INJECTION
@@ -102,6 +104,8 @@ module eh_filter_walk
   logic                               w2_cancel;
   logic                               w2_yield;
   logic                               w2_done;
+  logic                               f0_hits_w1;
+  logic                               f0_hits_w2;
 
   // A write waits while F3 writes its bank, and a reclaim also while a victim opens, because the table
   // enters one internal entry in the CAM a cycle.
@@ -124,9 +128,14 @@ module eh_filter_walk
   // cancelled and hold lookups of their sets as a W3 write does, which keeps a claim from starving.
   // A lookup held by the W3 write of its bank also cancels an unclaimed scrub row of that bank in W2,
   // whose own write would otherwise hold the lookup for a second cycle.
+  // Both offered sets are compared before F0 chooses, and the late fires only enable the matches. At
+  // most one of the two fires in a cycle.
+  assign f0_hits_w1 = (reissue_fire && reissue_set == w1_set) || (alloc_fire && alloc_set == w1_set);
+  assign f0_hits_w2 = (reissue_fire && reissue_set == w2_set) || (alloc_fire && alloc_set == w2_set);
+
   assign w2_yield  = w3_valid && bank_of(w3_set) == bank_of(w2_set) && f0_wait_banks[bank_of(w2_set)];
-  assign w2_cancel = w2_valid && !w2_pass && !w2_claim && ((f0_fire && f0_set == w2_set) || w2_yield);
-  assign w1_cancel = f0_fire && w1_valid && w1_scrub && !w1_claim && f0_set == w1_set;
+  assign w2_cancel = w2_valid && !w2_pass && !w2_claim && (f0_hits_w2 || w2_yield);
+  assign w1_cancel = w1_valid && w1_scrub && !w1_claim && f0_hits_w1;
   assign w1_drop   = w2_cancel && w1_valid && w1_scrub && !w1_claim &&
                      bank_of(w1_set) == bank_of(w2_set);
   assign w1_kill   = w1_cancel || w1_drop;
