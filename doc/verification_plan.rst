@@ -1040,8 +1040,11 @@ concurrent assertions of the bound checker, and they hold in ``make top-test`` w
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of the RTL in the build
 folder and requires every property to fail on at least one copy. A row may give its own BMC depth and
-harness parameters in two more columns. All 21 copies fail with the current tasks, run two at a time
-through the fault runner of ``run.py``.
+harness parameters in two more columns. The table has 28 rows. The 21 rows of release 1.0 all failed
+their proofs in the run for that release, two at a time through the fault runner of ``run.py``. The filter
+rows and the three split-unit rows were run again with ``run.py --faults`` on the present RTL when they
+were added or their unit changed, and each fails its proof. The whole table has not been run together on
+the present RTL.
 
 Row 8 makes the allocation's free search skip entry 31. That matters only when entry 31 is the last free
 entry, so at least 31 entries must be taken, which reset cannot reach within 16 cycles. The row runs the
