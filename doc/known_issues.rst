@@ -20,16 +20,17 @@ Tests
 Targets
 -------
 
-- Clock margin. Both builds meet 64 MHz at the slow corner in synthesis (``make synth``), payload by
-  +0.441 ns and data handling by +0.159 ns, and synthesis estimates only about +0.05 ns after layout,
-  because it spends any time left over on smaller cells. The deepest paths have 48 logic levels (payload,
-  tracker table ready flags to the re-issue offer) and 46 (data handling, an I/O write offer count
-  through the line buffer write grant to the head of a DAT up queue). The routed designs meet the clock
-  at both corners (``make pnr``), with +0.554 ns (payload) and +0.116 ns (data handling) of setup slack at
-  the slow corner. Their worst paths start at input ports (an I/O AWLEN into the write command queue, the
-  APB address into the event counter select) and carry hold delay cells. The SDC's minimum input delay
-  of 0.10 ns is taken from an ideal clock edge while the capturing flops see about 3.4 ns of clock tree
-  delay, so the router pads these paths for hold and spends their setup margin.
+- Clock. The scrub cancel put the allocation cycle's F0 decision on the scrubber's counters, and the
+  present RTL misses 64 MHz at the slow corner in synthesis (``make synth``): payload by -0.726 ns,
+  data handling by -0.257 ns, while the two-slice build meets it by +0.165 ns. Release 1.0 met it on
+  both one-slice builds (+0.441 and +0.159 ns). Two changes to the walker were tried. The first builds
+  every counter value for both outcomes and lets the cancel choose among them, and meets payload by
+  +0.304 ns but misses the two-slice build by -0.741 ns (a protocol engine path and a path from the
+  ``rst_n`` input, neither changed). The second, which the present RTL holds, also compares the re-issue
+  and allocation sets with the scrub rows before F0 chooses. Its worst paths run from the ingress
+  queues to the F0 read enables of the filter banks and to the walker's row and pending counters, with
+  48 to 55 logic levels. The walker's behaviour is the same in both, cycle for cycle. Layout, equivalence
+  and the netlist tests have not been rerun on the present RTL (see below).
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on the payload build and 86.3 % on the data-handling build
   (``make top-test TEST=mem_occupancy_rw``, seed 1). We hold this load to the 85 % that the requirement
@@ -37,8 +38,8 @@ Targets
   every memory write through one line buffer read port per bank, which is where the margin goes.
 - Netlist checks outside CI. The layout (``make pnr``), the equivalence of the routed netlists
   (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
-  synthesis first and run outside the per-landing CI. Their figures in the README are those of the
-  release RTL.
+  synthesis first and run outside the per-landing CI. Their figures in the README are those of release
+  1.0's RTL, and they have not been run on the present RTL, which misses the clock in synthesis.
 
 - Two-slice build, layout and netlist checks. ``make pnr``, ``make equiv``, ``make gate-test`` and
   ``make xstart`` cover the one-slice builds only. The layout's config has no macro placement for the
@@ -137,3 +138,6 @@ Weaknesses found by reading the design or by the model check
 - The link-split proof narrows data to bits 7:0 and assumes fences of at least 4 cycles, and the I/O-split
   proof uses two AXI IDs. The I/O-split checker's queues are not checked empty at the end of a run, so a
   loss of the very last item of a run is seen only by the testbench.
+- The scrubber's redo row may be lost, found by reading the walker and not run: if bank b's redo row is
+  in W1 while an uncounted row of bank b in W2 is cancelled, the W1 row is dropped and the redo register
+  takes the W2 row. The row would then be read only in the next pass.

@@ -116,7 +116,8 @@ synthesis (see the table).
 
 ## Measured results
 
-Figures are those of the present RTL. Each names the make target that measured it. The simulation
+Figures are those of the present RTL unless a row names release 1.0's RTL. Each names the make target that
+measured it. The simulation
 figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 
 | Target | Requirement | Measured | Make target |
@@ -143,12 +144,12 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
-| Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | payload +0.441 ns, data handling +0.159 ns, ideal clock before layout | `make synth` (outside CI) |
-| Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 366,802 of 366,802 nets routed, 0 DRC violations; setup +0.554 ns slow, +4.088 ns fast; hold +0.348 ns slow, +0.155 ns fast; 363,529 cells, 63.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
-| Layout, data-handling build, whole block | the same | 404,233 of 404,233 nets routed, 0 DRC violations; setup +0.116 ns slow, +3.876 ns fast; hold +0.258 ns slow, +0.125 ns fast; 400,806 cells, 66.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
-| Routed netlist equal to its RTL | proved | equivalent on both builds, each in two proofs (the synthesized netlist against the RTL, then the routed netlist against the synthesized one), the 30 SRAM macros compared at their pins | `make equiv` (outside CI) |
-| Synthesized netlist runs a top-level test | passes | `smoke` passes on both builds (1,313 cycles) | `make gate-test` (outside CI) |
-| Netlist started from X leaves reset with every control output known | every output known | 68 of 68 control outputs (payload) and 64 of 64 (data handling) known from the first cycle after reset to cycle 1,280; credits and AXI READY come on their specified cycles, no memory access is made, and 69 of 69 register reads return their reset values | `make xstart` (outside CI) |
+| Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | missed on the one-slice builds: payload -0.726 ns, data handling -0.257 ns; two-slice build +0.165 ns (690,566 cells, 60 macros); ideal clock before layout, a listed known issue (release 1.0: +0.441 and +0.159 ns) | `make synth` (outside CI) |
+| Layout, payload build, whole block, release 1.0 RTL | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 366,802 of 366,802 nets routed, 0 DRC violations; setup +0.554 ns slow, +4.088 ns fast; hold +0.348 ns slow, +0.155 ns fast; 363,529 cells, 63.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
+| Layout, data-handling build, whole block, release 1.0 RTL | the same | 404,233 of 404,233 nets routed, 0 DRC violations; setup +0.116 ns slow, +3.876 ns fast; hold +0.258 ns slow, +0.125 ns fast; 400,806 cells, 66.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
+| Routed netlist equal to its RTL | proved | release 1.0 RTL: equivalent on both one-slice builds, each in two proofs (the synthesized netlist against the RTL, then the routed netlist against the synthesized one), the 30 SRAM macros compared at their pins | `make equiv` (outside CI) |
+| Synthesized netlist runs a top-level test | passes | release 1.0 RTL: `smoke` passes on both one-slice builds (1,313 cycles) | `make gate-test` (outside CI) |
+| Netlist started from X leaves reset with every control output known | every output known | release 1.0 RTL: 68 of 68 control outputs (payload) and 64 of 64 (data handling) known from the first cycle after reset to cycle 1,280; credits and AXI READY come on their specified cycles, no memory access is made, and 69 of 69 register reads return their reset values | `make xstart` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 11 of 11 configurations pass; the largest, protocol-fence, 4,061,235 states in 98 s, and the longest, pipeline-clear, 2,300,300 states in 155 s (four threads, run on the release 1.0 models, which are unchanged) | `make model` (outside CI) |
 | Model check of the two-slice link, per-slice credits, peer fence and joint re-admission | the same | 4 of 4 configurations pass, the largest, slices-credit, 483,959 states in 31 s, the longest, slices-retry, 471,361 states in 50 s (four threads); the four replaced rules of the two-slice review each fail | `make -C model slices slices-err slices-retry slices-credit`, `make -C model plan` (outside CI) |
 | Regression of unit and top-level tests | every test passes | 159 passed, 0 failed: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on both builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
