@@ -12,6 +12,10 @@ and such a write changes nothing. A write to a read-only register is ignored and
 error. Bits that no field table lists read as 0 and ignore writes. In the two-slice build a slice's filter
 has 2,048 sets, so bit 11 of every SET field reads 0 there, and INJ_FILT_TARGET ignores a write to it.
 
+The two-slice build places slice s's register block at byte address s x 0x1000 of its 13-bit APB
+address, so slice 1's registers are at 0x1000 plus the offsets below (``EH_SLICE_STRIDE`` in the C
+header).
+
 ======  ===========================================================================
 Access  Behavior
 ======  ===========================================================================

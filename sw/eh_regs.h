@@ -1,6 +1,9 @@
 #ifndef EH_REGS_H
 #define EH_REGS_H
 
+/* Register block of slice s in the two-slice build: s * EH_SLICE_STRIDE + offset */
+#define EH_SLICE_STRIDE 0x1000u
+
 /* Access types */
 #define EH_ACCESS_RO  0u
 #define EH_ACCESS_RW  1u

@@ -123,6 +123,11 @@ def compare(doc, header):
     errors = []
     order = list(registers)
     expected = {f"EH_ACCESS_{a}": n for n, a in enumerate(ACCESS_TYPES)} | events
+    stride = re.search(r"slice s's register block at byte address s x (0x[0-9A-Fa-f]+)", open(doc).read())
+    if stride:
+        expected["EH_SLICE_STRIDE"] = int(stride.group(1), 16)
+    else:
+        errors.append("the register map gives no slice block stride")
     if order != sorted(order, key=lambda name: registers[name]["offset"]):
         errors.append("the register summary is not in address order")
     for build in BUILDS:
