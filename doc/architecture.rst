@@ -61,8 +61,8 @@ Far atomics           ``eh_atomic_unit``           atomic        Add, swap, CAS,
                                                                  operand store, old values
 ====================  ===========================  ============  ================================================
 
-Shared building blocks sit in ``rtl/common``: the flop FIFO ``eh_fifo``, the queue ``eh_head_fifo``
-that keeps its head in a register in front of such a FIFO (both DAT queues of a cluster link), the SECDED
+Shared building blocks sit in ``rtl/common``: the flop FIFO ``eh_fifo``, which can keep its head in a
+register in front of its other entries (both DAT queues of a cluster link), the SECDED
 coder (``eh_secded_enc``, ``eh_secded_dec``) and the RAM wrappers ``eh_sram_1p`` and ``eh_sram_2p``.
 
 ==================  ===========================================  ==============================================

@@ -999,7 +999,8 @@ Sweep and re-admission
 ~~~~~~~~~~~~~~~~~~~~~~
 
 After fencing, the filter is swept for F. A sweep pass reads every set in order, in cycles in which no
-lookup uses the set's bank, and stays inside the set interlock like the scrubber.
+lookup uses the set's bank, and stays inside the set interlock. Unlike a scrub read, a sweep read is
+never cancelled by a lookup.
 
 - F's presence bits are cleared. An S entry left without presence becomes I.
 - Each line F held in U gets a reclaim transaction. Its entry is written I in the cycle the reclaim opens on

@@ -704,12 +704,9 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
      - Registered interrupts, records kept and saturating, the fence line kept with its record and a fence setting IRQ_STATUS.FENCE
    * - ``eh_fifo_sva``
      - every ``eh_fifo``
-     - No push into a full FIFO without a pop, no pop from an empty one, count, empty and full consistent
-   * - ``eh_head_fifo_sva``
-     - every ``eh_head_fifo``
-     - No push into a full FIFO without a pop, no pop from an empty queue, count and full consistent,
-       entries in the FIFO only behind a full head, head loaded from the push or the oldest entry and
-       held until popped
+     - No push into a full FIFO without a pop, no pop from an empty one, count, empty and full consistent.
+       With the head register: entries only behind a full head, head loaded from the push or the oldest
+       entry and held until popped
    * - ``eh_rsp_router_sva``
      - ``eh_rsp_router``
      - Upstream credits within the buffers and none before initialization, flits only on a held credit.
