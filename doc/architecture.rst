@@ -23,10 +23,11 @@ Units
 -----
 
 Units connect through interfaces, each with a modport per side and a ``monitor`` modport for checkers.
-They sit in ``rtl/common``, apart from ``eh_walk_trk_if`` in ``rtl/filter``. The only plain wires between
-units are the end of the filter initialization (to the memory interface and the registers), the agent
-timer tick (from the fence control to the ingress, the snoop unit and the router), and the timeouts of
-SNP credits and unused reservations (from the snoop unit and the ingress to the fence control).
+They sit in ``rtl/common``, apart from ``eh_walk_trk_if`` in ``rtl/filter``. The end of the filter
+initialization reaches the router, the memory interface, the I/O bridge and the registers through the
+``init`` modport of ``eh_alloc_if``. The agent timer tick and the timeouts of SNP credits and unused
+reservations travel in ``eh_fence_if``. At the two-slice top the split units and the slices meet at the
+slices' ports, as the one-slice wrappers meet them.
 
 ====================  ===========================  ============  ================================================
 Unit                  Module                       Directory     Job

@@ -71,7 +71,10 @@ Every test ends with the same check. The clusters flush their caches, every clus
 credits and no unused protocol credit, memory must equal the golden memory on every touched line (poisoned
 beats excepted), and the monitor reports every transaction still open.
 
-The suite runs every test on both builds. The seeds are listed in ``dv/tests/top_tests.txt``.
+The suite runs every test on both one-slice builds, and most of them on the two-slice build too. The
+seeds are listed in ``dv/tests/top_tests.txt``. Further seeds of the two-slice random and re-admission
+tests are in ``dv/tests/top_tests_long.txt``, which ``make test-long`` runs outside CI to keep CI near
+half an hour.
 
 ==========================  ==============================================================================
 Test                        Purpose
@@ -747,8 +750,9 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench of both builds and every unit testbench with Verilator,
-runs every row of ``dv/tests/top_tests.txt`` and ``dv/tests/unit_tests.txt``, and merges the results with
+``make coverage`` builds the top-level testbench of both one-slice builds and every unit testbench with
+Verilator, runs every one-slice row of ``dv/tests/top_tests.txt`` and every row of
+``dv/tests/unit_tests.txt``, and merges the results with
 ``verilator_coverage``. ``JOBS`` sets the parallel jobs, and each build compiles with half of them. In the
 run of ``.ci/run`` on revision ``d1d71bf``, on the shared 8-core machine, the 13 builds took 208 s and
 the 157 runs 505 s, the longest an ``err_random`` run at 127 s. The figures count the RTL under ``rtl/`` only, because
