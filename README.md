@@ -135,10 +135,10 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Lookup slots taken by the scrubber, no errors | 3 % or less | 0.00 % idle and under load on both builds | `make top-test TEST=scrub_rate` |
 | Same, one single-bit filter flip every 64 cycles under the read load | 3 % or less, pass within 40,000 cycles | 1.15 % with 423 correction writes (payload), 1.17 % with 431 (data handling); pass 36,867 and 36,864 cycles | `make top-test TEST=scrub_corr` |
 | Scrub pass after bank 0 was kept busy by lookups for 330 scrub periods | 40,000 cycles, 3 % of slots | 36,864 cycles on both builds, at most 1 row behind the grid; 2.53 % (payload) and 2.04 % (data handling) of slots | `make top-test TEST=scrub_starve` |
-| Scrub catch-up at SCRUB_PERIOD 8 after every agent worked on lines of bank 0 for 30,000 cycles | reported; the next idle pass 1,024 periods | deepest lag 1,026 rows, back on the grid 6,063 cycles after the agents went idle, next pass 8,192 cycles (payload); 411 rows, 2,408 cycles and 8,192 cycles (data handling) | `make top-test TEST=scrub_catchup` |
+| Scrub catch-up at SCRUB_PERIOD 8 after every agent worked on lines of bank 0 for 30,000 cycles | reported; the next idle pass 1,024 periods | deepest lag 1,026 rows, back on the grid 6,065 cycles after the agents went idle, next pass 8,192 cycles (payload); 532 rows, 3,171 cycles and 8,192 cycles (data handling) | `make top-test TEST=scrub_catchup` |
 | Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 26 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound` |
-| Same, two-slice build, work in both slices after the first timeout | 2,000 cycles | 28 cycles (slice 0) and 29 (slice 1) after the first fence; 23 cycles for the 28 waiting requests of `fence_bound` | `make top-test TEST=fence_slices CFG=payload_x2`, `TEST=fence_bound` |
-| Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling), 7,374 in a slice of the two-slice build | `make top-test TEST=fence_bound` |
+| Same, two-slice build, work in both slices after the first timeout | 2,000 cycles | 28 cycles (slice 0) and 29 (slice 1) after the first fence; 23 cycles for the 39 waiting requests of `fence_bound` | `make top-test TEST=fence_slices CFG=payload_x2`, `TEST=fence_bound` |
+| Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling), 7,377 in a slice of the two-slice build | `make top-test TEST=fence_bound` |
 | Far atomic that misses in the filter, operand at the home to AtomicData | reported | 45 cycles | `make top-test TEST=atomic_basic` |
 | Atomics on distinct lines | reported | 22.5 per 100 cycles (8 clusters), 21.1 (4 clusters) | `make top-test TEST=atomic_basic` |
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
