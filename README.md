@@ -152,10 +152,11 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Netlist started from X leaves reset with every control output known | every output known | release 1.0 RTL: 68 of 68 control outputs (payload) and 64 of 64 (data handling) known from the first cycle after reset to cycle 1,280; credits and AXI READY come on their specified cycles, no memory access is made, and 69 of 69 register reads return their reset values | `make xstart` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 11 of 11 configurations pass; the largest, protocol-fence, 4,061,235 states in 98 s, and the longest, pipeline-clear, 2,300,300 states in 155 s (four threads, run on the release 1.0 models, which are unchanged) | `make model` (outside CI) |
 | Model check of the two-slice link, per-slice credits, peer fence and joint re-admission | the same | 4 of 4 configurations pass, the largest, slices-credit, 483,959 states in 31 s, the longest, slices-retry, 471,361 states in 50 s (four threads); the four replaced rules of the two-slice review each fail | `make -C model slices slices-err slices-retry slices-credit`, `make -C model plan` (outside CI) |
-| Regression of unit and top-level tests | every test passes | 159 passed, 0 failed: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on both builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
-| Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
+| Regression of unit and top-level tests | every test passes | 211 passed, 1 failed: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test; the one failure is the listed known issue `lat_pair` on the two-slice build | `make test` (part of `make ci`) |
+| Further two-slice seeds | every test passes | 8 of 8 pass | `make test-long` (outside CI) |
+| Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed (no rows drawn yet for the split units); m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
 | Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 %, branches 99.4 %, 17 of 17 cover properties, 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 156 runs passed, and 1 listed known issue fails in this build only (`mem_occupancy_rw` payload) | `make coverage` (part of `make ci`) |
-| Formal proofs of ingress, snoop unit, tracker table and filter pipeline | every proof passes | 8 of 8 pass: ingress, snoop unit, the filter set interlock and the tracker-table entry properties unbounded by k-induction (the interlock with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 444 s | `make formal` (part of `make ci`) |
+| Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock and scrub cancel, the tracker-table entry properties, the link split, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 438 s | `make formal` (part of `make ci`) |
 
 ## Building and testing
 
