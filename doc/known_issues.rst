@@ -11,10 +11,6 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
-- Test ``top:datahandling:regs_counters:1``: the coverage build, whose random stream differs from the
-  simulator's, drew the WriteBack event for a counter in the test's random-by-agent phase, and that
-  phase's traffic made no WriteBack, so the test stops because the counter would check nothing. The
-  simulator's run passes. The test does not yet make sure that its traffic contains the event it draws.
 - Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
   8 cycles on the two-slice build, against the 6 that this test holds every build to. The link split's
   stage makes a lone miss take 5 cycles, the one F0 slot a cycle delays the third miss by two more, and

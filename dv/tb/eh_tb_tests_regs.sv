@@ -217,6 +217,19 @@
         default: begin
           for (int i = 0; i < 24; i++) pool.push_back(random_line());
           all_traffic(150, 40, pool, 30, 1);
+          // a directed tail, so that each event a phase draws here happens whatever the random
+          // stream made: ReadShared in the upper half of the clusters, ReadUnique in the lower,
+          // a forward, a WriteBack and an I/O read
+          pool.delete();
+          for (int i = 0; i < 3; i++) pool.push_back(fresh_line());
+          op(num_clusters - 1, REQ_READ_SHARED, pool[0], request);
+          op(0, REQ_READ_UNIQUE, pool[1], request);
+          clusters[0].store(pool[1], 0);
+          op(num_clusters - 1, REQ_READ_SHARED, pool[1], request);
+          op(0, REQ_READ_UNIQUE, pool[2], request);
+          clusters[0].store(pool[2], 1);
+          op(0, REQ_WRITE_BACK, pool[2], request);
+          io_read(0, pool[0]);
         end
       endcase
     endtask
