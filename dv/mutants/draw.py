@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from suite import rows  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
-UNITS = ["ingress", "tracker", "filter", "engine", "snoop", "atomic", "data", "mem", "io", "err", "regs"]
+UNITS = ["ingress", "tracker", "filter", "engine", "snoop", "atomic", "data", "mem", "io", "err", "regs", "split"]
 WANTED = {"control": 15, "data": 15}
 SEED_TEXT = "eranthis"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
@@ -20,6 +20,9 @@ HEADER = "# Deliberate test bugs. Each row is applied to a copy of rtl/ by run.p
 
 # Passing top-level test with the widest traffic, for files that no unit testbench compiles
 TOP_FALLBACK = ("poison", "payload", "1")
+
+# The split units exist only in the two-slice top, so their fallback runs that build.
+UNIT_FALLBACK = {"split": ("x2_apb_slices", "payload_x2", "1")}
 
 # SOURCE LINES
 DECLARATION = re.compile(
@@ -191,8 +194,8 @@ def classify(code):
 
 # TESTS
 def test_map():
-    """Test for each unit file: its own testbench where one compiles it, with the fewest files, else the
-    top-level fallback."""
+    """Test for each unit file: the testbench named after it, else the one with the fewest files that
+    compiles it, else the top-level fallback of its unit."""
     seeds = {}
     for fields in rows("dv/tests/unit_tests.txt"):
         seeds.setdefault(fields[0], fields[1])
@@ -203,12 +206,21 @@ def test_map():
             own = [line.strip() for line in open(listing)
                    if line.strip().startswith("rtl/") and not line.strip().startswith("rtl/common/")]
             for path in own:
-                if path not in benches or len(own) < benches[path][1]:
-                    benches[path] = (bench, len(own))
-    if TOP_FALLBACK not in [tuple(fields[:3]) for fields in rows("dv/tests/top_tests.txt")]:
-        sys.exit(f"top-level test {' '.join(TOP_FALLBACK)} is not in dv/tests/top_tests.txt")
-    fallback = f"top:{TOP_FALLBACK[1]}:{TOP_FALLBACK[0]}:{TOP_FALLBACK[2]}"
-    return lambda path: f"unit:{benches[path][0]}:{seeds.get(benches[path][0], '1')}" if path in benches else fallback
+                named = os.path.basename(path) == f"eh_{bench}.sv"
+                rank = (not named, len(own))
+                if path not in benches or rank < benches[path][1]:
+                    benches[path] = (bench, rank)
+    listed = [tuple(fields[:3]) for fields in rows("dv/tests/top_tests.txt")]
+    for test in [TOP_FALLBACK] + list(UNIT_FALLBACK.values()):
+        if test not in listed:
+            sys.exit(f"top-level test {' '.join(test)} is not in dv/tests/top_tests.txt")
+
+    def test_of(path):
+        if path in benches:
+            return f"unit:{benches[path][0]}:{seeds.get(benches[path][0], '1')}"
+        test, config, seed = UNIT_FALLBACK.get(path.split("/")[1], TOP_FALLBACK)
+        return f"top:{config}:{test}:{seed}"
+    return test_of
 
 
 # TABLE
@@ -278,7 +290,8 @@ def main():
     parser.add_argument("--drop", nargs=2, metavar=("ID", "REASON"),
                         help="take out a row whose line is gone or whose copy does not build")
     parser.add_argument("--since", metavar="REV", help="draw only from lines added or changed since REV")
-    parser.add_argument("--rows", type=int, default=0, help="with --since: how many rows to add")
+    parser.add_argument("--files", help="comma-separated RTL files: draw only from these")
+    parser.add_argument("--rows", type=int, default=0, help="with --since or --files: how many rows to add")
     args = parser.parse_args()
     if args.drop:
         drop(*args.drop)
@@ -296,6 +309,12 @@ def main():
     if args.since:
         fresh = added_lines(args.since)
         pool = {key: value for key, value in pool.items() if (value[1], value[2]) in fresh}
+    if args.files:
+        chosen = args.files.split(",")
+        unknown = sorted(set(chosen) - {value[1] for value in pool.values()})
+        if unknown:
+            sys.exit(f"no candidate lines in {' '.join(unknown)}")
+        pool = {key: value for key, value in pool.items() if value[1] in chosen}
     if args.list:
         for key, (unit, path, number, code, choices) in pool.items():
             print(f"{classify(code):8} {key:45} {code}")
@@ -310,7 +329,7 @@ def main():
     next_id = max(ids, default=0) + 1
     have = {kind: sum(row["class"] == kind for row in table) for kind in WANTED}
     wanted = dict(WANTED)
-    if args.since:
+    if args.since or args.files:
         wanted = {"control": have["control"] + (args.rows + 1) // 2, "data": have["data"] + args.rows // 2}
     test_of = test_map()
 
