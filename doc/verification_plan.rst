@@ -901,6 +901,14 @@ comment that keeps its id and line from being drawn again, and later draws only 
 left because timing changes rewrote their lines, and five more were drawn. Row m59 left when the line
 buffer's error reports were split per bank.
 
+The split units of the two-slice build were added to the draw as the unit ``split``. A split file is run
+against the unit testbench named after it, and the APB split, which no unit testbench compiles, against
+``x2_apb_slices`` on the two-slice build. ``--files`` limits a draw to the named files, and ``--rows``
+then gives the number of rows, half of them control. Rows m64 to m71 were drawn from the I/O split, the
+memory merge and the APB split, four control and four data. Five fell on the I/O split and three on the
+memory merge. The APB split has only two candidate lines, and neither was drawn. The link split is being
+restructured, so its rows will be drawn once its lines are settled.
+
 ``make mutants`` applies every row to a copy of the tree and runs its test, after that test has passed once
 on the unchanged copy. A failure reported by the testbench, an assertion or the cycle watchdog kills the
 fault; a build error or a wall-clock time-out does not. One row is waived as equivalent. Row m51 resets ``data_write`` of a protocol-engine tracker to 1 instead of 0, and no
@@ -909,6 +917,22 @@ output can see the difference, because the load that makes a tracker active rewr
 reset is applied in the first cycle and the outputs are compared from the second on. Only the ports are
 matched, so every output's partition holds its whole cone, and abc pdr proved all 27 partitions in 49 s.
 ``make mutants`` runs the proof whenever the row survives and counts the row as failed unless it passes.
+
+The eight split rows were run with ``make mutants MUTANT_ARGS="--ids m64,m65,m66,m67,m68,m69,m70,m71"``
+and all eight were killed, so none needed a new test or a proof:
+
+=====  ============  ========  ==================================================
+Row    Unit file     Class     Killed by
+=====  ============  ========  ==================================================
+m64    I/O split     control   FIFO checker (``count_in_range``)
+m65    I/O split     control   I/O split checker (``a_no_x``)
+m66    I/O split     control   I/O split checker (``a_no_x``)
+m67    I/O split     control   FIFO checker (``count_in_range``)
+m68    I/O split     data      cycle watchdog of ``tb_io_split``
+m69    memory merge  data      W beat compare of ``tb_mem_merge``
+m70    memory merge  data      lone-read check of ``tb_mem_merge``
+m71    memory merge  data      cycle watchdog of ``tb_mem_merge``
+=====  ============  ========  ==================================================
 
 Formal
 ------
