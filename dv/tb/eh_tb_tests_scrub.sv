@@ -101,7 +101,11 @@
 
     // The one-slice builds keep their labels.
     function string slice_label(string label);
-      return NUM_SLICES > 1 ? $sformatf("%s, slice %0d", label, walk_slice) : label;
+      return label_at(label, walk_slice);
+    endfunction
+
+    function string label_at(string label, int slice);
+      return NUM_SLICES > 1 ? $sformatf("%s, slice %0d", label, slice) : label;
     endfunction
 
     // Rows and slot share of the last pass the probe saw, and the pass length the caller measured.
@@ -173,6 +177,36 @@
       fail($sformatf("SCRUB_STATUS.PASSES did not reach %0d by cycle %0d", count, from + limit));
     endtask
 
+    // The same reads in every slice from `first` on, in turn, until each of them shows the count. The
+    // slices below `first` are not read and return 0. One slice is read exactly as passes_edge reads it.
+    task automatic passes_edges(int first, int unsigned count, int unsigned from, int unsigned limit,
+                                output int unsigned prior[NUM_SLICES], output int unsigned seen[NUM_SLICES]);
+      logic [31:0] value;
+      bit          done;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        prior[slice] = 0;
+        seen[slice]  = 0;
+      end
+      while (cycle - reset_cycle < from) @(negedge ctl.clk);
+      while (cycle - reset_cycle < from + limit) begin
+        done = 1;
+        for (int slice = first; slice < NUM_SLICES; slice++)
+          if (seen[slice] == 0) begin
+            csr_read_at(slice, REG_SCRUB_STATUS, value);
+            if (value[15:0] >= count) seen[slice] = last_setup;
+            else begin
+              prior[slice] = last_setup;
+              done = 0;
+            end
+          end
+        if (done) return;
+      end
+      for (int slice = first; slice < NUM_SLICES; slice++)
+        if (seen[slice] == 0)
+          fail($sformatf("SCRUB_STATUS.PASSES of slice %0d did not reach %0d by cycle %0d", slice, count,
+                         from + limit));
+    endtask
+
     // SCRUB SLOTS WITH CORRECTABLE ERRORS
     // The eight-cluster read load runs for one pass on the lower half of the sets while a single-bit
     // flip is armed every +inject_gap cycles (64 by default), each in a set of its own in the upper
@@ -180,30 +214,44 @@
     // flip. That cluster drops its clean lines without an Evict, so no lookup reads the set again and
     // the scrubber finds and corrects every flip. After a second, idle pass every flip must have been
     // counted exactly once in FILT_CE, and none as FILT_UE or PLRU.
-    bit inject_stop;
+    // On two slices every slice has a stream of its own, armed through its own registers, and the read
+    // load takes its lines from both slices in turn.
+    bit          inject_stop;
+    int unsigned inject_armed  [NUM_SLICES];
+    int unsigned inject_applied[NUM_SLICES];
 
-    task automatic inject_stream(int unsigned gap, ref int unsigned armed, ref int unsigned applied);
-      int unsigned set = 12'h815;
+    // Tag 0x3A5 of the set, or 0x3A4 where the hash puts 0x3A5 in the other slice. The low tag bit is
+    // address bit 17 on two slices, so it flips the slice.
+    function line_t kick_line(int slice, int unsigned set);
+      line_t line = line_in_set(set, 'h3A5);
+      if (slice_of_line(line) != slice) line = line_in_set(set, 'h3A4);
+      return line;
+    endfunction
+
+    task automatic inject_stream(int slice, int unsigned gap);
+      int unsigned set = NUM_SETS / 2 + 'h15;
       int reader = num_clusters - 1;
-      while (!inject_stop && armed < NUM_SETS / 2) begin
+      while (!inject_stop && inject_armed[slice] < NUM_SETS / 2) begin
         int unsigned start = cycle;
-        line_t kick = line_in_set(set, 12'h3A5);
+        line_t kick = kick_line(slice, set);
+        logic [31:0] value;
         bit fell;
-        csr_write(REG_INJ_FILT_TARGET, 32'(set) | 32'(armed % NUM_WAYS) << 12);
-        csr_write(REG_INJ_FILT_BITS, 32'(armed % 30));
-        csr_write(REG_INJ_CTRL, 32'd1);
-        armed++;
+        csr_write_at(slice, REG_INJ_FILT_TARGET, 32'(set) | 32'(inject_armed[slice] % NUM_WAYS) << 12);
+        csr_write_at(slice, REG_INJ_FILT_BITS, 32'(inject_armed[slice] % 30));
+        csr_write_at(slice, REG_INJ_CTRL, 32'd1);
+        inject_armed[slice]++;
         if (!clusters[reader].busy(kick) && clusters[reader].by_txn.num() < 32)
           void'(clusters[reader].start(REQ_READ_SHARED, kick));
         while (!fell && cycle - start < 4000) begin
           wait_cycles(8);
-          arm_applied(fell);
+          csr_read_at(slice, REG_INJ_CTRL, value);
+          fell = !value[0];
         end
         if (!fell) begin
-          fail($sformatf("filter injection into set 0x%03h was never applied", set));
+          fail($sformatf("filter injection into set 0x%03h of slice %0d was never applied", set, slice));
           return;
         end
-        applied++;
+        inject_applied[slice]++;
         while (cycle - start < gap) @(negedge ctl.clk);
         set = NUM_SETS / 2 + (set + 37) % (NUM_SETS / 2);
       end
@@ -212,7 +260,8 @@
     task automatic test_scrub_corr();
       line_t           pools[MAX_CLUSTERS][$];
       longint unsigned start;
-      int unsigned     gap, armed, applied, prior, seen;
+      int unsigned     gap;
+      int unsigned     prior[NUM_SLICES], seen[NUM_SLICES];
       logic     [31:0] ce_count, ue_count, plru_count, passes;
       if (!$value$plusargs("inject_gap=%d", gap)) gap = 64;
       for (int c = 0; c < num_clusters; c++) begin
@@ -220,14 +269,20 @@
         clusters[c].capacity = 4;
         for (int i = 0; i < 12000; i++) begin
           line_t line;
-          do line = random_line(); while (line[SET_W-1]);
+          do line = random_line(); while (line[SET_W-1] || slice_of_line(line) != i % NUM_SLICES);
           pools[c].push_back(line);
         end
       end
       clusters[num_clusters-1].evict_shared = 0;
       start_up();
-      clear_records();
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        csr_write_at(slice, REG_ERR_CLEAR, 32'hFFFF_FFFF);
+        csr_write_at(slice, REG_IRQ_STATUS, 32'h7);
+        inject_armed[slice]   = 0;
+        inject_applied[slice] = 0;
+      end
 
+      // LOAD AND FLIPS
       eh_tb_walk_pkg::clear();
       eh_tb_walk_pkg::measuring = 1;
       start = eh_tb_walk_pkg::now;
@@ -237,47 +292,65 @@
           fresh_reads(index, pools[index]);
         join_none
       end
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        automatic int index = slice;
+        fork
+          inject_stream(index, gap);
+        join_none
+      end
       fork
-        inject_stream(gap, armed, applied);
-        passes_edge(1, FIRST_PASSES_READ - 2000, 8000, prior, seen);
+        passes_edges(0, 1, FIRST_PASSES_READ - 2000, 8000, prior, seen);
       join_none
-      while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 1 && eh_tb_walk_pkg::now < start + 60000)
-        wait_cycles(100);
+      while (!every_slice_passed(1) && eh_tb_walk_pkg::now < start + 60000) wait_cycles(100);
       eh_tb_walk_pkg::measuring = 0;
       inject_stop = 1;
       stop = 1;
       wait fork;
       stop = 0;
       inject_stop = 0;
-      csr_read(REG_FILT_CE_COUNT, ce_count);
-      $display("MEASURE scrub_passes with correctable errors: PASSES 1 first read in cycle %0d, last read of 0 in cycle %0d (idle grid %0d)",
-               seen, prior, FIRST_PASSES_READ);
-      report_scrub("with correctable errors", seen - (INIT_CYCLES + 8), 0);
-      $display("MEASURE scrub_corr: %0d single-bit flips applied, one every %0d cycles, %0d counted by the end of the pass, %0d walk writes in the pass",
-               applied, gap, ce_count[15:0], eh_tb_walk_pkg::walk_writes[walk_slice]);
-      if (eh_tb_walk_pkg::walk_writes[walk_slice] == 0) fail("the scrubber made no correction write");
+      for (walk_slice = 0; walk_slice < NUM_SLICES; walk_slice++) begin
+        csr_read_at(walk_slice, REG_FILT_CE_COUNT, ce_count);
+        $display("MEASURE scrub_passes %s: PASSES 1 first read in cycle %0d, last read of 0 in cycle %0d (idle grid %0d)",
+                 slice_label("with correctable errors"), seen[walk_slice], prior[walk_slice], FIRST_PASSES_READ);
+        report_scrub(slice_label("with correctable errors"), seen[walk_slice] - (INIT_CYCLES + 8), 0);
+        $display("MEASURE %s: %0d single-bit flips applied, one every %0d cycles, %0d counted by the end of the pass, %0d walk writes in the pass",
+                 slice_label("scrub_corr"), inject_applied[walk_slice], gap, ce_count[15:0],
+                 eh_tb_walk_pkg::walk_writes[walk_slice]);
+        if (eh_tb_walk_pkg::walk_writes[walk_slice] == 0)
+          fail($sformatf("the scrubber of slice %0d made no correction write", walk_slice));
+      end
+      walk_slice = 0;
 
       // every flip found once by the end of the next pass
       wait_quiet();
-      while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 2 && eh_tb_walk_pkg::now < start + 120000)
-        wait_cycles(100);
-      if (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 2) fail("the second scrub pass did not end");
-      else begin
-        longint unsigned length = eh_tb_walk_pkg::pass_cycle[walk_slice][1] - eh_tb_walk_pkg::pass_cycle[walk_slice][0];
-        $display("MEASURE scrub_pass after correctable errors: %0d cycles from the end of the first pass (requirement 40000 cycles)",
-                 length);
-        if (length > 40000) fail("the second scrub pass took more than 40000 cycles");
-      end
+      while (!every_slice_passed(2) && eh_tb_walk_pkg::now < start + 120000) wait_cycles(100);
+      for (walk_slice = 0; walk_slice < NUM_SLICES; walk_slice++)
+        if (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 2)
+          fail($sformatf("the second scrub pass of slice %0d did not end", walk_slice));
+        else begin
+          longint unsigned length = eh_tb_walk_pkg::pass_cycle[walk_slice][1] - eh_tb_walk_pkg::pass_cycle[walk_slice][0];
+          $display("MEASURE scrub_pass %s: %0d cycles from the end of the first pass (requirement 40000 cycles)",
+                   slice_label("after correctable errors"), length);
+          if (length > 40000) fail($sformatf("the second scrub pass of slice %0d took more than 40000 cycles", walk_slice));
+        end
+      walk_slice = 0;
       wait_cycles(16);
-      csr_read(REG_FILT_CE_COUNT, ce_count);
-      csr_read(REG_FILT_UE_COUNT, ue_count);
-      csr_read(12'h120, plru_count);
-      csr_read(REG_SCRUB_STATUS, passes);
-      $display("MEASURE scrub_corr: FILT_CE counts %0d of %0d flips, FILT_UE %0d, PLRU %0d, SCRUB_STATUS.PASSES %0d",
-               ce_count[15:0], applied, ue_count[15:0], plru_count[15:0], passes[15:0]);
-      if (ce_count[15:0] != applied) fail($sformatf("FILT_CE counts %0d events for %0d flips", ce_count[15:0], applied));
-      if (ue_count[15:0] != 0 || plru_count[15:0] != 0) fail("a single-bit flip was reported as another kind");
-      if (passes[15:0] < 2) fail($sformatf("SCRUB_STATUS.PASSES reads %0d after two passes", passes[15:0]));
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        csr_read_at(slice, REG_FILT_CE_COUNT, ce_count);
+        csr_read_at(slice, REG_FILT_UE_COUNT, ue_count);
+        csr_read_at(slice, 12'h120, plru_count);
+        csr_read_at(slice, REG_SCRUB_STATUS, passes);
+        $display("MEASURE %s: FILT_CE counts %0d of %0d flips, FILT_UE %0d, PLRU %0d, SCRUB_STATUS.PASSES %0d",
+                 label_at("scrub_corr", slice), ce_count[15:0], inject_applied[slice], ue_count[15:0],
+                 plru_count[15:0], passes[15:0]);
+        if (ce_count[15:0] != inject_applied[slice])
+          fail($sformatf("FILT_CE of slice %0d counts %0d events for %0d flips", slice, ce_count[15:0],
+                         inject_applied[slice]));
+        if (ue_count[15:0] != 0 || plru_count[15:0] != 0)
+          fail($sformatf("a single-bit flip in slice %0d was reported as another kind", slice));
+        if (passes[15:0] < 2)
+          fail($sformatf("SCRUB_STATUS.PASSES of slice %0d reads %0d after two passes", slice, passes[15:0]));
+      end
       final_check();
     endtask
 
@@ -287,72 +360,102 @@
     // are counted on the grid from the end of the initialization and compared with the rows read.
     // Once the load stops, the lag must be gone within 1,000 cycles, and the pass must still end
     // within 40,000 cycles with every row read.
+    // On two slices the slices are starved one after the other, slice s in its pass s + 1. Both share
+    // the memory port, whose R channel bounds the misses, so a load split between them would give
+    // each bank 0 only half the lookups of the one-slice run. The idle slice s + 1 ends its pass s + 1
+    // with slice s, so both PASSES edges are read together, and the starved pass of slice s + 1 is
+    // timed from its own edge.
     function int unsigned rows_due();
       return eh_tb_walk_pkg::now < INIT_CYCLES ? 0 : (eh_tb_walk_pkg::now - INIT_CYCLES) / SCRUB_PERIOD;
     endfunction
 
     function int rows_behind();
-      return int'(rows_due()) - int'(eh_tb_walk_pkg::row_count[walk_slice]);
+      return int'(rows_due()) - int'(rows_read());
     endfunction
 
     task automatic test_scrub_starve();
-      line_t           pools[MAX_CLUSTERS][$];
-      longint unsigned start;
-      int unsigned     requests, window;
-      longint unsigned offered;
-      int              behind, worst;
-      int unsigned     prior, seen;
-      logic     [31:0] passes;
-      for (int c = 0; c < num_clusters; c++) begin
-        clusters[c].max_outstanding = 64 / num_clusters;
-        clusters[c].capacity = 4;
-        for (int i = 0; i < 6000; i++) begin
-          line_t line;
-          do line = random_line(); while (line[1:0] != 2'b00);
-          pools[c].push_back(line);
+      line_t       pools[NUM_SLICES][MAX_CLUSTERS][$];
+      int unsigned reference[NUM_SLICES];  // setup cycle of the read that first showed the pass before
+      int unsigned prior[NUM_SLICES], seen[NUM_SLICES];
+      for (int slice = 0; slice < NUM_SLICES; slice++)
+        for (int c = 0; c < num_clusters; c++) begin
+          clusters[c].max_outstanding = 64 / num_clusters;
+          clusters[c].capacity = 4;
+          for (int i = 0; i < 6000; i++) begin
+            line_t line;
+            do line = random_line(); while (line[1:0] != 2'b00 || slice_of_line(line) != slice);
+            pools[slice][c].push_back(line);
+          end
         end
-      end
       memory.read_latency = 8;
       start_up();
-      eh_tb_walk_pkg::clear();
-      eh_tb_walk_pkg::measuring = 1;
-      start = eh_tb_walk_pkg::now;
-      for (int c = 0; c < num_clusters; c++) requests -= clusters[c].completed;
-      for (int c = 0; c < num_clusters; c++) begin
-        automatic int index = c;
-        fork
-          fresh_reads(index, pools[index]);
-        join_none
-      end
-      window = cycle;
-      while (cycle - window < 330 * SCRUB_PERIOD) begin
-        wait_cycles(SCRUB_PERIOD);
+      reference[0] = INIT_CYCLES + 8;
+
+      for (walk_slice = 0; walk_slice < NUM_SLICES; walk_slice++) begin
+        longint unsigned start;
+        int unsigned     requests, window;
+        longint unsigned offered;
+        int              behind, worst;
+        logic     [31:0] passes;
+
+        // LOAD
+        while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < walk_slice) @(negedge ctl.clk);
+        eh_tb_walk_pkg::clear();
+        eh_tb_walk_pkg::measuring = 1;
+        start    = eh_tb_walk_pkg::now;
+        requests = 0;
+        worst    = 0;
+        for (int c = 0; c < num_clusters; c++) requests -= clusters[c].completed;
+        for (int c = 0; c < num_clusters; c++) begin
+          automatic int index = c;
+          automatic int slice = walk_slice;
+          fork
+            fresh_reads(index, pools[slice][index]);
+          join_none
+        end
+        window = cycle;
+        while (cycle - window < 330 * SCRUB_PERIOD) begin
+          wait_cycles(SCRUB_PERIOD);
+          behind = rows_behind();
+          if (behind > worst) worst = behind;
+        end
+        stop = 1;
         behind = rows_behind();
-        if (behind > worst) worst = behind;
+        offered = eh_tb_walk_pkg::offered[walk_slice];
+        for (int c = 0; c < num_clusters; c++) requests += clusters[c].completed;
+        window = cycle - window;
+        wait fork;
+        stop = 0;
+        $display("MEASURE %s: %0d bank-0 cluster requests completed in %0d cycles (%0.2f a cycle), a lookup ready in %0.1f %% of the cycles, rows behind the grid at most %0d, %0d at the release",
+                 slice_label("scrub_starve"), requests, window, real'(requests) / window, 100.0 * offered / window,
+                 worst, behind);
+        if (offered < window / 4)
+          fail($sformatf("lookups wanted bank 0 of slice %0d in less than a quarter of the cycles", walk_slice));
+
+        // RELEASE
+        wait_cycles(1000);
+        behind = rows_behind();
+        $display("MEASURE %s: %0d rows behind the grid 1000 cycles after the release", slice_label("scrub_starve"),
+                 behind);
+        if (behind > 2)
+          fail($sformatf("the scrubber of slice %0d is still %0d rows behind 1000 cycles after the release",
+                         walk_slice, behind));
+        passes_edges(walk_slice, walk_slice + 1, FIRST_PASSES_READ + walk_slice * PASS_CYCLES - 2000, 8000, prior,
+                     seen);
+        for (int next = walk_slice + 1; next < NUM_SLICES; next++) reference[next] = seen[next];
+        while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < walk_slice + 1 && eh_tb_walk_pkg::now < start + 60000)
+          wait_cycles(100);
+        eh_tb_walk_pkg::measuring = 0;
+        $display("MEASURE scrub_passes %s: PASSES %0d first read in cycle %0d, last read of %0d in cycle %0d (idle grid %0d)",
+                 slice_label("after a starve of bank 0"), walk_slice + 1, seen[walk_slice], walk_slice,
+                 prior[walk_slice], FIRST_PASSES_READ + walk_slice * PASS_CYCLES);
+        report_scrub(slice_label("after a starve of bank 0"), seen[walk_slice] - reference[walk_slice], 0);
+        csr_read_at(walk_slice, REG_SCRUB_STATUS, passes);
+        if (passes[15:0] != walk_slice + 1)
+          fail($sformatf("SCRUB_STATUS.PASSES of slice %0d reads %0d after %0d passes", walk_slice, passes[15:0],
+                         walk_slice + 1));
       end
-      stop = 1;
-      behind = rows_behind();
-      offered = eh_tb_walk_pkg::offered[walk_slice];
-      for (int c = 0; c < num_clusters; c++) requests += clusters[c].completed;
-      window = cycle - window;
-      wait fork;
-      stop = 0;
-      $display("MEASURE scrub_starve: %0d bank-0 cluster requests completed in %0d cycles (%0.2f a cycle), a lookup ready in %0.1f %% of the cycles, rows behind the grid at most %0d, %0d at the release",
-               requests, window, real'(requests) / window, 100.0 * offered / window, worst, behind);
-      if (offered < window / 4) fail("lookups wanted bank 0 in less than a quarter of the cycles");
-      wait_cycles(1000);
-      behind = rows_behind();
-      $display("MEASURE scrub_starve: %0d rows behind the grid 1000 cycles after the release", behind);
-      if (behind > 2) fail($sformatf("the scrubber is still %0d rows behind 1000 cycles after the release", behind));
-      passes_edge(1, FIRST_PASSES_READ - 2000, 8000, prior, seen);
-      while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < 1 && eh_tb_walk_pkg::now < start + 60000)
-        wait_cycles(100);
-      eh_tb_walk_pkg::measuring = 0;
-      $display("MEASURE scrub_passes after a starve of bank 0: PASSES 1 first read in cycle %0d, last read of 0 in cycle %0d (idle grid %0d)",
-               seen, prior, FIRST_PASSES_READ);
-      report_scrub("after a starve of bank 0", seen - (INIT_CYCLES + 8), 0);
-      csr_read(REG_SCRUB_STATUS, passes);
-      if (passes[15:0] != 1) fail($sformatf("SCRUB_STATUS.PASSES reads %0d after one pass", passes[15:0]));
+      walk_slice = 0;
       memory.read_latency = 24;
       final_check();
     endtask
@@ -362,6 +465,8 @@
     // bank 0 only: half the clusters read fresh lines, the other half and the I/O ports read and
     // write a small shared pool, so that same-line chains add their re-issues to the misses. The
     // rows due are counted on the grid, whose interval changes at the first row due after the write.
+    // On two slices the whole sequence runs on slice 0 and then on slice 1, for the reason given
+    // for the starve. Only the slice under test has the short period.
     localparam int unsigned CATCHUP_PERIOD = 8;
     localparam int unsigned CATCHUP_LOAD = 30000;  // cycles
 
@@ -378,12 +483,13 @@
     task automatic catchup_sample(int unsigned cycles, inout longint signed behind, inout longint signed worst);
       repeat (cycles) begin
         @(negedge ctl.clk);
-        behind = longint'(catchup_due()) - longint'(catchup_read());
+        behind = longint'(catchup_due()) - longint'(rows_read());
         if (behind > worst) worst = behind;
       end
     endtask
 
-    function longint unsigned catchup_read();
+    // rows of the slice under test read since reset
+    function longint unsigned rows_read();
       longint unsigned rows = eh_tb_walk_pkg::row_count[walk_slice];
       for (int i = 0; i < eh_tb_walk_pkg::pass_rows[walk_slice].size(); i++) rows += eh_tb_walk_pkg::pass_rows[walk_slice][i];
       return rows;
@@ -402,137 +508,150 @@
     endtask
 
     task automatic test_scrub_catchup();
-      line_t           fresh[MAX_CLUSTERS][$];
-      line_t           shared[$];
-      longint unsigned release_at, quiet_at, caught_at, twice, bound;  // twice: rows due twice on a full count
-      longint signed   behind, worst;
-      int unsigned     requests, io_done;
-      longint unsigned offered;
-      logic     [31:0] passes;
+      line_t fresh[NUM_SLICES][MAX_CLUSTERS][$];
+      line_t shared[NUM_SLICES][$];
 
-      for (int i = 0; i < 16; i++) begin
-        line_t line;
-        do line = random_line(); while (line[1:0] != 2'b00);
-        shared.push_back(line);
-      end
-      for (int c = 0; c < num_clusters; c++) begin
-        clusters[c].max_outstanding = 64 / num_clusters;
-        clusters[c].capacity = 4;
-        for (int i = 0; i < 8000; i++) begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        for (int i = 0; i < 16; i++) begin
           line_t line;
-          do line = random_line(); while (line[1:0] != 2'b00);
-          fresh[c].push_back(line);
+          do line = random_line(); while (line[1:0] != 2'b00 || slice_of_line(line) != slice);
+          shared[slice].push_back(line);
+        end
+        for (int c = 0; c < num_clusters; c++) begin
+          clusters[c].max_outstanding = 64 / num_clusters;
+          clusters[c].capacity = 4;
+          for (int i = 0; i < 8000; i++) begin
+            line_t line;
+            do line = random_line(); while (line[1:0] != 2'b00 || slice_of_line(line) != slice);
+            fresh[slice][c].push_back(line);
+          end
         end
       end
       for (int p = 0; p < num_io; p++) masters[p].max_outstanding = 8;
       memory.read_latency = 8;
       start_up();
-      // The new value is in force from the cycle after the access phase.
-      csr_write(REG_SCRUB_PERIOD, CATCHUP_PERIOD);
-      catchup_switch = INIT_CYCLES + SCRUB_PERIOD * ((last_setup + 2 - INIT_CYCLES + SCRUB_PERIOD - 1) / SCRUB_PERIOD);
-      eh_tb_walk_pkg::clear();
-      eh_tb_walk_pkg::measuring = 1;
 
-      // LOAD
-      for (int c = 0; c < num_clusters; c++) requests -= clusters[c].completed;
-      for (int p = 0; p < num_io; p++) io_done -= masters[p].completed;
-      for (int c = 0; c < num_clusters; c++) begin
-        automatic int index = c;
-        if (c % 2 == 0)
+      for (walk_slice = 0; walk_slice < NUM_SLICES; walk_slice++) begin
+        longint unsigned release_at, quiet_at, caught_at, twice, bound;  // twice: rows due twice on a full count
+        longint signed   behind, worst;
+        int unsigned     requests, io_done;
+        longint unsigned offered;
+        logic     [31:0] passes;
+
+        // The new value is in force from the cycle after the access phase.
+        csr_write_at(walk_slice, REG_SCRUB_PERIOD, CATCHUP_PERIOD);
+        catchup_switch = INIT_CYCLES + SCRUB_PERIOD * ((last_setup + 2 - INIT_CYCLES + SCRUB_PERIOD - 1) / SCRUB_PERIOD);
+        eh_tb_walk_pkg::clear();
+        eh_tb_walk_pkg::measuring = 1;
+
+        // LOAD
+        requests = 0;
+        io_done  = 0;
+        for (int c = 0; c < num_clusters; c++) requests -= clusters[c].completed;
+        for (int p = 0; p < num_io; p++) io_done -= masters[p].completed;
+        for (int c = 0; c < num_clusters; c++) begin
+          automatic int index = c;
+          automatic int slice = walk_slice;
+          if (c % 2 == 0)
+            fork
+              fresh_reads(index, fresh[slice][index]);
+            join_none
+          else
+            fork
+              shared_pool_reads(index, shared[slice]);
+            join_none
+        end
+        for (int p = 0; p < num_io; p++) begin
+          automatic int index = p;
+          automatic int slice = walk_slice;
           fork
-            fresh_reads(index, fresh[index]);
+            io_traffic(index, 1000000, shared[slice], 30, 0);
           join_none
-        else
-          fork
-            shared_pool_reads(index, shared);
-          join_none
-      end
-      for (int p = 0; p < num_io; p++) begin
-        automatic int index = p;
+        end
+        worst = 0;
+        catchup_sample(CATCHUP_LOAD, behind, worst);
+        stop = 1;
+        release_at = eh_tb_walk_pkg::now;
+        behind     = longint'(catchup_due()) - longint'(rows_read());
+        offered    = eh_tb_walk_pkg::offered[walk_slice];
+        for (int c = 0; c < num_clusters; c++) requests += clusters[c].completed;
+        for (int p = 0; p < num_io; p++) io_done += masters[p].completed;
+        $display("MEASURE %s: %0d cluster requests and %0d I/O bursts on bank 0 in %0d cycles, a lookup ready in %0.1f %% of the cycles, %0.2f %% of slots taken by the walker",
+                 slice_label("scrub_catchup load"), requests, io_done, CATCHUP_LOAD,
+                 100.0 * offered / eh_tb_walk_pkg::cycles[walk_slice],
+                 100.0 * eh_tb_walk_pkg::taken[walk_slice] / eh_tb_walk_pkg::cycles[walk_slice]);
+        $display("MEASURE %s: at most %0d rows behind the grid at period %0d, %0d at the release (count full at %0d)",
+                 slice_label("scrub_catchup lag"), worst, CATCHUP_PERIOD, behind, ROWS);
+        wait fork;
         fork
-          io_traffic(index, 1000000, shared, 30, 0);
-        join_none
-      end
-      worst = 0;
-      catchup_sample(CATCHUP_LOAD, behind, worst);
-      stop = 1;
-      release_at = eh_tb_walk_pkg::now;
-      behind     = longint'(catchup_due()) - longint'(catchup_read());
-      offered    = eh_tb_walk_pkg::offered[walk_slice];
-      for (int c = 0; c < num_clusters; c++) requests += clusters[c].completed;
-      for (int p = 0; p < num_io; p++) io_done += masters[p].completed;
-      $display("MEASURE scrub_catchup load: %0d cluster requests and %0d I/O bursts on bank 0 in %0d cycles, a lookup ready in %0.1f %% of the cycles, %0.2f %% of slots taken by the walker",
-               requests, io_done, CATCHUP_LOAD, 100.0 * offered / eh_tb_walk_pkg::cycles[walk_slice],
-               100.0 * eh_tb_walk_pkg::taken[walk_slice] / eh_tb_walk_pkg::cycles[walk_slice]);
-      $display("MEASURE scrub_catchup lag: at most %0d rows behind the grid at period %0d, %0d at the release (count full at %0d)",
-               worst, CATCHUP_PERIOD, behind, ROWS);
-      wait fork;
-      fork
-        wait_quiet();
-        forever catchup_sample(1, behind, worst);
-      join_any
-      disable fork;
-      stop = 0;
-      eh_tb_walk_pkg::measuring = 0;
+          wait_quiet();
+          forever catchup_sample(1, behind, worst);
+        join_any
+        disable fork;
+        stop = 0;
+        eh_tb_walk_pkg::measuring = 0;
 
-      // CATCH-UP
-      // A row that falls due on a full count is the oldest row owed falling due again, so one read serves
-      // both and the count of reads stays that many rows behind the grid for good. Such rows keep coming
-      // while the requests still open at the release drain. From the cycle the agents are idle, bank 0 alone owes rows,
-      // and the walker reads two rows in three cycles, four of them on the grid each period.
-      quiet_at = eh_tb_walk_pkg::now;
-      behind   = longint'(catchup_due()) - longint'(catchup_read());
-      if (behind > worst) worst = behind;
-      twice = worst > ROWS ? worst - ROWS : 0;
-      bound = (behind - twice) * CATCHUP_PERIOD * 3 / (2 * CATCHUP_PERIOD - 3 * NUM_BANKS) + 64;
-      $display("MEASURE scrub_catchup lag: %0d rows behind when the agents are idle, %0d cycles after the release, %0d rows due twice",
-               behind, quiet_at - release_at, twice);
-      caught_at = 0;
-      while (eh_tb_walk_pkg::now - quiet_at < 40 * ROWS) begin
-        catchup_sample(1, behind, worst);
+        // CATCH-UP
+        // A row that falls due on a full count is the oldest row owed falling due again, so one read serves
+        // both and the count of reads stays that many rows behind the grid for good. Such rows keep coming
+        // while the requests still open at the release drain. From the cycle the agents are idle, bank 0 alone owes rows,
+        // and the walker reads two rows in three cycles, four of them on the grid each period.
+        quiet_at = eh_tb_walk_pkg::now;
+        behind   = longint'(catchup_due()) - longint'(rows_read());
+        if (behind > worst) worst = behind;
         twice = worst > ROWS ? worst - ROWS : 0;
-        if (behind <= longint'(twice) + 1) begin
-          caught_at = eh_tb_walk_pkg::now;
-          break;
+        bound = (behind - twice) * CATCHUP_PERIOD * 3 / (2 * CATCHUP_PERIOD - 3 * NUM_BANKS) + 64;
+        $display("MEASURE %s: %0d rows behind when the agents are idle, %0d cycles after the release, %0d rows due twice",
+                 slice_label("scrub_catchup lag"), behind, quiet_at - release_at, twice);
+        caught_at = 0;
+        while (eh_tb_walk_pkg::now - quiet_at < 40 * ROWS) begin
+          catchup_sample(1, behind, worst);
+          twice = worst > ROWS ? worst - ROWS : 0;
+          if (behind <= longint'(twice) + 1) begin
+            caught_at = eh_tb_walk_pkg::now;
+            break;
+          end
         end
-      end
-      if (caught_at == 0) begin
-        fail($sformatf("the scrubber is still %0d rows behind %0d cycles after the agents went idle", behind,
-                       40 * ROWS));
-      end else begin
-        $display("MEASURE scrub_catchup: back on the grid %0d cycles after the agents went idle (bound %0d), %0d rows due twice in all",
-                 caught_at - quiet_at, bound, twice);
-        if (caught_at - quiet_at > bound)
-          fail($sformatf("catch-up took %0d cycles, bound %0d", caught_at - quiet_at, bound));
-      end
-
-      // PASS LENGTH AFTER THE RELEASE
-      begin
-        int unsigned first = eh_tb_walk_pkg::pass_cycle[walk_slice].size();
-        longint unsigned spacing;
-        while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < first + 2 &&
-               eh_tb_walk_pkg::now - release_at < 40 * ROWS + 3 * ROWS * CATCHUP_PERIOD)
-          wait_cycles(100);
-        if (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < first + 2) begin
-          fail("two scrub passes did not end after the catch-up");
+        if (caught_at == 0) begin
+          fail($sformatf("the scrubber of slice %0d is still %0d rows behind %0d cycles after the agents went idle",
+                         walk_slice, behind, 40 * ROWS));
         end else begin
-          spacing = eh_tb_walk_pkg::pass_cycle[walk_slice][first+1] - eh_tb_walk_pkg::pass_cycle[walk_slice][first];
-          $display("MEASURE scrub_catchup: idle pass after the catch-up %0d cycles, %0d rows of every bank (specification %0d exactly)",
-                   spacing, eh_tb_walk_pkg::pass_rows[walk_slice][first+1], ROWS * CATCHUP_PERIOD);
-          if (spacing != ROWS * CATCHUP_PERIOD)
-            fail($sformatf("idle scrub pass after the catch-up took %0d cycles, not %0d", spacing,
-                           ROWS * CATCHUP_PERIOD));
-          if (eh_tb_walk_pkg::pass_rows[walk_slice][first+1] != ROWS)
-            fail($sformatf("idle scrub pass after the catch-up read %0d rows of every bank",
-                           eh_tb_walk_pkg::pass_rows[walk_slice][first+1]));
+          $display("MEASURE %s: back on the grid %0d cycles after the agents went idle (bound %0d), %0d rows due twice in all",
+                   slice_label("scrub_catchup"), caught_at - quiet_at, bound, twice);
+          if (caught_at - quiet_at > bound)
+            fail($sformatf("catch-up of slice %0d took %0d cycles, bound %0d", walk_slice, caught_at - quiet_at, bound));
         end
+
+        // PASS LENGTH AFTER THE RELEASE
+        begin
+          int unsigned first = eh_tb_walk_pkg::pass_cycle[walk_slice].size();
+          longint unsigned spacing;
+          while (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < first + 2 &&
+                 eh_tb_walk_pkg::now - release_at < 40 * ROWS + 3 * ROWS * CATCHUP_PERIOD)
+            wait_cycles(100);
+          if (eh_tb_walk_pkg::pass_cycle[walk_slice].size() < first + 2) begin
+            fail($sformatf("two scrub passes of slice %0d did not end after the catch-up", walk_slice));
+          end else begin
+            spacing = eh_tb_walk_pkg::pass_cycle[walk_slice][first+1] - eh_tb_walk_pkg::pass_cycle[walk_slice][first];
+            $display("MEASURE %s: idle pass after the catch-up %0d cycles, %0d rows of every bank (specification %0d exactly)",
+                     slice_label("scrub_catchup"), spacing, eh_tb_walk_pkg::pass_rows[walk_slice][first+1],
+                     ROWS * CATCHUP_PERIOD);
+            if (spacing != ROWS * CATCHUP_PERIOD)
+              fail($sformatf("idle scrub pass of slice %0d after the catch-up took %0d cycles, not %0d", walk_slice,
+                             spacing, ROWS * CATCHUP_PERIOD));
+            if (eh_tb_walk_pkg::pass_rows[walk_slice][first+1] != ROWS)
+              fail($sformatf("idle scrub pass of slice %0d after the catch-up read %0d rows of every bank", walk_slice,
+                             eh_tb_walk_pkg::pass_rows[walk_slice][first+1]));
+          end
+        end
+        wait_cycles(16);
+        csr_read_at(walk_slice, REG_SCRUB_STATUS, passes);
+        if (passes[15:0] != eh_tb_walk_pkg::pass_cycle[walk_slice].size())
+          fail($sformatf("SCRUB_STATUS.PASSES of slice %0d reads %0d after %0d pass pulses", walk_slice, passes[15:0],
+                         eh_tb_walk_pkg::pass_cycle[walk_slice].size()));
+        csr_write_at(walk_slice, REG_SCRUB_PERIOD, SCRUB_PERIOD);
       end
-      wait_cycles(16);
-      csr_read(REG_SCRUB_STATUS, passes);
-      if (passes[15:0] != eh_tb_walk_pkg::pass_cycle[walk_slice].size())
-        fail($sformatf("SCRUB_STATUS.PASSES reads %0d after %0d pass pulses", passes[15:0],
-                       eh_tb_walk_pkg::pass_cycle[walk_slice].size()));
-      csr_write(REG_SCRUB_PERIOD, SCRUB_PERIOD);
+      walk_slice = 0;
       memory.read_latency = 24;
       final_check();
     endtask
