@@ -17,6 +17,16 @@ Tests
   two slices that raise ARVALID in one cycle take turns at the memory merge. A read alone meets 6 (see
   Targets).
 
+- Test ``top:payload_x2:scrub_starve:1``: after every cluster has read lines of bank 0 of one slice for
+  330 scrub periods, that slice's walker has held 933 lookups (slice 0) and 922 (slice 1) in the pass,
+  5.06 % and 5.00 % of the slice's lookup slots against the 3 % limit (``make top-test TEST=scrub_starve
+  CFG=payload_x2``). The pass length, the lag and PASSES are met in both slices. The payload build holds
+  about as many lookups (931) in a pass twice as long, so it measures 2.53 % (``CFG=payload``). A row read
+  that has waited 16 cycles keeps lookups out of its bank, and under this load that costs about 2.8 lookup
+  slots for every starved row, 7.9 % of the slots while the starve lasts. A starve over more than about
+  38 % of a pass would therefore miss 3 % on the one-slice builds too, and 330 periods are 64 % of a
+  two-slice pass.
+
 Targets
 -------
 
@@ -48,8 +58,9 @@ Targets
 - Two-slice build, coverage. ``make coverage`` runs the unit benches of the link split, the I/O split and
   the memory merge, but not the top-level runs of the two-slice build, so the coverage figures include
   the split units only as their own benches exercise them.
-- Two-slice build, scrub tests. ``scrub_corr``, ``scrub_starve`` and ``scrub_catchup`` pick their lines and
-  sets for one slice and are not run on the two-slice build. ``scrub_rate`` and ``scrub_lone`` are.
+- Two-slice build, scrub tests. ``scrub_starve`` and ``scrub_catchup`` load one slice at a time, because
+  both slices share the memory port and a load split between them would not keep either bank 0 busy. No
+  run starves bank 0 of both slices together. ``scrub_corr`` flips bits in both slices at once.
 
 Weaknesses found by reading the design or by the model check
 ------------------------------------------------------------

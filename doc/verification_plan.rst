@@ -73,8 +73,8 @@ beats excepted), and the monitor reports every transaction still open.
 
 The suite runs every test on both one-slice builds, and most of them on the two-slice build too. The
 seeds are listed in ``dv/tests/top_tests.txt``. Further seeds of the two-slice random and re-admission
-tests are in ``dv/tests/top_tests_long.txt``, which ``make test-long`` runs outside CI to keep CI near
-half an hour.
+tests, and the two-slice ``scrub_catchup``, are in ``dv/tests/top_tests_long.txt``, which ``make test-long``
+runs outside CI to keep CI near half an hour.
 
 ==========================  ==============================================================================
 Test                        Purpose
@@ -197,7 +197,7 @@ Test                        Purpose
                             of 16 lines. Prints the deepest lag behind the scrub grid and the rows that fell
                             due on a full count. Once the agents are idle, the lag must fall to those rows within
                             the time bank 0 alone needs at two walk rows in three cycles, and the next idle
-                            pass must take exactly 8,192 cycles and read every row
+                            pass must take exactly 1,024 periods (8,192 cycles) and read every row
 ``lb_ce_burst``             Single-bit flips put into slot beats while the reads are held, eight lines of
                             several clusters released together, then sixteen rounds in which a cluster's
                             CompData and two I/O reads, every beat flipped, leave the line buffer side by side
@@ -259,11 +259,25 @@ added from ``dv/sva/top_x2.f`` once that list exists. The models change as follo
 - ``scrub_rate`` checks the pass pulses, rows and slot share of every slice. The PASSES edges are read in
   slice 0 on the grid of that build (512 rows of 36 cycles, so 18,432 cycles a pass), and PASSES of slice 1
   must read 2 after the two idle passes.
+- ``scrub_corr`` runs a stream of flips in each slice at once, armed through that slice's registers. Each
+  kick line takes tag 0x3A5 of its set, or 0x3A4 where the hash puts 0x3A5 in the other slice, and the
+  read load takes its lines from the two slices in turn. FILT_CE, FILT_UE, PLRU and PASSES are read in
+  each slice and checked against that slice's flips.
+- ``scrub_starve`` and ``scrub_catchup`` load one slice at a time, slice 0 first, with lines that the hash
+  puts in that slice. Both slices share the memory port, whose R channel bounds the misses, so a load
+  split between them would give each bank 0 only half the lookups of a one-slice run. The starve of
+  slice 1 falls in its second pass, which is timed from its first PASSES edge. That edge is read in turn
+  with the edge of slice 0, so it can be seen a few cycles late and the pass then reads a few cycles
+  short. The catch-up writes SCRUB_PERIOD in the slice under test only and sets it back to 36 before the
+  next slice, and the next idle pass must take 512 periods (4,096 cycles). The catch-up simulates 81,947
+  cycles on this build (``make top-test TEST=scrub_catchup CFG=payload_x2``), about three minutes, so it
+  runs in ``make test-long``.
 
 The two-slice rows of ``dv/tests/top_tests.txt`` are ``init_reset``, ``smoke``, ``flows``, ``same_line``,
 ``same_set``, ``random`` (seeds 1 and 2, and seed 3 from a random start), ``retry``, ``backpressure``,
 ``reset_mid``, ``atomic_random``, ``io_random``, ``poison``, ``lat_miss``, ``mem_occupancy``,
-``scrub_rate``, ``fence_bound``, ``fence_slices`` and ``regs_slices``. The directed tests of the split
+``scrub_rate``, ``scrub_corr``, ``scrub_starve``, ``fence_bound``, ``fence_slices`` and ``regs_slices``.
+The directed tests of the split
 units are added beside them. The last two also run on the one-slice builds.
 
 ==================  ========================================================================================
@@ -303,6 +317,16 @@ Memory R channel busy, 8 clusters        100.0 % of 20,000 cycles               
 Idle scrub pass                          18,432 cycles and 512 rows in each slice                ``scrub_rate``
 Scrub pass under load                    18,432 cycles (slice 0) and 18,433 (slice 1)            ``scrub_rate``
 Lookup slots taken by the walker         0.00 % in each slice under load                         ``scrub_rate``
+Same, a flip every 64 cycles             1.17 % in each slice, 217 correction writes each        ``scrub_corr``
+Flips counted by the next pass end       290 of 290 in FILT_CE in each slice, none as FILT_UE    ``scrub_corr``
+                                         or PLRU
+Scrub pass after a starve of bank 0      18,432 cycles (slice 0) and 18,429 (slice 1), at most   ``scrub_starve``
+                                         1 row behind the grid
+Lookup slots after a starve of bank 0    5.06 % (slice 0) and 5.00 % (slice 1), over the 3 %     ``scrub_starve``
+                                         limit, a listed known issue
+Scrub catch-up at SCRUB_PERIOD 8         deepest lag 514 rows in each slice, back on the grid    ``scrub_catchup``
+                                         2,994 and 2,989 cycles after the agents went idle,
+                                         next pass 4,096 cycles
 Fenced work after the first fence        28 cycles (slice 0) and 29 (slice 1)                    ``fence_slices``
 =======================================  ======================================================  =================
 
@@ -875,8 +899,10 @@ link split and the memory merge, and must still reach ARVALID within 6 cycles (`
 TEST=lat_miss CFG=payload_x2``). The 85 % applies to the one memory read channel that both slices share
 (``TEST=mem_occupancy CFG=payload_x2``). Each slice's idle scrub pass must be exactly 18,432 cycles, and
 each slice must end a pass under load within 40,000 cycles while its walker takes at most 3 % of that
-slice's lookup slots (``TEST=scrub_rate CFG=payload_x2``). The fenced cluster's work in both slices must
-end within 2,000 cycles of the fence (``TEST=fence_bound CFG=payload_x2``).
+slice's lookup slots (``TEST=scrub_rate CFG=payload_x2``). The limits of ``scrub_corr`` and
+``scrub_starve`` and the catch-up checks of ``scrub_catchup`` apply to each slice in the same way. The
+fenced cluster's work in both slices must end within 2,000 cycles of the fence (``TEST=fence_bound
+CFG=payload_x2``).
 
 The under-load miss latency is reported as minimum, mean and maximum only.
 The occupancy requirement names eight clusters, so the payload run measures it. The test applies the same

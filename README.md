@@ -134,8 +134,11 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Scrub pass of each slice's filter, two-slice build | 40,000 cycles | 18,432 cycles in each slice idle, 18,432 and 18,433 under the eight-cluster read load; 0.00 % of each slice's lookup slots | `make top-test TEST=scrub_rate CFG=payload_x2` |
 | Lookup slots taken by the scrubber, no errors | 3 % or less | 0.00 % idle and under load on both builds | `make top-test TEST=scrub_rate` |
 | Same, one single-bit filter flip every 64 cycles under the read load | 3 % or less, pass within 40,000 cycles | 1.15 % with 423 correction writes (payload), 1.17 % with 431 (data handling); pass 36,867 and 36,864 cycles | `make top-test TEST=scrub_corr` |
+| Same, two-slice build, a flip every 64 cycles in each slice at once | 3 % or less in each slice, pass within 40,000 cycles | 1.17 % with 217 correction writes in each slice, passes of 18,434 and 18,437 cycles, and FILT_CE counts 290 of 290 flips in each slice | `make top-test TEST=scrub_corr CFG=payload_x2` |
 | Scrub pass after bank 0 was kept busy by lookups for 330 scrub periods | 40,000 cycles, 3 % of slots | 36,864 cycles on both builds, at most 1 row behind the grid; 2.53 % (payload) and 2.04 % (data handling) of slots | `make top-test TEST=scrub_starve` |
+| Same, two-slice build, each slice starved in turn | 40,000 cycles, 3 % of slots | 18,432 cycles (slice 0) and 18,429 (slice 1), at most 1 row behind the grid, with 5.06 % and 5.00 % of slots, over the limit (a listed known issue) | `make top-test TEST=scrub_starve CFG=payload_x2` |
 | Scrub catch-up at SCRUB_PERIOD 8 after every agent worked on lines of bank 0 for 30,000 cycles | reported; the next idle pass 1,024 periods | deepest lag 1,026 rows, back on the grid 6,065 cycles after the agents went idle, next pass 8,192 cycles (payload); 532 rows, 3,171 cycles and 8,192 cycles (data handling) | `make top-test TEST=scrub_catchup` |
+| Same, two-slice build, each slice in turn | reported; the next idle pass 512 periods | deepest lag 514 rows in each slice, back on the grid 2,994 (slice 0) and 2,989 (slice 1) cycles after the agents went idle, next pass 4,096 cycles | `make top-test TEST=scrub_catchup CFG=payload_x2` |
 | Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 26 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound` |
 | Same, two-slice build, work in both slices after the first timeout | 2,000 cycles | 28 cycles (slice 0) and 29 (slice 1) after the first fence; 23 cycles for the 39 waiting requests of `fence_bound` | `make top-test TEST=fence_slices CFG=payload_x2`, `TEST=fence_bound` |
 | Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling), 7,377 in a slice of the two-slice build | `make top-test TEST=fence_bound` |
