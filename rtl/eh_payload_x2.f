@@ -79,6 +79,8 @@ rtl/err/eh_err_mgr.sv
 rtl/regs/eh_regs.sv
 rtl/regs/eh_event_counters.sv
 rtl/top/eh_home_node.sv
+rtl/split/eh_link_up_buffer.sv
+rtl/split/eh_link_down_merge.sv
 rtl/split/eh_link_split.sv
 rtl/split/eh_io_split.sv
 rtl/split/eh_mem_merge.sv

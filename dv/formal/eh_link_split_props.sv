@@ -509,22 +509,22 @@ module eh_link_split_props
   assign settled = closed_for_q == '0;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_count
-    assign snp_count[s]  = u_dut.g_snp_fifo[s].u_fifo.count;
-    assign rspd_count[s] = u_dut.g_rspd_fifo[s].u_fifo.count;
-    assign datd_count[s] = u_dut.g_datd_fifo[s].u_fifo.count;
+    assign snp_count[s]  = u_dut.u_snp.g_fifo[s].u_fifo.count;
+    assign rspd_count[s] = u_dut.u_rspd.g_fifo[s].u_fifo.count;
+    assign datd_count[s] = u_dut.u_datd.g_fifo[s].u_fifo.count;
 
     assign up_exact[s] =
-        int'(req_flight_q[s]) == $countones(u_dut.req_mine[s]) &&
-        int'(rspu_flight_q[s]) == $countones(u_dut.rspu_mine[s]) &&
-        int'(datu_flight_q[s]) == $countones(u_dut.datu_mine[s]) &&
+        int'(req_flight_q[s]) == $countones(u_dut.u_req.mine[s]) &&
+        int'(rspu_flight_q[s]) == $countones(u_dut.u_rspu.mine[s]) &&
+        int'(datu_flight_q[s]) == $countones(u_dut.u_datu.mine[s]) &&
         int'(u_dut.req_held_q[s]) == int'(sl_req_lent_q[s]) &&
         int'(u_dut.rspu_held_q[s]) == int'(sl_rspu_lent_q[s]) &&
         int'(u_dut.datu_held_q[s]) == int'(sl_datu_lent_q[s]);
 
     assign down_exact[s] =
-        u_dut.g_snp_fifo[s].u_fifo.wr_ptr == u_dut.g_snp_fifo[s].u_fifo.rd_ptr + 2'(snp_count[s]) &&
-        u_dut.g_rspd_fifo[s].u_fifo.wr_ptr == u_dut.g_rspd_fifo[s].u_fifo.rd_ptr + 2'(rspd_count[s]) &&
-        u_dut.g_datd_fifo[s].u_fifo.wr_ptr == u_dut.g_datd_fifo[s].u_fifo.rd_ptr + 2'(datd_count[s]) &&
+        u_dut.u_snp.g_fifo[s].u_fifo.wr_ptr == u_dut.u_snp.g_fifo[s].u_fifo.rd_ptr + 2'(snp_count[s]) &&
+        u_dut.u_rspd.g_fifo[s].u_fifo.wr_ptr == u_dut.u_rspd.g_fifo[s].u_fifo.rd_ptr + 2'(rspd_count[s]) &&
+        u_dut.u_datd.g_fifo[s].u_fifo.wr_ptr == u_dut.u_datd.g_fifo[s].u_fifo.rd_ptr + 2'(datd_count[s]) &&
         (settled ?
          (int'(snp_count[s]) == int'(snp_flight_q[s]) && int'(rspd_count[s]) == int'(rspd_flight_q[s]) &&
           int'(datd_count[s]) == int'(datd_flight_q[s]) &&
@@ -552,19 +552,19 @@ module eh_link_split_props
       for (int j = 0; j < DAT_UP_CREDITS; j++) begin
         for (int k = 0; k < DAT_UP_CREDITS; k++) begin
           if (i < REQ_CREDITS && j < REQ_CREDITS && k < REQ_CREDITS) begin
-            if (u_dut.req_valid_q[i] && u_dut.req_valid_q[j] && u_dut.req_valid_q[k] &&
-                u_dut.req_older[i][j] && u_dut.req_older[j][k] && !u_dut.req_older[i][k]) begin
+            if (u_dut.u_req.valid_q[i] && u_dut.u_req.valid_q[j] && u_dut.u_req.valid_q[k] &&
+                u_dut.u_req.older[i][j] && u_dut.u_req.older[j][k] && !u_dut.u_req.older[i][k]) begin
               ages_exact = 1'b0;
             end
           end
           if (i < RSP_UP_CREDITS && j < RSP_UP_CREDITS && k < RSP_UP_CREDITS) begin
-            if (u_dut.rspu_valid_q[i] && u_dut.rspu_valid_q[j] && u_dut.rspu_valid_q[k] &&
-                u_dut.rspu_older[i][j] && u_dut.rspu_older[j][k] && !u_dut.rspu_older[i][k]) begin
+            if (u_dut.u_rspu.valid_q[i] && u_dut.u_rspu.valid_q[j] && u_dut.u_rspu.valid_q[k] &&
+                u_dut.u_rspu.older[i][j] && u_dut.u_rspu.older[j][k] && !u_dut.u_rspu.older[i][k]) begin
               ages_exact = 1'b0;
             end
           end
-          if (u_dut.datu_valid_q[i] && u_dut.datu_valid_q[j] && u_dut.datu_valid_q[k] &&
-              u_dut.datu_older[i][j] && u_dut.datu_older[j][k] && !u_dut.datu_older[i][k]) begin
+          if (u_dut.u_datu.valid_q[i] && u_dut.u_datu.valid_q[j] && u_dut.u_datu.valid_q[k] &&
+              u_dut.u_datu.older[i][j] && u_dut.u_datu.older[j][k] && !u_dut.u_datu.older[i][k]) begin
             ages_exact = 1'b0;
           end
         end
@@ -575,7 +575,9 @@ module eh_link_split_props
   always_comb begin
     req_slices_exact = 1'b1;
     for (int e = 0; e < REQ_CREDITS; e++) begin
-      if (u_dut.req_valid_q[e] && u_dut.req_slice_q[e] != slice_of(u_dut.req_entry_q[e].addr)) begin
+      req_flit_t entry;
+      entry = u_dut.u_req.entry_q[e];
+      if (u_dut.u_req.valid_q[e] && u_dut.u_req.slice_q[e] != slice_of(entry.addr)) begin
         req_slices_exact = 1'b0;
       end
     end
@@ -583,19 +585,19 @@ module eh_link_split_props
 
   assign cluster_exact =
       req_slices_exact && u_dut.closed_q == (closed_for_q != '0) &&
-      int'(u_dut.req_owed_q) + $countones(u_dut.req_valid_q) + int'(cl_req_held_q) == REQ_CREDITS &&
-      int'(u_dut.rspu_owed_q) + $countones(u_dut.rspu_valid_q) + int'(cl_rspu_held_q) +
+      int'(u_dut.req_owed_q) + $countones(u_dut.u_req.valid_q) + int'(cl_req_held_q) == REQ_CREDITS &&
+      int'(u_dut.rspu_owed_q) + $countones(u_dut.u_rspu.valid_q) + int'(cl_rspu_held_q) +
           int'(u_dut.rspu_credit_q) == RSP_UP_CREDITS &&
-      int'(u_dut.datu_owed_q) + $countones(u_dut.datu_valid_q) + int'(cl_datu_held_q) +
+      int'(u_dut.datu_owed_q) + $countones(u_dut.u_datu.valid_q) + int'(cl_datu_held_q) +
           int'(u_dut.datu_credit_q) == DAT_UP_CREDITS &&
-      int'(req_out_q) == int'(cl_req_held_q) + $countones(u_dut.req_valid_q) &&
-      int'(rspu_out_q) == int'(cl_rspu_held_q) + $countones(u_dut.rspu_valid_q) &&
-      int'(datu_out_q) == int'(cl_datu_held_q) + $countones(u_dut.datu_valid_q) &&
+      int'(req_out_q) == int'(cl_req_held_q) + $countones(u_dut.u_req.valid_q) &&
+      int'(rspu_out_q) == int'(cl_rspu_held_q) + $countones(u_dut.u_rspu.valid_q) &&
+      int'(datu_out_q) == int'(cl_datu_held_q) + $countones(u_dut.u_datu.valid_q) &&
       (!u_dut.rspu_credit_q || init_done_q) && (!u_dut.datu_credit_q || init_done_q) &&
       int'(u_dut.snp_room_q) == int'(cl_snp_lent_q) && int'(u_dut.rspd_room_q) == int'(cl_rspd_lent_q) &&
       int'(u_dut.datd_room_q) == int'(cl_datd_lent_q) && cl_snp_lent_q <= room_q[0] &&
       cl_rspd_lent_q <= room_q[1] && cl_datd_lent_q <= room_q[2] &&
-      (settled || (u_dut.req_valid_q == '0 && u_dut.rspu_valid_q == '0 && u_dut.datu_valid_q == '0));
+      (settled || (u_dut.u_req.valid_q == '0 && u_dut.u_rspu.valid_q == '0 && u_dut.u_datu.valid_q == '0));
 
   // A watched upstream flit sits in a valid entry of its slice with as many entries of that slice ahead
   // of it as the harness counts, and a watched downstream flit sits that deep in its slice's FIFO.
@@ -619,23 +621,23 @@ module eh_link_split_props
       rspu_col = '0;
       datu_col = '0;
       for (int i = 0; i < DAT_UP_CREDITS; i++) begin
-        if (i < REQ_CREDITS && e < REQ_CREDITS) req_col[i] = u_dut.req_older[i][e];
-        if (i < RSP_UP_CREDITS && e < RSP_UP_CREDITS) rspu_col[i] = u_dut.rspu_older[i][e];
-        datu_col[i] = u_dut.datu_older[i][e];
+        if (i < REQ_CREDITS && e < REQ_CREDITS) req_col[i] = u_dut.u_req.older[i][e];
+        if (i < RSP_UP_CREDITS && e < RSP_UP_CREDITS) rspu_col[i] = u_dut.u_rspu.older[i][e];
+        datu_col[i] = u_dut.u_datu.older[i][e];
       end
       if (e < REQ_CREDITS) begin
-        req_at[e] = u_dut.req_valid_q[e] && u_dut.req_slice_q[e] == req_slice_q &&
-                    u_dut.req_entry_q[e] == req_item_q &&
-                    ahead_of(8'(u_dut.req_mine[req_slice_q]), req_col) == int'(req_ahead_q);
+        req_at[e] = u_dut.u_req.valid_q[e] && u_dut.u_req.slice_q[e] == req_slice_q &&
+                    u_dut.u_req.entry_q[e] == req_item_q &&
+                    ahead_of(8'(u_dut.u_req.mine[req_slice_q]), req_col) == int'(req_ahead_q);
       end
       if (e < RSP_UP_CREDITS) begin
-        rspu_at[e] = u_dut.rspu_valid_q[e] && u_dut.rspu_slice_q[e] == rspu_slice_q &&
-                     u_dut.rspu_entry_q[e] == rspu_item_q &&
-                     ahead_of(8'(u_dut.rspu_mine[rspu_slice_q]), rspu_col) == int'(rspu_ahead_q);
+        rspu_at[e] = u_dut.u_rspu.valid_q[e] && u_dut.u_rspu.slice_q[e] == rspu_slice_q &&
+                     u_dut.u_rspu.entry_q[e] == rspu_item_q &&
+                     ahead_of(8'(u_dut.u_rspu.mine[rspu_slice_q]), rspu_col) == int'(rspu_ahead_q);
       end
-      datu_at[e] = u_dut.datu_valid_q[e] && u_dut.datu_slice_q[e] == datu_slice_q &&
-                   u_dut.datu_entry_q[e] == datu_item_q &&
-                   ahead_of(8'(u_dut.datu_mine[datu_slice_q]), datu_col) == int'(datu_ahead_q);
+      datu_at[e] = u_dut.u_datu.valid_q[e] && u_dut.u_datu.slice_q[e] == datu_slice_q &&
+                   u_dut.u_datu.entry_q[e] == datu_item_q &&
+                   ahead_of(8'(u_dut.u_datu.mine[datu_slice_q]), datu_col) == int'(datu_ahead_q);
     end
   end
 
@@ -651,24 +653,28 @@ module eh_link_split_props
 
   always_comb begin
     if (snp_slice_q == 1'b0) begin
-      snp_watched_entry = u_dut.g_snp_fifo[0].u_fifo.mem[u_dut.g_snp_fifo[0].u_fifo.rd_ptr+snp_ahead_q[1:0]];
+      snp_watched_entry = u_dut.u_snp.g_fifo[0].u_fifo.mem[u_dut.u_snp.g_fifo[0].u_fifo.rd_ptr+snp_ahead_q[1:0]];
       snp_watched_count = snp_count[0];
     end else begin
-      snp_watched_entry = u_dut.g_snp_fifo[1].u_fifo.mem[u_dut.g_snp_fifo[1].u_fifo.rd_ptr+snp_ahead_q[1:0]];
+      snp_watched_entry = u_dut.u_snp.g_fifo[1].u_fifo.mem[u_dut.u_snp.g_fifo[1].u_fifo.rd_ptr+snp_ahead_q[1:0]];
       snp_watched_count = snp_count[1];
     end
     if (rspd_slice_q == 1'b0) begin
-      rspd_watched_entry = u_dut.g_rspd_fifo[0].u_fifo.mem[u_dut.g_rspd_fifo[0].u_fifo.rd_ptr+rspd_ahead_q[1:0]];
+      rspd_watched_entry =
+          u_dut.u_rspd.g_fifo[0].u_fifo.mem[u_dut.u_rspd.g_fifo[0].u_fifo.rd_ptr+rspd_ahead_q[1:0]];
       rspd_watched_count = rspd_count[0];
     end else begin
-      rspd_watched_entry = u_dut.g_rspd_fifo[1].u_fifo.mem[u_dut.g_rspd_fifo[1].u_fifo.rd_ptr+rspd_ahead_q[1:0]];
+      rspd_watched_entry =
+          u_dut.u_rspd.g_fifo[1].u_fifo.mem[u_dut.u_rspd.g_fifo[1].u_fifo.rd_ptr+rspd_ahead_q[1:0]];
       rspd_watched_count = rspd_count[1];
     end
     if (datd_slice_q == 1'b0) begin
-      datd_watched_entry = u_dut.g_datd_fifo[0].u_fifo.mem[u_dut.g_datd_fifo[0].u_fifo.rd_ptr+datd_ahead_q[1:0]];
+      datd_watched_entry =
+          u_dut.u_datd.g_fifo[0].u_fifo.mem[u_dut.u_datd.g_fifo[0].u_fifo.rd_ptr+datd_ahead_q[1:0]];
       datd_watched_count = datd_count[0];
     end else begin
-      datd_watched_entry = u_dut.g_datd_fifo[1].u_fifo.mem[u_dut.g_datd_fifo[1].u_fifo.rd_ptr+datd_ahead_q[1:0]];
+      datd_watched_entry =
+          u_dut.u_datd.g_fifo[1].u_fifo.mem[u_dut.u_datd.g_fifo[1].u_fifo.rd_ptr+datd_ahead_q[1:0]];
       datd_watched_count = datd_count[1];
     end
   end
@@ -680,7 +686,8 @@ module eh_link_split_props
       (!datd_on_q || (settled && int'(datd_ahead_q) < int'(datd_watched_count) &&
                       datd_watched_entry == datd_item_q));
 
-  assign datd_exact = datd_msg_q == u_dut.datd_busy_q && (!datd_msg_q || datd_msg_slice_q == u_dut.datd_owner_q);
+  assign datd_exact = datd_msg_q == u_dut.u_datd.g_whole.busy_q &&
+                      (!datd_msg_q || datd_msg_slice_q == u_dut.u_datd.g_whole.owner_q);
 
   always_comb begin
     if (rst_n && INVARIANTS && FLITS[0]) begin

@@ -4,6 +4,8 @@ rtl/common/eh_fifo.sv
 rtl/common/eh_rr_arb.sv
 rtl/ingress/eh_age_matrix.sv
 rtl/ingress/eh_oldest_pick.sv
+rtl/split/eh_link_up_buffer.sv
+rtl/split/eh_link_down_merge.sv
 rtl/split/eh_link_split.sv
 rtl/split/eh_io_split.sv
 rtl/split/eh_mem_merge.sv
