@@ -732,6 +732,16 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
        Every flit reaches the slice of its address hash or the cluster unchanged and in order. DAT down
        messages whole and from beat 0. From the first fenced cycle in either slice no flit and no credit
        passes either way
+   * - ``eh_link_up_buffer_sva``
+     - every ``eh_link_up_buffer``
+     - No flit into a full buffer, one free entry written a cycle. A slice gets a flit only on a held
+       credit and only its own oldest entry, which then leaves. Entries wait for their slice's credit and
+       are dropped in the first fenced cycle
+   * - ``eh_link_down_merge_sva``
+     - every ``eh_link_down_merge``
+     - A flit goes to the cluster only on a held credit and from a FIFO head, and frees that head alone. A
+       waiting slice is passed over at most once. The FIFOs take nothing while fenced and are empty after their depth
+       plus one fenced cycles. DAT down messages leave whole
    * - ``eh_io_split_sva``
      - ``eh_io_split``
      - Every AW, W, AR, R and B item leaves in the order it was taken and unchanged, at most one slice

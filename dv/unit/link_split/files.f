@@ -10,6 +10,8 @@ rtl/split/eh_link_split.sv
 rtl/split/eh_io_split.sv
 rtl/split/eh_mem_merge.sv
 dv/sva/eh_fifo_sva.sv
+dv/sva/eh_link_up_buffer_sva.sv
+dv/sva/eh_link_down_merge_sva.sv
 dv/sva/eh_link_split_sva.sv
 dv/sva/eh_io_split_sva.sv
 dv/sva/eh_mem_merge_sva.sv

@@ -736,6 +736,8 @@ module tb_link_split;
     if (dropped < 100) fail("too few flits sent while fenced");
     if (resets_done != 1) fail("the reset in mid-traffic did not run");
     errors += dut.u_sva.failures;
+    errors += dut.u_req.u_sva.failures + dut.u_rspu.u_sva.failures + dut.u_datu.u_sva.failures;
+    errors += dut.u_snp.u_sva.failures + dut.u_rspd.u_sva.failures + dut.u_datd.u_sva.failures;
     if (errors == 0) $display("PASS tb_link_split");
     else $display("FAIL tb_link_split: %0d errors", errors);
     $finish;
