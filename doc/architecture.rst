@@ -592,7 +592,9 @@ Link split
 
 The split is a credited receiver toward the cluster on the upstream channels and a credited sender on the
 downstream ones, and it is the same toward each slice in the other direction. Each direction has one
-register stage.
+register stage. Each upstream channel is an ``eh_link_up_buffer`` and each downstream channel an
+``eh_link_down_merge``, both sized by the flit width and depth of their channel. ``eh_link_split`` holds
+the credit counts of both sides, the isolation and the restart after a re-admission.
 
 Upstream, each channel has one buffer whose size is the cluster's credit count. An entry stores the flit
 and its slice, taken from ``slice_of(addr)`` for REQ and from the cluster-side slice bit otherwise. An
