@@ -292,6 +292,8 @@ def main():
     parser.add_argument("--since", metavar="REV", help="draw only from lines added or changed since REV")
     parser.add_argument("--files", help="comma-separated RTL files: draw only from these")
     parser.add_argument("--rows", type=int, default=0, help="with --since or --files: how many rows to add")
+    parser.add_argument("--fill", action="store_true",
+                        help="with --rows: when the lines hold too few of one class, draw the rest from the other")
     args = parser.parse_args()
     if args.drop:
         drop(*args.drop)
@@ -331,6 +333,16 @@ def main():
     wanted = dict(WANTED)
     if args.since or args.files:
         wanted = {"control": have["control"] + (args.rows + 1) // 2, "data": have["data"] + args.rows // 2}
+    if args.fill:
+        free = {kind: sum(classify(value[3]) == kind and (value[1], value[3]) not in used for value in pool.values())
+                for kind in WANTED}
+        short = {kind: max(0, wanted[kind] - have[kind] - free[kind]) for kind in WANTED}
+        for kind, other in (("control", "data"), ("data", "control")):
+            if short[kind]:
+                wanted[kind] -= short[kind]
+                wanted[other] += short[kind]
+                print(f"{free[kind]} free {kind} line(s), so {short[kind]} {other} row(s) drawn in their place",
+                      file=sys.stderr)
     test_of = test_map()
 
     added = []
