@@ -334,8 +334,8 @@ def main():
     if args.since or args.files:
         wanted = {"control": have["control"] + (args.rows + 1) // 2, "data": have["data"] + args.rows // 2}
     if args.fill:
-        free = {kind: sum(classify(value[3]) == kind and (value[1], value[3]) not in used for value in pool.values())
-                for kind in WANTED}
+        lines = {(value[1], value[3]) for value in pool.values()} - used
+        free = {kind: sum(classify(code) == kind for _, code in lines) for kind in WANTED}
         short = {kind: max(0, wanted[kind] - have[kind] - free[kind]) for kind in WANTED}
         for kind, other in (("control", "data"), ("data", "control")):
             if short[kind]:
