@@ -942,8 +942,14 @@ against the unit testbench named after it, and the APB split, which no unit test
 ``x2_apb_slices`` on the two-slice build. ``--files`` limits a draw to the named files, and ``--rows``
 then gives the number of rows, half of them control. Rows m64 to m71 were drawn from the I/O split, the
 memory merge and the APB split, four control and four data. Five fell on the I/O split and three on the
-memory merge. The APB split has only two candidate lines, and neither was drawn. The link split is being
-restructured, so its rows will be drawn once its lines are settled.
+memory merge. The APB split has only two candidate lines, and neither was drawn.
+
+Rows m72 to m77 were drawn from the link split and its two channel modules, the upstream buffer and the
+downstream merge. All three files are compiled by ``tb_link_split``, and each maps to it. These files hold
+only one candidate line that the draw classes as data, so the six rows are five control and one data.
+``--fill`` allows this. When the named files hold too few lines of one class, the draw takes the rest
+from the other class and prints how many it moved. Four rows fell on the link split and two on the
+downstream merge. None fell on the upstream buffer.
 
 ``make mutants`` applies every row to a copy of the tree and runs its test, after that test has passed once
 on the unchanged copy. A failure reported by the testbench, an assertion or the cycle watchdog kills the
@@ -954,8 +960,10 @@ reset is applied in the first cycle and the outputs are compared from the second
 matched, so every output's partition holds its whole cone, and abc pdr proved all 27 partitions in 49 s.
 ``make mutants`` runs the proof whenever the row survives and counts the row as failed unless it passes.
 
-The eight split rows were run with ``make mutants MUTANT_ARGS="--ids m64,m65,m66,m67,m68,m69,m70,m71"``
-and all eight were killed, so none needed a new test or a proof:
+The eight rows of the first split draw were run with
+``make mutants MUTANT_ARGS="--ids m64,m65,m66,m67,m68,m69,m70,m71"``, and the six link split rows with
+``make mutants MUTANT_ARGS="--ids m72,m73,m74,m75,m76,m77 --jobs 2"``. All fourteen were killed, so none
+needed a new test or a proof:
 
 =====  ============  ========  ==================================================
 Row    Unit file     Class     Killed by
@@ -968,6 +976,12 @@ m68    I/O split     data      cycle watchdog of ``tb_io_split``
 m69    memory merge  data      W beat compare of ``tb_mem_merge``
 m70    memory merge  data      lone-read check of ``tb_mem_merge``
 m71    memory merge  data      cycle watchdog of ``tb_mem_merge``
+m72    link split    control   cluster REQ credit count of ``tb_link_split``
+m73    link split    control   lone REQ check of ``tb_link_split``
+m74    down merge    control   down merge checker (``a_message_whole``)
+m75    down merge    control   down merge checker (``a_message_whole``)
+m76    link split    control   link split checker (``a_cl_down_credit``)
+m77    down merge    data      down merge checker (``a_freed_is_sent``)
 =====  ============  ========  ==================================================
 
 Formal

@@ -157,7 +157,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Model check of the two-slice link, per-slice credits, peer fence and joint re-admission | the same | 4 of 4 configurations pass, the largest, slices-credit, 483,959 states in 31 s, the longest, slices-retry, 471,361 states in 50 s (four threads); the four replaced rules of the two-slice review each fail | `make -C model slices slices-err slices-retry slices-credit`, `make -C model plan` (outside CI) |
 | Regression of unit and top-level tests | every test passes | 211 passed, 1 failed: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test; the one failure is the listed known issue `lat_pair` on the two-slice build | `make test` (part of `make ci`) |
 | Further two-slice seeds | every test passes | 8 of 8 pass | `make test-long` (outside CI) |
-| Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed in the last full run; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row; the 8 rows drawn since from the I/O split and the memory merge (m64 to m71) killed, 8 of 8, with `make mutants MUTANT_ARGS="--ids m64,m65,m66,m67,m68,m69,m70,m71"`; no link split rows drawn yet | `make mutants` (part of `make ci`) |
+| Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed in the last full run; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row; the 8 rows drawn since from the I/O split and the memory merge (m64 to m71) killed, 8 of 8, with `make mutants MUTANT_ARGS="--ids m64,m65,m66,m67,m68,m69,m70,m71"`; the 6 link split rows (m72 to m77) killed, 6 of 6, with `make mutants MUTANT_ARGS="--ids m72,m73,m74,m75,m76,m77 --jobs 2"` | `make mutants` (part of `make ci`) |
 | Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,162 of 3,171), branches 99.4 % (1,344 of 1,352), the split units 100 % of both from their unit benches; 20 of 20 cover properties, 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 169 runs passed, and 1 listed known issue fails in this build only (`mem_occupancy_rw` payload); the 40 two-slice top-level runs are not repeated in this build | `make coverage` (part of `make ci`) |
 | Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock and scrub cancel, the tracker-table entry properties, the link split, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 438 s | `make formal` (part of `make ci`) |
 
