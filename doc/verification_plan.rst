@@ -294,17 +294,9 @@ Test                Purpose
                     SLICE_ID must give the slice and the slice count
 ==================  ========================================================================================
 
-Every two-slice row above was run with its listed seed, and all pass except two. Runs outside the list
-also passed: ``random`` with seeds 4 and 5, ``io_random``, ``atomic_random``, ``backpressure`` and
-``same_line`` with seed 2, ``reset_mid`` with seed 3 from a random start and ``mem_occupancy_rw``. Those ran
-on the RTL before the last changes to the walker and the link split, and were not repeated.
-
-- ``fence_bound`` writes READMIT in slice 0 only, which on this build only arms the cluster, so the cluster
-  stays fenced and its requests after the re-admission are never answered. The measured bound is not
-  affected.
-- ``fence_slices`` finds the fence count of slice 0 at 2 after READMIT is written there alone, so the write
-  that should only arm the cluster fences it again. After the READMIT of slice 1 the cluster is still
-  fenced and sweeping in both slices, and each slice's fence count reads 2.
+Every two-slice row above runs in ``make test`` with its listed seed. The ones that fail are listed in
+``doc/known_issues.rst`` with their reasons. Further seeds of the random, re-admission and scrub catch-up
+tests are in ``dv/tests/top_tests_long.txt`` and run in ``make test-long``, outside CI.
 
 These figures were measured on the two-slice top.
 
