@@ -13,8 +13,9 @@ include tools/gl.mk
 include tools/equiv.mk
 
 BUILDS           := payload datahandling payload_x2
-# the layout's config and the netlist benches cover the one-slice builds
+# the netlist benches and the equivalence check cover the one-slice builds
 SIGNOFF_BUILDS   := payload datahandling
+LAYOUT_BUILDS    := $(BUILDS)
 TOP_payload      := eh_hn_payload
 TOP_datahandling := eh_hn_datahandling
 TOP_payload_x2   := eh_hn_payload_x2
@@ -127,10 +128,12 @@ synth:
 
 # LAYOUT, outside CI: the synthesis netlists through the router, then the sign-off check
 # PNR_NETLISTS names a folder of earlier netlists (<build>/eh_hn_<build>.v) and skips synthesis.
-PNR_BUILDS   ?= $(SIGNOFF_BUILDS)
+PNR_BUILDS   ?= $(LAYOUT_BUILDS)
 PNR_NETLISTS ?=
 PNR_SOURCE   := $(abspath $(or $(PNR_NETLISTS),$(BUILD)/synth))
 
+# synthesis runs for the laid-out builds only
+pnr: BUILDS := $(PNR_BUILDS)
 pnr: $(if $(PNR_NETLISTS),,synth)
 	@fail=0; for b in $(PNR_BUILDS); do \
 	  out=$(abspath $(BUILD))/pnr/$$b; \

@@ -13,7 +13,11 @@ export SDC_FILE             = $(REPO)/syn/eh_home_node.sdc
 
 # SRAM MACROS
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+ifeq ($(CFG),payload_x2)
+SRAM_MACROS = RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_512x8_c3_bm_bist RM_IHPSG13_2P_64x32_c2
+else
 SRAM_MACROS = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_1024x8_c2_bm_bist RM_IHPSG13_2P_64x32_c2
+endif
 
 export ADDITIONAL_LEFS      = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_GDS       = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
@@ -26,11 +30,19 @@ export CORNERS = slow fast
 
 # FLOORPLAN
 # The filter banks sit in rows along the top and bottom edges, so the ports go on the left and right edges.
+# The two-slice build places each slice in one half of a die twice as wide and keeps a strip between the
+# halves free of macros, where ports may also go on the top and bottom edges.
+ifeq ($(CFG),payload_x2)
+export DIE_AREA            = 0 0 8600 4200
+export CORE_AREA           = 20 20 8580 4180
+export PLACE_PINS_ARGS     = -exclude top:0-4100 -exclude top:4500-8600 -exclude bottom:0-4100 -exclude bottom:4500-8600
+else
 export DIE_AREA            = 0 0 4200 4000
 export CORE_AREA           = 20 20 4180 3980
+export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:*
+endif
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
 export PDN_TCL             = $(PNR_DIR)/pdn.tcl
-export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:*
 
 # Recovery and removal are timed once placement has buffered the reset net.
 export PRE_FLOORPLAN_TCL    = $(PNR_DIR)/data_pins_only.tcl

@@ -10,8 +10,13 @@ global_connect
 # MACRO GRID
 # The macros bring their supplies up on vertical Metal4 straps. Horizontal Metal5 stripes join these
 # and reach the TopMetal1 stripes of the core grid.
-define_pdn_grid -macro -name {sram} -voltage_domains {CORE} -halo {2 2} \
-  -cells {RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_1024x8_c2_bm_bist RM_IHPSG13_2P_64x32_c2}
+set sram_masters {}
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend sram_masters [[$inst getMaster] getName]
+  }
+}
+define_pdn_grid -macro -name {sram} -voltage_domains {CORE} -halo {2 2} -cells [lsort -unique $sram_masters]
 add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.2} -pitch {20.0} -offset {5.0}
 add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
 add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
