@@ -41,10 +41,14 @@ Targets
   synthesis first and run outside the per-landing CI. Their figures in the README are those of release
   1.0's RTL, and they have not been run on the present RTL, which misses the clock in synthesis.
 
-- Two-slice build, layout and netlist checks. ``make pnr``, ``make equiv``, ``make gate-test`` and
-  ``make xstart`` cover the one-slice builds only. The layout's config has no macro placement for the
-  two-slice filter and no run has laid the two-slice build out, so it has no layout, equivalence or
-  netlist figure.
+- Two-slice build, netlist checks. ``make equiv``, ``make gate-test`` and ``make xstart`` cover the
+  one-slice builds only, so the two-slice build has no equivalence or netlist figure. ``make pnr`` lays
+  it out, and it passes the sign-off check on the present RTL (``syn/README.rst``).
+- Two-slice build, layout. The placer does not keep each slice's logic in its own half of the die. The
+  request ingress of both slices is placed at the left edge beside the cluster request ports. The paths
+  from the ingress queues to the filter banks, which are the worst paths of synthesis, therefore cross
+  the die in slice 1. They met the clock in the last ``make pnr`` run, but they are the first place to
+  look if the layout of a later RTL misses it.
 - Two-slice build, coverage. ``make coverage`` runs the unit benches of the link split, the I/O split and
   the memory merge, but not the top-level runs of the two-slice build, so the coverage figures include
   the split units only as their own benches exercise them.
