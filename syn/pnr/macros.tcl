@@ -12,7 +12,7 @@ set tile_gap     150.0 ;# between macros of a row, for the wires of the outer ro
 set row_channel  150.0 ;# between the two rows of a side
 set edge_gap     5.0
 set buffer_gap   45.0 ;# under each line buffer tile, for its pins
-set slice_gap    400.0 ;# between the halves of the two-slice build, for the split units and their ports
+set slice_gap    400.0 ;# between the halves of the two-slice build, for ports on the top and bottom edges
 
 proc snap {value step} {
   return [expr {int(round(double($value) / $step)) * $step}]
@@ -52,7 +52,7 @@ set between [expr {round($slice_gap * $dbu)}]
 
 # SLICE REGIONS
 # Each slice takes an equal share of the core width, slice 0 on the left, and is placed as the
-# one-slice floorplan is. The split units are left to the placer, which puts them between the halves.
+# one-slice floorplan is. The split units are left to the placer.
 set slices   [lsort -integer [dict keys $entries]]
 set count    [llength $slices]
 set region_w [expr {($core_right - $core_left - ($count - 1) * $between) / $count}]
