@@ -189,12 +189,10 @@ module eh_filter_pipe
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic f3_here;
     logic walk_here;
-    logic f0_here;
 
     assign f3_here   = bank_of(f3_set) == BANK_W'(b);
     assign walk_here = (walk_wr_entry_en || walk_wr_plru_en) && walk_wr_bank == BANK_W'(b);
-    assign f0_here   = f0_fire && bank_of(f0_set) == BANK_W'(b);
-    assign f0_banks[b] = f0_here;
+    assign f0_banks[b] = f0_fire && bank_of(f0_set) == BANK_W'(b);
 
     assign wr_row[b]  = init_busy ? init_row : (walk_here ? walk_wr_row : row_of(f3_set));
     assign wr_data[b] = init_busy ? '0 : (walk_here ? walk_wr_data : f3_row_data);
@@ -205,8 +203,8 @@ module eh_filter_pipe
                                  (walk_wr_entry_en && walk_wr_bank == BANK_W'(b));
     assign bank_plru_wr_en[b]  = init_busy || (f3_plru_write && f3_here) ||
                                  (walk_wr_plru_en && walk_wr_bank == BANK_W'(b));
-    assign bank_rd_en[b]       = f0_here || (walk_rd_valid && walk_rd_bank == BANK_W'(b));
-    assign bank_rd_row[b]      = f0_here ? row_of(f0_set) : walk_rd_row;
+    assign bank_rd_en[b]       = f0_banks[b] || (walk_rd_valid && walk_rd_bank == BANK_W'(b));
+    assign bank_rd_row[b]      = f0_banks[b] ? row_of(f0_set) : walk_rd_row;
 
     eh_filter_bank u_bank (
         .clk          (clk),
@@ -452,7 +450,6 @@ module eh_filter_pipe
       .lookup_set   (lock_set),
       .f3_bank_write(f3_bank_write),
       .f3_bank      (bank_of(f3_set)),
-      .f0_banks     (f0_banks),
       .f0_wait_banks(f0_wait_banks),
       .reissue_fire (reissue_enter),
       .reissue_set  (reissue_set),

@@ -18,7 +18,6 @@ module eh_filter_walk
     input logic [LOOKUP_SLOTS-1:0][SET_W-1:0] lookup_set,
     input logic                               f3_bank_write,
     input logic [      BANK_W-1:0]            f3_bank,
-    input logic [   NUM_BANKS-1:0]            f0_banks,      // banks F0 reads this cycle, late
     input logic [   NUM_BANKS-1:0]            f0_wait_banks,  // banks of the lookups offered to F0, late
     input logic                               reissue_fire,  // late
     input logic [       SET_W-1:0]            reissue_set,
@@ -150,9 +149,11 @@ module eh_filter_walk
   logic [SCRUB_PERIOD_W-1:0]              period;
   logic [SCRUB_PERIOD_W-1:0]              timer_q;
   logic                                   tick;
+  // current grid state, kept in two copies under SCRUB PROGRESS
   logic [     NUM_BANKS-1:0][  DUE_W-1:0] pending_q;  // rows due and not read
   logic [     NUM_BANKS-1:0][ LEAD_W-1:0] lead_q;  // rows passed ahead of the slowest bank
   logic [     NUM_BANKS-1:0][  ROW_W-1:0] row_q;
+  logic [     NUM_BANKS-1:0][  ROW_W-1:0] row_up_q;  // row_q + 1
   logic [         ROW_W-1:0]              rows_done_q;
   logic                                   scrub_on;
 
@@ -160,8 +161,11 @@ module eh_filter_walk
   assign scrub_on = walk.scrub_en && init_done;
   assign tick     = scrub_on && timer_q == '0;
 
+  // The timer takes no reset, because it reloads in every cycle of the initialization that follows one.
+  // Synthesis shares the decrement between the reload and the count, which put the reset input in front of
+  // its carry chain.
   always_ff @(posedge clk) begin
-    if (!rst_n || !scrub_on) begin
+    if (!scrub_on) begin
       timer_q <= period - 1'b1;
     end else if (tick) begin
       timer_q <= period - 1'b1;
@@ -208,16 +212,18 @@ module eh_filter_walk
   // A bank whose row is in W1 offers its next row, so a bank that owes several rows can read in
   // consecutive cycles.
   logic [NUM_BANKS-1:0]            in_w1;
-  logic [NUM_BANKS-1:0][DUE_W-1:0] owed;
+  logic [NUM_BANKS-1:0]            owed_any;
+  logic [NUM_BANKS-1:0]            owed_one;
 
   // A redo row goes before the rows its bank owes.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_scrub_cand
     assign in_w1[b]     = w1_valid && w1_scrub && !w1_redo && bank_of(w1_set) == BANK_W'(b) &&
                           row_of(w1_set) == row_q[b];
-    assign owed[b]      = pending_q[b] - DUE_W'(in_w1[b]);
+    assign owed_any[b]  = pending_q[b] != (in_w1[b] ? DUE_W'(1) : DUE_W'(0));
+    assign owed_one[b]  = pending_q[b] == (in_w1[b] ? DUE_W'(2) : DUE_W'(1));
     assign cand_set[b]  = redo_q[b] ? {redo_row_q[b], BANK_W'(b)} :
-                                      {row_q[b] + ROW_W'(in_w1[b]), BANK_W'(b)};
-    assign cand_want[b] = scrub_on && (redo_q[b] || owed[b] != '0);
+                                      {in_w1[b] ? row_up_q[b] : row_q[b], BANK_W'(b)};
+    assign cand_want[b] = scrub_on && (redo_q[b] || owed_any[b]);
   end
 
   assign cand_set[PASS_SLOT]  = pass_set_q;
@@ -245,18 +251,25 @@ module eh_filter_walk
 
   // Rows on time go first, in bank order. Rows owed from earlier periods and the pass row then take
   // turns, so a bank that fell behind catches up without moving the others off their grid and without
-  // stopping a pass. Lookups keep their banks, so the late F0 banks only mask the choice at the end.
+  // stopping a pass. Lookups keep their banks.
+  // F0 settles late in the cycle, so the choice is made in advance for each bank F0 may read and for no
+  // F0 read, and the fires only select one of these at the end.
   logic [CANDIDATES-1:0] cand_first;  // registered state only
-  logic [CANDIDATES-1:0] go_starved;
-  logic [CANDIDATES-1:0] go_first;
-  logic [CANDIDATES-1:0] go_late;
   logic                  pass_turn_q;
+
+  logic [NUM_BANKS-1:0][CANDIDATES-1:0] beside_pick;  // F0 reads bank k
+  logic [NUM_BANKS-1:0]                 beside_valid;
+  logic [NUM_BANKS-1:0][     SET_W-1:0] beside_set;
+  logic [CANDIDATES-1:0]                alone_pick;  // F0 reads nothing
+  logic                                 alone_valid;
+  logic [     SET_W-1:0]                alone_set;
+  logic [     SET_W-1:0]                rd_set;
 
   for (genvar c = 0; c < CANDIDATES; c++) begin : g_first
     if (c == PASS_SLOT) begin : g_pass
       assign cand_first[c] = 1'b0;
     end else begin : g_scrub
-      assign cand_first[c] = redo_q[c] || owed[c] == DUE_W'(1);
+      assign cand_first[c] = redo_q[c] || owed_one[c];
     end
   end
 
@@ -264,25 +277,77 @@ module eh_filter_walk
     return bits & (~bits + 1'b1);
   endfunction
 
-  always_comb begin
-    for (int c = 0; c < CANDIDATES; c++) begin
-      cand_go[c] = cand_ready[c] && !f0_banks[bank_of(cand_set[c])];
-    end
-    go_starved = cand_go & starved;
-    go_first   = cand_go & cand_first & ~starved;
-    go_late    = cand_go & ~cand_first & ~starved;
+  function automatic logic [CANDIDATES-1:0] choose(input logic [CANDIDATES-1:0] go,
+                                                   input logic [CANDIDATES-1:0] starve,
+                                                   input logic [CANDIDATES-1:0] first,
+                                                   input logic                  pass_turn);
+    logic [CANDIDATES-1:0] go_starved;
+    logic [CANDIDATES-1:0] go_first;
+    logic [CANDIDATES-1:0] go_late;
+    logic [CANDIDATES-1:0] choice;
 
-    pick = '0;
+    go_starved = go & starve;
+    go_first   = go & first & ~starve;
+    go_late    = go & ~first & ~starve;
+    choice     = '0;
     if (go_starved != '0) begin
-      pick = lowest_bit(go_starved);
+      choice = lowest_bit(go_starved);
     end else if (go_first != '0) begin
-      pick = lowest_bit(go_first);
-    end else if (go_late[PASS_SLOT] && pass_turn_q) begin
-      pick = PASS_PICK;
+      choice = lowest_bit(go_first);
+    end else if (go_late[PASS_SLOT] && pass_turn) begin
+      choice = PASS_PICK;
     end else if (go_late != '0) begin
-      pick = lowest_bit(go_late);
+      choice = lowest_bit(go_late);
+    end
+    return choice;
+  endfunction
+
+  function automatic logic [SET_W-1:0] picked_set(input logic [CANDIDATES-1:0]            choice,
+                                                  input logic [CANDIDATES-1:0][SET_W-1:0] sets);
+    logic [SET_W-1:0] set;
+
+    set = '0;
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (choice[c]) begin
+        set = set | sets[c];
+      end
+    end
+    return set;
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
+        cand_go[c] = cand_ready[c] && bank_of(cand_set[c]) != BANK_W'(k);
+      end
+      beside_pick[k]  = choose(cand_go, starved, cand_first, pass_turn_q);
+      beside_valid[k] = beside_pick[k] != '0;
+      beside_set[k]   = picked_set(beside_pick[k], cand_set);
+    end
+    alone_pick  = choose(cand_ready, starved, cand_first, pass_turn_q);
+    alone_valid = alone_pick != '0;
+    alone_set   = picked_set(alone_pick, cand_set);
+  end
+
+  // F0 reads the re-issue's bank or the allocation's, never both.
+  always_comb begin
+    if (reissue_fire) begin
+      pick     = beside_pick[bank_of(reissue_set)];
+      rd_valid = beside_valid[bank_of(reissue_set)];
+      rd_set   = beside_set[bank_of(reissue_set)];
+    end else if (alloc_fire) begin
+      pick     = beside_pick[bank_of(alloc_set)];
+      rd_valid = beside_valid[bank_of(alloc_set)];
+      rd_set   = beside_set[bank_of(alloc_set)];
+    end else begin
+      pick     = alone_pick;
+      rd_valid = alone_valid;
+      rd_set   = alone_set;
     end
   end
+
+  assign rd_row  = row_of(rd_set);
+  assign rd_bank = bank_of(rd_set);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -292,20 +357,7 @@ module eh_filter_walk
     end
   end
 
-  always_comb begin
-    rd_row  = '0;
-    rd_bank = '0;
-    for (int c = 0; c < CANDIDATES; c++) begin
-      if (pick[c]) begin
-        rd_row  = rd_row | row_of(cand_set[c]);
-        rd_bank = rd_bank | bank_of(cand_set[c]);
-      end
-    end
-  end
-
-  assign rd_valid = |pick;
-
-  // The late F0 banks reach only the read enable, the address and W1. Counters move from W1, and the
+  // The late fires reach only the read enable, the address and W1. Counters move from W1, and the
   // interlock keeps the row in W1 from being chosen again meanwhile. A row that the grid moved past
   // while its read was in W1 stays owed, so that read counts for nothing.
 
@@ -370,12 +422,12 @@ module eh_filter_walk
   localparam int unsigned CANCELLED = 0;
   localparam int unsigned COUNTED = 1;
 
-  logic [NUM_BANKS-1:0][LEAD_W-1:0]                lead_up;
-  logic [NUM_BANKS-1:0][LEAD_W-1:0]                lead_down;
-  logic [NUM_BANKS-1:0][ DUE_W-1:0]                pending_up;
-  logic [NUM_BANKS-1:0][ DUE_W-1:0]                pending_down;
-  logic [NUM_BANKS-1:0][ ROW_W-1:0]                row_up;
-  logic [    ROW_W-1:0]                            rows_done_up;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ DUE_W-1:0] pending_copy_q;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][LEAD_W-1:0] lead_copy_q;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ ROW_W-1:0] row_copy_q;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ ROW_W-1:0] row_up_copy_q;
+  logic [ OUTCOMES-1:0][    ROW_W-1:0]             rows_done_copy_q;
+  logic                                            counted_q;  // the copy that holds this cycle
   logic [NUM_BANKS-1:0]                            lead_zero;
   logic [NUM_BANKS-1:0]                            pending_full;
   logic [ OUTCOMES-1:0][NUM_BANKS-1:0]             reads;
@@ -384,14 +436,22 @@ module eh_filter_walk
   logic [ OUTCOMES-1:0][NUM_BANKS-1:0][LEAD_W-1:0] lead_next;
   logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ DUE_W-1:0] pending_next;
   logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ ROW_W-1:0] row_next;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ ROW_W-1:0] row_up_next;
   logic [ OUTCOMES-1:0][    ROW_W-1:0]             rows_done_next;
   logic                                            counted;
 
-  // The cancel settles late in the cycle, after the ingress pick, the allocation and the F0 fire. Both
-  // outcomes of the row in W1 are therefore worked out from registers, and the cancel only picks one at
-  // the end. The selects are AND-OR so that synthesis does not fold them back into the adders. Every
-  // bank has passed one more row when each has a lead or a row this cycle, which needs a lead that
-  // never wraps (checked in the bound checker).
+  // The cancel settles late in the cycle, after the ingress pick, the allocation and the F0 fire. The
+  // counters therefore register their next values for both outcomes of the row in W1, and the cancel
+  // only sets counted_q, which picks the copy in the next cycle. A select at the counter inputs was
+  // folded into the adders by synthesis and put the cancel before their carry chains. Every bank has
+  // passed one more row when each has a lead or a row this cycle, which needs a lead that never wraps
+  // (checked in the bound checker).
+  assign pending_q   = counted_q ? pending_copy_q[COUNTED] : pending_copy_q[CANCELLED];
+  assign lead_q      = counted_q ? lead_copy_q[COUNTED] : lead_copy_q[CANCELLED];
+  assign row_q       = counted_q ? row_copy_q[COUNTED] : row_copy_q[CANCELLED];
+  assign row_up_q    = counted_q ? row_up_copy_q[COUNTED] : row_up_copy_q[CANCELLED];
+  assign rows_done_q = counted_q ? rows_done_copy_q[COUNTED] : rows_done_copy_q[CANCELLED];
+
   assign reads[CANCELLED] = '0;
   assign reads[COUNTED]   = in_w1;
   assign counted          = !w1_kill;
@@ -400,13 +460,7 @@ module eh_filter_walk
     for (int b = 0; b < NUM_BANKS; b++) begin
       lead_zero[b]    = lead_q[b] == '0;
       pending_full[b] = pending_q[b] == DUE_MAX;
-      lead_up[b]      = lead_q[b] + 1'b1;
-      lead_down[b]    = lead_q[b] - 1'b1;
-      pending_up[b]   = pending_q[b] + 1'b1;
-      pending_down[b] = pending_q[b] - 1'b1;
-      row_up[b]       = row_q[b] + 1'b1;
     end
-    rows_done_up = rows_done_q + 1'b1;
 
     for (int k = 0; k < OUTCOMES; k++) begin
       row_all[k] = 1'b1;
@@ -418,49 +472,51 @@ module eh_filter_walk
       end
 
       for (int b = 0; b < NUM_BANKS; b++) begin
-        logic lead_inc;
-        logic lead_dec;
-        logic pending_inc;
-        logic pending_dec;
+        if (advance[k][b] && !row_all[k]) begin
+          lead_next[k][b] = lead_q[b] + 1'b1;
+        end else if (!advance[k][b] && row_all[k]) begin
+          lead_next[k][b] = lead_q[b] - 1'b1;
+        end else begin
+          lead_next[k][b] = lead_q[b];
+        end
 
-        lead_inc    = advance[k][b] && !row_all[k];
-        lead_dec    = !advance[k][b] && row_all[k];
-        pending_inc = tick && !reads[k][b] && !pending_full[b];
-        pending_dec = !tick && reads[k][b];
+        if (!scrub_on) begin
+          pending_next[k][b] = '0;
+        end else if (tick && !reads[k][b] && !pending_full[b]) begin
+          pending_next[k][b] = pending_q[b] + 1'b1;
+        end else if (!tick && reads[k][b]) begin
+          pending_next[k][b] = pending_q[b] - 1'b1;
+        end else begin
+          pending_next[k][b] = pending_q[b];
+        end
 
-        lead_next[k][b]    = ({LEAD_W{lead_inc}} & lead_up[b]) | ({LEAD_W{lead_dec}} & lead_down[b]) |
-                             ({LEAD_W{!lead_inc && !lead_dec}} & lead_q[b]);
-        pending_next[k][b] = ({DUE_W{pending_inc}} & pending_up[b]) |
-                             ({DUE_W{pending_dec}} & pending_down[b]) |
-                             ({DUE_W{!pending_inc && !pending_dec}} & pending_q[b]);
-        row_next[k][b]     = ({ROW_W{advance[k][b]}} & row_up[b]) | ({ROW_W{!advance[k][b]}} & row_q[b]);
+        row_next[k][b]    = advance[k][b] ? row_up_q[b] : row_q[b];
+        row_up_next[k][b] = advance[k][b] ? row_up_q[b] + 1'b1 : row_up_q[b];
       end
-      rows_done_next[k] = ({ROW_W{row_all[k]}} & rows_done_up) | ({ROW_W{!row_all[k]}} & rows_done_q);
+      rows_done_next[k] = row_all[k] ? rows_done_q + 1'b1 : rows_done_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q   <= '0;
-      lead_q      <= '0;
-      row_q       <= '0;
-      rows_done_q <= '0;
-      walk.scrub_row  <= 1'b0;
-      walk.scrub_pass <= 1'b0;
+      pending_copy_q   <= '0;
+      lead_copy_q      <= '0;
+      row_copy_q       <= '0;
+      row_up_copy_q    <= {(OUTCOMES * NUM_BANKS){ROW_W'(1)}};
+      rows_done_copy_q <= '0;
+      counted_q        <= 1'b1;
+      walk.scrub_row   <= 1'b0;
+      walk.scrub_pass  <= 1'b0;
     end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (!scrub_on) begin
-          pending_q[b] <= '0;
-        end else begin
-          pending_q[b] <= counted ? pending_next[COUNTED][b] : pending_next[CANCELLED][b];
-        end
-        row_q[b]  <= counted ? row_next[COUNTED][b] : row_next[CANCELLED][b];
-        lead_q[b] <= counted ? lead_next[COUNTED][b] : lead_next[CANCELLED][b];
-      end
-      rows_done_q     <= counted ? rows_done_next[COUNTED] : rows_done_next[CANCELLED];
-      walk.scrub_row  <= counted ? row_all[COUNTED] : row_all[CANCELLED];
-      walk.scrub_pass <= (counted ? row_all[COUNTED] : row_all[CANCELLED]) &&
-                         rows_done_q == ROW_W'(ROWS - 1);
+      pending_copy_q   <= pending_next;
+      lead_copy_q      <= lead_next;
+      row_copy_q       <= row_next;
+      row_up_copy_q    <= row_up_next;
+      rows_done_copy_q <= rows_done_next;
+      counted_q        <= counted;
+      walk.scrub_row   <= counted ? row_all[COUNTED] : row_all[CANCELLED];
+      walk.scrub_pass  <= (counted ? row_all[COUNTED] : row_all[CANCELLED]) &&
+                          rows_done_q == ROW_W'(ROWS - 1);
     end
   end
 
