@@ -222,6 +222,63 @@ module eh_filter_pipe_props
     end
   end
 
+  // REDO ROWS
+  // A scrub row cancelled in W2, and a redo row cancelled or dropped in W1, must be the bank's redo row
+  // in the next cycle unless the scrub is switched off. Otherwise the row is lost from the pass.
+  logic [BANK_W-1:0] w1_bank;
+  logic [BANK_W-1:0] w2_bank;
+  logic              w2_owed;
+  logic              w1_owed;
+  logic              w2_owed_q;
+  logic              w1_owed_q;
+  logic [BANK_W-1:0] w2_bank_q;
+  logic [BANK_W-1:0] w1_bank_q;
+  logic [ ROW_W-1:0] w2_row_q;
+  logic [ ROW_W-1:0] w1_row_q;
+  logic              redo_w1_held;  // a redo row in W1 is still the bank's pending redo row
+  logic              redo_w1_alone;  // a scrub row in W1 that is not a redo row has none pending
+  logic              redo_w2_same;  // a cancellable row in W2 is its bank's redo row if one is pending
+
+  assign w1_bank = bank_of(u_dut.u_walk.w1_set);
+  assign w2_bank = bank_of(u_dut.u_walk.w2_set);
+  assign w2_owed = u_dut.u_walk.w2_cancel && u_dut.u_walk.scrub_on;
+  assign w1_owed = u_dut.u_walk.w1_valid && u_dut.u_walk.w1_redo && u_dut.u_walk.w1_kill &&
+                   u_dut.u_walk.scrub_on;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w2_owed_q <= 1'b0;
+      w1_owed_q <= 1'b0;
+    end else begin
+      w2_owed_q <= w2_owed;
+      w1_owed_q <= w1_owed;
+    end
+    w2_bank_q <= w2_bank;
+    w1_bank_q <= w1_bank;
+    w2_row_q  <= row_of(u_dut.u_walk.w2_set);
+    w1_row_q  <= row_of(u_dut.u_walk.w1_set);
+  end
+
+  assign redo_w1_held  = !(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_redo) ||
+                         (u_dut.u_walk.redo_q[w1_bank] &&
+                          u_dut.u_walk.redo_row_q[w1_bank] == row_of(u_dut.u_walk.w1_set));
+  assign redo_w1_alone = !(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_scrub && !u_dut.u_walk.w1_redo) ||
+                         !u_dut.u_walk.redo_q[w1_bank];
+  assign redo_w2_same  = !(u_dut.u_walk.w2_valid && !u_dut.u_walk.w2_pass && !u_dut.u_walk.w2_claim &&
+                           u_dut.u_walk.redo_q[w2_bank]) ||
+                         u_dut.u_walk.redo_row_q[w2_bank] == row_of(u_dut.u_walk.w2_set);
+
+  logic row_up_ok;
+
+  always_comb begin
+    row_up_ok = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (u_dut.u_walk.row_up_q[b] != u_dut.u_walk.row_q[b] + 1'b1) begin
+        row_up_ok = 1'b0;
+      end
+    end
+  end
+
   logic [2:0] lookup_stages;
   logic [1:0] walk_stages;
 
@@ -246,6 +303,11 @@ module eh_filter_pipe_props
       // every write of the set after initialization closes an open window
       write_in_window : assert (write_owned);
       one_window : assert (3'($countones(lookup_open_q)) + 3'(walk_open_q) <= 3'd1);
+      // no cancelled row is lost from the pass through the redo register
+      redo_w2_kept :
+      assert (!w2_owed_q || (u_dut.u_walk.redo_q[w2_bank_q] && u_dut.u_walk.redo_row_q[w2_bank_q] == w2_row_q));
+      redo_w1_kept :
+      assert (!w1_owed_q || (u_dut.u_walk.redo_q[w1_bank_q] && u_dut.u_walk.redo_row_q[w1_bank_q] == w1_row_q));
       // the bank gives a walk read its own row, not the row of a lookup read beside it
       walk_read_own_bank : assert (!u_dut.walk_rd_valid || !u_dut.f0_banks[u_dut.walk_rd_bank]);
       if (INVARIANTS) begin
@@ -255,6 +317,14 @@ module eh_filter_pipe_props
         walk_room : assert (!(u_dut.u_walk.w1_valid && u_dut.u_walk.w2_valid && u_dut.u_walk.w3_valid));
         walk_w3_writes :
         assert (!u_dut.u_walk.w3_valid || u_dut.u_walk.w3_entry_write || u_dut.u_walk.w3_plru_write);
+        walk_w1_pick : assert (u_dut.u_walk.w1_valid == (u_dut.u_walk.w1_cand != '0) &&
+                               $countones(u_dut.u_walk.w1_cand) <= 1);
+        walk_w1_bank : assert (!(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_scrub) || u_dut.u_walk.w1_cand[w1_bank]);
+        walk_w1_redo : assert (!u_dut.u_walk.w1_redo || (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_scrub));
+        walk_redo_w1_held : assert (redo_w1_held);
+        walk_redo_w1_alone : assert (redo_w1_alone);
+        walk_redo_w2_same : assert (redo_w2_same);
+        walk_row_up : assert (row_up_ok);
       end
 
       // REACHABILITY
