@@ -219,6 +219,9 @@ module tb_filter_pipe;
   int unsigned             n_claim_holds;
   int unsigned             n_yields;  // W2 rows cancelled for a lookup waiting on a walk write
   int unsigned             n_cancel_last_row;  // W1 cancels of the row that would end a row of every bank
+  int unsigned             n_redo_beside;  // cycles with a bank's redo row in W1 and a row of the bank in W2
+  int unsigned             n_redo_cancel_w1;  // redo rows cancelled again
+  int unsigned             n_redo_cancel_w2;
 
   task automatic fail(input string msg);
     errors++;
@@ -1210,6 +1213,10 @@ module tb_filter_pipe;
       fail($sformatf("W1 cancel is %b, expected %b", u_dut.u_walk.w1_kill, cancel_w1 || drop_w1));
     if (cancel_w1) n_cancel_w1++;
     if (drop_w1) n_dropped++;
+    if (cancel_w1 && u_dut.u_walk.w1_redo) n_redo_cancel_w1++;
+    if (w1_scrub_row && u_dut.u_walk.w1_redo && w2_scrub_row &&
+        bank_of(u_dut.u_walk.w1_set) == bank_of(u_dut.u_walk.w2_set))
+      n_redo_beside++;
     if ((cancel_w1 || drop_w1) && u_dut.u_walk.row_all[1] && !u_dut.u_walk.row_all[0]) n_cancel_last_row++;
 
     // A row cancelled in W2 was counted in W1 and is owed again. The redo row cancelled again stays owed.
@@ -1217,6 +1224,7 @@ module tb_filter_pipe;
       n_cancel_w2++;
       set  = u_dut.u_walk.w2_set;
       bank = bank_of(set);
+      if (m_redo[bank] && m_redo_row[bank] == row_of(set)) n_redo_cancel_w2++;
       if (!(m_redo[bank] && m_redo_row[bank] == row_of(set))) begin
         if (m_redo[bank]) fail($sformatf("bank %0d owes a second redo row", bank));
         count_scrub_row(set);
@@ -1639,6 +1647,10 @@ module tb_filter_pipe;
     logic        [SET_W-1:0] sweep_sets[$];
     int unsigned             cancels0;
     int unsigned             yields0;
+    int unsigned             redo0;
+    int unsigned             rounds;
+    int unsigned             hits_w1;
+    int unsigned             hits_w2;
     int unsigned             hold;
     int unsigned             attempts;
     logic                    met;
@@ -1778,6 +1790,82 @@ module tb_filter_pipe;
     end
     if (!met) fail("two corrections of bank 1 never met back to back");
     else $display("tb_filter_pipe: two corrections of bank 1 met back to back after %0d holds", attempts);
+    drain();
+
+    // DR-16, REDO ROW AMONG CANCELS OF ITS BANK
+    // Bank 2 owes rows and reads two back to back. A lookup cancels the first in W2, so it becomes the
+    // redo row and the row behind it in W1 is dropped. Lookups of the redo row then cancel it again in
+    // W1 and in W2, and lookups of the next rows of the bank are offered around its reads, so that the
+    // bank's next row would sit beside it if the walker allowed that. The redo row must still be read,
+    // and the model fails a cancel that replaces a redo row the bank still owes.
+    redo0    = n_redo_rows;
+    cancels0 = n_redo_cancel_w1 + n_redo_cancel_w2;
+    attempts = 0;
+    rounds   = 0;
+    while (attempts < 60 && rounds < 6) begin
+      attempts++;
+      hold = $urandom_range(8, 15);
+      for (int c = 0; c < hold; c++) begin
+        @(negedge clk);
+        if (last_fire || !alloc_if.valid) begin
+          set_c = {m_scrub_row[2] + ROW_W'(16 + c % 8), BANK_W'(2)};
+          offer_alloc(set_c, absent_tag(set_c));
+        end
+      end
+      idle_inputs();
+      t0 = cycle;
+      while (!(u_dut.u_walk.w1_valid && bank_of(u_dut.u_walk.w1_set) == BANK_W'(2) &&
+               u_dut.u_walk.w1_scrub && !u_dut.u_walk.w1_claim &&
+               u_dut.u_walk.w2_valid && bank_of(u_dut.u_walk.w2_set) == BANK_W'(2) &&
+               !u_dut.u_walk.w2_pass && !u_dut.u_walk.w2_claim) &&
+             cycle - t0 < 24)
+        @(negedge clk);
+      if (cycle - t0 < 24) begin
+        set_b = u_dut.u_walk.w2_set;
+        offer_alloc(set_b, absent_tag(set_b));
+        t0 = cycle;
+        do @(negedge clk); while (!last_fire && cycle - t0 < 20);
+        idle_inputs();
+      end
+      // an F3 write of the bank can hold the lookup past the row's W2 cycle
+      if (cycle - t0 < 20 && last_fire_cycle == t0) begin
+        rounds++;
+        if (!m_redo[2] || m_redo_row[2] != row_of(set_b))
+          fail($sformatf("row %h of bank 2 cancelled in W2 is not the redo row", row_of(set_b)));
+        hits_w1 = 0;
+        hits_w2 = 0;
+        t0      = cycle;
+        while (m_redo[2] && cycle - t0 < 200) begin
+          if (alloc_if.valid && !last_fire) begin
+            // the offer stands until it leaves F0
+          end else if (hits_w1 < 1 && u_dut.u_walk.w1_valid && u_dut.u_walk.w1_redo &&
+                       u_dut.u_walk.w1_set == set_b && !u_dut.u_walk.w1_claim) begin
+            hits_w1++;
+            offer_alloc(set_b, absent_tag(set_b));
+          end else if (hits_w2 < 1 && u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == set_b &&
+                       !u_dut.u_walk.w2_claim) begin
+            hits_w2++;
+            offer_alloc(set_b, absent_tag(set_b));
+          end else if ($urandom_range(0, 99) < 50) begin
+            set_c = {m_scrub_row[2] + ROW_W'($urandom_range(0, 2)), BANK_W'(2)};
+            if (set_c != set_b) offer_alloc(set_c, absent_tag(set_c));
+            else idle_inputs();
+          end else begin
+            idle_inputs();
+          end
+          @(negedge clk);
+        end
+        idle_inputs();
+        if (m_redo[2]) fail($sformatf("redo row %h of bank 2 not read after its cancels", row_of(set_b)));
+      end
+      drain();
+    end
+    if (rounds < 6) fail($sformatf("redo row among cancels met only %0d times in %0d holds", rounds, attempts));
+    else $display("tb_filter_pipe: redo row among cancels met %0d times after %0d holds, %0d redo rows read",
+                  rounds, attempts, n_redo_rows - redo0);
+    if (n_redo_cancel_w1 + n_redo_cancel_w2 - cancels0 < rounds)
+      fail($sformatf("redo rows cancelled again only %0d times in %0d rounds",
+                     n_redo_cancel_w1 + n_redo_cancel_w2 - cancels0, rounds));
     drain();
     audit("after the scrub cancels");
 
@@ -2436,8 +2524,10 @@ module tb_filter_pipe;
     $display("tb_filter_pipe: scrub rows cancelled %0d in W1 and %0d in W2 (%0d behind a walk write), %0d dropped beside them, %0d redo rows, %0d lookups held by claimed rows",
              n_cancel_w1, n_cancel_w2, n_yields, n_dropped, n_redo_rows, n_claim_holds);
     $display("tb_filter_pipe: %0d W1 cancels of the last row of a row of every bank", n_cancel_last_row);
+    $display("tb_filter_pipe: redo rows cancelled again %0d in W1 and %0d in W2, %0d cycles with a bank's redo row in W1 beside a cancellable row of the bank in W2",
+             n_redo_cancel_w1, n_redo_cancel_w2, n_redo_beside);
     if (n_cancel_w1 < 20 || n_cancel_w2 < 20 || n_redo_rows < 20 || n_dropped < 1 || n_claim_holds < 1 ||
-        n_yields < 1 || n_cancel_last_row < 1) begin
+        n_yields < 1 || n_cancel_last_row < 1 || n_redo_cancel_w1 < 1 || n_redo_cancel_w2 < 1) begin
       fail("a scrub cancel case was not reached often enough");
     end
     if (n_walk_rows < 20000 || n_walk_writes < 100 || n_scrub_ce < 20 || n_scrub_ue < 10 ||
