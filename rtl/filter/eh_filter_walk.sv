@@ -61,6 +61,9 @@ module eh_filter_walk
   localparam int unsigned LEAD_W = DUE_W + 1;
   localparam logic [SCRUB_PERIOD_W-1:0] PERIOD_MIN = SCRUB_PERIOD_W'(8);
   localparam int unsigned STARVE_W = 4;  // wait counter of a walk read before it claims its bank
+  localparam int unsigned OUTCOMES = 2;  // of the row in W1: cancelled, or counted
+  localparam int unsigned CANCELLED = 0;
+  localparam int unsigned COUNTED = 1;
 
   // ---------------------------------------------------------------------------
   // PIPELINE REGISTERS
@@ -149,7 +152,11 @@ module eh_filter_walk
   logic [SCRUB_PERIOD_W-1:0]              period;
   logic [SCRUB_PERIOD_W-1:0]              timer_q;
   logic                                   tick;
-  // current grid state, kept in two copies under SCRUB PROGRESS
+  // Grid state of the copy that holds this cycle. Both copies are kept under SCRUB PROGRESS.
+  logic [     OUTCOMES-1:0][NUM_BANKS-1:0][DUE_W-1:0] pending_copy_q;
+  logic [     OUTCOMES-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_copy_q;
+  logic [     OUTCOMES-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_up_copy_q;
+  logic                                   counted_q;  // the copy that holds this cycle
   logic [     NUM_BANKS-1:0][  DUE_W-1:0] pending_q;  // rows due and not read
   logic [     NUM_BANKS-1:0][ LEAD_W-1:0] lead_q;  // rows passed ahead of the slowest bank
   logic [     NUM_BANKS-1:0][  ROW_W-1:0] row_q;
@@ -197,54 +204,69 @@ module eh_filter_walk
   // ---------------------------------------------------------------------------
   // READ CHOICE
   // ---------------------------------------------------------------------------
-  logic [CANDIDATES-1:0][SET_W-1:0] cand_set;
-  logic [CANDIDATES-1:0]            cand_want;
-  logic [CANDIDATES-1:0]            cand_ready;  // registered state only
-  logic [CANDIDATES-1:0]            cand_go;
-  logic [CANDIDATES-1:0]            pick;
-  logic [CANDIDATES-1:0][ STARVE_W-1:0] starve_q;
-  logic [CANDIDATES-1:0]            starved;
-  logic [CANDIDATES-1:0]            w1_cand;
-  logic [CANDIDATES-1:0]            w1_first;
-  logic [ NUM_BANKS-1:0]            redo_q;
-  logic [ NUM_BANKS-1:0][ROW_W-1:0] redo_row_q;
+  // The choice is made from both copies of the grid state, and counted_q selects one at the end with
+  // the fires. Selecting the copy first put the fan-out of counted_q in front of the whole choice.
+  logic [  OUTCOMES-1:0][CANDIDATES-1:0][SET_W-1:0] copy_set;
+  logic [  OUTCOMES-1:0][CANDIDATES-1:0]            copy_want;
+  logic [  OUTCOMES-1:0][CANDIDATES-1:0]            copy_first;
+  logic [  OUTCOMES-1:0][CANDIDATES-1:0]            copy_ready;
+  logic [  OUTCOMES-1:0][ NUM_BANKS-1:0]            copy_in_w1;
+  logic [  OUTCOMES-1:0][ NUM_BANKS-1:0]            in_w1_match_q;  // W1 row is the bank's row in the copy
+  logic [CANDIDATES-1:0][     SET_W-1:0]            cand_set;  // of the copy that holds
+  logic [CANDIDATES-1:0]                            cand_want;
+  logic [CANDIDATES-1:0]                            cand_first;
+  logic [CANDIDATES-1:0]                            cand_go;
+  logic [CANDIDATES-1:0]                            pick;
+  logic [CANDIDATES-1:0][  STARVE_W-1:0]            starve_q;
+  logic [CANDIDATES-1:0]                            starved;
+  logic [CANDIDATES-1:0]                            w1_cand;
+  logic [CANDIDATES-1:0]                            w1_first;
+  logic [ NUM_BANKS-1:0]                            redo_q;
+  logic [ NUM_BANKS-1:0][     ROW_W-1:0]            redo_row_q;
+  logic [ NUM_BANKS-1:0]                            in_w1;
+  logic                                             pass_want;
 
   // A bank whose row is in W1 offers its next row, so a bank that owes several rows can read in
-  // consecutive cycles.
-  logic [NUM_BANKS-1:0]            in_w1;
-  logic [NUM_BANKS-1:0]            owed_any;
-  logic [NUM_BANKS-1:0]            owed_one;
-
-  // A redo row goes before the rows its bank owes.
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_scrub_cand
-    assign in_w1[b]     = w1_valid && w1_scrub && !w1_redo && bank_of(w1_set) == BANK_W'(b) &&
-                          row_of(w1_set) == row_q[b];
-    assign owed_any[b]  = pending_q[b] != (in_w1[b] ? DUE_W'(1) : DUE_W'(0));
-    assign owed_one[b]  = pending_q[b] == (in_w1[b] ? DUE_W'(2) : DUE_W'(1));
-    assign cand_set[b]  = redo_q[b] ? {redo_row_q[b], BANK_W'(b)} :
-                                      {in_w1[b] ? row_up_q[b] : row_q[b], BANK_W'(b)};
-    assign cand_want[b] = scrub_on && (redo_q[b] || owed_any[b]);
+  // consecutive cycles. A redo row goes before the rows its bank owes.
+  for (genvar k = 0; k < OUTCOMES; k++) begin : g_copy
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_scrub_cand
+      assign copy_in_w1[k][b] = w1_valid && w1_cand[b] && !w1_redo && in_w1_match_q[k][b];
+      assign copy_set[k][b]   = redo_q[b] ? {redo_row_q[b], BANK_W'(b)} :
+                                {copy_in_w1[k][b] ? row_up_copy_q[k][b] : row_copy_q[k][b], BANK_W'(b)};
+      assign copy_want[k][b]  = scrub_on && (redo_q[b] ||
+                                pending_copy_q[k][b] != (copy_in_w1[k][b] ? DUE_W'(1) : DUE_W'(0)));
+      assign copy_first[k][b] = redo_q[b] ||
+                                pending_copy_q[k][b] == (copy_in_w1[k][b] ? DUE_W'(2) : DUE_W'(1));
+    end
+    assign copy_set[k][PASS_SLOT]   = pass_set_q;
+    assign copy_want[k][PASS_SLOT]  = pass_want;
+    assign copy_first[k][PASS_SLOT] = 1'b0;
   end
 
-  assign cand_set[PASS_SLOT]  = pass_set_q;
-  assign cand_want[PASS_SLOT] = pass_active_q && !pass_inflight_q && !(pass_wait_q && !trk.free_valid);
+  assign pass_want  = pass_active_q && !pass_inflight_q && !(pass_wait_q && !trk.free_valid);
+  assign in_w1      = counted_q ? copy_in_w1[COUNTED] : copy_in_w1[CANCELLED];
+  assign cand_set   = counted_q ? copy_set[COUNTED] : copy_set[CANCELLED];
+  assign cand_want  = counted_q ? copy_want[COUNTED] : copy_want[CANCELLED];
+  assign cand_first = counted_q ? copy_first[COUNTED] : copy_first[CANCELLED];
 
   always_comb begin
-    for (int c = 0; c < CANDIDATES; c++) begin
-      cand_ready[c] = cand_want[c] && issue_room;
-      for (int s = 0; s < LOOKUP_SLOTS; s++) begin
-        if (lookup_valid[s] && lookup_set[s] == cand_set[c]) begin
-          cand_ready[c] = 1'b0;
+    for (int k = 0; k < OUTCOMES; k++) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
+        copy_ready[k][c] = copy_want[k][c] && issue_room;
+        for (int s = 0; s < LOOKUP_SLOTS; s++) begin
+          if (lookup_valid[s] && lookup_set[s] == copy_set[k][c]) begin
+            copy_ready[k][c] = 1'b0;
+          end
+          if (row_valid[s] && row_set[s] == copy_set[k][c]) begin
+            copy_ready[k][c] = 1'b0;
+          end
         end
-        if (row_valid[s] && row_set[s] == cand_set[c]) begin
-          cand_ready[c] = 1'b0;
+        if (f3_bank_write && f3_bank == bank_of(copy_set[k][c])) begin
+          copy_ready[k][c] = 1'b0;
         end
-      end
-      if (f3_bank_write && f3_bank == bank_of(cand_set[c])) begin
-        cand_ready[c] = 1'b0;
-      end
-      if (w3_valid && bank_of(w3_set) == bank_of(cand_set[c])) begin
-        cand_ready[c] = 1'b0;
+        if (w3_valid && bank_of(w3_set) == bank_of(copy_set[k][c])) begin
+          copy_ready[k][c] = 1'b0;
+        end
       end
     end
   end
@@ -254,24 +276,14 @@ module eh_filter_walk
   // stopping a pass. Lookups keep their banks.
   // F0 settles late in the cycle, so the choice is made in advance for each bank F0 may read and for no
   // F0 read, and the fires only select one of these at the end.
-  logic [CANDIDATES-1:0] cand_first;  // registered state only
-  logic                  pass_turn_q;
-
-  logic [NUM_BANKS-1:0][CANDIDATES-1:0] beside_pick;  // F0 reads bank k
-  logic [NUM_BANKS-1:0]                 beside_valid;
-  logic [NUM_BANKS-1:0][     SET_W-1:0] beside_set;
-  logic [CANDIDATES-1:0]                alone_pick;  // F0 reads nothing
-  logic                                 alone_valid;
-  logic [     SET_W-1:0]                alone_set;
-  logic [     SET_W-1:0]                rd_set;
-
-  for (genvar c = 0; c < CANDIDATES; c++) begin : g_first
-    if (c == PASS_SLOT) begin : g_pass
-      assign cand_first[c] = 1'b0;
-    end else begin : g_scrub
-      assign cand_first[c] = redo_q[c] || owed_one[c];
-    end
-  end
+  logic                                                pass_turn_q;
+  logic [OUTCOMES-1:0][NUM_BANKS-1:0][CANDIDATES-1:0] beside_pick;  // F0 reads bank k
+  logic [OUTCOMES-1:0][NUM_BANKS-1:0]                 beside_valid;
+  logic [OUTCOMES-1:0][NUM_BANKS-1:0][     SET_W-1:0] beside_set;
+  logic [OUTCOMES-1:0][CANDIDATES-1:0]                alone_pick;  // F0 reads nothing
+  logic [OUTCOMES-1:0]                                alone_valid;
+  logic [OUTCOMES-1:0][     SET_W-1:0]                alone_set;
+  logic [     SET_W-1:0]                              rd_set;
 
   function automatic logic [CANDIDATES-1:0] lowest_bit(input logic [CANDIDATES-1:0] bits);
     return bits & (~bits + 1'b1);
@@ -316,35 +328,47 @@ module eh_filter_walk
   endfunction
 
   always_comb begin
-    for (int k = 0; k < NUM_BANKS; k++) begin
-      for (int c = 0; c < CANDIDATES; c++) begin
-        cand_go[c] = cand_ready[c] && bank_of(cand_set[c]) != BANK_W'(k);
+    for (int k = 0; k < OUTCOMES; k++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int c = 0; c < CANDIDATES; c++) begin
+          cand_go[c] = copy_ready[k][c] && bank_of(copy_set[k][c]) != BANK_W'(b);
+        end
+        beside_pick[k][b]  = choose(cand_go, starved, copy_first[k], pass_turn_q);
+        beside_valid[k][b] = beside_pick[k][b] != '0;
+        beside_set[k][b]   = picked_set(beside_pick[k][b], copy_set[k]);
       end
-      beside_pick[k]  = choose(cand_go, starved, cand_first, pass_turn_q);
-      beside_valid[k] = beside_pick[k] != '0;
-      beside_set[k]   = picked_set(beside_pick[k], cand_set);
+      alone_pick[k]  = choose(copy_ready[k], starved, copy_first[k], pass_turn_q);
+      alone_valid[k] = alone_pick[k] != '0;
+      alone_set[k]   = picked_set(alone_pick[k], copy_set[k]);
     end
-    alone_pick  = choose(cand_ready, starved, cand_first, pass_turn_q);
-    alone_valid = alone_pick != '0;
-    alone_set   = picked_set(alone_pick, cand_set);
   end
 
   // F0 reads the re-issue's bank or the allocation's, never both.
+  logic [OUTCOMES-1:0][CANDIDATES-1:0] fired_pick;
+  logic [OUTCOMES-1:0]                 fired_valid;
+  logic [OUTCOMES-1:0][     SET_W-1:0] fired_set;
+
   always_comb begin
-    if (reissue_fire) begin
-      pick     = beside_pick[bank_of(reissue_set)];
-      rd_valid = beside_valid[bank_of(reissue_set)];
-      rd_set   = beside_set[bank_of(reissue_set)];
-    end else if (alloc_fire) begin
-      pick     = beside_pick[bank_of(alloc_set)];
-      rd_valid = beside_valid[bank_of(alloc_set)];
-      rd_set   = beside_set[bank_of(alloc_set)];
-    end else begin
-      pick     = alone_pick;
-      rd_valid = alone_valid;
-      rd_set   = alone_set;
+    for (int k = 0; k < OUTCOMES; k++) begin
+      if (reissue_fire) begin
+        fired_pick[k]  = beside_pick[k][bank_of(reissue_set)];
+        fired_valid[k] = beside_valid[k][bank_of(reissue_set)];
+        fired_set[k]   = beside_set[k][bank_of(reissue_set)];
+      end else if (alloc_fire) begin
+        fired_pick[k]  = beside_pick[k][bank_of(alloc_set)];
+        fired_valid[k] = beside_valid[k][bank_of(alloc_set)];
+        fired_set[k]   = beside_set[k][bank_of(alloc_set)];
+      end else begin
+        fired_pick[k]  = alone_pick[k];
+        fired_valid[k] = alone_valid[k];
+        fired_set[k]   = alone_set[k];
+      end
     end
   end
+
+  assign pick     = counted_q ? fired_pick[COUNTED] : fired_pick[CANCELLED];
+  assign rd_valid = counted_q ? fired_valid[COUNTED] : fired_valid[CANCELLED];
+  assign rd_set   = counted_q ? fired_set[COUNTED] : fired_set[CANCELLED];
 
   assign rd_row  = row_of(rd_set);
   assign rd_bank = bank_of(rd_set);
@@ -418,16 +442,8 @@ module eh_filter_walk
   // ---------------------------------------------------------------------------
   // A bank that owes a whole pass keeps its place on the grid. When its next row falls due, the oldest
   // row it owes becomes the newest, so no row is owed twice, and the move counts as a row passed.
-  localparam int unsigned OUTCOMES = 2;  // the row in W1 cancelled, or counted
-  localparam int unsigned CANCELLED = 0;
-  localparam int unsigned COUNTED = 1;
-
-  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ DUE_W-1:0] pending_copy_q;
   logic [ OUTCOMES-1:0][NUM_BANKS-1:0][LEAD_W-1:0] lead_copy_q;
-  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ ROW_W-1:0] row_copy_q;
-  logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ ROW_W-1:0] row_up_copy_q;
   logic [ OUTCOMES-1:0][    ROW_W-1:0]             rows_done_copy_q;
-  logic                                            counted_q;  // the copy that holds this cycle
   logic [NUM_BANKS-1:0]                            lead_zero;
   logic [NUM_BANKS-1:0]                            pending_full;
   logic [ OUTCOMES-1:0][NUM_BANKS-1:0]             reads;
@@ -438,6 +454,7 @@ module eh_filter_walk
   logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ ROW_W-1:0] row_next;
   logic [ OUTCOMES-1:0][NUM_BANKS-1:0][ ROW_W-1:0] row_up_next;
   logic [ OUTCOMES-1:0][    ROW_W-1:0]             rows_done_next;
+  logic [ OUTCOMES-1:0][NUM_BANKS-1:0]             in_w1_match;
   logic                                            counted;
 
   // The cancel settles late in the cycle, after the ingress pick, the allocation and the F0 fire. The
@@ -492,6 +509,10 @@ module eh_filter_walk
 
         row_next[k][b]    = advance[k][b] ? row_up_q[b] : row_q[b];
         row_up_next[k][b] = advance[k][b] ? row_up_q[b] + 1'b1 : row_up_q[b];
+
+        // A row read now is row_up_q if the bank's row is in W1 and row_q if not, and it is the row of
+        // the copy in the next cycle exactly when the copy moves on in the same case.
+        in_w1_match[k][b] = in_w1[b] == advance[k][b];
       end
       rows_done_next[k] = row_all[k] ? rows_done_q + 1'b1 : rows_done_q;
     end
@@ -504,6 +525,7 @@ module eh_filter_walk
       row_copy_q       <= '0;
       row_up_copy_q    <= {(OUTCOMES * NUM_BANKS){ROW_W'(1)}};
       rows_done_copy_q <= '0;
+      in_w1_match_q    <= '0;
       counted_q        <= 1'b1;
       walk.scrub_row   <= 1'b0;
       walk.scrub_pass  <= 1'b0;
@@ -513,6 +535,7 @@ module eh_filter_walk
       row_copy_q       <= row_next;
       row_up_copy_q    <= row_up_next;
       rows_done_copy_q <= rows_done_next;
+      in_w1_match_q    <= in_w1_match;
       counted_q        <= counted;
       walk.scrub_row   <= counted ? row_all[COUNTED] : row_all[CANCELLED];
       walk.scrub_pass  <= (counted ? row_all[COUNTED] : row_all[CANCELLED]) &&
