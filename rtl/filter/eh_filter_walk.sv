@@ -152,11 +152,12 @@ module eh_filter_walk
   logic [SCRUB_PERIOD_W-1:0]              period;
   logic [SCRUB_PERIOD_W-1:0]              timer_q;
   logic                                   tick;
-  // Grid state of the copy that holds this cycle. Both copies are kept under SCRUB PROGRESS.
+  // grid state, one copy per outcome of the row in W1 (see SCRUB PROGRESS)
   logic [     OUTCOMES-1:0][NUM_BANKS-1:0][DUE_W-1:0] pending_copy_q;
   logic [     OUTCOMES-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_copy_q;
   logic [     OUTCOMES-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_up_copy_q;
   logic                                   counted_q;  // the copy that holds this cycle
+  // grid state of the copy that holds
   logic [     NUM_BANKS-1:0][  DUE_W-1:0] pending_q;  // rows due and not read
   logic [     NUM_BANKS-1:0][ LEAD_W-1:0] lead_q;  // rows passed ahead of the slowest bank
   logic [     NUM_BANKS-1:0][  ROW_W-1:0] row_q;
