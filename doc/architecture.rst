@@ -245,10 +245,12 @@ Scrub cancel:
   never a read enable.
 - The cancel arrives after the ingress pick, the allocation and the F0 fire, so we keep what follows it
   short. The sets of the re-issue and the allocation offered to F0 are both compared with W1 and W2
-  before F0 chooses, and the fires only enable the matches. The grid counters form their next values
-  (one more, one less) and the zero tests of the leads from registers, and the cancel only selects
-  among them at the end. W3 loads its data whenever W2 advances, and only the W3 valid waits for the
-  cancel.
+  before F0 chooses, and the fires only enable the matches. The walker keeps its grid (rows owed, row
+  and next row of each bank) in two registered copies, one for each outcome of the row in W1, and one
+  flop set by the cancel selects the copy that holds in the next cycle. The read choice is made in
+  advance from both copies, for each bank F0 may read and for no F0 read, and the fires and that flop
+  only select one of these results at the end. W3 loads its data whenever W2 advances, and only the W3
+  valid waits for the cancel.
 - The grid counts a row in W1. A row cancelled there is not counted and stays owed. In the cancel cycle
   F0 reads that bank, so the bank's offer of its next row is masked anyway.
 - A row cancelled in W2 was counted, so it becomes its bank's redo row, which the bank offers ahead of the
