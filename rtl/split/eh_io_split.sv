@@ -57,6 +57,8 @@ module eh_io_split
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned W_ORDER_DEPTH = 4;
   localparam int unsigned W_ORDER_COUNT_W = $clog2(W_ORDER_DEPTH + 1);
+  localparam int unsigned W_OWED_DEPTH = STAGE_DEPTH + W_ORDER_DEPTH;  // AWs taken, data not all in
+  localparam int unsigned W_OWED_COUNT_W = $clog2(W_OWED_DEPTH + 1);
   localparam int unsigned WR = 0;
   localparam int unsigned RD = 1;
 
@@ -89,10 +91,12 @@ module eh_io_split
   logic ar_full;
   logic aw_accept;
   logic w_accept;
+  logic w_owed_full;
+  logic w_owed_empty;
   logic ar_accept;
 
-  assign aw_accept  = init_done && !aw_full;
-  assign w_accept   = init_done && !w_full;
+  assign aw_accept  = init_done && !aw_full && !w_owed_full;
+  assign w_accept   = init_done && !w_full && !w_owed_empty;
   assign ar_accept  = init_done && !ar_full;
   assign io_awready = rst_n && aw_accept;
   assign io_wready  = rst_n && w_accept;
@@ -218,6 +222,41 @@ module eh_io_split
     assign sl_arid[s]    = ar_head.id;
     assign sl_ar[s]      = ar_head.ax;
     assign sl_arvalid[s] = ar_go && ar_head.slice == SLICE_W'(s);
+  end
+
+  // W OWED AT THE PORT
+  // Write data is taken only after its burst's AW, as in the one-slice builds, so the port keeps the length of
+  // every AW it has taken until that burst's beats are all in.
+  logic [       AXLEN_W-1:0] w_owed_len;
+  logic                      w_owed_pop;
+  logic [       AXLEN_W-1:0] port_beat_q;
+  logic [W_OWED_COUNT_W-1:0] unused_w_owed_count;
+
+  eh_fifo #(
+      .WIDTH(AXLEN_W),
+      .DEPTH(W_OWED_DEPTH)
+  ) u_w_owed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (io_awvalid && aw_accept),
+      .wdata(io_aw.len),
+      .pop  (w_owed_pop),
+      .rdata(w_owed_len),
+      .empty(w_owed_empty),
+      .full (w_owed_full),
+      .count(unused_w_owed_count)
+  );
+
+  assign w_owed_pop = io_wvalid && w_accept && port_beat_q == w_owed_len;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_beat_q <= '0;
+    end else if (w_owed_pop) begin
+      port_beat_q <= '0;
+    end else if (io_wvalid && w_accept) begin
+      port_beat_q <= port_beat_q + 1'b1;
+    end
   end
 
   // W STAGE
