@@ -62,6 +62,76 @@ module tb_gl_sram;
       .B_DOUT(read_data)
   );
 
+  // OTHER SINGLE-PORT SIZES
+  // They share the core above, so only their address range is checked.
+  logic        range_men;
+  logic        range_wen;
+  logic [ 9:0] range_addr;
+  logic [63:0] range_din;
+  logic [63:0] dout_1024x64;
+  logic [63:0] dout_512x64;
+  logic [ 7:0] dout_512x8;
+
+  RM_IHPSG13_1P_1024x64_c2_bm_bist u_1024x64 (
+      .A_CLK      (clk),
+      .A_MEN      (range_men),
+      .A_WEN      (range_wen),
+      .A_REN      (~range_wen),
+      .A_ADDR     (range_addr),
+      .A_DIN      (range_din),
+      .A_DLY      (1'b1),
+      .A_DOUT     (dout_1024x64),
+      .A_BM       ('1),
+      .A_BIST_CLK (1'b0),
+      .A_BIST_EN  (1'b0),
+      .A_BIST_MEN (1'b0),
+      .A_BIST_WEN (1'b0),
+      .A_BIST_REN (1'b0),
+      .A_BIST_ADDR('0),
+      .A_BIST_DIN ('0),
+      .A_BIST_BM  ('0)
+  );
+
+  RM_IHPSG13_1P_512x64_c2_bm_bist u_512x64 (
+      .A_CLK      (clk),
+      .A_MEN      (range_men),
+      .A_WEN      (range_wen),
+      .A_REN      (~range_wen),
+      .A_ADDR     (range_addr[8:0]),
+      .A_DIN      (range_din),
+      .A_DLY      (1'b1),
+      .A_DOUT     (dout_512x64),
+      .A_BM       ('1),
+      .A_BIST_CLK (1'b0),
+      .A_BIST_EN  (1'b0),
+      .A_BIST_MEN (1'b0),
+      .A_BIST_WEN (1'b0),
+      .A_BIST_REN (1'b0),
+      .A_BIST_ADDR('0),
+      .A_BIST_DIN ('0),
+      .A_BIST_BM  ('0)
+  );
+
+  RM_IHPSG13_1P_512x8_c3_bm_bist u_512x8 (
+      .A_CLK      (clk),
+      .A_MEN      (range_men),
+      .A_WEN      (range_wen),
+      .A_REN      (~range_wen),
+      .A_ADDR     (range_addr[8:0]),
+      .A_DIN      (range_din[7:0]),
+      .A_DLY      (1'b1),
+      .A_DOUT     (dout_512x8),
+      .A_BM       ('1),
+      .A_BIST_CLK (1'b0),
+      .A_BIST_EN  (1'b0),
+      .A_BIST_MEN (1'b0),
+      .A_BIST_WEN (1'b0),
+      .A_BIST_REN (1'b0),
+      .A_BIST_ADDR('0),
+      .A_BIST_DIN ('0),
+      .A_BIST_BM  ('0)
+  );
+
   int unsigned errors;
 
   task automatic expect_value(string what, logic [31:0] seen, logic [31:0] expected);
@@ -80,6 +150,7 @@ module tb_gl_sram;
   initial begin
     {men, wen, ren, addr, din, mask} = '0;
     {write_en, write_addr, write_data, read_en, read_addr} = '0;
+    {range_men, range_wen, range_addr, range_din} = '0;
     step();
 
     // single port
@@ -124,6 +195,23 @@ module tb_gl_sram;
     {write_en, read_en} = '0;
     step();
     expect_value("read data held", read_data, 32'hCAFE_F00D);
+
+    // other sizes, top word and a word one address bit below it
+    {range_men, range_wen, range_addr, range_din} = {1'b1, 1'b1, 10'h3FF, 64'h0123_4567_89AB_CDEF};
+    step();
+    {range_addr, range_din} = {10'h0FF, 64'hFEDC_BA98_7654_3210};
+    step();
+    {range_wen, range_addr} = {1'b0, 10'h3FF};
+    step();
+    expect_value("1,024 x 64, top word", dout_1024x64[31:0], 32'h89AB_CDEF);
+    expect_value("512 x 64, top word", dout_512x64[63:32], 32'h0123_4567);
+    expect_value("512 x 8, top word", 32'(dout_512x8), 32'hEF);
+    range_addr = 10'h0FF;
+    step();
+    expect_value("1,024 x 64, word 255", dout_1024x64[63:32], 32'hFEDC_BA98);
+    expect_value("512 x 64, word 255", dout_512x64[31:0], 32'h7654_3210);
+    expect_value("512 x 8, word 255", 32'(dout_512x8), 32'h10);
+    range_men = 1'b0;
 
     if (errors == 0) $display("TEST gl_sram PASS");
     else $error("TEST gl_sram FAIL (%0d errors)", errors);
