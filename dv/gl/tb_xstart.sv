@@ -5,9 +5,8 @@ module tb_xstart;
 
   `include "eh_tb_dut.svh"
 
-  localparam int unsigned INIT_CYCLES = ROWS;  // filter initialization
+  localparam int unsigned INIT_CYCLES = ROWS;  // filter initialization, both slices at once
   localparam int unsigned IDLE_CYCLES = 256;  // checked after the initialization
-  localparam int unsigned LAST_CYCLE = INIT_CYCLES + IDLE_CYCLES;
   localparam int unsigned READY_CYCLE = INIT_CYCLES + 1;  // AWREADY and ARREADY high from here
   localparam int unsigned REQ_FIRST = INIT_CYCLES + 1;
   localparam int unsigned UP_FIRST = INIT_CYCLES + 2;  // RSP up and DAT up
@@ -19,6 +18,9 @@ module tb_xstart;
 `ifdef EH_BUILD_DH
   localparam string TOP_FILE = "rtl/top/eh_hn_datahandling.sv";
   localparam string BUILD_NAME = "data handling";
+`elsif EH_TWO_SLICE
+  localparam string TOP_FILE = "rtl/top/eh_hn_payload_x2.sv";
+  localparam string BUILD_NAME = "two slices";
 `else
   localparam string TOP_FILE = "rtl/top/eh_hn_payload.sv";
   localparam string BUILD_NAME = "payload";
@@ -352,15 +354,18 @@ module tb_xstart;
   endfunction
 
   // REGISTER MAP
-  // Offsets come from the C header and reset values from the register summary of the specification.
+  // Offsets and the slice stride come from the C header, and reset values from the register summary of
+  // the specification. Each slice's block is read in full.
   typedef struct {
-    string       name;
-    logic [11:0] offset;
-    logic [31:0] expected;
+    string                      name;
+    int unsigned                slice;
+    logic [PORT_APB_ADDR_W-1:0] address;
+    logic [31:0]                expected;
   } register_t;
 
   logic [31:0] reset_value[string];
   register_t registers[$];
+  int unsigned slice_stride;
 
   function automatic void read_reset_values();
     int    file = open_source("doc/registers.rst");
@@ -400,35 +405,50 @@ module tb_xstart;
   endfunction
 
   function automatic void read_register_map();
-    int    file = open_source("sw/eh_regs.h");
-    string line;
+    int          file = open_source("sw/eh_regs.h");
+    string       line;
+    string       names [$];
+    logic [31:0] offsets[$];
     read_reset_values();
     if (file == 0) return;
     while ($fgets(
         line, file
     )) begin
-      string            symbol;
-      logic      [11:0] offset;
-      register_t        entry;
-      if ($sscanf(line, "#define EH_%s 0x%h", symbol, offset) != 2 || !ends_with(symbol, "_OFFSET"))
-        continue;
-      entry.name   = symbol.substr(0, symbol.len() - 8);
-      entry.offset = offset;
+      string       symbol;
+      logic [31:0] value;
+      if ($sscanf(line, "#define EH_%s 0x%h", symbol, value) != 2) continue;
+      if (symbol == "SLICE_STRIDE") slice_stride = value;
+      if (!ends_with(symbol, "_OFFSET")) continue;
+      names.push_back(symbol.substr(0, symbol.len() - 8));
+      offsets.push_back(value);
+    end
+    $fclose(file);
+    if (NUM_SLICES > 1 && slice_stride == 0) fail("no slice stride in the header");
+
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++)
+    foreach (names[i]) begin
+      register_t entry;
+      entry.name    = names[i];
+      entry.slice   = slice;
+      entry.address = PORT_APB_ADDR_W'(slice * slice_stride + offsets[i]);
       if (!reset_value.exists(entry.name)) begin
-        fail($sformatf(
-             "register %s of the header has no reset value in the register summary", entry.name));
+        if (slice == 0)
+          fail($sformatf(
+               "register %s of the header has no reset value in the register summary", entry.name));
         continue;
       end
       entry.expected = reset_value[entry.name];
       // INIT_DONE reads 1 once the initialization is over
       if (entry.name == "STATUS") entry.expected = 32'h1;
+      // The summary gives the one-slice value. SLICE_ID holds the slice count over the slice index.
+      if (entry.name == "SLICE_ID" && NUM_SLICES > 1)
+        entry.expected = {16'h0, 8'(NUM_SLICES), 8'(slice)};
       registers.push_back(entry);
     end
-    $fclose(file);
-    if (registers.size() != reset_value.size())
+    if (registers.size() != NUM_SLICES * reset_value.size())
       fail($sformatf(
            "%0d registers in the header, %0d in the register summary",
-           registers.size(),
+           registers.size() / NUM_SLICES,
            reset_value.size()
            ));
   endfunction
@@ -443,18 +463,26 @@ module tb_xstart;
   read_t       reads           [$];
   int unsigned read_count;
   int unsigned read_mismatches;
+  int unsigned last_cycle;  // the idle run, longer where the read-back needs it
 
+  // STATUS of each slice is read early, in the last cycles of the initialization and just after it.
   function automatic void schedule_reads();
-    register_t status;
-    status.name = "STATUS";
-    status.offset = 12'h014;
-    status.expected = 32'h0;
-    reads.push_back('{setup: 1, target: status});
-    reads.push_back('{setup: INIT_CYCLES, target: status});
-    status.expected = 32'h1;
-    reads.push_back('{setup: INIT_CYCLES + 2, target: status});
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      register_t status;
+      status.name = "STATUS";
+      status.slice = slice;
+      status.address = PORT_APB_ADDR_W'(slice * slice_stride + 'h014);
+      status.expected = 32'h0;
+      reads.push_back('{setup: 1 + 2 * slice, target: status});
+      reads.push_back('{setup: INIT_CYCLES - 2 * slice, target: status});
+      status.expected = 32'h1;
+      reads.push_back('{setup: INIT_CYCLES + 2 + 2 * slice, target: status});
+    end
     foreach (registers[i])
     reads.push_back('{setup: READBACK_START + 2 * i, target: registers[i]});
+    last_cycle = INIT_CYCLES + IDLE_CYCLES;
+    if (READBACK_START + 2 * registers.size() > last_cycle)
+      last_cycle = READBACK_START + 2 * registers.size();
   endfunction
 
   // Drives the APB inputs for this cycle, right after the falling edge.
@@ -465,7 +493,7 @@ module tb_xstart;
     if (reads[i].setup == cycle || reads[i].setup + 1 == cycle) begin
       apb_psel = 1'b1;
       apb_penable = reads[i].setup + 1 == cycle;
-      apb_paddr = reads[i].target.offset;
+      apb_paddr = reads[i].target.address;
     end
   endfunction
 
@@ -476,9 +504,9 @@ module tb_xstart;
       if (apb_pready !== 1'b1 || apb_pslverr !== 1'b0 || apb_prdata !== reads[i].target.expected) begin
         read_mismatches++;
         fail($sformatf(
-             "read of %s (0x%03h) set up in cycle %0d: PREADY %b PSLVERR %b PRDATA 0x%08h, expected 1 0 0x%08h",
+             "read of %s (0x%04h) set up in cycle %0d: PREADY %b PSLVERR %b PRDATA 0x%08h, expected 1 0 0x%08h",
              reads[i].target.name,
-             reads[i].target.offset,
+             reads[i].target.address,
              reads[i].setup,
              apb_pready,
              apb_pslverr,
@@ -512,7 +540,7 @@ module tb_xstart;
 
     // Cycle 1 is the first with rst_n high. Inputs change at each falling edge and outputs are read 1 ns
     // later, when settled.
-    for (int unsigned cycle = 1; cycle <= LAST_CYCLE; cycle++) begin
+    for (int unsigned cycle = 1; cycle <= last_cycle; cycle++) begin
       if (cycle > 1) @(negedge clk);
       drive_apb(cycle);
       #1ns;
@@ -534,7 +562,7 @@ module tb_xstart;
              reset_samples);
     $display(
         "xstart %s: %0d control output bits in the ports, %0d checked a cycle over %0d cycles, %0d unknown",
-        BUILD_NAME, control_bits, bits_checked, LAST_CYCLE, unknown_bits);
+        BUILD_NAME, control_bits, bits_checked, last_cycle, unknown_bits);
     $display(
         "xstart %s: per cluster, REQ credits expected in cycles %0d to %0d, RSP up %0d to %0d, DAT up %0d to %0d",
         BUILD_NAME, REQ_FIRST, REQ_FIRST + REQ_CREDITS - 1, UP_FIRST, UP_FIRST + RSPU_CREDITS - 1,
