@@ -13,7 +13,7 @@ include tools/gl.mk
 include tools/equiv.mk
 
 BUILDS           := payload datahandling payload_x2
-# the layout's config and the netlist benches cover the one-slice builds
+# the layout's config covers the one-slice builds
 SIGNOFF_BUILDS   := payload datahandling
 TOP_payload      := eh_hn_payload
 TOP_datahandling := eh_hn_datahandling
@@ -141,8 +141,9 @@ pnr: $(if $(PNR_NETLISTS),,synth)
 	done; exit $$fail
 
 # NETLIST SIMULATION, outside CI
-# GL_NETLIST names each build's netlist, with % for the build. Bound checkers and probes stay out.
-GL_BUILDS  ?= $(SIGNOFF_BUILDS)
+# GL_NETLIST names each build's netlist, with % for the build. Bound checkers and probes stay out, and the
+# file lists keep the build's defines, which the package and the testbench read.
+GL_BUILDS  ?= $(BUILDS)
 GL_NETLIST ?= $(BUILD)/synth/%/eh_hn_%.v
 GL_TEST    ?= smoke
 
@@ -164,18 +165,18 @@ xstart-%: $(BUILD)/gl-%/xstart.f
 
 $(BUILD)/gl-%/tb.f: rtl/eh_%.f dv/gl/models.f dv/tb/files_%.f
 	@mkdir -p $(dir $@)
-	{ grep '_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f dv/tb/files_$*.f; } > $@
+	{ grep -E '^\+define\+|_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f dv/tb/files_$*.f; } > $@
 
 $(BUILD)/gl-%/xstart.f: rtl/eh_%.f dv/gl/models.f
 	@mkdir -p $(dir $@)
-	{ grep '_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f; echo dv/gl/tb_xstart.sv; } > $@
+	{ grep -E '^\+define\+|_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f; echo dv/gl/tb_xstart.sv; } > $@
 
 # EQUIVALENCE OF THE NETLISTS WITH THE RTL, outside CI
 # EQUIV_NETLIST names each build's laid-out netlist, with % for the build: the router's results by default,
 # so that it runs after make pnr. It is proved in two steps: the synthesized netlist it was laid out from
 # (EQUIV_SYNTH) against the RTL of EQUIV_COMMIT, guided by the stages of that synthesis, then the laid-out
 # netlist against the synthesized one, register by register. Only a proof passes.
-EQUIV_BUILDS  ?= $(SIGNOFF_BUILDS)
+EQUIV_BUILDS  ?= $(BUILDS)
 EQUIV_NETLIST ?= $(BUILD)/pnr/%/results/ihp-sg13g2/eh_hn_%/base/6_final.v
 EQUIV_SYNTH   ?= $(BUILD)/synth/%/eh_hn_%.v
 EQUIV_STAGES  ?= $(BUILD)/synth/%/stages
