@@ -175,7 +175,8 @@ $(BUILD)/gl-%/xstart.f: rtl/eh_%.f dv/gl/models.f
 # EQUIV_NETLIST names each build's laid-out netlist, with % for the build: the router's results by default,
 # so that it runs after make pnr. It is proved in two steps: the synthesized netlist it was laid out from
 # (EQUIV_SYNTH) against the RTL of EQUIV_COMMIT, guided by the stages of that synthesis, then the laid-out
-# netlist against the synthesized one, register by register. Only a proof passes.
+# netlist against the synthesized one, register by register. Only a proof passes. Before a layout exists,
+# EQUIV_NETLIST set to the synthesized netlist runs the first step alone.
 EQUIV_BUILDS  ?= $(BUILDS)
 EQUIV_NETLIST ?= $(BUILD)/pnr/%/results/ihp-sg13g2/eh_hn_%/base/6_final.v
 EQUIV_SYNTH   ?= $(BUILD)/synth/%/eh_hn_%.v
@@ -194,6 +195,8 @@ equiv-%:
 	  *) echo "equiv $*: $$1: the check could not run (exit $$2)"; exit 1 ;; \
 	esac; }; \
 	test -d $$stages || { echo "equiv $*: no synthesis stages in $$stages"; exit 1; }; \
+	test -f $$synth || { echo "equiv $*: no synthesized netlist $$synth"; exit 1; }; \
+	test -f $$net || { echo "equiv $*: no laid-out netlist $$net"; exit 1; }; \
 	rm -rf $$work; mkdir -p $$work/rtl $$work/synth/in $$work/layout/in; \
 	echo "equiv $*: RTL of $$(git rev-parse $(EQUIV_COMMIT)), synthesized $$synth, laid out $$net"; \
 	git archive $(EQUIV_COMMIT) rtl | tar -x -C $$work/rtl; \
