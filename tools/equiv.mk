@@ -4,6 +4,8 @@ EQUIV_LIB_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref
 EQUIV_LIBS    = $(EQUIV_LIB_DIR)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
   $(EQUIV_LIB_DIR)/sg13g2_sram/lib/RM_IHPSG13_1P_1024x64_c2_bm_bist_slow_1p08V_125C.lib \
   $(EQUIV_LIB_DIR)/sg13g2_sram/lib/RM_IHPSG13_1P_1024x8_c2_bm_bist_slow_1p08V_125C.lib \
+  $(EQUIV_LIB_DIR)/sg13g2_sram/lib/RM_IHPSG13_1P_512x64_c2_bm_bist_slow_1p08V_125C.lib \
+  $(EQUIV_LIB_DIR)/sg13g2_sram/lib/RM_IHPSG13_1P_512x8_c3_bm_bist_slow_1p08V_125C.lib \
   $(EQUIV_LIB_DIR)/sg13g2_sram/lib/RM_IHPSG13_2P_64x32_c2_slow_1p08V_125C.lib
 EQUIV_BUDGET_S ?= 3600
 EQUIV_THREADS  ?= 4
