@@ -175,13 +175,14 @@ $(BUILD)/gl-%/xstart.f: rtl/eh_%.f dv/gl/models.f
 # EQUIV_NETLIST names each build's laid-out netlist, with % for the build: the router's results by default,
 # so that it runs after make pnr. It is proved in two steps: the synthesized netlist it was laid out from
 # (EQUIV_SYNTH) against the RTL of EQUIV_COMMIT, guided by the stages of that synthesis, then the laid-out
-# netlist against the synthesized one, register by register. Only a proof passes. Before a layout exists,
-# EQUIV_NETLIST set to the synthesized netlist runs the first step alone.
+# netlist against the synthesized one, register by register. Only a proof passes. EQUIV_STEPS runs one step
+# alone (synth or layout), and before a layout exists, EQUIV_NETLIST set to the synthesized netlist does so too.
 EQUIV_BUILDS  ?= $(BUILDS)
 EQUIV_NETLIST ?= $(BUILD)/pnr/%/results/ihp-sg13g2/eh_hn_%/base/6_final.v
 EQUIV_SYNTH   ?= $(BUILD)/synth/%/eh_hn_%.v
 EQUIV_STAGES  ?= $(BUILD)/synth/%/stages
 EQUIV_COMMIT  ?= HEAD
+EQUIV_STEPS   ?= synth layout
 
 equiv: $(addprefix equiv-,$(EQUIV_BUILDS))
 
@@ -194,22 +195,29 @@ equiv-%:
 	  2) echo "equiv $*: $$1: no answer within the budget, counted as a failure"; exit 1 ;; \
 	  *) echo "equiv $*: $$1: the check could not run (exit $$2)"; exit 1 ;; \
 	esac; }; \
-	test -d $$stages || { echo "equiv $*: no synthesis stages in $$stages"; exit 1; }; \
+	test -n "$(strip $(EQUIV_STEPS))" -a -z "$(filter-out synth layout,$(EQUIV_STEPS))" \
+	  || { echo "equiv $*: EQUIV_STEPS must name synth, layout or both"; exit 1; }; \
 	test -f $$synth || { echo "equiv $*: no synthesized netlist $$synth"; exit 1; }; \
 	test -f $$net || { echo "equiv $*: no laid-out netlist $$net"; exit 1; }; \
-	rm -rf $$work; mkdir -p $$work/rtl $$work/synth/in $$work/layout/in; \
 	echo "equiv $*: RTL of $$(git rev-parse $(EQUIV_COMMIT)), synthesized $$synth, laid out $$net"; \
-	git archive $(EQUIV_COMMIT) rtl | tar -x -C $$work/rtl; \
-	( cd $$work/rtl && $(call EQUIV_REF,eh_hn_$*,rtl/eh_$*.f,$$work/synth/in/ref.v) ) > $$work/ref.log 2>&1 \
-	  || { tail -20 $$work/ref.log; exit 1; }; \
-	cp $$synth $$work/synth/in/net.v; \
-	cp -r $$stages $$work/synth/in/stages; \
-	$(call EQUIV_JOB,eh_hn_$*,in/stages,$$work/synth/job.yaml); \
-	status=0; ( $(call EQUIV_RUN,$$work/synth) ) > $$work/synth/run.log 2>&1 || status=$$?; \
-	verdict "synthesized netlist against the RTL" $$status; \
-	if cmp -s $$synth $$net; then exit 0; fi; \
-	cp $$synth $$work/layout/in/golden.v; \
-	cp $$net $$work/layout/in/net.v; \
-	$(call EQUIV_PAIR_JOB,eh_hn_$*,$$work/layout/job.yaml); \
-	status=0; ( $(call EQUIV_RUN,$$work/layout) ) > $$work/layout/run.log 2>&1 || status=$$?; \
-	verdict "laid-out netlist against the synthesized one" $$status
+	if [ -n "$(filter synth,$(EQUIV_STEPS))" ]; then \
+	  test -d $$stages || { echo "equiv $*: no synthesis stages in $$stages"; exit 1; }; \
+	  rm -rf $$work/rtl $$work/synth; mkdir -p $$work/rtl $$work/synth/in; \
+	  git archive $(EQUIV_COMMIT) rtl | tar -x -C $$work/rtl; \
+	  ( cd $$work/rtl && $(call EQUIV_REF,eh_hn_$*,rtl/eh_$*.f,$$work/synth/in/ref.v) ) > $$work/ref.log 2>&1 \
+	    || { tail -20 $$work/ref.log; exit 1; }; \
+	  cp $$synth $$work/synth/in/net.v; \
+	  cp -r $$stages $$work/synth/in/stages; \
+	  $(call EQUIV_JOB,eh_hn_$*,in/stages,$$work/synth/job.yaml); \
+	  status=0; ( $(call EQUIV_RUN,$$work/synth) ) > $$work/synth/run.log 2>&1 || status=$$?; \
+	  verdict "synthesized netlist against the RTL" $$status; \
+	fi; \
+	if [ -n "$(filter layout,$(EQUIV_STEPS))" ]; then \
+	  if cmp -s $$synth $$net; then echo "equiv $*: the laid-out netlist is the synthesized one"; exit 0; fi; \
+	  rm -rf $$work/layout; mkdir -p $$work/layout/in; \
+	  cp $$synth $$work/layout/in/golden.v; \
+	  cp $$net $$work/layout/in/net.v; \
+	  $(call EQUIV_PAIR_JOB,eh_hn_$*,$$work/layout/job.yaml); \
+	  status=0; ( $(call EQUIV_RUN,$$work/layout) ) > $$work/layout/run.log 2>&1 || status=$$?; \
+	  verdict "laid-out netlist against the synthesized one" $$status; \
+	fi
