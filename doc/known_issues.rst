@@ -17,6 +17,11 @@ Tests
   two slices that raise ARVALID in one cycle take turns at the memory merge. A read alone meets 6 (see
   Targets).
 
+- Test ``xstart-payload_x2``: WREADY of both I/O ports is high from cycle 513 although no AW is sent, on
+  the synthesized netlist and on the RTL alike. The I/O split of the two-slice top takes W beats ahead of
+  their AW into its W stage, while the specification lets a port accept write data only after its burst's
+  AW and gives the two-slice build no exception. Every other check of the run passes (``make xstart``).
+
 Targets
 -------
 
@@ -29,8 +34,8 @@ Targets
   ``rst_n`` input, neither changed). The second, which the present RTL holds, also compares the re-issue
   and allocation sets with the scrub rows before F0 chooses. Its worst paths run from the ingress
   queues to the F0 read enables of the filter banks and to the walker's row and pending counters, with
-  48 to 55 logic levels. The walker's behaviour is the same in both, cycle for cycle. Layout, equivalence
-  and the netlist tests have not been rerun on the present RTL (see below).
+  48 to 55 logic levels. The walker's behaviour is the same in both, cycle for cycle. The netlist tests
+  and the equivalence check have been rerun on the present RTL (see below).
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on the payload build and 86.3 % on the data-handling build
   (``make top-test TEST=mem_occupancy_rw``, seed 1). We hold this load to the 85 % that the requirement
@@ -39,12 +44,17 @@ Targets
 - Netlist checks outside CI. The layout (``make pnr``), the equivalence of the routed netlists
   (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
   synthesis first and run outside the per-landing CI. Their figures in the README are those of release
-  1.0's RTL, and they have not been run on the present RTL, which misses the clock in synthesis.
+  1.0's RTL. On the present RTL, whose one-slice netlists miss the clock, ``smoke``, the start from X and
+  the proof of the synthesized netlist against the RTL pass on all three builds, except the two-slice
+  start from X (see Tests). The routed payload and two-slice netlists are proved equal to the netlists
+  they were laid out from, and data handling had no layout. ``syn/README.rst`` gives these figures.
 
-- Two-slice build, layout and netlist checks. ``make pnr``, ``make equiv``, ``make gate-test`` and
-  ``make xstart`` cover the one-slice builds only. The layout's config has no macro placement for the
-  two-slice filter and no run has laid the two-slice build out, so it has no layout, equivalence or
-  netlist figure.
+- Two-slice build, layout. ``make pnr`` covers the one-slice builds only, and the layout's config has no
+  macro placement for the two-slice filter.
+- Two-slice build, netlist checks. ``make gate-test``, ``make xstart`` and ``make equiv`` cover the
+  two-slice build. The first equivalence step needs about 12 GB. A first run, started while other jobs
+  held most of the memory, was stopped by the kernel after 33 minutes, went on without the synthesis
+  stages and gave no answer within 3,600 s. The run after it passed in 17 minutes.
 - Two-slice build, coverage. ``make coverage`` runs the unit benches of the link split, the I/O split and
   the memory merge, but not the top-level runs of the two-slice build, so the coverage figures include
   the split units only as their own benches exercise them.
