@@ -504,8 +504,9 @@ module tb_xstart;
       if (apb_pready !== 1'b1 || apb_pslverr !== 1'b0 || apb_prdata !== reads[i].target.expected) begin
         read_mismatches++;
         fail($sformatf(
-             "read of %s (0x%04h) set up in cycle %0d: PREADY %b PSLVERR %b PRDATA 0x%08h, expected 1 0 0x%08h",
+             "read of %s of slice %0d (0x%04h) set up in cycle %0d: PREADY %b PSLVERR %b PRDATA 0x%08h, expected 1 0 0x%08h",
              reads[i].target.name,
+             reads[i].target.slice,
              reads[i].target.address,
              reads[i].setup,
              apb_pready,
