@@ -13,8 +13,6 @@ include tools/gl.mk
 include tools/equiv.mk
 
 BUILDS           := payload datahandling payload_x2
-# the netlist benches and the equivalence check cover the one-slice builds
-SIGNOFF_BUILDS   := payload datahandling
 LAYOUT_BUILDS    := $(BUILDS)
 TOP_payload      := eh_hn_payload
 TOP_datahandling := eh_hn_datahandling
@@ -144,8 +142,9 @@ pnr: $(if $(PNR_NETLISTS),,synth)
 	done; exit $$fail
 
 # NETLIST SIMULATION, outside CI
-# GL_NETLIST names each build's netlist, with % for the build. Bound checkers and probes stay out.
-GL_BUILDS  ?= $(SIGNOFF_BUILDS)
+# GL_NETLIST names each build's netlist, with % for the build. Bound checkers and probes stay out, and the
+# file lists keep the build's defines, which the package and the testbench read.
+GL_BUILDS  ?= $(BUILDS)
 GL_NETLIST ?= $(BUILD)/synth/%/eh_hn_%.v
 GL_TEST    ?= smoke
 
@@ -167,22 +166,24 @@ xstart-%: $(BUILD)/gl-%/xstart.f
 
 $(BUILD)/gl-%/tb.f: rtl/eh_%.f dv/gl/models.f dv/tb/files_%.f
 	@mkdir -p $(dir $@)
-	{ grep '_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f dv/tb/files_$*.f; } > $@
+	{ grep -E '^\+define\+|_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f dv/tb/files_$*.f; } > $@
 
 $(BUILD)/gl-%/xstart.f: rtl/eh_%.f dv/gl/models.f
 	@mkdir -p $(dir $@)
-	{ grep '_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f; echo dv/gl/tb_xstart.sv; } > $@
+	{ grep -E '^\+define\+|_pkg\.sv$$' rtl/eh_$*.f; cat dv/gl/models.f; echo dv/gl/tb_xstart.sv; } > $@
 
 # EQUIVALENCE OF THE NETLISTS WITH THE RTL, outside CI
 # EQUIV_NETLIST names each build's laid-out netlist, with % for the build: the router's results by default,
 # so that it runs after make pnr. It is proved in two steps: the synthesized netlist it was laid out from
 # (EQUIV_SYNTH) against the RTL of EQUIV_COMMIT, guided by the stages of that synthesis, then the laid-out
-# netlist against the synthesized one, register by register. Only a proof passes.
-EQUIV_BUILDS  ?= $(SIGNOFF_BUILDS)
+# netlist against the synthesized one, register by register. Only a proof passes. EQUIV_STEPS runs one step
+# alone (synth or layout), and before a layout exists, EQUIV_NETLIST set to the synthesized netlist does so too.
+EQUIV_BUILDS  ?= $(BUILDS)
 EQUIV_NETLIST ?= $(BUILD)/pnr/%/results/ihp-sg13g2/eh_hn_%/base/6_final.v
 EQUIV_SYNTH   ?= $(BUILD)/synth/%/eh_hn_%.v
 EQUIV_STAGES  ?= $(BUILD)/synth/%/stages
 EQUIV_COMMIT  ?= HEAD
+EQUIV_STEPS   ?= synth layout
 
 equiv: $(addprefix equiv-,$(EQUIV_BUILDS))
 
@@ -195,20 +196,29 @@ equiv-%:
 	  2) echo "equiv $*: $$1: no answer within the budget, counted as a failure"; exit 1 ;; \
 	  *) echo "equiv $*: $$1: the check could not run (exit $$2)"; exit 1 ;; \
 	esac; }; \
-	test -d $$stages || { echo "equiv $*: no synthesis stages in $$stages"; exit 1; }; \
-	rm -rf $$work; mkdir -p $$work/rtl $$work/synth/in $$work/layout/in; \
+	test -n "$(strip $(EQUIV_STEPS))" -a -z "$(filter-out synth layout,$(EQUIV_STEPS))" \
+	  || { echo "equiv $*: EQUIV_STEPS must name synth, layout or both"; exit 1; }; \
+	test -f $$synth || { echo "equiv $*: no synthesized netlist $$synth"; exit 1; }; \
+	test -f $$net || { echo "equiv $*: no laid-out netlist $$net"; exit 1; }; \
 	echo "equiv $*: RTL of $$(git rev-parse $(EQUIV_COMMIT)), synthesized $$synth, laid out $$net"; \
-	git archive $(EQUIV_COMMIT) rtl | tar -x -C $$work/rtl; \
-	( cd $$work/rtl && $(call EQUIV_REF,eh_hn_$*,rtl/eh_$*.f,$$work/synth/in/ref.v) ) > $$work/ref.log 2>&1 \
-	  || { tail -20 $$work/ref.log; exit 1; }; \
-	cp $$synth $$work/synth/in/net.v; \
-	cp -r $$stages $$work/synth/in/stages; \
-	$(call EQUIV_JOB,eh_hn_$*,in/stages,$$work/synth/job.yaml); \
-	status=0; ( $(call EQUIV_RUN,$$work/synth) ) > $$work/synth/run.log 2>&1 || status=$$?; \
-	verdict "synthesized netlist against the RTL" $$status; \
-	if cmp -s $$synth $$net; then exit 0; fi; \
-	cp $$synth $$work/layout/in/golden.v; \
-	cp $$net $$work/layout/in/net.v; \
-	$(call EQUIV_PAIR_JOB,eh_hn_$*,$$work/layout/job.yaml); \
-	status=0; ( $(call EQUIV_RUN,$$work/layout) ) > $$work/layout/run.log 2>&1 || status=$$?; \
-	verdict "laid-out netlist against the synthesized one" $$status
+	if [ -n "$(filter synth,$(EQUIV_STEPS))" ]; then \
+	  test -d $$stages || { echo "equiv $*: no synthesis stages in $$stages"; exit 1; }; \
+	  rm -rf $$work/rtl $$work/synth; mkdir -p $$work/rtl $$work/synth/in; \
+	  git archive $(EQUIV_COMMIT) rtl | tar -x -C $$work/rtl; \
+	  ( cd $$work/rtl && $(call EQUIV_REF,eh_hn_$*,rtl/eh_$*.f,$$work/synth/in/ref.v) ) > $$work/ref.log 2>&1 \
+	    || { tail -20 $$work/ref.log; exit 1; }; \
+	  cp $$synth $$work/synth/in/net.v; \
+	  cp -r $$stages $$work/synth/in/stages; \
+	  $(call EQUIV_JOB,eh_hn_$*,in/stages,$$work/synth/job.yaml); \
+	  status=0; ( $(call EQUIV_RUN,$$work/synth) ) > $$work/synth/run.log 2>&1 || status=$$?; \
+	  verdict "synthesized netlist against the RTL" $$status; \
+	fi; \
+	if [ -n "$(filter layout,$(EQUIV_STEPS))" ]; then \
+	  if cmp -s $$synth $$net; then echo "equiv $*: the laid-out netlist is the synthesized one"; exit 0; fi; \
+	  rm -rf $$work/layout; mkdir -p $$work/layout/in; \
+	  cp $$synth $$work/layout/in/golden.v; \
+	  cp $$net $$work/layout/in/net.v; \
+	  $(call EQUIV_PAIR_JOB,eh_hn_$*,$$work/layout/job.yaml); \
+	  status=0; ( $(call EQUIV_RUN,$$work/layout) ) > $$work/layout/run.log 2>&1 || status=$$?; \
+	  verdict "laid-out netlist against the synthesized one" $$status; \
+	fi

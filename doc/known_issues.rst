@@ -51,16 +51,20 @@ Targets
 - Netlist checks outside CI. The layout (``make pnr``), the equivalence of the routed netlists
   (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
   synthesis first and run outside the per-landing CI. Their figures in the README are those of release
-  1.0's RTL, and they have not been run on the present RTL, which misses the clock in synthesis.
+  1.0's RTL. On the present RTL, whose one-slice netlists miss the clock, ``smoke``, the start from X and
+  the proof of the synthesized netlist against the RTL pass on all three builds, except the two-slice
+  start from X (see Tests). The routed payload and two-slice netlists are proved equal to the netlists
+  they were laid out from, and data handling had no layout. ``syn/README.rst`` gives these figures.
 
-- Two-slice build, netlist checks. ``make equiv``, ``make gate-test`` and ``make xstart`` cover the
-  one-slice builds only, so the two-slice build has no equivalence or netlist figure. ``make pnr`` lays
-  it out, and it passes the sign-off check on the present RTL (``syn/README.rst``).
 - Two-slice build, layout. The placer does not keep each slice's logic in its own half of the die. The
   request ingress of both slices is placed at the left edge beside the cluster request ports. The paths
   from the ingress queues to the filter banks, which are the worst paths of synthesis, therefore cross
   the die in slice 1. They met the clock in the last ``make pnr`` run, but they are the first place to
   look if the layout of a later RTL misses it.
+- Two-slice build, netlist checks. ``make gate-test``, ``make xstart`` and ``make equiv`` cover the
+  two-slice build. The first equivalence step needs about 12 GB. A first run, started while other jobs
+  held most of the memory, was stopped by the kernel after 33 minutes, went on without the synthesis
+  stages and gave no answer within 3,600 s. The run after it passed in 17 minutes.
 - Two-slice build, coverage. ``make coverage`` runs the unit benches of the link split, the I/O split and
   the memory merge, but not the top-level runs of the two-slice build, so the coverage figures include
   the split units only as their own benches exercise them.
