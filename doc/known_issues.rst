@@ -30,19 +30,18 @@ Tests
 Targets
 -------
 
-- Clock. The present RTL meets 64 MHz at the slow corner in synthesis on all three builds (``make
-  synth``, netlist as mapped): payload by +0.688 ns, data handling by +0.826 ns and the two-slice build by
-  +0.105 ns. The scrub cancel had put the walker's read choice and its grid counters behind the
-  allocation's F0 fire, and the RTL before this change missed by -0.726 ns on payload and -0.257 ns on
-  data handling. The walker now makes its read choice in advance for each bank that F0 may read, and
-  the fires only select one. Its grid counters register their next values for both outcomes of the row
-  in W1, and the cancel sets one flop that picks the copy in the next cycle. The walker's behaviour is
-  the same, cycle for cycle. Its worst path now runs from the W1 valid to the read enables of the
-  filter banks, at +1.641 ns with 46 logic levels on payload and +0.163 ns with 40 on the two-slice
-  build. The worst path of each build lies outside the filter (see ``syn/README.rst``). The netlist
-  figure moves by up to about 1 ns between runs on paths that were not changed, so the two-slice
-  margin is thin. Layout, equivalence and the netlist tests have not been rerun on the present RTL (see
-  below).
+- Clock, two-slice build. ``make synth`` on the present RTL meets 64 MHz at the slow corner on the
+  one-slice builds (payload +0.688 ns, data handling +0.826 ns) and misses it on the two-slice build by
+  -0.384 ns, on 6 endpoints (699,644 cells). The failing paths run from the filter initialization's busy
+  register of slice 1 through the allocation to the tracker table's park registers, in 41 to 46 logic
+  levels. The walker change that closed the one-slice builds gave the two-slice build +0.105 ns in an
+  earlier run of the same walker RTL, and the only RTL change since is in the I/O split, which is not on
+  these paths, so the netlist figure of unchanged paths moves by about half a nanosecond between runs.
+  Two changes to the walker were made to close the clock, and the best two-slice figure is +0.105 ns.
+  The next step is to take the busy register and the ingress queue heads off the allocation path with a
+  register each. The walker's read choice is made in advance for each bank that F0 may read, its grid
+  counters keep their next values for both outcomes of the row in W1, and the cancel sets one flop that
+  picks the copy in the next cycle, with the walker's behaviour the same cycle for cycle.
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on the payload build and 86.3 % on the data-handling build
   (``make top-test TEST=mem_occupancy_rw``, seed 1). We hold this load to the 85 % that the requirement

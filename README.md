@@ -147,7 +147,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
-| Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | missed on the one-slice builds: payload -0.726 ns, data handling -0.257 ns; two-slice build +0.165 ns (690,566 cells, 60 macros); ideal clock before layout, a listed known issue (release 1.0: +0.441 and +0.159 ns) | `make synth` (outside CI) |
+| Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | met on the one-slice builds: payload +0.688 ns (281,871 cells), data handling +0.826 ns (305,512 cells); missed on the two-slice build by -0.384 ns (699,644 cells, 60 macros), a listed known issue; ideal clock before layout | `make synth` (outside CI) |
 | Layout, payload build, whole block, release 1.0 RTL | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 366,802 of 366,802 nets routed, 0 DRC violations; setup +0.554 ns slow, +4.088 ns fast; hold +0.348 ns slow, +0.155 ns fast; 363,529 cells, 63.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
 | Layout, data-handling build, whole block, release 1.0 RTL | the same | 404,233 of 404,233 nets routed, 0 DRC violations; setup +0.116 ns slow, +3.876 ns fast; hold +0.258 ns slow, +0.125 ns fast; 400,806 cells, 66.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
 | Routed netlist equal to its RTL | proved | release 1.0 RTL: equivalent on both one-slice builds, each in two proofs (the synthesized netlist against the RTL, then the routed netlist against the synthesized one), the 30 SRAM macros compared at their pins | `make equiv` (outside CI) |
