@@ -466,6 +466,8 @@ module eh_filter_pipe_sva
   cover property (walk_w2_cancel);
   c_scrub_yield_w2 :
   cover property (walk_w2_cancel && !(f0_fire && f0_set == walk_w2_set));
+  c_scrub_cancel_w2_set :
+  cover property (walk_w2_cancel && f0_fire && f0_set == walk_w2_set);
 
 endmodule
 

@@ -501,6 +501,62 @@ module eh_io_split_sva
   assert property (@(posedge clk) disable iff (!rst_n) r_take_whole)
   else failed("a_r_take_whole");
 
+  // ---------------------------------------------------------------------------
+  // COVERAGE
+  // ---------------------------------------------------------------------------
+  // A merge order is counted when a burst or B of one slice is taken while the other slice waits, and
+  // the other slice's goes next. A burst taken at the port while the latest burst of its ID is for the
+  // other slice and still open at the port must wait in the split until that burst closes.
+  logic [SLICE_W-1:0] r_prev_q;  // slice of the last R burst begun
+  logic               r_contest_q;  // the other slice waited as it began
+  logic [SLICE_W-1:0] b_prev_q;
+  logic               b_contest_q;
+  logic [NUM_IDS-1:0][SLICE_W-1:0] io_read_slice_q;  // slice of the latest burst taken at the port
+  logic [NUM_IDS-1:0][SLICE_W-1:0] io_write_slice_q;
+  logic               aw_id_wait;
+  logic               ar_id_wait;
+
+  always_ff @(posedge clk) begin
+    if (io_ar_fire) io_read_slice_q[io_arid] <= slice_of(io_ar.addr);
+    if (io_aw_fire) io_write_slice_q[io_awid] <= slice_of(io_aw.addr);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_contest_q <= 1'b0;
+      b_contest_q <= 1'b0;
+    end else begin
+      if (sl_r_first != '0) begin
+        r_prev_q    <= r_from;
+        r_contest_q <= sl_rvalid[NUM_SLICES-1-int'(r_from)];
+      end
+      if (sl_b_fire != '0) begin
+        b_prev_q    <= b_from;
+        b_contest_q <= sl_bvalid[NUM_SLICES-1-int'(b_from)];
+      end
+    end
+  end
+
+  assign aw_id_wait = io_aw_fire && io_writes_open[io_awid] > (OPEN_W + 2)'(write_closed[io_awid]) &&
+                      io_write_slice_q[io_awid] != slice_of(io_aw.addr);
+  assign ar_id_wait = io_ar_fire && io_reads_open[io_arid] > (OPEN_W + 2)'(read_closed[io_arid]) &&
+                      io_read_slice_q[io_arid] != slice_of(io_ar.addr);
+
+  c_r_merge_0_then_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  sl_r_first[1] && r_prev_q == SLICE_W'(0) && r_contest_q);
+  c_r_merge_1_then_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  sl_r_first[0] && r_prev_q == SLICE_W'(1) && r_contest_q);
+  c_b_merge_0_then_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) sl_b_fire[1] && b_prev_q == SLICE_W'(0) && b_contest_q);
+  c_b_merge_1_then_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) sl_b_fire[0] && b_prev_q == SLICE_W'(1) && b_contest_q);
+  c_aw_id_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_id_wait);
+  c_ar_id_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_id_wait);
+
 `ifdef FORMAL
   // the same rules as immediate assertions for a proof harness
   always_ff @(posedge clk) begin

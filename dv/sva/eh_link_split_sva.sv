@@ -444,6 +444,86 @@ module eh_link_split_sva
   assert property (@(posedge clk) disable iff (!rst_n) &dn_credit_after_slice)
   else failed("a_dn_credit_after_slice");
 
+  // ---------------------------------------------------------------------------
+  // COVERAGE
+  // ---------------------------------------------------------------------------
+  // The merge order is counted when a flit or message of one slice leaves while the other slice has
+  // one waiting in the split and that one leaves next.
+  logic               isolated_q;
+  logic               req_prev_q;  // a REQ in the cycle before
+  logic [SLICE_W-1:0] req_prev_slice_q;
+  logic [SLICE_W-1:0] snp_last_q;  // slice of the last flit to the cluster
+  logic               snp_passed_q;  // the other slice waited as it left
+  logic [SLICE_W-1:0] rspd_last_q;
+  logic               rspd_passed_q;
+  logic [SLICE_W-1:0] datd_last_q;  // slice of the last whole message
+  logic               datd_passed_q;
+  logic               datd_end;
+
+  assign datd_end = cl_datd_flit.opcode != DATD_COMP_DATA || cl_datd_flit.beat == BEAT_W'(BEATS - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      isolated_q <= 1'b0;
+      req_prev_q <= 1'b0;
+    end else begin
+      isolated_q       <= isolated;
+      req_prev_q       <= cl_req_valid && !isolated;
+      req_prev_slice_q <= slice_of(cl_req_flit.addr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      snp_passed_q  <= 1'b0;
+      rspd_passed_q <= 1'b0;
+      datd_passed_q <= 1'b0;
+    end else begin
+      if (cl_snp_valid) begin
+        snp_last_q   <= cl_snp_slice;
+        snp_passed_q <= dn_snp_flight[NUM_SLICES-1-int'(cl_snp_slice)] != '0;
+      end
+      if (cl_rspd_valid) begin
+        rspd_last_q   <= cl_rspd_slice;
+        rspd_passed_q <= dn_rspd_flight[NUM_SLICES-1-int'(cl_rspd_slice)] != '0;
+      end
+      if (cl_datd_valid && datd_end) begin
+        datd_last_q   <= cl_datd_slice;
+        datd_passed_q <= dn_datd_flight[NUM_SLICES-1-int'(cl_datd_slice)] != '0;
+      end
+    end
+  end
+
+  // hash
+  c_req_slice_0_then_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  req_prev_q && req_prev_slice_q == SLICE_W'(0) && req_in[1] && !isolated);
+  c_req_slice_1_then_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  req_prev_q && req_prev_slice_q == SLICE_W'(1) && req_in[0] && !isolated);
+
+  // downstream merges
+  c_snp_merge_0_then_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) snp_out[1] && snp_last_q == SLICE_W'(0) && snp_passed_q);
+  c_snp_merge_1_then_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) snp_out[0] && snp_last_q == SLICE_W'(1) && snp_passed_q);
+  c_rspd_merge_0_then_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) rspd_out[1] && rspd_last_q == SLICE_W'(0) && rspd_passed_q);
+  c_rspd_merge_1_then_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) rspd_out[0] && rspd_last_q == SLICE_W'(1) && rspd_passed_q);
+  c_datd_merge_0_then_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  datd_out[1] && !datd_open_q && datd_last_q == SLICE_W'(0) && datd_passed_q);
+  c_datd_merge_1_then_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  datd_out[0] && !datd_open_q && datd_last_q == SLICE_W'(1) && datd_passed_q);
+
+  // re-admission
+  c_link_reopened :
+  cover property (@(posedge clk) disable iff (!rst_n) isolated_q && !isolated);
+  c_req_after_reopen :
+  cover property (@(posedge clk) disable iff (!rst_n) reopened_q && !isolated && sl_req_valid != '0);
+
 `ifdef FORMAL
   // the same rules as immediate assertions for a proof harness
   always_ff @(posedge clk) begin

@@ -79,4 +79,14 @@ module eh_slice_sva
     else $error("slice %0d: cluster %0d re-admitted while the other slice keeps it fenced", SLICE, c);
   end
 
+  // ---------------------------------------------------------------------------
+  // COVERAGE
+  // ---------------------------------------------------------------------------
+  if (NUM_SLICES > 1) begin : g_joint
+    c_armed_alone :
+    cover property (@(posedge clk) disable iff (!rst_n) (readmit_armed & ~peer_readmit_armed) != '0);
+    c_joint_readmit :
+    cover property (@(posedge clk) disable iff (!rst_n) (readmit_armed & peer_readmit_armed) != '0);
+  end
+
 endmodule
