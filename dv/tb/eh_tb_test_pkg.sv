@@ -90,6 +90,7 @@ package eh_tb_test_pkg;
         "x2_readmit_armed_err": test_x2_readmit_armed_err();
         "x2_readmit_no_refence": test_x2_readmit_no_refence();
         "x2_atomic_credit_wait": test_x2_atomic_credit_wait();
+        "x2_merge_order": test_x2_merge_order();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1207,6 +1208,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_cover.sv"
 `include "eh_tb_tests_model.sv"
 `include "eh_tb_tests_x2.sv"
+`include "eh_tb_tests_cover_x2.sv"
   endclass
 
   eh_tb_tests tests = new();
