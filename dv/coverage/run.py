@@ -11,7 +11,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from suite import BUILD, JOBS, known_failures, log_path, rows, run  # noqa: E402
+from suite import BUILD, JOBS, known_failures, log_path, rows  # noqa: E402
 
 OUT = os.path.join(ROOT, BUILD, "coverage")
 BUILD_LIMIT_S = int(os.environ.get("COVERAGE_BUILD_LIMIT_S", "2700"))
@@ -33,27 +33,66 @@ def files_of(*lists):
     return [name for path in lists for fields in rows(path) for name in fields]
 
 
-def testbenches():
+def left_out(problems):
+    """Top-level runs kept out of the coverage step, each with its reason."""
+    listed = {}
+    for number, text in enumerate(open(os.path.join(ROOT, "dv/coverage/runs_left_out.txt")), 1):
+        fields = [field.strip() for field in text.rstrip("\n").split("\t") if field.strip()]
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) != 2 or fields[0] in listed:
+            problems.append(f"runs_left_out.txt:{number}: want one run name, a tab and a reason")
+            continue
+        listed[fields[0]] = fields[1]
+    return listed
+
+
+def testbenches(skip, problems):
     """Top, files and defines of each testbench, and its runs as name, testbench, seed, plusargs, PASS line."""
-    benches = {f"top-{cfg}": ("tb_eh", files_of(f"rtl/eh_{cfg}.f", "dv/sva/top.f", f"dv/tb/files_{cfg}.f"), defines)
-               for cfg, defines in (("payload", []), ("datahandling", ["+define+EH_BUILD_DH"]))}
+    benches = {f"top-{cfg}": ("tb_eh", files_of(f"rtl/eh_{cfg}.f", *checkers, f"dv/tb/files_{cfg}.f"), defines)
+               for cfg, checkers, defines in (("payload", ["dv/sva/top.f"], []),
+                                              ("datahandling", ["dv/sva/top.f"], ["+define+EH_BUILD_DH"]),
+                                              ("payload_x2", ["dv/sva/top.f", "dv/sva/top_x2.f"], []))}
     runs, skipped = [], []
     for unit, seed, *_ in rows("dv/tests/unit_tests.txt"):
         benches[f"unit-{unit}"] = (f"tb_{unit}", files_of(f"dv/unit/{unit}/files.f"), [])
         runs.append((f"unit:{unit}:{seed}", f"unit-{unit}", seed, [], re.compile(r"\bPASS\b|\b0 failed\b")))
     for test, cfg, seed, *extra in rows("dv/tests/top_tests.txt"):
-        # The two-slice top is the one-slice RTL twice with the split units, whose own benches run above.
-        if f"top-{cfg}" not in benches:
-            skipped.append(f"top:{cfg}:{test}:{seed}")
-            continue
         # Verilator randomizes every variable for START=random, the testbench included.
         args = [f"+test={test}"] + ["+verilator+rand+reset+2" if field == "START=random" else field
                                     for field in extra if field == "START=random" or not field.startswith("START=")]
         name = f"top:{cfg}:{test}:{seed}" + "".join(":" + f.lower() for f in extra if f.startswith("START="))
+        if name in skip:
+            skipped.append(name)
+            continue
+        if f"top-{cfg}" not in benches:
+            problems.append(f"no coverage testbench for the build of {name}")
+            continue
         runs.append((name, f"top-{cfg}", seed, args, re.compile(re.escape(f"TEST {test} PASS"))))
-    if skipped:
-        print(f"{len(skipped)} two-slice runs left to the simulator, not run for coverage", flush=True)
+    for name in sorted(set(skip) - set(skipped)):
+        problems.append(f"runs_left_out.txt names {name}, which is no run of dv/tests/top_tests.txt")
+    print(f"{len(skipped)} runs left out, listed in dv/coverage/runs_left_out.txt", flush=True)
     return benches, runs
+
+
+def run(command, log, limit):
+    """Exit status of a command whose output goes to log, or None past its wall-clock limit, and the processor
+    seconds of the command and the children it waited for, which the load of the machine changes little."""
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        deadline = time.time() + limit
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return process.returncode, usage.ru_utime + usage.ru_stime
+            if time.time() > deadline:
+                process.kill()
+                _, status, usage = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(status)
+                handle.write(f"\nwall-clock limit of {limit} s reached\n")
+                return None, usage.ru_utime + usage.ru_stime
+            time.sleep(0.1)
 
 
 def build(name, spec):
@@ -61,9 +100,10 @@ def build(name, spec):
     shutil.rmtree(os.path.join(OUT, name), ignore_errors=True)
     command = VERILATOR + defines + ["--top-module", top, "--Mdir", os.path.join(OUT, name), "-o", "sim"] + files
     start = time.time()
-    status = run(command, log_path(os.path.join(OUT, "logs"), "build:" + name), BUILD_LIMIT_S)
-    print(f"{'built' if status == 0 else 'FAILED to build'} {name}  {time.time() - start:6.1f} s", flush=True)
-    return status == 0
+    status, cpu = run(command, log_path(os.path.join(OUT, "logs"), "build:" + name), BUILD_LIMIT_S)
+    print(f"{'built' if status == 0 else 'FAILED to build'} {name}  {time.time() - start:6.1f} s, "
+          f"{cpu:6.1f} s of processor time", flush=True)
+    return status == 0, cpu
 
 
 def simulate(test):
@@ -71,13 +111,13 @@ def simulate(test):
     data = os.path.join(OUT, "data", re.sub(r"[^A-Za-z0-9_.-]", "_", name) + ".dat")
     log = log_path(os.path.join(OUT, "logs"), name)
     start = time.time()
-    status = run([os.path.join(OUT, bench, "sim"), f"+verilator+seed+{seed}",
-                  f"+verilator+coverage+file+{data}"] + args, log, RUN_LIMIT_S)
+    status, cpu = run([os.path.join(OUT, bench, "sim"), f"+verilator+seed+{seed}",
+                       f"+verilator+coverage+file+{data}"] + args, log, RUN_LIMIT_S)
     with open(log, errors="replace") as handle:
         text = handle.read()
     reason = ("time-out" if status is None else f"exit {status}" if status else "error in log" if FAILURE.search(text)
               else "no PASS line" if not pass_line.search(text) else "" if os.path.exists(data) else "no coverage data")
-    return name, reason, time.time() - start, log, data if status is not None and os.path.exists(data) else None
+    return name, reason, time.time() - start, cpu, log, data if status is not None and os.path.exists(data) else None
 
 
 def exclusions(problems):
@@ -132,12 +172,13 @@ def check_bins(bins, listed, problems):
         problems.append(f"{len(missed)} bins missed and not listed: {' '.join(missed)}")
 
 
-def check_cover_points(problems):
-    """The status of every cover point of the plan names a test of the suite, or says why none is needed."""
+def check_cover_points(covers, problems):
+    """The status of every cover point of the plan names a test of the suite, or says why none is needed, and
+    every cover property that a point names is in the data."""
     suites = {fields[0] for path in ("dv/tests/top_tests.txt", "dv/tests/unit_tests.txt") for fields in rows(path)}
     text = open(os.path.join(ROOT, "doc/verification_plan.rst")).read()
     section = re.search(r"^Cover points\n-+\n(.*?)^\S[^\n]*\n-+\n", text, re.M | re.S)
-    status = {}
+    status, named = {}, collections.defaultdict(list)
     point, column = None, None
     for line in (section.group(1) if section else "").splitlines():
         border = re.match(r"^=+ +=+ +(=+)\s*$", line)
@@ -150,6 +191,13 @@ def check_cover_points(problems):
             status[point] = line[column:].strip()
         elif column and point and line.strip():
             status[point] += " " + line[column:].strip()
+        if column and point:
+            named[point] += re.findall(r"``(c_[a-z0-9_]+)``", line[:column])
+    properties = {name for _, name in covers}
+    for point, names in sorted(named.items()):
+        for name in names:
+            if name not in properties:
+                problems.append(f"cover point {point} names {name}, which is no cover property of the data")
     if not status:
         problems.append("no cover point read from the Cover points section of doc/verification_plan.rst")
     for point, words in sorted(status.items()):
@@ -208,11 +256,13 @@ def figures(merged, rules):
 
 
 def rank(rules):
-    """Order the runs of the last full run by the RTL points each adds to those before it, greedily."""
+    """Order the runs of the last full run by the RTL points and cover properties each adds to those before it,
+    greedily."""
     hit = {}
     for name in sorted(os.listdir(os.path.join(OUT, "data"))):
-        hit[name[:-4]] = {key for key, count, span in points(os.path.join(OUT, "data", name))
-                          if count and counted(key, span, rules)}
+        hit[name[:-4]] = {key[:2] + key[3:4] if key[2] == "user" else key
+                          for key, count, span in points(os.path.join(OUT, "data", name))
+                          if count and (key[2] == "user" or counted(key, span, rules))}
     covered = set()
     print(f"{'new':>6} {'total':>7}  run")
     while hit:
@@ -277,6 +327,7 @@ def main():
     problems, failed = [], []
     rules = exclusions(problems)
     unreachable = excluded_bins(problems)
+    skip = left_out(problems)
     if options.rank:
         rank(rules)
         return 0
@@ -284,7 +335,7 @@ def main():
 
     if not options.report_only:
         start = time.time()
-        benches, runs = testbenches()
+        benches, runs = testbenches(skip, problems)
         if options.only:
             runs = [test for test in runs if re.search(options.only, test[0])]
             benches = {name: benches[name] for name in sorted({test[1] for test in runs})}
@@ -292,22 +343,33 @@ def main():
         for folder in ("logs", "data"):
             os.makedirs(os.path.join(OUT, folder), exist_ok=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as pool:
-            built = dict(zip(benches, pool.map(lambda name: build(name, benches[name]), benches)))
-        print(f"{sum(built.values())} of {len(built)} testbenches built, {time.time() - start:.0f} s", flush=True)
+            outcome = dict(zip(benches, pool.map(lambda name: build(name, benches[name]), benches)))
+        built = {name: ok for name, (ok, _) in outcome.items()}
+        print(f"{sum(built.values())} of {len(built)} testbenches built, {time.time() - start:.0f} s, "
+              f"{sum(cpu for _, cpu in outcome.values()):.0f} s of processor time", flush=True)
+        runs_start = time.time()
         with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
             results = list(pool.map(simulate, [test for test in runs if built[test[1]]]))
-        results += [(test[0], "build failed", 0.0, log_path(os.path.join(OUT, "logs"), "build:" + test[1]), None)
+        results += [(test[0], "build failed", 0.0, 0.0, log_path(os.path.join(OUT, "logs"), "build:" + test[1]), None)
                     for test in runs if not built[test[1]]]
         known, listed = known_failures(), []
-        for name, reason, seconds, log, _ in sorted(results):
+        for name, reason, seconds, cpu, log, _ in sorted(results):
             if not reason:
-                print(f"PASS  {name}  {seconds:6.1f} s")
+                print(f"PASS  {name}  {seconds:6.1f} s, {cpu:6.1f} s of processor time")
                 continue
             (listed if name in known else failed).append(name)
             note = "known issue, " if name in known else ""
-            print(f"FAIL  {name}  {seconds:6.1f} s  {note}{reason}, see {os.path.relpath(log, ROOT)}", flush=True)
+            print(f"FAIL  {name}  {seconds:6.1f} s, {cpu:6.1f} s of processor time  {note}{reason}, "
+                  f"see {os.path.relpath(log, ROOT)}", flush=True)
         print(f"{len(results) - len(failed) - len(listed)} runs passed, {len(listed)} failed as listed known issues, "
-              f"{len(failed)} failed otherwise, {time.time() - start:.0f} s")
+              f"{len(failed)} failed otherwise, {time.time() - runs_start:.0f} s, "
+              f"{sum(result[3] for result in results):.0f} s of processor time")
+        for bench in sorted(name for name in benches if name.startswith("top-")):
+            mine = [result for result in results if result[0].startswith(f"top:{bench[4:]}:")]
+            if mine:
+                print(f"{bench}: {len(mine)} runs, {sum(result[3] for result in mine):.0f} s of processor time, "
+                      f"the longest {max(result[2] for result in mine):.0f} s")
+        print(f"coverage runs done, {time.time() - start:.0f} s in all", flush=True)
 
         # A failed run, a listed one included, counts only when it reached its end, because a failed check does
         # not undo the code the run went through while a run cut short by a time-out or $fatal has no data.
@@ -324,7 +386,7 @@ def main():
     per_file, covers, bins = figures(merged_data, rules)
     total = report(per_file, covers, bins, unreachable)
     check_bins(bins, unreachable, problems)
-    cover_points = check_cover_points(problems)
+    cover_points = check_cover_points(covers, problems)
     print(f"{sum(len(lines) for lines in rules.values())} lines excluded by dv/coverage/exclusions.txt")
     print(f"cover properties: {sum(count > 0 for count in covers.values())} of {len(covers)} hit, "
           f"see {os.path.relpath(os.path.join(OUT, 'cover_properties.txt'), ROOT)}")
