@@ -20,8 +20,8 @@ TARGET_PERCENT = 90.0
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}  # arms of if, case and ?:
 
 # Unrolled loops of the testbench models inline a function call per pass, and tb_tracker_table grew past
-# 500 MB of C++ without the unroll limit. The two top-level builds outlast the unit builds by far and each
-# compiles about 210 C++ files, so every build gets half the jobs.
+# 500 MB of C++ without the unroll limit. The top-level builds outlast the unit builds by far and each
+# compiles hundreds of C++ files, so every build gets half the jobs.
 VERILATOR = ["verilator", "--cc", "--exe", "--main", "--build", "-j", str(max(2, JOBS // 2)), "--timing", "--assert",
              "--coverage-line", "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--unroll-count", "4", "dv/coverage/coverage.vlt"]
@@ -342,14 +342,21 @@ def main():
         shutil.rmtree(os.path.join(OUT, "data"), ignore_errors=True)
         for folder in ("logs", "data"):
             os.makedirs(os.path.join(OUT, folder), exist_ok=True)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as pool:
-            outcome = dict(zip(benches, pool.map(lambda name: build(name, benches[name]), benches)))
-        built = {name: ok for name, (ok, _) in outcome.items()}
-        print(f"{sum(built.values())} of {len(built)} testbenches built, {time.time() - start:.0f} s, "
-              f"{sum(cpu for _, cpu in outcome.values()):.0f} s of processor time", flush=True)
-        runs_start = time.time()
-        with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
-            results = list(pool.map(simulate, [test for test in runs if built[test[1]]]))
+        # The runs of a testbench start as soon as it is built, so the other runs fill the cores while the
+        # two-slice testbench, by far the longest build, still compiles.
+        built, build_cpu, started = {}, 0.0, []
+        with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as run_pool, \
+                concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as build_pool:
+            builds = {build_pool.submit(build, name, benches[name]): name for name in benches}
+            for future in concurrent.futures.as_completed(builds):
+                name = builds[future]
+                built[name], cpu = future.result()
+                build_cpu += cpu
+                if built[name]:
+                    started += [run_pool.submit(simulate, test) for test in runs if test[1] == name]
+            print(f"{sum(built.values())} of {len(built)} testbenches built, {time.time() - start:.0f} s, "
+                  f"{build_cpu:.0f} s of processor time", flush=True)
+            results = [future.result() for future in started]
         results += [(test[0], "build failed", 0.0, 0.0, log_path(os.path.join(OUT, "logs"), "build:" + test[1]), None)
                     for test in runs if not built[test[1]]]
         known, listed = known_failures(), []
@@ -362,8 +369,7 @@ def main():
             print(f"FAIL  {name}  {seconds:6.1f} s, {cpu:6.1f} s of processor time  {note}{reason}, "
                   f"see {os.path.relpath(log, ROOT)}", flush=True)
         print(f"{len(results) - len(failed) - len(listed)} runs passed, {len(listed)} failed as listed known issues, "
-              f"{len(failed)} failed otherwise, {time.time() - runs_start:.0f} s, "
-              f"{sum(result[3] for result in results):.0f} s of processor time")
+              f"{len(failed)} failed otherwise, {sum(result[3] for result in results):.0f} s of processor time")
         for bench in sorted(name for name in benches if name.startswith("top-")):
             mine = [result for result in results if result[0].startswith(f"top:{bench[4:]}:")]
             if mine:
