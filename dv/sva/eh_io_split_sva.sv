@@ -377,7 +377,7 @@ module eh_io_split_sva
   assign ready_after_init = init_done || !(io_awready || io_wready || io_arready);
   assign ready_in_reset = rst_n || in_reset_q !== 1'b1 || !(io_awready || io_wready || io_arready);
 
-  assign w_after_aw = !io_w_fire || io_w_owed != '0 || io_aw_fire;
+  assign w_after_aw = !io_wready || io_w_owed != '0;  // WREADY only while a taken AW owes beats
   assign r_whole = !io_rvalid || !r_open_q || io_rid == r_id_q;
   assign r_for_open_read = !io_rvalid || io_reads_open[io_rid] != '0;
   assign b_for_open_write = !io_bvalid || io_writes_open[io_bid] != '0;
