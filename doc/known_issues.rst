@@ -11,6 +11,17 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
+- Test ``top:payload_x2:backpressure:1``: the coverage build, whose random stream differs from the
+  simulator's, stops on a reference model error in cycle 5,964, and the simulator passes. Cluster 3 sent
+  the Evict of a line it shared one cycle before cluster 0 sent a ReadUnique of it, both to slice 0. The
+  ReadUnique was chained behind the Evict and snooped only the other sharers, as the specification allows.
+  The Evict's tracker closed once its Comp entered the link split, where the Comp then waited behind other
+  RSP down flits for cluster 3's one buffer, whose credit comes back up to 12 cycles late. The model takes
+  a transaction's holders when it first sees its line (here the memory read, 5 cycles before the Comp
+  reached the cluster), so it still counted cluster 3 as a sharer and expected a SnpInv. Its rule for a
+  late Comp of an Evict covers only an htid that already serves a later transaction. The fault is in the
+  model, not in the design.
+
 - Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
   8 cycles on the two-slice build, against the 6 that this test holds every build to. The link split's
   stage makes a lone miss take 5 cycles, the one F0 slot a cycle delays the third miss by two more, and
@@ -45,9 +56,14 @@ Targets
   ``make xstart`` cover the one-slice builds only. The layout's config has no macro placement for the
   two-slice filter and no run has laid the two-slice build out, so it has no layout, equivalence or
   netlist figure.
-- Two-slice build, coverage. ``make coverage`` runs the unit benches of the link split, the I/O split and
-  the memory merge, but not the top-level runs of the two-slice build, so the coverage figures include
-  the split units only as their own benches exercise them.
+- Two-slice build, coverage. ``make coverage`` runs 39 of the 41 two-slice rows of
+  ``dv/tests/top_tests.txt``. ``scrub_rate`` and ``mem_occupancy`` are left out for time, as listed in
+  ``dv/coverage/runs_left_out.txt``, so their measurements are checked in the simulator only. The
+  two-slice runs reach no line or branch that the one-slice runs and the unit benches miss, so the line
+  and branch figures do not tell how well the two-slice top is exercised, and only its cover points do.
+  ``backpressure`` on the two-slice build fails in this step on a fault of the reference model (see
+  Tests) and adds no data. The 3.7 minutes that the two-slice part adds to the step are worked out from
+  processor time on 8 free cores, because the wall time of the shared machine follows its load.
 - Two-slice build, scrub tests. ``scrub_corr``, ``scrub_starve`` and ``scrub_catchup`` pick their lines and
   sets for one slice and are not run on the two-slice build. ``scrub_rate`` and ``scrub_lone`` are.
 

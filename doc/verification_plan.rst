@@ -278,6 +278,13 @@ Test                Purpose
                     both. Each counter must equal the events of its own slice at the ports (a request by
                     its line, a snoop, RetryAck or PCrdGrant by its htid, a memory access by its ID), and
                     SLICE_ID must give the slice and the slice count
+``x2_merge_order``  One cluster returns its single SNP, RSP down and DAT down buffer up to 40 cycles late
+                    while it reads, is snooped on and evicts lines of both slices at once. One I/O port
+                    holds BREADY and RREADY low for 300 cycles while writes and then reads of both slices
+                    complete, and then bursts of one ID alternate between the slices. Fails unless each
+                    of the five merges turns from slice 0 to 1 and from 1 to 0, and the port takes a write
+                    and a read burst while the latest burst of its ID is for the other slice and open.
+                    See `Cover points`_
 ==================  ========================================================================================
 
 Every two-slice row above was run with its listed seed, and all pass except two. Runs outside the list
@@ -439,10 +446,10 @@ Unit testbench     Scope
 Cover points
 ------------
 
-A cover point counts only where a test fails when it is not reached, or where a covergroup records it in
-the coverage database. The status below names the tests that require the point, or says why no test is
-needed. ``make coverage`` fails when a status names no test of ``dv/tests/top_tests.txt`` or
-``dv/tests/unit_tests.txt`` and gives no such reason.
+A cover point counts only where a test fails when it is not reached, or where a covergroup or a cover
+property records it in the coverage database. The status below names the tests that require the point, or
+says why no test is needed. ``make coverage`` fails when a status names no test of
+``dv/tests/top_tests.txt`` or ``dv/tests/unit_tests.txt`` and gives no such reason.
 
 The directed test ``cover_points`` requires the points that other tests reached only by chance or not at
 all. It fills a set with S, clean U and dirty U lines to force each kind of victim, and holds back the
@@ -555,6 +562,44 @@ CP-C13   Reset in mid-traffic                                      ``reset_mid``
                                                                    ``req_ingress``
 CP-C14   A transfer presented in the first cycle after reset and   ``init_reset``, ``filter_pipe``
          after initialization
+=======  ========================================================  ==========================================
+
+Two-slice build
+~~~~~~~~~~~~~~~
+
+These points are cover properties of the checkers of the split units, of ``eh_slice_sva`` and of
+``eh_filter_pipe_sva``, and ``make coverage`` fails when one is not hit or not in the data. A merge order
+counts only when the flit, message, burst or B of one slice leaves while the other slice has one waiting
+in the split, and the other slice's goes next. A burst of an ID counts as waiting when the port takes it
+while the latest burst of that ID is for the other slice and still open at the port.
+
+=======  ========================================================  ==========================================
+ID       Point                                                     Status
+=======  ========================================================  ==========================================
+CP-X01   A cluster's REQs of consecutive cycles to slice 0 then 1  ``x2_merge_order``, ``link_split``
+         and 1 then 0 (``c_req_slice_0_then_1``,
+         ``c_req_slice_1_then_0``)
+CP-X02   SNP merge, slice 0 then 1 and 1 then 0                    ``x2_merge_order``, ``link_split``
+         (``c_snp_merge_0_then_1``, ``c_snp_merge_1_then_0``)
+CP-X03   RSP down merge, both orders (``c_rspd_merge_0_then_1``,   ``x2_merge_order``, ``link_split``
+         ``c_rspd_merge_1_then_0``)
+CP-X04   DAT down merge of whole messages, both orders             ``x2_merge_order``, ``link_split``
+         (``c_datd_merge_0_then_1``, ``c_datd_merge_1_then_0``)
+CP-X05   I/O R merge of whole bursts, both orders                  ``x2_merge_order``, ``io_split``
+         (``c_r_merge_0_then_1``, ``c_r_merge_1_then_0``)
+CP-X06   I/O B merge, both orders (``c_b_merge_0_then_1``,         ``x2_merge_order``, ``io_split``
+         ``c_b_merge_1_then_0``)
+CP-X07   A write and a read burst of an ID for one slice while     ``x2_merge_order``, ``x2_io_alternate``,
+         that ID is open at the other (``c_aw_id_wait``,           ``io_split``
+         ``c_ar_id_wait``)
+CP-X08   Joint re-admission: armed in one slice only, armed in     ``x2_fence_joint``, ``fence_slices``
+         both, the link reopened and a REQ sent after it
+         (``c_armed_alone``, ``c_joint_readmit``,
+         ``c_link_reopened``, ``c_req_after_reopen``)
+CP-X09   Scrub read of the lookup's set cancelled in F1            ``scrub_lone``, ``filter_pipe``
+         (``c_scrub_cancel_w1``)
+CP-X10   Scrub read of the lookup's set cancelled in F2            ``scrub_lone``, ``filter_pipe``
+         (``c_scrub_cancel_w2_set``)
 =======  ========================================================  ==========================================
 
 Design review findings
@@ -750,16 +795,16 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench of both one-slice builds and every unit testbench with
-Verilator, runs every one-slice row of ``dv/tests/top_tests.txt`` and every row of
-``dv/tests/unit_tests.txt``, and merges the results with
-``verilator_coverage``. ``JOBS`` sets the parallel jobs, and each build compiles with half of them. In the
-run of ``.ci/run`` on revision ``d1d71bf``, on the shared 8-core machine, the 13 builds took 208 s and
-the 157 runs 505 s, the longest an ``err_random`` run at 127 s. The figures count the RTL under ``rtl/`` only, because
-the testbench and the checkers are built with their line points turned off.
+``make coverage`` builds the top-level testbench of each of the three builds and every unit testbench with
+Verilator, runs every row of ``dv/tests/unit_tests.txt`` and every row of ``dv/tests/top_tests.txt`` except
+the two-slice rows listed in ``dv/coverage/runs_left_out.txt``, and merges the results with
+``verilator_coverage``. ``JOBS`` sets the parallel runs, and each build compiles with half of them. The runs
+of a testbench start as soon as it is built. The step prints the wall time and the processor time of every
+build and run. The figures count the RTL under ``rtl/`` only, because the testbench and the checkers are
+built with their line points turned off.
 
 We count what Verilator instruments, which is procedural code. Continuous assignments, instances and
-packages carry no points, so the figures speak for 2,941 of the roughly 13,600 lines of RTL.
+packages carry no points, so the figures speak for 3,171 of the roughly 16,100 lines of RTL.
 
 - A line is a source line named by a statement point. It is covered when every point on it was hit.
 - A branch is one arm of an ``if`` (an implicit ``else`` included), an ``else if`` chain, a ``case``
@@ -768,41 +813,83 @@ packages carry no points, so the figures speak for 2,941 of the roughly 13,600 l
 
 The run fails when either figure is under 90 %, when any build fails, when a run fails that is not listed
 in ``doc/known_issues.rst``, when a covergroup bin or a cover point is left open as described below, or
-when a line of the coverage data, of ``dv/coverage/exclusions.txt`` or of ``dv/coverage/bins_excluded.txt``
-cannot be read. A listed run that fails is reported as a known issue, as in ``make test``. An exclusion
-names the file, a line range or a pattern, and the reason. It is only for code that no input can reach.
+when a line of the coverage data, of ``dv/coverage/exclusions.txt``, of ``dv/coverage/bins_excluded.txt``
+or of ``dv/coverage/runs_left_out.txt`` cannot be read. A run listed as left out that is no row of the test
+lists also fails it. A listed run that fails is reported as a known issue, as in ``make test``. An
+exclusion names the file, a line range or a pattern, and the reason. It is only for code that no input can
+reach.
 
 A failed run adds its data only when it reached its end. Verilator writes the data at ``$finish``, and the
 first ``$error`` of a run stops it, so a run stopped by an error or by its time limit adds nothing. The
 points it went through before it stopped are then missing from the figures.
 
-``python3 dv/coverage/run.py --rank`` orders the runs of the last full run by the RTL points each adds to
-those before it, and names the runs that add none. It is the measure for choosing runs to drop when the
-step grows too long.
+``python3 dv/coverage/run.py --rank`` orders the runs of the last full run by the RTL points and cover
+properties each adds to those before it, and names the runs that add none. It is the measure for choosing
+runs to drop when the step grows too long.
 
 ``python3 dv/coverage/run.py --only REGEX`` builds only the testbenches of the runs whose name matches and
 runs only those, to read the bins of a few tests. Its figures are partial, so the step then always fails.
 
-The figures below come from that run. 156 runs passed and one failed, listed as a known issue and
-passing in the simulator, whose random stream differs from Verilator's: ``top:payload:mem_occupancy_rw:1``
-measures 84.8 % under Verilator. It adds no data, because its first error stops it.
+Two-slice runs
+~~~~~~~~~~~~~~
+
+The two-slice top is the one-slice RTL twice with the split units, and the unit testbenches of the split
+units reach every line and branch of those units on their own. In a run of ``make coverage`` with every
+two-slice row, before the list existed, no two-slice run reached a line or branch that the one-slice runs
+and the unit testbenches missed, and the only cover properties that two-slice runs alone reached were
+``c_armed_alone`` and ``c_joint_readmit``. We run the two-slice rows to check the split units and their
+checkers inside the whole top, and keep as many as the time allows.
+
+CI must stay near half an hour, so the two-slice part may add about 6 minutes to the step. Its testbench is
+by far the longest build, at 1,184 s of processor time against 454 s for the payload testbench. Run one at
+a time on that testbench, the 40 two-slice rows then in the list took 892 s of processor time together,
+and two of them 186 s. Both are measurements whose targets ``make test`` checks in the simulator, and
+neither reaches a point that the other runs miss, so we leave them out:
+
+=====================================  ==============  ====================================================
+Run left out                           Processor time  Reason
+=====================================  ==============  ====================================================
+``top:payload_x2:scrub_rate:1``        128 s           The scrub pass of each slice over three passes. The
+                                                       longest two-slice run by far
+``top:payload_x2:mem_occupancy:1``     58 s            The memory R channel over 23,000 cycles of reads
+=====================================  ==============  ====================================================
+
+The 39 two-slice runs kept, ``x2_merge_order`` included, took 567 s of processor time in the last run, the
+longest 44 s (``x2_readmit_armed_err``). With the build, the two-slice part is 1,751 s of the step's
+6,704 s of processor time, which is about 220 s, or 3.7 minutes, on 8 free cores. The two-slice build
+starts with the first builds and, on its 4 jobs, takes at least 300 s, while the one-slice runs fill the
+other cores, so it does not hold up the step.
+
+On the shared machine the wall time follows the load. The last run took 1,677 s while the load average
+rose from 8 to 35, and the two-slice build alone 1,252 s of it. An earlier run of the same rows, with every
+run started after the last build, took 1,535 s at a load average of 4 to 20.
+
+Results
+~~~~~~~
+
+The figures below come from the last run of ``make coverage`` (``JOBS`` at its default of 8). 206 runs
+passed and three failed, each listed as a known issue. ``top:payload:mem_occupancy_rw:1`` measures 84.8 %
+under Verilator, and ``top:payload_x2:backpressure:1`` stops on a reference model error, both in random
+streams that the simulator does not draw. ``top:payload_x2:lat_pair:1`` fails in the simulator as well.
+None of them adds data, because the first error stops the run.
 
 ==========  ===============  ======  ===============  ======
 Unit        Lines            %       Branches         %
 ==========  ===============  ======  ===============  ======
 atomic      141/141          100.0   62/62            100.0
-common      78/78            100.0   46/46            100.0
+common      64/64            100.0   38/38            100.0
 data        246/246          100.0   91/91            100.0
 engine      734/737          99.6    285/287          99.3
-err         163/163          100.0   73/73            100.0
-filter      353/353          100.0   178/178          100.0
+err         168/168          100.0   76/76            100.0
+filter      389/389          100.0   187/187          100.0
 ingress     143/149          96.0    48/54            88.9
 io          379/379          100.0   187/187          100.0
 mem         77/77            100.0   34/34            100.0
-regs        244/244          100.0   130/130          100.0
+regs        245/245          100.0   131/131          100.0
 snoop       101/101          100.0   28/28            100.0
+split       202/202          100.0   93/93            100.0
 tracker     273/273          100.0   84/84            100.0
-total       2,932/2,941      99.7    1,246/1,254      99.4
+total       3,162/3,171      99.7    1,344/1,352      99.4
 ==========  ===============  ======  ===============  ======
 
 No code is excluded. The arms of ``op_of`` in ``eh_req_ingress.sv`` make up six of the eight missed
@@ -810,18 +897,22 @@ branches. Verilator counts no ``case`` arm that ends in ``return`` inside a func
 even though the flows run through them.
 
 In that run 183 of the 203 covergroup bins were hit. The other 20 are the unreachable bins listed under
-`Cover points`_, so no bin was left open. All 17 cover properties of the checkers were hit, every cover
-point of the plan named a test of the suites or a reason, and ``cover_points`` passed on both builds.
+`Cover points`_, so no bin was left open. All 39 cover properties of the checkers were hit, every cover
+point of the plan named a test of the suites or a reason, and ``cover_points`` passed on both one-slice
+builds.
 
 The bins of the covergroups of ``eh_tb_cover`` are read from the same database. ``make coverage`` prints
 the bins hit per covergroup and lists every bin in ``build/coverage/covergroups.txt``, each unreachable one
 with its reason. The step fails on a bin that is neither hit nor listed in
-``dv/coverage/bins_excluded.txt``, on a listed bin that was hit or that the data does not hold, and on a
-cover point whose status names no test (see `Cover points`_).
+``dv/coverage/bins_excluded.txt``, on a listed bin that was hit or that the data does not hold, on a cover
+point whose status names no test, and on a cover point that names a cover property the data does not hold
+(see `Cover points`_).
 
-Every cover property in the checkers is hit. ``c_b_slverr`` and ``c_error_response`` are hit only in the
-``io_bridge`` and ``regs`` unit testbenches. Under Verilator a ``START=random`` run randomizes the
-testbench as well as the home node, and the first ``$error`` stops the run.
+``c_b_slverr`` and ``c_error_response`` are hit only by the ``io_bridge`` and ``regs`` unit testbenches
+and by ``io_rules``, ``regs_counters``, ``x2_io_rule_order`` and ``x2_apb_slices``. ``c_b_merge_0_then_1``
+and ``c_b_merge_1_then_0`` are hit at the top level by ``x2_merge_order`` alone. Under Verilator a
+``START=random`` run randomizes the testbench as well as the home node, and the first ``$error`` stops the
+run.
 
 Measurements
 ------------

@@ -155,7 +155,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Regression of unit and top-level tests | every test passes | 211 passed, 1 failed: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test; the one failure is the listed known issue `lat_pair` on the two-slice build | `make test` (part of `make ci`) |
 | Further two-slice seeds | every test passes | 8 of 8 pass | `make test-long` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed (no rows drawn yet for the split units); m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
-| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,162 of 3,171), branches 99.4 % (1,344 of 1,352), the split units 100 % of both from their unit benches; 20 of 20 cover properties, 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 169 runs passed, and 1 listed known issue fails in this build only (`mem_occupancy_rw` payload); the 40 two-slice top-level runs are not repeated in this build | `make coverage` (part of `make ci`) |
+| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,162 of 3,171), branches 99.4 % (1,344 of 1,352), the split units 100 % of both; 39 of 39 cover properties hit, the merge orders of the split units, the wait of an I/O ID for the other slice, the joint re-admission and the scrub cancel in F1 and F2 included; 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 206 runs passed, and 3 listed known issues fail in this build (`mem_occupancy_rw` payload, `backpressure` and `lat_pair` two-slice); 39 of the 41 two-slice top-level rows run, 2 left out for time; the two-slice testbench took 1,184 s of processor time to build and its runs 567 s, about 3.7 minutes of the step on 8 free cores; the step took 1,677 s on the shared machine | `make coverage` (part of `make ci`) |
 | Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock and scrub cancel, the tracker-table entry properties, the link split, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 438 s | `make formal` (part of `make ci`) |
 
 ## Building and testing
@@ -180,7 +180,7 @@ what these need and calls it.
 | `make mutants` | every row of the mutant table applied to a copy and run against its test |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make formal-faults` | every proof against the faulty copies of `dv/formal/faults.tsv`, each of which must fail (outside CI) |
-| `make coverage` | Verilator line and branch coverage of every unit test and every one-slice top-level test |
+| `make coverage` | Verilator line and branch coverage of every unit test and every top-level test of the three builds, less the two-slice rows of `dv/coverage/runs_left_out.txt` |
 
 The tool commands live in `tools/`, whose README gives the versions and the step each tool runs.
 
