@@ -11,16 +11,17 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
-- Test ``top:payload_x2:backpressure:1``: the coverage build, whose random stream differs from the
-  simulator's, stops on a reference model error in cycle 5,964, and the simulator passes. Cluster 3 sent
-  the Evict of a line it shared one cycle before cluster 0 sent a ReadUnique of it, both to slice 0. The
-  ReadUnique was chained behind the Evict and snooped only the other sharers, as the specification allows.
-  The Evict's tracker closed once its Comp entered the link split, where the Comp then waited behind other
-  RSP down flits for cluster 3's one buffer, whose credit comes back up to 12 cycles late. The model takes
-  a transaction's holders when it first sees its line (here the memory read, 5 cycles before the Comp
-  reached the cluster), so it still counted cluster 3 as a sharer and expected a SnpInv. Its rule for a
-  late Comp of an Evict covers only an htid that already serves a later transaction. The fault is in the
-  model, not in the design.
+- Test ``top:payload_x2:backpressure:1``: fails in the simulator (``make test``) and in the coverage build,
+  with reference model errors. The simulator's run passed before the I/O split was made to take W beats
+  only after their AW, which changed the run's traffic, and it now reports three errors. The first, in
+  cycle 662, is an htid of slice 1 used again by a new transaction while the R beats of its earlier I/O read
+  had not all left the port. The second, in cycle 758, is a ReadUnique of the same line answered with data
+  although the model saw no memory read for it. The third, in cycle 4,931, expects a SnpInv to a sharer.
+  The coverage build's run stops on a case of the third kind, which was traced: the Evict's Comp of the
+  sharer still waited in the link split when the model took the ReadUnique's holders, and the model's rule
+  for a late Comp of an Evict covers only an htid that already serves a later transaction, so that error
+  is in the model. The first two have not been traced, so it is not yet known whether the model or the
+  design is at fault there.
 
 - Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
   8 cycles on the two-slice build, against the 6 that this test holds every build to. The link split's
@@ -60,21 +61,21 @@ Targets
   every memory write through one line buffer read port per bank, which is where the margin goes.
 - Netlist checks outside CI. The layout (``make pnr``), the equivalence of the routed netlists
   (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
-  synthesis first and run outside the per-landing CI. Their figures in the README are those of release
-  1.0's RTL. On the present RTL, whose one-slice netlists miss the clock, ``smoke``, the start from X and
-  the proof of the synthesized netlist against the RTL pass on all three builds, except the two-slice
-  start from X (see Tests). The routed payload and two-slice netlists are proved equal to the netlists
-  they were laid out from, and data handling had no layout. ``syn/README.rst`` gives these figures.
-
-- Two-slice build, layout. The placer does not keep each slice's logic in its own half of the die. The
-  request ingress of both slices is placed at the left edge beside the cluster request ports. The paths
-  from the ingress queues to the filter banks, which are the worst paths of synthesis, therefore cross
-  the die in slice 1. They met the clock in the last ``make pnr`` run, but they are the first place to
-  look if the layout of a later RTL misses it.
+  synthesis first and run outside the per-landing CI. On the present RTL the payload and data-handling
+  layouts pass the sign-off check, and ``smoke`` and the start from X pass on the synthesized netlists of
+  all three builds. ``make equiv`` has not been run on the present RTL. Its last passes were on the
+  revision before the walker change, on all three synthesized netlists and on the routed payload and
+  two-slice netlists (``syn/README.rst``).
+- Two-slice build, layout. The layout of the present RTL fails in global routing with congestion, about
+  4,500 tracks short, so it has no routed netlist (``make pnr PNR_BUILDS=payload_x2``). The RTL before the
+  walker change and the link split's restructuring passed the sign-off check on the same floorplan, with
+  +0.678 ns setup and +0.159 ns hold at worst. The placer does not keep each slice's logic in its own half
+  of the die. The request ingress of both slices is placed at the left edge beside the cluster request
+  ports, so the paths from slice 1's ingress queues to its filter banks cross the die.
 - Two-slice build, netlist checks. ``make gate-test``, ``make xstart`` and ``make equiv`` cover the
-  two-slice build. The first equivalence step needs about 12 GB. A first run, started while other jobs
-  held most of the memory, was stopped by the kernel after 33 minutes, went on without the synthesis
-  stages and gave no answer within 3,600 s. The run after it passed in 17 minutes.
+  two-slice build. The first equivalence step needs about 12 GB. Its run on the present RTL was stopped by
+  the kernel for lack of memory while other jobs ran, and was not repeated. The run on the revision before
+  the walker change passed in 17 minutes.
 - Two-slice build, coverage. ``make coverage`` runs 39 of the 41 two-slice rows of
   ``dv/tests/top_tests.txt``. ``scrub_rate`` and ``mem_occupancy`` are left out for time, as listed in
   ``dv/coverage/runs_left_out.txt``, so their measurements are checked in the simulator only. The

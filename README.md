@@ -110,13 +110,13 @@ Release 1.0 is the first release of the block. It contains:
   of this release's RTL.
 
 The release is tagged `v1.0`. Since then the two-slice build has been added, the scrubber gives way to
-lookups of its set, and the DAT queues and unit wiring have been reworked. The layout, equivalence and
-netlist figures below are still those of release 1.0's RTL, and the present RTL misses the clock in
-synthesis (see the table).
+lookups of its set, and the DAT queues and unit wiring have been reworked. The two-slice build is not yet
+released: it misses the clock in synthesis, its layout fails in global routing, and one of its random
+tests fails (see the table and `doc/known_issues.rst`).
 
 ## Measured results
 
-Figures are those of the present RTL unless a row names release 1.0's RTL. Each names the make target that
+Figures are those of the present RTL unless a row names another revision. Each names the make target that
 measured it. The simulation
 figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 
@@ -148,14 +148,15 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
 | Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | met on the one-slice builds: payload +0.688 ns (281,871 cells), data handling +0.826 ns (305,512 cells); missed on the two-slice build by -0.384 ns (699,644 cells, 60 macros), a listed known issue; ideal clock before layout | `make synth` (outside CI) |
-| Layout, payload build, whole block, release 1.0 RTL | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 366,802 of 366,802 nets routed, 0 DRC violations; setup +0.554 ns slow, +4.088 ns fast; hold +0.348 ns slow, +0.155 ns fast; 363,529 cells, 63.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
-| Layout, data-handling build, whole block, release 1.0 RTL | the same | 404,233 of 404,233 nets routed, 0 DRC violations; setup +0.116 ns slow, +3.876 ns fast; hold +0.258 ns slow, +0.125 ns fast; 400,806 cells, 66.7 % utilization of a 4.2 x 4.0 mm die | `make pnr` (outside CI) |
-| Routed netlist equal to its RTL | proved | release 1.0 RTL: equivalent on both one-slice builds, each in two proofs (the synthesized netlist against the RTL, then the routed netlist against the synthesized one), the 30 SRAM macros compared at their pins | `make equiv` (outside CI) |
-| Synthesized netlist runs a top-level test | passes | release 1.0 RTL: `smoke` passes on both one-slice builds (1,313 cycles) | `make gate-test` (outside CI) |
-| Netlist started from X leaves reset with every control output known | every output known | release 1.0 RTL: 68 of 68 control outputs (payload) and 64 of 64 (data handling) known from the first cycle after reset to cycle 1,280; credits and AXI READY come on their specified cycles, no memory access is made, and 69 of 69 register reads return their reset values | `make xstart` (outside CI) |
+| Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 373,921 of 373,921 nets routed, 0 DRC violations; setup +0.897 ns slow, +4.085 ns fast; hold +0.241 ns slow, +0.128 ns fast; 370,747 cells, 64.3 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=payload` (outside CI) |
+| Layout, data-handling build, whole block | the same | 414,896 of 414,896 nets routed, 0 DRC violations; setup +0.528 ns slow, +4.130 ns fast; hold +0.419 ns slow, +0.195 ns fast; 411,538 cells, 67.9 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=datahandling` (outside CI) |
+| Layout, two-slice build, whole block | the same | fails: global routing ends with congestion on the present RTL, a listed known issue; the RTL before the walker change passed on the same 8.6 x 4.2 mm floorplan (861,903 nets routed, 0 DRC violations, setup +0.678 ns slow, hold +0.159 ns fast at worst) | `make pnr PNR_BUILDS=payload_x2` (outside CI) |
+| Routed netlist equal to its RTL | proved | not run on the present RTL; on the revision before the walker change the synthesized netlists of all three builds were proved equal to the RTL and the routed payload and two-slice netlists equal to their synthesized ones, the SRAM macros compared at their pins (`syn/README.rst`) | `make equiv` (outside CI) |
+| Synthesized netlist runs a top-level test | passes | `smoke` passes on all three builds (1,313 cycles on the one-slice builds, 811 on the two-slice build) | `make gate-test` (outside CI) |
+| Netlist started from X leaves reset with every control output known | every output known | all three builds: 68 of 68 control outputs (payload and two-slice) and 64 of 64 (data handling) known from the first cycle after reset; credits and AXI READY come on their specified cycles, no memory access is made, and 70 of 70 register reads (140 of 140 over both slices) return their reset values | `make xstart` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 11 of 11 configurations pass; the largest, protocol-fence, 4,061,235 states in 98 s, and the longest, pipeline-clear, 2,300,300 states in 155 s (four threads, run on the release 1.0 models, which are unchanged) | `make model` (outside CI) |
 | Model check of the two-slice link, per-slice credits, peer fence and joint re-admission | the same | 4 of 4 configurations pass, the largest, slices-credit, 483,959 states in 31 s, the longest, slices-retry, 471,361 states in 50 s (four threads); the four replaced rules of the two-slice review each fail | `make -C model slices slices-err slices-retry slices-credit`, `make -C model plan` (outside CI) |
-| Regression of unit and top-level tests | every test passes | 211 passed, 1 failed: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test; the one failure is the listed known issue `lat_pair` on the two-slice build | `make test` (part of `make ci`) |
+| Regression of unit and top-level tests | every test passes | 212 passed, 3 failed, all three listed known issues on the two-slice build (`lat_pair`, `scrub_starve`, `backpressure`): the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
 | Further two-slice seeds | every test passes | 8 of 8 pass | `make test-long` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed in the last full run; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row; the 8 rows drawn since from the I/O split and the memory merge (m64 to m71) killed, 8 of 8, with `make mutants MUTANT_ARGS="--ids m64,m65,m66,m67,m68,m69,m70,m71"`; the 6 link split rows (m72 to m77) killed, 6 of 6, with `make mutants MUTANT_ARGS="--ids m72,m73,m74,m75,m76,m77 --jobs 2"` | `make mutants` (part of `make ci`) |
 | Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,162 of 3,171), branches 99.4 % (1,344 of 1,352), the split units 100 % of both; 39 of 39 cover properties hit, the merge orders of the split units, the wait of an I/O ID for the other slice, the joint re-admission and the scrub cancel in F1 and F2 included; 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 206 runs passed, and 3 listed known issues fail in this build (`mem_occupancy_rw` payload, `backpressure` and `lat_pair` two-slice); 39 of the 41 two-slice top-level rows run, 2 left out for time; the two-slice testbench took 1,184 s of processor time to build and its runs 567 s, about 3.7 minutes of the step on 8 free cores; the step took 1,677 s on the shared machine | `make coverage` (part of `make ci`) |
