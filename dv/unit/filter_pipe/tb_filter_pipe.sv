@@ -1648,6 +1648,7 @@ module tb_filter_pipe;
     int unsigned             cancels0;
     int unsigned             yields0;
     int unsigned             redo0;
+    string                   stream;  // random state kept across the redo-row case
     int unsigned             rounds;
     int unsigned             hits_w1;
     int unsigned             hits_w2;
@@ -1798,6 +1799,8 @@ module tb_filter_pipe;
     // W1 and in W2, and lookups of the next rows of the bank are offered around its reads, so that the
     // bank's next row would sit beside it if the walker allowed that. The redo row must still be read,
     // and the model fails a cancel that replaces a redo row the bank still owes.
+    // The case runs on its own random stream, so the phases after it draw as they did without it.
+    stream = process::self().get_randstate();
     redo0    = n_redo_rows;
     cancels0 = n_redo_cancel_w1 + n_redo_cancel_w2;
     attempts = 0;
@@ -1829,7 +1832,8 @@ module tb_filter_pipe;
       end
       // an F3 write of the bank can hold the lookup past the row's W2 cycle
       if (cycle - t0 < 20 && last_fire_cycle == t0) begin
-        rounds++;
+        int unsigned recancels;
+        recancels = n_redo_cancel_w1 + n_redo_cancel_w2;
         if (!m_redo[2] || m_redo_row[2] != row_of(set_b))
           fail($sformatf("row %h of bank 2 cancelled in W2 is not the redo row", row_of(set_b)));
         hits_w1 = 0;
@@ -1857,6 +1861,8 @@ module tb_filter_pipe;
         end
         idle_inputs();
         if (m_redo[2]) fail($sformatf("redo row %h of bank 2 not read after its cancels", row_of(set_b)));
+        // an offer still waiting in F0 can let the redo row pass, so only a round with a cancel counts
+        if (n_redo_cancel_w1 + n_redo_cancel_w2 != recancels) rounds++;
       end
       drain();
     end
@@ -1867,6 +1873,7 @@ module tb_filter_pipe;
       fail($sformatf("redo rows cancelled again only %0d times in %0d rounds",
                      n_redo_cancel_w1 + n_redo_cancel_w2 - cancels0, rounds));
     drain();
+    process::self().set_randstate(stream);
     audit("after the scrub cancels");
 
     // DR-04, LOOKUP FIRST
