@@ -159,7 +159,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Regression of unit and top-level tests | every test passes | 212 passed, 3 failed, all three listed known issues on the two-slice build (`lat_pair`, `scrub_starve`, `backpressure`): the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
 | Further two-slice seeds | every test passes | 8 of 8 pass | `make test-long` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed in the last full run; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row; the 8 rows drawn since from the I/O split and the memory merge (m64 to m71) killed, 8 of 8, with `make mutants MUTANT_ARGS="--ids m64,m65,m66,m67,m68,m69,m70,m71"`; the 6 link split rows (m72 to m77) killed, 6 of 6, with `make mutants MUTANT_ARGS="--ids m72,m73,m74,m75,m76,m77 --jobs 2"` | `make mutants` (part of `make ci`) |
-| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,162 of 3,171), branches 99.4 % (1,344 of 1,352), the split units 100 % of both; 39 of 39 cover properties hit, the merge orders of the split units, the wait of an I/O ID for the other slice, the joint re-admission and the scrub cancel in F1 and F2 included; 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 206 runs passed, and 3 listed known issues fail in this build (`mem_occupancy_rw` payload, `backpressure` and `lat_pair` two-slice); 39 of the 41 two-slice top-level rows run, 2 left out for time; the two-slice testbench took 1,184 s of processor time to build and its runs 567 s, about 3.7 minutes of the step on 8 free cores; the step took 1,677 s on the shared machine | `make coverage` (part of `make ci`) |
+| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,155 of 3,164), branches 99.4 % (1,352 of 1,360), the split units 100 % of both; 39 of 39 cover properties hit, the merge orders of the split units, the wait of an I/O ID for the other slice, the joint re-admission and the scrub cancel in F1 and F2 included; 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 205 runs passed, and 6 listed known issues fail in this build (`mem_occupancy_rw` payload, `unit:filter_pipe:1`, and `backpressure`, `io_random`, `lat_pair` and `scrub_starve` two-slice); 39 of the 41 two-slice top-level rows run, 2 left out for time; the two-slice testbench took 1,184 s of processor time to build and its runs 567 s, about 3.7 minutes of the step on 8 free cores; the step took 1,677 s on the shared machine | `make coverage` (part of `make ci`) |
 | Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock and scrub cancel, the tracker-table entry properties, the link split, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 438 s | `make formal` (part of `make ci`) |
 
 ## Building and testing
