@@ -428,11 +428,18 @@ module tb_filter_pipe;
     endcase
   endtask
 
+  // A walk read in W1 to W3 took the row before the flip, but the model applies the row as it stands when
+  // the row leaves W2. A flip therefore waits until the walker holds no read of its set.
+  task automatic wait_walk_clear(input logic [SET_W-1:0] set);
+    while (walk_busy(set)) @(negedge clk);
+  endtask
+
   // flip bits of one way in the array and remember them in the model
   task automatic flip_way(input logic [SET_W-1:0] set, input int way,
                           input logic [FILTER_WORD_W-1:0] bits);
     logic       [NUM_WAYS*FILTER_WORD_W-1:0] row;
     set_model_t                              m;
+    wait_walk_clear(set);
     row = read_row(set);
     row[way*FILTER_WORD_W+:FILTER_WORD_W] ^= bits;
     write_row(set, row);
@@ -443,6 +450,7 @@ module tb_filter_pipe;
 
   task automatic flip_plru(input logic [SET_W-1:0] set, input int bit_index);
     set_model_t m;
+    wait_walk_clear(set);
     write_plru(set, read_plru(set) ^ (PLRU_BITS'(1) << bit_index));
     m = get_set(set);
     m.tree_flips[bit_index] = !m.tree_flips[bit_index];
@@ -1746,9 +1754,10 @@ module tb_filter_pipe;
 
     // DR-16, TWO CORRECTIONS IN ONE BANK
     // Lookups keep bank 1 from the walker for 8 to 15 cycles, so the bank can owe two rows and read them
-    // back to back. The rows next in line hold flips. A lookup of the second row offered while the first
-    // writes its correction waits for that write only, because it cancels the second row in W2, which is
-    // then read again. The hold length moves against the grid until the case is met.
+    // back to back. The rows next in line hold flips, except a row the walker has read already, whose read
+    // cannot see a flip made after it. A lookup of the second row offered while the first writes its
+    // correction waits for that write only, because it cancels the second row in W2, which is then read
+    // again. The hold length moves against the grid until the case is met.
     yields0 = n_yields;
     met     = 1'b0;
     attempts = 0;
@@ -1756,7 +1765,7 @@ module tb_filter_pipe;
       attempts++;
       for (int k = 0; k < 4; k++) begin
         set_c = {m_scrub_row[1] + ROW_W'(k), BANK_W'(1)};
-        if (get_set(set_c).flips[3] == '0) flip_way(set_c, 3, FILTER_WORD_W'(1) << 9);
+        if (get_set(set_c).flips[3] == '0 && !walk_busy(set_c)) flip_way(set_c, 3, FILTER_WORD_W'(1) << 9);
       end
       hold = $urandom_range(8, 15);
       for (int c = 0; c < hold; c++) begin
