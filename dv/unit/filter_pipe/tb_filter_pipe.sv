@@ -428,8 +428,9 @@ module tb_filter_pipe;
     endcase
   endtask
 
-  // A walk read in W1 to W3 took the row before the flip, but the model applies the row as it stands when
-  // the row leaves W2. A flip therefore waits until the walker holds no read of its set.
+  // A walk read in W1 to W3 took the row before a write straight into the array, but the model applies the
+  // row as it stands when the row leaves W2. Such a write therefore waits until the walker holds no read
+  // of its set.
   task automatic wait_walk_clear(input logic [SET_W-1:0] set);
     while (walk_busy(set)) @(negedge clk);
   endtask
@@ -1486,6 +1487,7 @@ module tb_filter_pipe;
   task automatic place_entry(input logic [SET_W-1:0] set, input int way, input filter_entry_t entry);
     logic       [NUM_WAYS*FILTER_WORD_W-1:0] row;
     set_model_t                              m;
+    wait_walk_clear(set);
     row = read_row(set);
     row[way*FILTER_WORD_W+:FILTER_WORD_W] = stored_word(entry);
     write_row(set, row);
