@@ -11,12 +11,6 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
-- Test ``unit:filter_pipe:1``: the coverage build, whose random stream differs from the simulator's, stops
-  in the redo-row case of the filter-pipe bench in cycle 63,526, where the bench's model expects a scrub CE
-  report for set 0x1E5, way 3, and the filter pipe reports none. The simulator's run passes, and so does
-  seed 2 in both. The case has not been traced, so it is not yet known whether the bench's model or the
-  design is at fault. The case cancels a redo row again in W1 and W2 among lookups of its bank.
-
 - Test ``top:payload_x2:io_random:1``: the coverage build stops on a reference model error in cycle 8,320,
   an htid of an I/O read used again while the read's R beats had not all left the port, the same first
   error as ``backpressure`` below. The simulator's run passes. Not yet traced.
