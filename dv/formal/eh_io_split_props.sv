@@ -35,7 +35,7 @@ module eh_io_split_props
   localparam int unsigned R_WATCH = 3;
   localparam int unsigned B_WATCH = 4;
   localparam int unsigned NUM_IDS = 2;
-  localparam int unsigned FLIGHT_W = 3;  // items inside the split, one stage of two per channel
+  localparam int unsigned FLIGHT_W = 3;  // items inside the split, at most two a channel
   localparam int unsigned OPEN_W = 4;
   localparam int unsigned ORDER_DEPTH = 8;  // AW bursts whose W beats have not all reached a slice
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
@@ -447,6 +447,7 @@ module eh_io_split_props
   logic [NUM_IDS-1:0]    ar_id_order;
   logic [NUM_IDS-1:0]    aw_id_order;
   logic                  r_take_whole;
+  logic                  r_through;  // a slice hands over an R beat only as it leaves the port
   logic                  r_port_whole;
   logic                  io_held;
   logic [NUM_SLICES-1:0] ar_to_hash;
@@ -470,6 +471,7 @@ module eh_io_split_props
   end
 
   assign r_take_whole = (sl_r_fire & ~take_open_q & {take_open_q[0], take_open_q[1]}) == '0;
+  assign r_through = (sl_r_fire != '0) == io_r_fire;
   assign r_port_whole = !io_rvalid || !port_open_q || io_rid == port_rid_q;
   assign io_held = (!io_r_wait_q || (io_rvalid && read_t'({io_rid, io_r}) == io_read_q)) &&
                    (!io_b_wait_q || (io_bvalid && resp_t'({io_bid, io_bresp}) == io_resp_q));
@@ -499,6 +501,7 @@ module eh_io_split_props
       p_ar_id_order : assert (ar_id_order == '1);
       p_aw_id_order : assert (aw_id_order == '1);
       p_r_take_whole : assert (r_take_whole);
+      p_r_through : assert (r_through);
       p_r_port_whole : assert (r_port_whole);
       p_io_held : assert (io_held);
       p_sl_held : assert (sl_held == '1);
@@ -520,7 +523,7 @@ module eh_io_split_props
   // ---------------------------------------------------------------------------
   // The harness's counts match the split's stages, the watched items sit where their count says, the
   // AW order is the W order queue followed by the AW stage, and each ID's open bursts are at its slice
-  // or are RLASTs and Bs in the return stages.
+  // or are Bs in the B stage.
   localparam int unsigned STAGE_DEPTH = 2;
 
   typedef struct packed {
@@ -532,12 +535,10 @@ module eh_io_split_props
   stage_addr_t [STAGE_DEPTH-1:0] aw_entry;  // head first
   stage_addr_t [STAGE_DEPTH-1:0] ar_entry;
   axi_w_t      [STAGE_DEPTH-1:0] w_entry;
-  read_t       [STAGE_DEPTH-1:0] r_entry;
   resp_t       [STAGE_DEPTH-1:0] b_entry;
   burst_t      [            3:0] order_entry;
   logic        [STAGE_DEPTH-1:0] aw_here;
   logic        [STAGE_DEPTH-1:0] ar_here;
-  logic        [STAGE_DEPTH-1:0] r_here;
   logic        [STAGE_DEPTH-1:0] b_here;
   logic        [            1:0] order_sent;
 
@@ -547,11 +548,9 @@ module eh_io_split_props
     assign aw_entry[k] = u_dut.u_aw_stage.mem[u_dut.u_aw_stage.rd_ptr^1'(k)];
     assign ar_entry[k] = u_dut.u_ar_stage.mem[u_dut.u_ar_stage.rd_ptr^1'(k)];
     assign w_entry[k]  = u_dut.u_w_stage.mem[u_dut.u_w_stage.rd_ptr^1'(k)];
-    assign r_entry[k]  = u_dut.u_r_stage.mem[u_dut.u_r_stage.rd_ptr^1'(k)];
     assign b_entry[k]  = u_dut.u_b_stage.mem[u_dut.u_b_stage.rd_ptr^1'(k)];
     assign aw_here[k]  = k < int'(aw_flight_q);
     assign ar_here[k]  = k < int'(ar_flight_q);
-    assign r_here[k]   = k < int'(r_flight_q);
     assign b_here[k]   = k < int'(b_flight_q);
   end
 
@@ -565,9 +564,9 @@ module eh_io_split_props
   logic                                 watched_exact;
   logic [NUM_IDS-1:0]                   open_exact;
   logic                                 bursts_exact;
-  logic [NUM_IDS-1:0][            1:0] lasts_held;  // RLASTs of each ID in the R stage
   logic [NUM_IDS-1:0][            1:0] resps_held;
-  logic [  SLICE_W-1:0]                 r_tail_from;
+  logic [  SLICE_W-1:0]                 r_open_from;
+  logic [  SLICE_W-1:0]                 r_held_from;
 
   assign stages_exact =
       u_dut.u_aw_stage.count == 2'(aw_flight_q) && aw_flight_q <= STAGE_DEPTH &&
@@ -576,8 +575,7 @@ module eh_io_split_props
       u_dut.u_ar_stage.wr_ptr == (u_dut.u_ar_stage.rd_ptr ^ ar_flight_q[0]) &&
       u_dut.u_w_stage.count == 2'(w_flight_q) && w_flight_q <= STAGE_DEPTH &&
       u_dut.u_w_stage.wr_ptr == (u_dut.u_w_stage.rd_ptr ^ w_flight_q[0]) &&
-      u_dut.u_r_stage.count == 2'(r_flight_q) && r_flight_q <= STAGE_DEPTH &&
-      u_dut.u_r_stage.wr_ptr == (u_dut.u_r_stage.rd_ptr ^ r_flight_q[0]) &&
+      r_flight_q == '0 &&
       u_dut.u_b_stage.count == 2'(b_flight_q) && b_flight_q <= STAGE_DEPTH &&
       u_dut.u_b_stage.wr_ptr == (u_dut.u_b_stage.rd_ptr ^ b_flight_q[0]);
 
@@ -605,7 +603,6 @@ module eh_io_split_props
                          (ar_entry[k].id != id_of[0] && ar_entry[k].id != id_of[1]))) begin
         entries_legal = 1'b0;
       end
-      if (r_here[k] && r_entry[k].id != id_of[0] && r_entry[k].id != id_of[1]) entries_legal = 1'b0;
       if (b_here[k] && b_entry[k].id != id_of[0] && b_entry[k].id != id_of[1]) entries_legal = 1'b0;
     end
 
@@ -615,21 +612,18 @@ module eh_io_split_props
         (!ar_on_q || (ar_ahead_q < ar_flight_q &&
                       addr_t'({ar_entry[ar_ahead_q[0]].id, ar_entry[ar_ahead_q[0]].ax}) == ar_item_q)) &&
         (!w_on_q || (w_ahead_q < w_flight_q && w_entry[w_ahead_q[0]] == w_item_q)) &&
-        (!r_on_q || (r_ahead_q < r_flight_q && r_entry[r_ahead_q[0]] == r_item_q)) &&
+        !r_on_q &&
         (!b_on_q || (b_ahead_q < b_flight_q && b_entry[b_ahead_q[0]] == b_item_q));
 
     for (int k = 0; k < NUM_IDS; k++) begin
-      lasts_held[k] = '0;
       resps_held[k] = '0;
       for (int j = 0; j < STAGE_DEPTH; j++) begin
-        lasts_held[k] = lasts_held[k] + 2'(r_here[j] && r_entry[j].id == id_of[k] && r_entry[j].r.last);
         resps_held[k] = resps_held[k] + 2'(b_here[j] && b_entry[j].id == id_of[k]);
       end
       open_exact[k] =
           3'(reads_q[k]) == u_dut.open_count_q[1][id_of[k]] && reads_q[k] <= 7 &&
           (reads_q[k] == '0 || u_dut.open_slice_q[1][id_of[k]] == read_slice_q[k]) &&
-          sl_reads_q[read_slice_q[k]][k] <= reads_q[k] &&
-          sl_reads_q[read_slice_q[k]][k] + OPEN_W'(lasts_held[k]) == reads_q[k] &&
+          sl_reads_q[read_slice_q[k]][k] == reads_q[k] &&
           sl_reads_q[!read_slice_q[k]][k] == '0 &&
           3'(writes_q[k]) == u_dut.open_count_q[0][id_of[k]] && writes_q[k] <= 7 &&
           (writes_q[k] == '0 || u_dut.open_slice_q[0][id_of[k]] == write_slice_q[k]) &&
@@ -638,21 +632,19 @@ module eh_io_split_props
           sl_writes_q[!write_slice_q[k]][k] == '0;
     end
 
-    // the R stage holds whole bursts in order, its tail continuing the burst being taken
-    r_tail_from = take_open_q[1];
-    bursts_exact = u_dut.r_hold_q == take_open_q && take_open_q != '1 &&
-                   (!take_open_q[r_tail_from] || take_id_q[r_tail_from] == id_of[0] ||
-                    take_id_q[r_tail_from] == id_of[1]) &&
-                   (!port_open_q || r_flight_q == '0 || r_entry[0].id == port_rid_q) &&
-                   (r_flight_q != 3'd2 || r_entry[0].r.last || r_entry[1].id == r_entry[0].id);
-    if (r_flight_q == '0) begin
-      bursts_exact = bursts_exact && (take_open_q == '0 ? !port_open_q :
-                                      (port_open_q && port_rid_q == take_id_q[r_tail_from]));
-    end else begin
-      bursts_exact = bursts_exact && (take_open_q == '0 ? r_entry[r_flight_q[0]-1'b1].r.last :
-                                      (!r_entry[r_flight_q[0]-1'b1].r.last &&
-                                       r_entry[r_flight_q[0]-1'b1].id == take_id_q[r_tail_from]));
-    end
+    // the burst taken from a slice is the one open at the port, and a beat shown while RREADY was low keeps
+    // its slice
+    r_open_from = take_open_q[1];
+    r_held_from = u_dut.r_hold_q[1];
+    bursts_exact = take_open_q != '1 && u_dut.r_hold_q != '1 &&
+                   (!take_open_q[r_open_from] || take_id_q[r_open_from] == id_of[0] ||
+                    take_id_q[r_open_from] == id_of[1]) &&
+                   (take_open_q == '0 ? !port_open_q :
+                                        (port_open_q && port_rid_q == take_id_q[r_open_from])) &&
+                   (take_open_q == '0 ? (u_dut.r_hold_q == '0 || io_r_wait_q) :
+                                        u_dut.r_hold_q == take_open_q) &&
+                   (!io_r_wait_q || (u_dut.r_hold_q != '0 && sl_r_wait_q[r_held_from] &&
+                                     io_read_q == read_t'({sl_rid_q[r_held_from], sl_r_q[r_held_from]})));
   end
 
   always_comb begin

@@ -352,6 +352,7 @@ module eh_io_split_sva
   logic ready_in_reset;
   logic w_after_aw;
   logic r_whole;
+  logic r_through;  // a slice hands over an R beat only as it leaves the port
   logic r_for_open_read;
   logic b_for_open_write;
   logic r_held;
@@ -379,6 +380,7 @@ module eh_io_split_sva
 
   assign w_after_aw = !io_wready || io_w_owed != '0;  // WREADY only while a taken AW owes beats
   assign r_whole = !io_rvalid || !r_open_q || io_rid == r_id_q;
+  assign r_through = ((sl_rvalid & sl_rready) != '0) == io_r_fire;
   assign r_for_open_read = !io_rvalid || io_reads_open[io_rid] != '0;
   assign b_for_open_write = !io_bvalid || io_writes_open[io_bid] != '0;
   assign r_held = !io_r_wait_q || (io_rvalid && io_rid == io_rid_q && io_r == io_r_q);
@@ -440,6 +442,9 @@ module eh_io_split_sva
   a_r_whole :
   assert property (@(posedge clk) disable iff (!rst_n) r_whole)
   else failed("a_r_whole");
+  a_r_through :
+  assert property (@(posedge clk) disable iff (!rst_n) r_through)
+  else failed("a_r_through");
   a_r_for_open_read :
   assert property (@(posedge clk) disable iff (!rst_n) r_for_open_read)
   else failed("a_r_for_open_read");
@@ -566,6 +571,7 @@ module eh_io_split_sva
       p_ready_after_init : assert (ready_after_init);
       p_w_after_aw : assert (w_after_aw);
       p_r_whole : assert (r_whole);
+      p_r_through : assert (r_through);
       p_r_for_open_read : assert (r_for_open_read);
       p_b_for_open_write : assert (b_for_open_write);
       p_r_held : assert (r_held);

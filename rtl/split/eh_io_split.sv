@@ -51,7 +51,7 @@ module eh_io_split
 );
 
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
-  localparam int unsigned OPEN_W = 3;  // up to 6 open: 4 in a slice, 2 in the return stage
+  localparam int unsigned OPEN_W = 3;  // up to 6 open: 4 in a slice, 2 in the B stage
   localparam logic [OPEN_W-1:0] OPEN_MAX = '1;
   localparam int unsigned STAGE_DEPTH = 2;  // full rate with READY from flops
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
@@ -77,11 +77,6 @@ module eh_io_split
     logic [AXI_ID_W-1:0] id;
     logic [XRESP_W-1:0]  resp;
   } b_entry_t;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    axi_r_t              r;
-  } r_entry_t;
 
   // READY OUTPUTS
   // READY is gated by rst_n as well, because init_done and the stage counts are only cleared at the
@@ -375,18 +370,15 @@ module eh_io_split
   assign io_bresp  = b_head.resp;
 
   // R MERGE
-  // After a beat other than the last, only that slice may send until its RLAST has been taken.
-  logic     [   NUM_SLICES-1:0] r_hold_q;
-  logic     [   NUM_SLICES-1:0] r_request;
-  logic                         r_any;
-  logic     [   NUM_SLICES-1:0] r_grant;
-  logic     [      SLICE_W-1:0] r_from;
-  logic                         r_take;
-  logic                         r_full;
-  logic                         r_empty;
-  r_entry_t                     r_in;
-  r_entry_t                     r_head;
-  logic     [STAGE_COUNT_W-1:0] unused_r_count;
+  // Beats pass straight through, so a slice hands over a beat only in the cycle it leaves the port. A slice
+  // frees an I/O read's tracker on that handshake, and a stage here would let the tracker be used again
+  // while the line's beats still wait for RREADY.
+  logic [NUM_SLICES-1:0] r_hold_q;  // slice of a shown beat or an unfinished burst
+  logic [NUM_SLICES-1:0] r_request;
+  logic                  r_any;
+  logic [NUM_SLICES-1:0] r_grant;
+  logic [   SLICE_W-1:0] r_from;
+  logic                  r_take;
 
   assign r_request = (r_hold_q != '0) ? (sl_rvalid & r_hold_q) : sl_rvalid;
 
@@ -402,36 +394,19 @@ module eh_io_split
       .index (r_from)
   );
 
-  assign r_take    = r_any && !r_full;
-  assign sl_rready = r_full ? '0 : r_grant;
+  assign r_take    = r_any && io_rready;
+  assign sl_rready = io_rready ? r_grant : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r_hold_q <= '0;
-    end else if (r_take) begin
-      r_hold_q <= sl_r[r_from].last ? '0 : r_grant;
+    end else if (r_any) begin
+      r_hold_q <= (io_rready && sl_r[r_from].last) ? '0 : r_grant;
     end
   end
 
-  assign r_in = '{id: sl_rid[r_from], r: sl_r[r_from]};
-
-  eh_fifo #(
-      .WIDTH($bits(r_entry_t)),
-      .DEPTH(STAGE_DEPTH)
-  ) u_r_stage (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (r_take),
-      .wdata(r_in),
-      .pop  (io_rvalid && io_rready),
-      .rdata(r_head),
-      .empty(r_empty),
-      .full (r_full),
-      .count(unused_r_count)
-  );
-
-  assign io_rvalid = !r_empty;
-  assign io_rid    = r_head.id;
-  assign io_r      = r_head.r;
+  assign io_rvalid = r_any;
+  assign io_rid    = sl_rid[r_from];
+  assign io_r      = sl_r[r_from];
 
 endmodule
