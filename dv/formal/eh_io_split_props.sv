@@ -506,6 +506,7 @@ module eh_io_split_props
       p_io_held : assert (io_held);
       p_sl_held : assert (sl_held == '1);
       p_order_fits : assert (!io_aw_fire || order_count_q != ORDER_COUNT_W'(ORDER_DEPTH) || order_pop);
+      p_w_owed_fits : assert (u_dut.u_w_owed.count <= 4'(order_count_q) && !u_dut.w_owed_full);
     end
   end
 
@@ -564,9 +565,33 @@ module eh_io_split_props
   logic                                 watched_exact;
   logic [NUM_IDS-1:0]                   open_exact;
   logic                                 bursts_exact;
+  logic                                 w_owed_exact;
   logic [NUM_IDS-1:0][            1:0] resps_held;
   logic [  SLICE_W-1:0]                 r_open_from;
   logic [  SLICE_W-1:0]                 r_held_from;
+
+  // The W owed queue holds the lengths of the AWs of order_q from owed_first on. Every beat taken at the port
+  // for the AWs before owed_first and for its head has reached a slice or waits in the W stage.
+  logic [ORDER_COUNT_W-1:0] owed_first;
+  logic [              9:0] beats_taken;
+
+  always_comb begin
+    owed_first   = order_count_q - ORDER_COUNT_W'(u_dut.u_w_owed.count);
+    w_owed_exact = 4'(u_dut.u_w_owed.count) <= 4'(order_count_q) && owed_first <= 2 &&
+                   u_dut.u_w_owed.wr_ptr == u_dut.u_w_owed.rd_ptr + 3'(u_dut.u_w_owed.count) &&
+                   (u_dut.u_w_owed.count == '0 ? u_dut.port_beat_q == '0 :
+                                                 u_dut.port_beat_q <= order_q[owed_first].len);
+    for (int i = 0; i < 6; i++) begin
+      if (i < int'(u_dut.u_w_owed.count) && int'(owed_first) + i < ORDER_DEPTH &&
+          u_dut.u_w_owed.mem[u_dut.u_w_owed.rd_ptr+3'(i)] != order_q[int'(owed_first)+i].len) begin
+        w_owed_exact = 1'b0;
+      end
+    end
+    beats_taken = 10'(u_dut.port_beat_q);
+    if (owed_first >= 1) beats_taken = beats_taken + 10'(order_q[0].len) + 10'd1;
+    if (owed_first >= 2) beats_taken = beats_taken + 10'(order_q[1].len) + 10'd1;
+    w_owed_exact = w_owed_exact && beats_taken == 10'(beat_q) + 10'(w_flight_q);
+  end
 
   assign stages_exact =
       u_dut.u_aw_stage.count == 2'(aw_flight_q) && aw_flight_q <= STAGE_DEPTH &&
@@ -655,6 +680,7 @@ module eh_io_split_props
       i_watched_exact : assert (watched_exact);
       i_open_exact : assert (open_exact == '1);
       i_bursts_exact : assert (bursts_exact);
+      i_w_owed_exact : assert (w_owed_exact);
     end
   end
 

@@ -57,7 +57,9 @@ module eh_io_split
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned W_ORDER_DEPTH = 4;
   localparam int unsigned W_ORDER_COUNT_W = $clog2(W_ORDER_DEPTH + 1);
-  localparam int unsigned W_OWED_DEPTH = STAGE_DEPTH + W_ORDER_DEPTH;  // AWs taken, data not all in
+  // At most the six AWs of the AW stage and the W order queue owe data. The W owed queue is sized to the
+  // next power of two, so that its pointers only address entries it has.
+  localparam int unsigned W_OWED_DEPTH = 8;
   localparam int unsigned W_OWED_COUNT_W = $clog2(W_OWED_DEPTH + 1);
   localparam int unsigned WR = 0;
   localparam int unsigned RD = 1;
