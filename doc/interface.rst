@@ -1304,6 +1304,8 @@ Each I/O port is one AXI4 slave as in `I/O ports (AXI4 slave)`_, split between t
 - W beats go to the slice of their burst, in AW order.
 - R and B of the two slices are merged, taking turns when both wait. An R burst is kept whole until RLAST.
   Order across IDs is free.
+- A slice's R beat leaves the port in the cycle that the slice hands it over, so an I/O read's tracker
+  stays busy until its line's last beat has left the port, as in the one-slice builds.
 - Each slice holds at most 8 trackers of a port, so a port can hold 16. Each slice keeps the one-slice
   limits of 4 read and 4 write bursts of the port.
 - A slice asks for a write line's tracker only once all the line's data is in, so a write that waits for

@@ -11,21 +11,11 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
-- Test ``top:payload_x2:io_random:1``: the coverage build stops on a reference model error in cycle 8,320,
-  an htid of an I/O read used again while the read's R beats had not all left the port, the same first
-  error as ``backpressure`` below. The simulator's run passes. Not yet traced.
-
-- Test ``top:payload_x2:backpressure:1``: fails in the simulator (``make test``) and in the coverage build,
-  with reference model errors. The simulator's run passed before the I/O split was made to take W beats
-  only after their AW, which changed the run's traffic, and it now reports three errors. The first, in
-  cycle 662, is an htid of slice 1 used again by a new transaction while the R beats of its earlier I/O read
-  had not all left the port. The second, in cycle 758, is a ReadUnique of the same line answered with data
-  although the model saw no memory read for it. The third, in cycle 4,931, expects a SnpInv to a sharer.
-  The coverage build's run stops on a case of the third kind, which was traced: the Evict's Comp of the
-  sharer still waited in the link split when the model took the ReadUnique's holders, and the model's rule
-  for a late Comp of an Evict covers only an htid that already serves a later transaction, so that error
-  is in the model. The first two have not been traced, so it is not yet known whether the model or the
-  design is at fault there.
+- Test ``top:payload_x2:backpressure:1``: the simulator's run fails on one reference model error. In
+  cycle 6,024 the model expects a SnpInv to cluster 3 for a ReadUnique of cluster 6 (line 0x0100808),
+  while the Comp of cluster 3's Evict of that line still waits in the link split. The model's rule for a
+  late Comp of an Evict covers only an htid that already serves a later transaction, so the error is in
+  the model.
 
 - Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
   8 cycles on the two-slice build, against the 6 that this test holds every build to. The link split's
