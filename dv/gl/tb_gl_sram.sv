@@ -1,4 +1,4 @@
-// Directed check of the SRAM models against the operation tables of the macros' data sheets.
+// Directed check of the SRAM models against the operation tables of the macros' data sheets, and of the RAM wrapper on them.
 `timescale 1ns / 1ps
 module tb_gl_sram;
 
@@ -62,75 +62,40 @@ module tb_gl_sram;
       .B_DOUT(read_data)
   );
 
-  // OTHER SINGLE-PORT SIZES
-  // They share the core above, so only their address range is checked.
-  logic        range_men;
-  logic        range_wen;
-  logic [ 9:0] range_addr;
-  logic [63:0] range_din;
-  logic [63:0] dout_1024x64;
-  logic [63:0] dout_512x64;
-  logic [ 7:0] dout_512x8;
+  // WRAPPER AT EACH SIZE OF THE DESIGN
+  // These read back words that the testbench wrote, which checks the wrapper's tiles, mask and data slices as
+  // well as each macro's address range.
+  localparam int SIZES = 4;
+  localparam int unsigned SIZE_DEPTH[SIZES] = '{1024, 1024, 512, 512};
+  localparam int unsigned SIZE_WIDTH[SIZES] = '{256, 8, 256, 8};
+  localparam int unsigned MAX_WIDTH = 256;
 
-  RM_IHPSG13_1P_1024x64_c2_bm_bist u_1024x64 (
-      .A_CLK      (clk),
-      .A_MEN      (range_men),
-      .A_WEN      (range_wen),
-      .A_REN      (~range_wen),
-      .A_ADDR     (range_addr),
-      .A_DIN      (range_din),
-      .A_DLY      (1'b1),
-      .A_DOUT     (dout_1024x64),
-      .A_BM       ('1),
-      .A_BIST_CLK (1'b0),
-      .A_BIST_EN  (1'b0),
-      .A_BIST_MEN (1'b0),
-      .A_BIST_WEN (1'b0),
-      .A_BIST_REN (1'b0),
-      .A_BIST_ADDR('0),
-      .A_BIST_DIN ('0),
-      .A_BIST_BM  ('0)
-  );
+  logic                 size_en;
+  logic                 size_we;
+  logic                 size_top_half;  // top word, or the word that differs from it in the top address bit
+  logic [MAX_WIDTH-1:0] size_wdata;
+  logic [MAX_WIDTH-1:0] size_wmask;
+  logic [MAX_WIDTH-1:0] size_rdata    [SIZES];
 
-  RM_IHPSG13_1P_512x64_c2_bm_bist u_512x64 (
-      .A_CLK      (clk),
-      .A_MEN      (range_men),
-      .A_WEN      (range_wen),
-      .A_REN      (~range_wen),
-      .A_ADDR     (range_addr[8:0]),
-      .A_DIN      (range_din),
-      .A_DLY      (1'b1),
-      .A_DOUT     (dout_512x64),
-      .A_BM       ('1),
-      .A_BIST_CLK (1'b0),
-      .A_BIST_EN  (1'b0),
-      .A_BIST_MEN (1'b0),
-      .A_BIST_WEN (1'b0),
-      .A_BIST_REN (1'b0),
-      .A_BIST_ADDR('0),
-      .A_BIST_DIN ('0),
-      .A_BIST_BM  ('0)
-  );
+  for (genvar s = 0; s < SIZES; s++) begin : g_size
+    localparam int unsigned ADDR_W = $clog2(SIZE_DEPTH[s]);
+    logic [SIZE_WIDTH[s]-1:0] rdata;
 
-  RM_IHPSG13_1P_512x8_c3_bm_bist u_512x8 (
-      .A_CLK      (clk),
-      .A_MEN      (range_men),
-      .A_WEN      (range_wen),
-      .A_REN      (~range_wen),
-      .A_ADDR     (range_addr[8:0]),
-      .A_DIN      (range_din[7:0]),
-      .A_DLY      (1'b1),
-      .A_DOUT     (dout_512x8),
-      .A_BM       ('1),
-      .A_BIST_CLK (1'b0),
-      .A_BIST_EN  (1'b0),
-      .A_BIST_MEN (1'b0),
-      .A_BIST_WEN (1'b0),
-      .A_BIST_REN (1'b0),
-      .A_BIST_ADDR('0),
-      .A_BIST_DIN ('0),
-      .A_BIST_BM  ('0)
-  );
+    eh_sram_1p #(
+        .DEPTH(SIZE_DEPTH[s]),
+        .WIDTH(SIZE_WIDTH[s])
+    ) u_sram (
+        .clk  (clk),
+        .en   (size_en),
+        .we   (size_we),
+        .addr ({size_top_half, {(ADDR_W - 1) {1'b1}}}),
+        .wdata(size_wdata[SIZE_WIDTH[s]-1:0]),
+        .wmask(size_wmask[SIZE_WIDTH[s]-1:0]),
+        .rdata(rdata)
+    );
+
+    assign size_rdata[s] = MAX_WIDTH'(rdata);
+  end
 
   int unsigned errors;
 
@@ -141,6 +106,20 @@ module tb_gl_sram;
     end
   endtask
 
+  task automatic expect_word(string what, int size, logic [MAX_WIDTH-1:0] expected);
+    logic [MAX_WIDTH-1:0] used;
+    used = {MAX_WIDTH{1'b1}} >> (MAX_WIDTH - SIZE_WIDTH[size]);
+    if (size_rdata[size] !== (expected & used)) begin
+      errors++;
+      $error("%0d x %0d, %s: %h, expected %h", SIZE_DEPTH[size], SIZE_WIDTH[size], what, size_rdata[size],
+             expected & used);
+    end
+  endtask
+
+  function automatic logic [MAX_WIDTH-1:0] random_word();
+    for (int i = 0; i < MAX_WIDTH / 32; i++) random_word[i*32+:32] = $urandom();
+  endfunction
+
   // Inputs change just after the rising edge and outputs are read just before the next one.
   task automatic step();
     @(posedge clk);
@@ -148,9 +127,11 @@ module tb_gl_sram;
   endtask
 
   initial begin
+    logic [MAX_WIDTH-1:0] top_word, low_word;
+
     {men, wen, ren, addr, din, mask} = '0;
     {write_en, write_addr, write_data, read_en, read_addr} = '0;
-    {range_men, range_wen, range_addr, range_din} = '0;
+    {size_en, size_we, size_top_half, size_wdata, size_wmask} = '0;
     step();
 
     // single port
@@ -196,22 +177,26 @@ module tb_gl_sram;
     step();
     expect_value("read data held", read_data, 32'hCAFE_F00D);
 
-    // other sizes, top word and a word one address bit below it
-    {range_men, range_wen, range_addr, range_din} = {1'b1, 1'b1, 10'h3FF, 64'h0123_4567_89AB_CDEF};
+    // wrapper sizes: the top word, the word below it in the top address bit, then a masked write
+    top_word = random_word();
+    low_word = random_word();
+    {size_en, size_we, size_top_half, size_wdata, size_wmask} = {1'b1, 1'b1, 1'b1, top_word, {MAX_WIDTH{1'b1}}};
     step();
-    {range_addr, range_din} = {10'h0FF, 64'hFEDC_BA98_7654_3210};
+    {size_top_half, size_wdata} = {1'b0, low_word};
     step();
-    {range_wen, range_addr} = {1'b0, 10'h3FF};
+    {size_we, size_top_half} = {1'b0, 1'b1};
     step();
-    expect_value("1,024 x 64, top word", dout_1024x64[31:0], 32'h89AB_CDEF);
-    expect_value("512 x 64, top word", dout_512x64[63:32], 32'h0123_4567);
-    expect_value("512 x 8, top word", 32'(dout_512x8), 32'hEF);
-    range_addr = 10'h0FF;
+    for (int s = 0; s < SIZES; s++) expect_word("top word", s, top_word);
+    size_top_half = 1'b0;
     step();
-    expect_value("1,024 x 64, word 255", dout_1024x64[63:32], 32'hFEDC_BA98);
-    expect_value("512 x 64, word 255", dout_512x64[31:0], 32'h7654_3210);
-    expect_value("512 x 8, word 255", 32'(dout_512x8), 32'h10);
-    range_men = 1'b0;
+    for (int s = 0; s < SIZES; s++) expect_word("word below the top", s, low_word);
+    {size_we, size_top_half, size_wdata, size_wmask} = {1'b1, 1'b1, random_word(), random_word()};
+    top_word = (top_word & ~size_wmask) | (size_wdata & size_wmask);
+    step();
+    size_we = 1'b0;
+    step();
+    for (int s = 0; s < SIZES; s++) expect_word("top word after a masked write", s, top_word);
+    size_en = 1'b0;
 
     if (errors == 0) $display("TEST gl_sram PASS");
     else $error("TEST gl_sram FAIL (%0d errors)", errors);
