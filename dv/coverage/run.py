@@ -18,6 +18,13 @@ BUILD_LIMIT_S = int(os.environ.get("COVERAGE_BUILD_LIMIT_S", "2700"))
 RUN_LIMIT_S = int(os.environ.get("COVERAGE_RUN_LIMIT_S", "1200"))
 TARGET_PERCENT = 90.0
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}  # arms of if, case and ?:
+TAIL_LINES = 30  # of a failed build or run, printed with each line cut to TAIL_WIDTH characters
+TAIL_WIDTH = 300
+
+# Delete the precompiled headers and object files of each build once its binary is linked, because the runs
+# need only the binary and the merge only the data files. The headers take about 166 MB for a unit bench and
+# 277 MB for the two-slice top, 2.6 GB of the 3.1 GB that the folder held once every build had been linked.
+OBJECT_SUFFIXES = (".gch", ".o", ".a")
 
 # Unrolled loops of the testbench models inline a function call per pass, and tb_tracker_table grew past
 # 500 MB of C++ without the unroll limit. The top-level builds outlast the unit builds by far and each
@@ -95,15 +102,57 @@ def run(command, log, limit):
             time.sleep(0.1)
 
 
+def shorten(line):
+    return line if len(line) <= TAIL_WIDTH else line[:TAIL_WIDTH] + " ..."
+
+
+def tail(log, count=TAIL_LINES):
+    """The last lines of a log, indented, or why it could not be read."""
+    try:
+        with open(log, errors="replace") as handle:
+            lines = collections.deque(handle, count)
+    except OSError as error:
+        return f"    cannot read {os.path.relpath(log, ROOT)}: {error}\n"
+    if not lines:
+        return f"    {os.path.relpath(log, ROOT)} is empty\n"
+    return "".join("    " + shorten(line.rstrip("\n")) + "\n" for line in lines)
+
+
+def free_space():
+    usage = shutil.disk_usage(OUT)
+    return f"{usage.free / 2**30:.1f} GB free on the build folder's disk"
+
+
+def remove_objects(folder):
+    """Bytes freed by deleting the precompiled headers, objects and archives of a linked build."""
+    freed = 0
+    for entry in os.scandir(folder):
+        if entry.is_file() and entry.name.endswith(OBJECT_SUFFIXES):
+            freed += entry.stat().st_size
+            os.remove(entry.path)
+    return freed
+
+
 def build(name, spec):
     top, files, defines = spec
-    shutil.rmtree(os.path.join(OUT, name), ignore_errors=True)
-    command = VERILATOR + defines + ["--top-module", top, "--Mdir", os.path.join(OUT, name), "-o", "sim"] + files
+    folder = os.path.join(OUT, name)
+    shutil.rmtree(folder, ignore_errors=True)
+    command = VERILATOR + defines + ["--top-module", top, "--Mdir", folder, "-o", "sim"] + files
+    log = log_path(os.path.join(OUT, "logs"), "build:" + name)
     start = time.time()
-    status, cpu = run(command, log_path(os.path.join(OUT, "logs"), "build:" + name), BUILD_LIMIT_S)
-    print(f"{'built' if status == 0 else 'FAILED to build'} {name}  {time.time() - start:6.1f} s, "
-          f"{cpu:6.1f} s of processor time", flush=True)
-    return status == 0, cpu
+    status, cpu = run(command, log, BUILD_LIMIT_S)
+    if status == 0:
+        freed = remove_objects(folder)
+        print(f"built {name}  {time.time() - start:6.1f} s, {cpu:6.1f} s of processor time, "
+              f"{freed / 2**20:.0f} MB of headers and objects deleted", flush=True)
+        return True, cpu
+
+    # A single write keeps the lines of the log together while other builds print.
+    reason = "time-out" if status is None else f"exit {status}"
+    sys.stdout.write(f"FAILED to build {name}  {time.time() - start:6.1f} s, {cpu:6.1f} s of processor time, "
+                     f"{reason}, {free_space()}, last lines of {os.path.relpath(log, ROOT)}:\n{tail(log)}")
+    sys.stdout.flush()
+    return False, cpu
 
 
 def simulate(test):
@@ -368,6 +417,8 @@ def main():
             note = "known issue, " if name in known else ""
             print(f"FAIL  {name}  {seconds:6.1f} s, {cpu:6.1f} s of processor time  {note}{reason}, "
                   f"see {os.path.relpath(log, ROOT)}", flush=True)
+            if reason != "build failed":
+                print(f"  last lines of the log:\n{tail(log)}", end="", flush=True)
         print(f"{len(results) - len(failed) - len(listed)} runs passed, {len(listed)} failed as listed known issues, "
               f"{len(failed)} failed otherwise, {sum(result[3] for result in results):.0f} s of processor time")
         for bench in sorted(name for name in benches if name.startswith("top-")):
