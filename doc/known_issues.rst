@@ -71,11 +71,11 @@ Targets
   every memory write through one line buffer read port per bank, which is where the margin goes.
 - Netlist checks outside CI. The layout (``make pnr``), the equivalence of the routed netlists
   (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
-  synthesis first and run outside the per-landing CI. On the present RTL the payload and data-handling
-  layouts pass the sign-off check, and ``smoke`` and the start from X pass on the synthesized netlists of
-  all three builds. ``make equiv`` has not been run on the present RTL. Its last passes were on the
-  revision before the walker change, on all three synthesized netlists and on the routed payload and
-  two-slice netlists (``syn/README.rst``).
+  synthesis first and run outside the per-landing CI. On the present RTL (revision ``8992d2a``) the payload
+  and data-handling layouts pass the sign-off check. ``make equiv`` proves the synthesized netlists of all
+  three builds equal to the RTL and the routed payload and data-handling netlists equal to their
+  synthesized ones, and ``smoke`` and the start from X pass on the synthesized netlists of all three
+  builds (``syn/README.rst``).
 - Two-slice build, layout. The layout of the present RTL fails in global routing with congestion, about
   4,500 tracks short, so it has no routed netlist (``make pnr PNR_BUILDS=payload_x2``). The RTL before the
   walker change and the link split's restructuring passed the sign-off check on the same floorplan, with
@@ -83,9 +83,10 @@ Targets
   of the die. The request ingress of both slices is placed at the left edge beside the cluster request
   ports, so the paths from slice 1's ingress queues to its filter banks cross the die.
 - Two-slice build, netlist checks. ``make gate-test``, ``make xstart`` and ``make equiv`` cover the
-  two-slice build. The first equivalence step needs about 12 GB. Its run on the present RTL was stopped by
-  the kernel for lack of memory while other jobs ran, and was not repeated. The run on the revision before
-  the walker change passed in 17 minutes.
+  two-slice build. The first equivalence step peaked at 13.9 GB on revision ``8992d2a`` (``make equiv
+  EQUIV_BUILDS=payload_x2 EQUIV_STEPS=synth``), so it needs about 14 GB available. A run that the kernel
+  stops for lack of memory ends without an answer. The present RTL has no routed two-slice netlist, so the
+  second step last ran on revision ``45ee968``, where it passed.
 - Two-slice build, coverage. ``make coverage`` runs 39 of the 41 two-slice rows of
   ``dv/tests/top_tests.txt``. ``scrub_rate`` and ``mem_occupancy`` are left out for time, as listed in
   ``dv/coverage/runs_left_out.txt``, so their measurements are checked in the simulator only. The
