@@ -30,12 +30,16 @@ export CORNERS = slow fast
 
 # FLOORPLAN
 # The filter banks sit in rows along the top and bottom edges, so the ports go on the left and right edges.
-# The two-slice build places each slice in one half of a die twice as wide and keeps a strip between the
-# halves free of macros, where ports may also go on the top and bottom edges.
+# The two-slice build places each slice in one half of a wider die, with a 1,400 um strip free of macros
+# between the halves (slice_gap in macros.tcl). Every port of that build goes on the top and bottom edges of
+# the strip, on Metal2 and Metal4, so that the split units sit between the slices and no slice's links
+# cross the other half.
 ifeq ($(CFG),payload_x2)
-export DIE_AREA            = 0 0 8600 4200
-export CORE_AREA           = 20 20 8580 4180
-export PLACE_PINS_ARGS     = -exclude top:0-4100 -exclude top:4500-8600 -exclude bottom:0-4100 -exclude bottom:4500-8600
+export DIE_AREA            = 0 0 9600 4200
+export CORE_AREA           = 20 20 9580 4180
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:* -exclude top:0-4100 -exclude top:5500-9600 \
+                             -exclude bottom:0-4100 -exclude bottom:5500-9600
+export IO_PLACER_V         = Metal2 Metal4
 else
 export DIE_AREA            = 0 0 4200 4000
 export CORE_AREA           = 20 20 4180 3980

@@ -12,7 +12,7 @@ set tile_gap     150.0 ;# between macros of a row, for the wires of the outer ro
 set row_channel  150.0 ;# between the two rows of a side
 set edge_gap     5.0
 set buffer_gap   45.0 ;# under each line buffer tile, for its pins
-set slice_gap    400.0 ;# between the halves of the two-slice build, for ports on the top and bottom edges
+set slice_gap    1400.0 ;# between the halves of the two-slice build, for its ports
 
 proc snap {value step} {
   return [expr {int(round(double($value) / $step)) * $step}]
@@ -56,6 +56,12 @@ set between [expr {round($slice_gap * $dbu)}]
 set slices   [lsort -integer [dict keys $entries]]
 set count    [llength $slices]
 set region_w [expr {($core_right - $core_left - ($count - 1) * $between) / $count}]
+
+# The two-slice build doubles the channel under each line buffer tile. Its wires run east and west
+# through the gaps of the stacks, and 45 um left the router short of tracks at the stack edges.
+if {$count > 1} {
+  set buffer_gap 90.0
+}
 
 # FILTER ROWS
 # A row holds the four entry tiles of one bank and its pseudo-LRU macro. Banks 0 and 1 lie under the
