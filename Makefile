@@ -25,8 +25,8 @@ START_random      = $(call SIM_RANDOM_START,$(SEED))
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: lint test test-long elab unit top-test model ci synth pnr mutants ref-selftest formal formal-faults coverage \
-  gate-test xstart gl-models equiv
+.PHONY: lint test test-long elab unit top-test model ci synth pnr pnr-routes mutants ref-selftest formal formal-faults \
+  coverage gate-test xstart gl-models equiv
 
 # LINT
 lint:
@@ -139,6 +139,14 @@ pnr: $(if $(PNR_NETLISTS),,synth)
 	  echo "layout $$b"; \
 	  ( $(call PNR_RUN,$$b,$(PNR_SOURCE)/$$b/eh_hn_$$b.v,$$out) ) > $$out/flow.log 2>&1 || { tail -20 $$out/flow.log; fail=1; }; \
 	  python3 syn/pnr/check.py $$out eh_hn_$$b || fail=1; \
+	done; exit $$fail
+
+# trial global route of each build placed by make pnr PNR_TARGET=place
+pnr-routes:
+	@fail=0; for b in $(PNR_BUILDS); do \
+	  out=$(abspath $(BUILD))/pnr/$$b; \
+	  ( $(call PNR_ROUTES,$$b,$(PNR_SOURCE)/$$b/eh_hn_$$b.v,$$out) ) > $$out/routes.log 2>&1 \
+	    && echo "$$b: routable" || { echo "$$b: not routable, see $$out/routes.log"; fail=1; }; \
 	done; exit $$fail
 
 # NETLIST SIMULATION, outside CI
