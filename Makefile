@@ -146,7 +146,7 @@ pnr-routes:
 	@fail=0; for b in $(PNR_BUILDS); do \
 	  out=$(abspath $(BUILD))/pnr/$$b; \
 	  ( $(call PNR_ROUTES,$$b,$(PNR_SOURCE)/$$b/eh_hn_$$b.v,$$out) ) > $$out/routes.log 2>&1 \
-	    && echo "$$b: routable" || { echo "$$b: not routable, see $$out/routes.log"; fail=1; }; \
+	    && echo "$$b: routable" || { echo "$$b: not routable or not placed, see $$out/routes.log"; fail=1; }; \
 	done; exit $$fail
 
 # NETLIST SIMULATION, outside CI
