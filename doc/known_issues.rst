@@ -76,12 +76,14 @@ Targets
   all three builds. ``make equiv`` has not been run on the present RTL. Its last passes were on the
   revision before the walker change, on all three synthesized netlists and on the routed payload and
   two-slice netlists (``syn/README.rst``).
-- Two-slice build, layout. The layout of the present RTL fails in global routing with congestion, about
-  4,500 tracks short, so it has no routed netlist (``make pnr PNR_BUILDS=payload_x2``). The RTL before the
-  walker change and the link split's restructuring passed the sign-off check on the same floorplan, with
-  +0.678 ns setup and +0.159 ns hold at worst. The placer does not keep each slice's logic in its own half
-  of the die. The request ingress of both slices is placed at the left edge beside the cluster request
-  ports, so the paths from slice 1's ingress queues to its filter banks cross the die.
+- Two-slice build, layout. The layout passes the sign-off check with +1.147 ns setup and +0.063 ns hold
+  at worst (``make pnr PNR_BUILDS=payload_x2``), on a die of 9,600 um by 4,200 um that places every port
+  in a 1,400 um strip between the slices. The first floorplan, 8,600 um wide with the ports on the left
+  and right edges, failed in global routing on the present RTL with 4,463 tracks of overflow at the line
+  buffer stacks. The left edge of slice 1's bank 0 stack is still the tightest place. Global routing
+  leaves 57 tracks over the derated capacity there, which detailed routing clears, so a larger netlist
+  may need wider channels in that stack. Hold at the fast corner is met by 0.063 ns on the DAT up inputs
+  of the clusters, less than the 0.2 ns that repair aims at.
 - Two-slice build, netlist checks. ``make gate-test``, ``make xstart`` and ``make equiv`` cover the
   two-slice build. The first equivalence step needs about 12 GB. Its run on the present RTL was stopped by
   the kernel for lack of memory while other jobs ran, and was not repeated. The run on the revision before
