@@ -77,6 +77,9 @@ typedef struct {
   int atomic_size;
   int htid;          /* bound tracker, or -1 */
   int cycle;         /* cycle the REQ was seen */
+  int left_out;      /* Evict: a later transaction of the line has taken it as looked up */
+  int left_out_htid;
+  int left_out_cycle;
 } request_t;
 
 /* TRANSACTIONS */
@@ -447,12 +450,17 @@ static void check_single_writer(line_t *l, int cluster) {
     ERR_LINE(cluster, l->line, "line held unique by %d and shared by %d clusters at once", unique, shared);
 }
 
-/* the line is used again while a holder has not been sent the SnpInv of an earlier I/O write */
+static int evict_settle(line_t *l, int cluster, int htid);
+
+/*
+ * The line is used again while a holder has not been sent the SnpInv of an earlier I/O write. A holder with an
+ * open Evict is not at fault on two slices, because the Evict was then looked up ahead of the write.
+ */
 static void inv_due_check(line_t *l, const char *what) {
   int c;
   if (!l->inv_due) return;
   for (c = 0; c < num_clusters; c++)
-    if ((l->inv_due >> c) & 1)
+    if (((l->inv_due >> c) & 1) && !evict_settle(l, c, -1))
       ERR_LINE(c, l->line, "%s while cluster %d still holds the line that an I/O write replaced in cycle %d", what, c,
                l->inv_due_cycle);
   l->inv_due = 0;
@@ -646,7 +654,7 @@ static void check_flow(int htid, trk_t *t) {
       default:
         break;
     }
-    if (t->snp_op[c] != want) {
+    if (t->snp_op[c] != want && !(want >= 0 && t->snp_op[c] < 0 && evict_settle(line_get(t->line), c, htid))) {
       ERR_LINE(c, t->line, "htid %d %s from cluster %d: expected %s to cluster %d (held %s), saw %s", htid,
                req_name[t->req_op], requester, want < 0 ? "no snoop" : snp_name[want], c, st_name[t->snap[c]],
                t->snp_op[c] < 0 ? "none" : snp_name[t->snp_op[c]]);
@@ -681,6 +689,8 @@ static void grant_check(int htid, const trk_t *t) {
   line_t *l = line_get(t->line);
   int unique = t->granted == 2;
   int other = others_hold(l, t->req_cluster, !unique);
+  while (other >= 0 && t->snp_op[other] < 0 && evict_settle(l, other, htid))
+    other = others_hold(l, t->req_cluster, !unique);
   if (other >= 0)
     ERR_LINE(t->req_cluster, t->line, "htid %d granted %s while cluster %d still holds the line %s without a snoop",
              htid, unique ? "unique" : "shared", other, st_name[l->state[other]]);
@@ -891,6 +901,58 @@ static void request_done(int cluster, int txn, int htid) {
   if (r->opcode <= REQ_CLEAN_UNIQUE) line_get(r->addr >> 6)->read_cycle = now;
 }
 
+/* EVICTS */
+/* an Evict of the line that the cluster sent and that has had neither its Comp nor a RetryAck */
+static request_t *evict_open(int cluster, uint32_t line) {
+  int n;
+  for (n = 0; n < NUM_TXN; n++) {
+    request_t *r = &requests[cluster][n];
+    if (r->valid && r->opcode == REQ_EVICT && (r->addr >> 6) == line) return r;
+  }
+  return NULL;
+}
+
+/*
+ * The Evict's lookup takes the cluster out of the entry. On two slices its Comp can wait in the link split
+ * while later transactions of the line are looked up, so every open one that has not snooped the cluster
+ * takes it as not holding the line. One slice sends the Comp before a later lookup of the line, so there a
+ * snapshot that still shows the cluster is a fault to report.
+ */
+static void evict_apply(line_t *l, int cluster) {
+  int h, p;
+  if (l->owner == cluster) l->owner = -1;
+  l->state[cluster] = ST_I;
+  l->inv_due &= (uint8_t)~(1u << cluster);
+  if (num_slices == 1) return;
+  for (h = 0; h < MAX_TRK; h++)
+    if (trk[h].open && trk[h].line_known && trk[h].line == l->line && trk[h].snp_op[cluster] < 0)
+      trk[h].snap[cluster] = ST_I;
+  for (p = 0; p < MAX_PARKED; p++)
+    if (parked_htid[p] >= 0 && parked[p].line == l->line && parked[p].snp_op[cluster] < 0)
+      parked[p].snap[cluster] = ST_I;
+}
+
+/*
+ * Two slices: a transaction of the line has finished its snoops without the cluster, or served the line as if
+ * the cluster no longer owned it, while the cluster's Evict is open. The home may do so once the Evict has
+ * been looked up, although the Comp still waits in the split, so the Evict is applied now. Its Comp must
+ * still arrive, and a RetryAck for it would show that the cluster was left out of the entry too early.
+ */
+static int evict_settle(line_t *l, int cluster, int htid) {
+  request_t *r;
+  if (num_slices == 1 || cluster < 0 || is_hung(cluster)) return 0;
+  r = evict_open(cluster, l->line);
+  if (!r) return 0;
+  if (!r->left_out) {
+    r->left_out = 1;
+    r->left_out_htid = htid;
+    r->left_out_cycle = now;
+    trace("cluster %d left out of line 0x%07x by htid %d while its Evict waits for the Comp", cluster, l->line, htid);
+  }
+  evict_apply(l, cluster);
+  return 1;
+}
+
 /* a read-type request of another line of the set may have chosen this line as its victim */
 static int victim_possible(const line_t *l) {
   int set = set_key(l->line);
@@ -1012,16 +1074,6 @@ static void hung_completion(int cluster, int txn_id) {
   line_lose(line_get(r->addr >> 6), 0xf);
 }
 
-/* an Evict of the hung cluster still open for this line */
-static int hung_evict_open(int cluster, uint32_t line) {
-  int n;
-  for (n = 0; n < NUM_TXN; n++) {
-    const request_t *r = &requests[cluster][n];
-    if (r->valid && r->opcode == REQ_EVICT && (r->addr >> 6) == line) return 1;
-  }
-  return 0;
-}
-
 /*
  * The Comp of a hung cluster's Evict left the home before the fence, so its lookup had already taken the cluster
  * out of the filter entry and the clean line in memory is current.
@@ -1054,7 +1106,7 @@ static void hang_apply(int cluster) {
 
       /* An open Evict may be looked up before the fence and leave the line clean in memory, so only the next
        * sight or its Comp decides. The value is kept because the line is clean. */
-      if (hung_evict_open(cluster, l->line)) {
+      if (evict_open(cluster, l->line)) {
         l->poison_any |= (uint8_t)(0xfu & ~l->lost);
         l->evict_hang = 1;
       } else {
@@ -1579,15 +1631,12 @@ static trk_t *completion_target(int cluster, int txn_id, int htid, const char *w
 
 /*
  * Two slices: the Comp of an Evict can wait in the link split after its tracker closed, so it may arrive
- * while its htid serves a later transaction. The Evict was looked up before any open transaction of its
- * line that has not snooped the cluster, so those take the cluster as not holding the line.
+ * while its htid serves a later transaction.
  */
 static int evict_comp_late(int cluster, int txn_id, int htid, int state, int ack_count) {
   request_t *r = &requests[cluster][txn_id];
   trk_t *t = &trk[htid];
   uint32_t line = r->addr >> 6;
-  line_t *l;
-  int h;
   if (num_slices == 1 || !r->valid || r->opcode != REQ_EVICT || !t->open) return 0;
   if (t->kind == TK_CLUSTER && t->req_cluster == cluster && t->req_txn == txn_id) return 0;
   if (t->kind == TK_UNKNOWN && (!t->line_known || t->line == line)) return 0;
@@ -1598,14 +1647,8 @@ static int evict_comp_late(int cluster, int txn_id, int htid, int state, int ack
     ERR_LINE(cluster, line, "Comp from slice %d for an Evict of slice %d", slice_of_htid(htid), slice_of_line(line));
   if (state != CST_I) ERR_LINE(cluster, line, "Comp for Evict carries state %d, not I", state);
   if (ack_count) ERR_LINE(cluster, line, "Comp for Evict carries ack_count %d", ack_count);
-  l = line_get(line);
-  if (l->owner == cluster) l->owner = -1;
-  l->state[cluster] = ST_I;
-  l->inv_due &= (uint8_t)~(1u << cluster);
+  evict_apply(line_get(line), cluster);
   r->valid = 0;
-  for (h = 0; h < MAX_TRK; h++)
-    if (trk[h].open && trk[h].line_known && trk[h].line == line && trk[h].snp_op[cluster] < 0)
-      trk[h].snap[cluster] = ST_I;
   return 1;
 }
 
@@ -1632,6 +1675,11 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
         ERR(cluster, "RetryAck for txn %d, which has no request waiting for a tracker", txn_id);
       } else {
         if (!r->allow_retry) ERR_LINE(cluster, r->addr >> 6, "RetryAck for a request sent without allow_retry");
+        if (r->left_out)
+          ERR_LINE(cluster, r->addr >> 6,
+                   "RetryAck for the Evict txn %d, which htid %d took as looked up when it left the cluster out in "
+                   "cycle %d",
+                   txn_id, r->left_out_htid, r->left_out_cycle);
         if (slice_of_htid(htid) != slice_of_line(r->addr >> 6))
           ERR_LINE(cluster, r->addr >> 6, "RetryAck from slice %d for a request of slice %d", slice_of_htid(htid),
                    slice_of_line(r->addr >> 6));
@@ -1705,12 +1753,10 @@ int eh_ref_rsp_dn(int cluster, int opcode, int txn_id, int htid, int ack_count, 
     } else {
       if (state != CST_I) ERR_LINE(cluster, t->line, "Comp for Evict carries state %d, not I", state);
       if (ack_count) ERR_LINE(cluster, t->line, "Comp for Evict carries ack_count %d", ack_count);
-      if (l->owner == cluster) l->owner = -1;
-      l->state[cluster] = ST_I;
 
       /* The cluster drops its copy at this Comp, so no SnpInv of an earlier I/O write is owed to it. An Evict
          looked up ahead of the write is why that write never snooped it. */
-      l->inv_due &= (uint8_t)~(1u << cluster);
+      evict_apply(l, cluster);
       r->valid = 0;
     }
   } else {
@@ -1762,8 +1808,10 @@ static void atomic_try_apply(int htid, trk_t *t) {
     t->atomic_err = 1;
     return;
   }
+  if (l->owner >= 0 && t->snp_op[l->owner] < 0) evict_settle(l, l->owner, htid);
   if (!value_known(l) || ((l->val.known >> offset) & ((1ull << bytes) - 1)) != ((1ull << bytes) - 1)) return;
   holder = others_hold(l, -1, 0);
+  while (holder >= 0 && t->snp_op[holder] < 0 && evict_settle(l, holder, htid)) holder = others_hold(l, -1, 0);
   if (holder >= 0)
     ERR_LINE(t->req_cluster, t->line, "htid %d atomic executes while cluster %d still holds the line %s", htid,
              holder, st_name[l->state[holder]]);
@@ -1902,6 +1950,7 @@ int eh_ref_dat_dn(int cluster, int opcode, int txn_id, int htid, int beat, int s
   /* data against the latest value */
   if (t->compdata_beats & (1 << beat)) ERR_LINE(cluster, t->line, "CompData beat %d sent twice", beat);
   t->compdata_beats |= 1 << beat;
+  if (l->owner >= 0 && t->snp_op[l->owner] < 0) evict_settle(l, l->owner, htid);
   if (!value_known(l)) {
     ERR_LINE(cluster, t->line, "CompData beat %d while the latest data is still at an owner", beat);
   } else if (((l->lost | l->poison_any) >> beat) & 1) {
@@ -2111,8 +2160,10 @@ static void memory_write_done(const mem_aw_t *aw) {
        */
       for (holder = 0; holder < num_clusters; holder++) {
         if (l->state[holder] == ST_I) continue;
-        if (l->state[holder] == ST_U && cand[i]->mask != ~0ull)
+        if (l->state[holder] == ST_U && cand[i]->mask != ~0ull) {
+          if (evict_settle(l, holder, aw->htid)) continue;
           ERR_LINE(holder, l->line, "partial I/O write reached memory while cluster %d still owns the line", holder);
+        }
         l->inv_due |= (uint8_t)(1u << holder);
         l->inv_due_cycle = now;
       }
@@ -2517,6 +2568,7 @@ int eh_ref_io_r(int port, int id, const uint32_t *data, int resp, int last) {
   if (last != (b->beat == b->len))
     ERR_LINE(-1, l->line, "I/O port %d RLAST %d on beat %d of a %d-beat burst", port, last, b->beat, b->len + 1);
   inv_due_check(l, "I/O read data");
+  if (l->owner >= 0) evict_settle(l, l->owner, -1);
   if (!value_known(l)) {
     ERR_LINE(l->owner, l->line, "I/O port %d read data while the latest data is still at an owner", port);
   } else if (((l->lost | l->poison_any) >> beat) & 1) {

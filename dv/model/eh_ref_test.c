@@ -1808,6 +1808,88 @@ static void bad_one_slice_evict_comp_after_reuse(void) {
   expect("error: one-slice Comp of an Evict after a later request of the line skipped the evicting sharer", 1);
 }
 
+/*
+ * Clusters 1 and 2 share 0x3240 (slice 0), cluster 1 evicts it on htid 6, and cluster 5's ReadUnique on htid 7
+ * snoops only cluster 2. The Evict's Comp reaches cluster 1 before the CompAck (order 0), after it (order 1),
+ * or a RetryAck comes instead and the re-sent Evict is completed later (order 2).
+ */
+static void evict_comp_after_later_read(int slices, int order) {
+  uint32_t line = 0x3240 >> 6;
+  eh_ref_init(8, 2);
+  eh_ref_set_slices(slices);
+  cycle = 0;
+  tick();
+  read_shared_miss(1, 1, 3, 0x3240, 91);
+  read_shared_miss(2, 1, 4, 0x3240, 91);
+  eh_ref_req(1, EV, 2, 0x3240, 1, 0, 0);
+  tick();
+  eh_ref_req(5, RU, 6, 0x3240, 1, 0, 0);
+  tick();
+
+  eh_ref_snp(2, S_INV, 7, line, 5, 6);
+  tick();
+  mem_read(7, 0x3240, 91, -1);
+  eh_ref_rsp_up(2, U_INV_ACK, 7, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(5, D_INV_ACK, 6, 7, 0, 0);
+  if (order == 0) eh_ref_rsp_dn(1, D_COMP, 2, 6, 0, I);
+  tick();
+  comp_data(5, 6, 7, UC, 1, 91, -1);
+  eh_ref_rsp_up(5, U_COMP_ACK, 7, 0, 0, 0, 0);
+  tick();
+
+  if (order == 1) eh_ref_rsp_dn(1, D_COMP, 2, 6, 0, I);
+  if (order == 2) {
+    eh_ref_rsp_dn(1, D_RETRY, 2, 0, 0, 0);
+    tick();
+    eh_ref_rsp_dn(1, D_PCRD, 0, 0, 0, 0);
+    tick();
+    eh_ref_req(1, EV, 2, 0x3240, 0, 0, 0);
+    tick();
+    eh_ref_rsp_dn(1, D_COMP, 2, 6, 0, I);
+  }
+  tick();
+}
+
+static void legal_x2_evict_comp_after_later_lookup(void) {
+  evict_comp_after_later_read(2, 0);
+  expect("legal two-slice Comp of an Evict reaches the cluster after a later ReadUnique of the line snooped the "
+         "other sharers",
+         0);
+}
+
+static void legal_x2_evict_comp_after_later_close(void) {
+  evict_comp_after_later_read(2, 1);
+  expect("legal two-slice Comp of an Evict reaches the cluster after a later ReadUnique of the line has closed", 0);
+}
+
+static void bad_x2_evict_retried_after_left_out(void) {
+  evict_comp_after_later_read(2, 2);
+  expect("error: two-slice ReadUnique leaves out a sharer whose Evict is then retried", 1);
+}
+
+static void bad_one_slice_evict_comp_after_later_lookup(void) {
+  evict_comp_after_later_read(1, 0);
+  expect("error: one-slice Comp of an Evict after a later ReadUnique of the line skipped the evicting sharer", 1);
+}
+
+/* cluster 1 owns 0x3280 clean and evicts it, and cluster 4's ReadShared reads memory before the Comp arrives */
+static void legal_x2_owner_evict_comp_after_later_read(void) {
+  start_x2();
+  read_unique_miss(1, 1, 3, 0x3280, 92);
+  eh_ref_req(1, EV, 2, 0x3280, 1, 0, 0);
+  tick();
+  eh_ref_req(4, RS, 3, 0x3280, 1, 0, 0);
+  tick();
+  mem_read(8, 0x3280, 92, -1);
+  comp_data(4, 3, 8, SC, 0, 92, -1);
+  eh_ref_rsp_up(4, U_COMP_ACK, 8, 0, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(1, D_COMP, 2, 6, 0, I);
+  tick();
+  expect("legal two-slice ReadShared served from memory while the clean owner's Evict waits for its Comp", 0);
+}
+
 static void bad_one_slice_atomic_data_after_reuse(void) {
   atomic_data_after_reuse(1, 0, 0, 1);
   expect("error: one-slice htid reused before its AtomicData was sent", 1);
@@ -1910,6 +1992,11 @@ int main(void) {
   bad_one_slice_atomic_data_after_reuse();
   legal_x2_evict_comp_waits_in_split();
   bad_one_slice_evict_comp_after_reuse();
+  legal_x2_evict_comp_after_later_lookup();
+  legal_x2_evict_comp_after_later_close();
+  legal_x2_owner_evict_comp_after_later_read();
+  bad_x2_evict_retried_after_left_out();
+  bad_one_slice_evict_comp_after_later_lookup();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
