@@ -206,8 +206,9 @@ continue the numbering above.
      - Poisoned lines, repeated fence
      - As DR-19. Until the joint re-admission both slices treat F as fenced: no snoop, ERR-way
        broadcasts included, no grant and no timer.
-     - Top ``x2_fence_joint``. ``make model`` holds with the rule, and ``make -C model plan`` fails with
-       ``PLAN_EARLY_LIVE``
+     - Top ``x2_readmit_armed_err``, where a miss in a set with an ERR way meets a cluster armed in one
+       slice, and ``x2_fence_joint``. ``make model`` holds with the rule, and ``make -C model plan`` fails
+       with ``PLAN_EARLY_LIVE``
    * - DR-21
      - Reads RA (slice 0) and RB (slice 1, holding all 8 of the port's slice-1 trackers), then writes WB
        (slice 1) and WA (slice 0), all on one port. The R merge keeps RA's burst whole. If slice 0 had
@@ -216,7 +217,9 @@ continue the numbering above.
      - Deadlock
      - A slice's bridge asks for a write line's tracker only once all the line's data is in, so a write
        that waits for W beats holds no tracker in either slice.
-     - Top ``x2_dr15``, ``x2_io_alternate``
+     - Top ``x2_dr15``, ``x2_io_alternate``. Note that ``x2_dr15`` gives slice 0 four read lines and four
+       write lines, within the port's limit of 8, so RA never waits on the limit there and the test does
+       not reach the failing case of the flawed design
    * - DR-22
      - A scrub read of set s enters F1 as a lone read of s reaches F0. The set interlock holds the read
        through the scrub's F1 to F3, and ARVALID rises in cycle 8 on the two-slice build (7 on one slice)
