@@ -2068,7 +2068,7 @@ static void memory_write_done(const mem_aw_t *aw) {
   line_t *l = line_get(aw->addr >> 6);
   io_write_t *cand[16];
   line_value_t expected;
-  int i, matched = 0, holder;
+  int i, matched = 0, holder, io_read = t->open && t->kind == TK_IO_READ;
   /* the data of a lost beat written poisoned carries no meaning, and memory holds it from now on */
   uint64_t meaningless = beat_bytes((uint8_t)((l->lost | l->poison_any) & write_poison & write_beats_seen));
   /* the whole line written poisoned over a lost or uncertain line, as its next access */
@@ -2086,8 +2086,13 @@ static void memory_write_done(const mem_aw_t *aw) {
 
   inv_due_check(l, "memory write");
 
+  /* Only an I/O read sends SnpShared. Its write of the owner's dirty line must not be taken for an I/O write
+     that strobes no byte, which would match any data. */
+  for (i = 0; i < num_clusters && t->open && t->kind == TK_UNKNOWN; i++)
+    if (t->snp_op[i] == SNP_SHARED) io_read = 1;
+
   /* an I/O write to this line, oldest per AXI ID first */
-  if (!(t->open && t->kind == TK_CLUSTER) && io_candidates(l->line, cand, 16)) {
+  if (!(t->open && t->kind == TK_CLUSTER) && !io_read && io_candidates(l->line, cand, 16)) {
     /* A run with no strobe set writes nothing of its own, so it would match any write. A write with bytes
        tries it last. */
     if (write_mask) {

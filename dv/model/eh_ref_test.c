@@ -845,6 +845,37 @@ static void legal_io_read_then_cluster_on_htid(void) {
   expect("legal htid of an I/O read reused by an Evict", 0);
 }
 
+static void legal_io_read_writeback_beside_empty_write(void) {
+  uint32_t w[4] = {0, 0, 0, 0};
+  int b;
+  start(8, 2);
+  read_unique_miss(1, 0, 2, 0xd000, 130);
+
+  /* a one-byte write with no strobe waits while an I/O read takes the owner's dirty line */
+  eh_ref_io_aw(0, 13, 0xd023, 0, 0, 1);
+  tick();
+  eh_ref_io_w(0, w, 0, 1);
+  tick();
+  io_read_owned(1, 0, 25, 0xd000, 1, 131);
+
+  /* the write's own snoop and its masked write of no byte */
+  eh_ref_snp(1, S_INV, 5, 0xd000 >> 6, 8, 13);
+  tick();
+  eh_ref_rsp_up(1, U_INV_ACK, 5, 1, 0, 0, 0);
+  tick();
+  eh_ref_mem_aw(5, 0xd000, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    eh_ref_mem_w(w, 0, b == 3, 0);
+    tick();
+  }
+  eh_ref_mem_b(5, 0);
+  tick();
+  eh_ref_io_b(0, 13, 0);
+  tick();
+  read_shared_miss(2, 0, 7, 0xd000, 131);
+  expect("legal I/O read write-back beside an I/O write of no byte", 0);
+}
+
 static void legal_txn_reused_with_compack(void) {
   start(8, 2);
   eh_ref_req(3, RU, 0, 0xd000, 1, 0, 0);
@@ -1843,6 +1874,7 @@ int main(void) {
   legal_victim_then_retry();
   legal_victim_answered_then_retry();
   legal_io_read_then_cluster_on_htid();
+  legal_io_read_writeback_beside_empty_write();
   legal_txn_reused_with_compack();
   legal_forward_relayed_before_snp_resp();
   legal_forward_unique_relayed_first();
