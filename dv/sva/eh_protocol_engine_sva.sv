@@ -144,15 +144,12 @@ module eh_protocol_engine_sva
         if (snp_post && (snp.trk == TRK_W'(t))) begin
           last_inv[t] <= snp.opcode == SNP_INV;
         end
-        if (snp.proxy[t] && last_inv[t]) begin
-          invs_got[t] <= invs_got[t] + 1'b1;
-        end
         if (rsp_here && (up.rsp.opcode == RSPU_COMP_ACK)) begin
           ack_seen[t] <= 1'b1;
         end
-        if (rsp_here && (up.rsp.opcode == RSPU_INV_ACK)) begin
-          invs_got[t] <= invs_got[t] + 1'b1;
-        end
+        // A fence's answer and a cluster's InvAck can reach one tracker in the same cycle.
+        invs_got[t] <= invs_got[t] + $bits(invs_got[t])'(snp.proxy[t] && last_inv[t])
+                                   + $bits(invs_got[t])'(rsp_here && (up.rsp.opcode == RSPU_INV_ACK));
         if (mem.rd_done && (mem.rd_done_trk == TRK_W'(t))) begin
           rd_seen[t] <= 1'b1;
         end
