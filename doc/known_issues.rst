@@ -11,11 +11,17 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
-- Test ``top:payload_x2:backpressure:1``: the simulator's run fails on one reference model error. In
-  cycle 6,024 the model expects a SnpInv to cluster 3 for a ReadUnique of cluster 6 (line 0x0100808),
-  while the Comp of cluster 3's Evict of that line still waits in the link split. The model's rule for a
-  late Comp of an Evict covers only an htid that already serves a later transaction, so the error is in
-  the model.
+- Test ``top:payload_x2:backpressure:14`` (``make test-long``): the slice serves a ReadShared of cluster 2
+  on htid 41 while the Comp of cluster 3's Evict of the same line, sent on htid 41 before, still waits in
+  the link split. The specification lets a slice count a flit as sent when the split takes it, so the
+  tracker may serve a new transaction. The reference model binds the new memory read to the Evict and
+  reports two errors in cycles 3,383 and 3,397, so the error is in the model.
+
+- Test ``top:payload_x2:fence_random:11`` (``make test-long``): after cluster 6 hangs and line 0x3cf757e
+  is lost, memory holds the line poisoned and every later read returns it poisoned. In cycle 11,962
+  cluster 5, a clean owner, forwards the line with its poison, and the reference model reports that the
+  data differs from the line's last value. The outputs keep the poison as the specification asks, so the
+  model is thought to be at fault, but this has not been traced.
 
 - Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
   8 cycles on the two-slice build, against the 6 that this test holds every build to. The link split's
@@ -36,18 +42,17 @@ Tests
 Targets
 -------
 
-- Clock, two-slice build. ``make synth`` on the present RTL meets 64 MHz at the slow corner on the
-  one-slice builds (payload +0.688 ns, data handling +0.826 ns) and misses it on the two-slice build by
-  -0.384 ns, on 6 endpoints (699,644 cells). The failing paths run from the filter initialization's busy
-  register of slice 1 through the allocation to the tracker table's park registers, in 41 to 46 logic
-  levels. The walker change that closed the one-slice builds gave the two-slice build +0.105 ns in an
-  earlier run of the same walker RTL, and the only RTL change since is in the I/O split, which is not on
-  these paths, so the netlist figure of unchanged paths moves by about half a nanosecond between runs.
-  Two changes to the walker were made to close the clock, and the best two-slice figure is +0.105 ns.
-  The next step is to take the busy register and the ingress queue heads off the allocation path with a
-  register each. The walker's read choice is made in advance for each bank that F0 may read, its grid
-  counters keep their next values for both outcomes of the row in W1, and the cancel sets one flop that
-  picks the copy in the next cycle, with the walker's behaviour the same cycle for cycle.
+- Clock, two-slice build. ``make synth`` meets 64 MHz at the slow corner on the one-slice builds
+  (payload +0.688 ns, data handling +0.826 ns) and misses it on the two-slice build by -0.625 ns on the
+  present RTL, on 67 endpoints (697,409 cells). The worst path runs from a write offer count of slice 1's
+  I/O port 1 to the atomic unit's old value in 40 levels. The run before, whose RTL differed only in the
+  I/O split, failed on other paths (slice 1's filter initialization busy register through the allocation
+  to the tracker table's park registers, -0.384 ns), and a run before that gave +0.105 ns, the best
+  figure. Two changes to the walker were made to close the clock. Paths that did not change move by
+  about half a nanosecond between runs, so the two-slice build has no margin in synthesis. The routed
+  two-slice netlist meets the clock at both corners (+1.147 ns setup at the slow corner on revision
+  ``8992d2a``). The next step for the allocation paths is to keep the ingress queue heads in registers and
+  to form the park bits for each F2 outcome ahead of the late park decision.
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on the payload build and 86.3 % on the data-handling build
   (``make top-test TEST=mem_occupancy_rw``, seed 1). We hold this load to the 85 % that the requirement
@@ -78,8 +83,7 @@ Targets
   ``dv/coverage/runs_left_out.txt``, so their measurements are checked in the simulator only. The
   two-slice runs reach no line or branch that the one-slice runs and the unit benches miss, so the line
   and branch figures do not tell how well the two-slice top is exercised, and only its cover points do.
-  ``backpressure`` on the two-slice build fails in this step on a fault of the reference model (see
-  Tests) and adds no data. The 3.7 minutes that the two-slice part adds to the step are worked out from
+  The 3.7 minutes that the two-slice part adds to the step are worked out from
   processor time on 8 free cores, because the wall time of the shared machine follows its load.
 - Two-slice build, scrub tests. ``scrub_starve`` and ``scrub_catchup`` load one slice at a time, because
   both slices share the memory port and a load split between them would not keep either bank 0 busy. No
@@ -167,8 +171,13 @@ Weaknesses found by reading the design or by the model check
   split for one slice's credits can hold all four, and a request to the other slice then waits for a
   credit too. The model check ran with one-message buffers and does not measure this.
 - Two-slice build: the reference model sets aside a transaction whose htid serves a newer one while its
-  AtomicData or an Evict's Comp still waits in the link split. An Evict's Comp held that way is not
-  checked for order against later transactions on its line that close before it arrives.
+  AtomicData still waits in the link split. While a cluster's Evict waits for its Comp, the model accepts
+  a later transaction of the line that leaves the cluster out and takes the Evict as looked up first. It
+  reports this only if that Evict is then retried or never completed, so a later transaction allocated
+  ahead of the Evict that wrongly skips the evicting cluster is not caught.
+- The behavioural model of the two-port RAM wrapper returns the old word when one address is read and
+  written in the same cycle, while the macro's model returns X. The equivalence check compares macros at
+  their pins only, and it has not been checked whether the line buffer ever does this.
 - The link-split proof narrows data to bits 7:0 and assumes fences of at least 4 cycles, and the I/O-split
   proof uses two AXI IDs. The I/O-split checker's queues are not checked empty at the end of a run, so a
   loss of the very last item of a run is seen only by the testbench.
