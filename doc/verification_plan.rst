@@ -377,7 +377,10 @@ The checks are these:
 
 ``make gl-models`` runs first. It checks the models against the operation tables of the data sheets: a
 word never written, masked writes, a hold without enable, write-through, an unknown write enable, and a
-read of the word the other port writes in the same cycle.
+read of the word the other port writes in the same cycle. It also drives the single-port RAM wrapper at
+each size the design uses, with the macros in place, and reads back the top word, the word one top address
+bit below it and a masked write, which checks the models' address ranges and the wrapper's mapping of
+tiles, masks and data.
 
 The ``smoke`` and ``make xstart`` rows were run (seed 1) on the netlists that the layout of the release
 RTL started from, revision ``51d780b``. The ``flows`` row ran on the netlist of an earlier RTL. The
@@ -809,8 +812,10 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
        handshake per channel and cycle. AR and AW to the slice of the address hash, W beats to the slice of
        the oldest burst still owed beats. R bursts whole at the port and taken whole from each slice, R and
        B merges take turns. A burst goes to a slice only while no burst of its ID is open at the other, open
-       meaning from the address handshake at the slice to RLAST or B at the port. No READY in reset or
-       before initialization, held payloads
+       meaning from the address handshake at the slice to RLAST or B at the port. An R beat is taken from
+       a slice only in the cycle it leaves the port (``a_r_through``), so a slice frees an I/O read's
+       tracker only when the line's last beat has left. No READY in reset or before initialization, held
+       payloads
    * - ``eh_mem_merge_sva``
      - ``eh_mem_merge``
      - Each memory handshake on AR, AW, R and B is exactly one at the slice named by the top ID bit, with
@@ -1167,7 +1172,7 @@ Proof                               Mode    Depth  Engine            Time (s)
 ``eh_filter_pipe_cover``            cover   16     smtbmc bitwuzla   50
 ``eh_link_split_prove``             prove   2      smtbmc bitwuzla   90
 ``eh_link_split_cover``             cover   12     smtbmc yices      7
-``eh_io_split_prove``               prove   3      smtbmc yices      77
+``eh_io_split_prove``               prove   3      smtbmc yices      105
 ``eh_io_split_cover``               cover   12     smtbmc yices      6
 ``eh_mem_merge_prove``              prove   2      smtbmc yices      8
 ``eh_mem_merge_cover``              cover   12     smtbmc yices      3
@@ -1198,9 +1203,9 @@ concurrent assertions of the bound checker, and they hold in ``make top-test`` w
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of the RTL in the build
 folder and requires every property to fail on at least one copy. A row may give its own BMC depth and
-harness parameters in two more columns. The table has 28 rows. The 21 rows of release 1.0 all failed
+harness parameters in two more columns. The table has 29 rows. The 21 rows of release 1.0 all failed
 their proofs in the run for that release, two at a time through the fault runner of ``run.py``. The filter
-rows and the three split-unit rows were run again with ``run.py --faults`` on the present RTL when they
+rows and the four split-unit rows were run again with ``run.py --faults`` on the present RTL when they
 were added or their unit changed, and each fails its proof. The whole table has not been run together on
 the present RTL.
 
