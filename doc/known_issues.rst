@@ -60,24 +60,21 @@ Targets
   every memory write through one line buffer read port per bank, which is where the margin goes.
 - Netlist checks outside CI. The layout (``make pnr``), the equivalence of the routed netlists
   (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
-  synthesis first and run outside the per-landing CI. On the present RTL (revision ``8992d2a``) the payload
-  and data-handling layouts pass the sign-off check. ``make equiv`` proves the synthesized netlists of all
-  three builds equal to the RTL and the routed payload and data-handling netlists equal to their
-  synthesized ones, and ``smoke`` and the start from X pass on the synthesized netlists of all three
-  builds (``syn/README.rst``).
-- Two-slice build, layout. The layout passes the sign-off check with +1.147 ns setup and +0.063 ns hold
+  synthesis first and run outside the per-landing CI. They passed on all three builds: the one-slice
+  builds on revision ``8992d2a``, whose one-slice RTL is the present one, and the two-slice build on the
+  present RTL (``syn/README.rst``).
+- Two-slice build, layout. The layout passes the sign-off check with +0.735 ns setup and +0.179 ns hold
   at worst (``make pnr PNR_BUILDS=payload_x2``), on a die of 9,600 um by 4,200 um that places every port
-  in a 1,400 um strip between the slices. The first floorplan, 8,600 um wide with the ports on the left
-  and right edges, failed in global routing on the present RTL with 4,463 tracks of overflow at the line
-  buffer stacks. The left edge of slice 1's bank 0 stack is still the tightest place. Global routing
-  leaves 57 tracks over the derated capacity there, which detailed routing clears, so a larger netlist
-  may need wider channels in that stack. Hold at the fast corner is met by 0.063 ns on the DAT up inputs
-  of the clusters, less than the 0.2 ns that repair aims at.
-- Two-slice build, netlist checks. ``make gate-test``, ``make xstart`` and ``make equiv`` cover the
-  two-slice build. The first equivalence step peaked at 13.9 GB on revision ``8992d2a`` (``make equiv
-  EQUIV_BUILDS=payload_x2 EQUIV_STEPS=synth``), so it needs about 14 GB available. A run that the kernel
-  stops for lack of memory ends without an answer. The present RTL has no routed two-slice netlist, so the
-  second step last ran on revision ``45ee968``, where it passed.
+  in a 1,400 um strip between the slices, 12 % more area than the first floorplan. That floorplan, 8,600
+  um wide with the ports on the left and right edges, failed in global routing on revision ``8992d2a``
+  with 4,463 tracks of overflow at the line buffer stacks. The left edge of slice 1's bank 0 stack is
+  still the tightest place. On revision ``8992d2a`` global routing left 57 tracks over the derated
+  capacity there, which detailed routing cleared, so a larger netlist may need wider channels in that
+  stack. That layout met hold at the fast corner by only 0.063 ns.
+- Two-slice build, netlist checks. The first equivalence step of the two-slice build peaked at 13.9 GB
+  (``make equiv EQUIV_BUILDS=payload_x2 EQUIV_STEPS=synth``), so it needs about 14 GB available. A run
+  that the kernel stops for lack of memory goes on without the synthesis stages and ends without an
+  answer, which counts as a failure.
 - Two-slice build, coverage. ``make coverage`` runs 39 of the 41 two-slice rows of
   ``dv/tests/top_tests.txt``. ``scrub_rate`` and ``mem_occupancy`` are left out for time, as listed in
   ``dv/coverage/runs_left_out.txt``, so their measurements are checked in the simulator only. The

@@ -159,16 +159,16 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 373,921 of 373,921 nets routed, 0 DRC violations; setup +0.897 ns slow, +4.085 ns fast; hold +0.241 ns slow, +0.128 ns fast; 370,747 cells, 64.3 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=payload` (outside CI) |
 | Layout, data-handling build, whole block | the same | 414,896 of 414,896 nets routed, 0 DRC violations; setup +0.528 ns slow, +4.130 ns fast; hold +0.419 ns slow, +0.195 ns fast; 411,538 cells, 67.9 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=datahandling` (outside CI) |
 | Layout, two-slice build, whole block | the same | 874,176 of 874,176 nets routed, 0 DRC violations; setup +0.735 ns slow, +4.196 ns fast; hold +0.402 ns slow, +0.179 ns fast; 869,692 cells, 48.9 % utilization of a 9.6 x 4.2 mm die with the ports in a 1.4 mm strip between the slices | `make pnr PNR_BUILDS=payload_x2` (outside CI) |
-| Routed netlist equal to its RTL | proved | not run on the present RTL; on the revision before the walker change the synthesized netlists of all three builds were proved equal to the RTL and the routed payload and two-slice netlists equal to their synthesized ones, the SRAM macros compared at their pins (`syn/README.rst`) | `make equiv` (outside CI) |
+| Routed netlist equal to its RTL | proved | proved on all three builds in two steps, the synthesized netlist against the RTL with the SRAM macros compared at their pins, then the routed netlist against the synthesized one register by register; the one-slice netlists of revision `8992d2a`, whose one-slice RTL is the present one, and the two-slice netlists of the present RTL (18 minutes and 1.7 minutes) | `make equiv` (outside CI) |
 | Synthesized netlist runs a top-level test | passes | `smoke` passes on all three builds (1,313 cycles on the one-slice builds, 810 on the two-slice build) | `make gate-test` (outside CI) |
 | Netlist started from X leaves reset with every control output known | every output known | all three builds: 68 of 68 control outputs (payload and two-slice) and 64 of 64 (data handling) known from the first cycle after reset; credits and AXI READY come on their specified cycles, no memory access is made, and 70 of 70 register reads (140 of 140 over both slices) return their reset values | `make xstart` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 11 of 11 configurations pass; the largest, protocol-fence, 4,061,235 states in 98 s, and the longest, pipeline-clear, 2,300,300 states in 155 s (four threads, run on the release 1.0 models, which are unchanged) | `make model` (outside CI) |
 | Model check of the two-slice link, per-slice credits, peer fence and joint re-admission | the same | 4 of 4 configurations pass, the largest, slices-credit, 483,959 states in 31 s, the longest, slices-retry, 471,361 states in 50 s (four threads); the four replaced rules of the two-slice review each fail | `make -C model slices slices-err slices-retry slices-credit`, `make -C model plan` (outside CI) |
-| Regression of unit and top-level tests | every test passes | 212 passed, 3 failed, all three listed known issues on the two-slice build (`lat_pair`, `scrub_starve`, `backpressure`): the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
-| Further two-slice seeds | every test passes | 8 of 8 pass | `make test-long` (outside CI) |
-| Mutants killed by their tests | every row, at most 2 waived | 47 of 47 live rows killed in the last full run; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row; the 8 rows drawn since from the I/O split and the memory merge (m64 to m71) killed, 8 of 8, with `make mutants MUTANT_ARGS="--ids m64,m65,m66,m67,m68,m69,m70,m71"`; the 6 link split rows (m72 to m77) killed, 6 of 6, with `make mutants MUTANT_ARGS="--ids m72,m73,m74,m75,m76,m77 --jobs 2"` | `make mutants` (part of `make ci`) |
+| Regression of unit and top-level tests | every test passes | 215 passed, 2 failed, both listed known issues on the two-slice build (`lat_pair`, `scrub_starve`): the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
+| Further two-slice seeds | every test passes | 11 of 13 pass; `backpressure` seed 14 and `fence_random` seed 11 fail on reference model errors, both listed known issues | `make test-long` (outside CI) |
+| Mutants killed by their tests | every row, at most 2 waived | 61 of 61 live rows killed, the I/O split, memory merge and link split rows (m64 to m77) included; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
 | Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,155 of 3,164), branches 99.4 % (1,352 of 1,360), the split units 100 % of both; 39 of 39 cover properties hit, the merge orders of the split units, the wait of an I/O ID for the other slice, the joint re-admission and the scrub cancel in F1 and F2 included; 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 205 runs passed, and 6 listed known issues fail in this build (`mem_occupancy_rw` payload, `unit:filter_pipe:1`, and `backpressure`, `io_random`, `lat_pair` and `scrub_starve` two-slice); 39 of the 41 two-slice top-level rows run, 2 left out for time; the two-slice testbench took 1,184 s of processor time to build and its runs 567 s, about 3.7 minutes of the step on 8 free cores; the step took 1,677 s on the shared machine | `make coverage` (part of `make ci`) |
-| Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock and scrub cancel, the tracker-table entry properties, the link split, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 438 s | `make formal` (part of `make ci`) |
+| Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock and scrub cancel, the tracker-table entry properties, the link split, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 622 s on the shared machine | `make formal` (part of `make ci`) |
 
 ## Building and testing
 
