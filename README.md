@@ -167,7 +167,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Regression of unit and top-level tests | every test passes | 215 passed, 2 failed, both listed known issues on the two-slice build (`lat_pair`, `scrub_starve`): the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
 | Further two-slice seeds | every test passes | 11 of 13 pass; `backpressure` seed 14 and `fence_random` seed 11 fail on reference model errors, both listed known issues | `make test-long` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 61 of 61 live rows killed, the I/O split, memory merge and link split rows (m64 to m77) included; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
-| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,155 of 3,164), branches 99.4 % (1,352 of 1,360), the split units 100 % of both; 39 of 39 cover properties hit, the merge orders of the split units, the wait of an I/O ID for the other slice, the joint re-admission and the scrub cancel in F1 and F2 included; 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 205 runs passed, and 6 listed known issues fail in this build (`mem_occupancy_rw` payload, `unit:filter_pipe:1`, and `backpressure`, `io_random`, `lat_pair` and `scrub_starve` two-slice); 39 of the 41 two-slice top-level rows run, 2 left out for time; the two-slice testbench took 1,184 s of processor time to build and its runs 567 s, about 3.7 minutes of the step on 8 free cores; the step took 1,677 s on the shared machine | `make coverage` (part of `make ci`) |
+| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,155 of 3,164), branches 99.4 % (1,352 of 1,360), the split units 100 % of both; 39 of 39 cover properties hit, the merge orders of the split units, the wait of an I/O ID for the other slice, the joint re-admission and the scrub cancel in F1 and F2 included; 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 210 runs passed, and 3 listed known issues fail in this build (`mem_occupancy_rw` payload, and `lat_pair` and `scrub_starve` two-slice); 39 of the 41 two-slice top-level rows run, 2 left out for time; the two-slice testbench took 1,364 s of processor time to build; the step took 1,135 s on the shared machine | `make coverage` (part of `make ci`) |
 | Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock and scrub cancel, the tracker-table entry properties, the link split, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 622 s on the shared machine | `make formal` (part of `make ci`) |
 
 ## Building and testing
