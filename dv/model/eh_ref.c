@@ -541,6 +541,7 @@ static int trk_done(const trk_t *t) {
 static int atomic_waits_for_line(uint32_t line);
 static void atomic_try_apply(int htid, trk_t *t);
 static int others_hold(const line_t *l, int requester, int unique_only);
+static int holder_unsettled(line_t *l, const trk_t *t, int htid, int requester, int unique_only);
 static void proxy_answer(int htid, trk_t *t, int cluster);
 static void broadcast_settle(trk_t *t);
 static int unsent_to_hung(const trk_t *t);
@@ -688,9 +689,7 @@ static void check_flow(int htid, trk_t *t) {
 static void grant_check(int htid, const trk_t *t) {
   line_t *l = line_get(t->line);
   int unique = t->granted == 2;
-  int other = others_hold(l, t->req_cluster, !unique);
-  while (other >= 0 && t->snp_op[other] < 0 && evict_settle(l, other, htid))
-    other = others_hold(l, t->req_cluster, !unique);
+  int other = holder_unsettled(l, t, htid, t->req_cluster, !unique);
   if (other >= 0)
     ERR_LINE(t->req_cluster, t->line, "htid %d granted %s while cluster %d still holds the line %s without a snoop",
              htid, unique ? "unique" : "shared", other, st_name[l->state[other]]);
@@ -1605,6 +1604,13 @@ static int others_hold(const line_t *l, int requester, int unique_only) {
   return -1;
 }
 
+/* the first other holder, passing over each unsnooped one whose open Evict a two-slice home took as looked up */
+static int holder_unsettled(line_t *l, const trk_t *t, int htid, int requester, int unique_only) {
+  int c = others_hold(l, requester, unique_only);
+  while (c >= 0 && t->snp_op[c] < 0 && evict_settle(l, c, htid)) c = others_hold(l, requester, unique_only);
+  return c;
+}
+
 /* Comp may leave before the SnpInvs it counts, so the other holders are checked when the transaction closes */
 static void grant(trk_t *t, int unique) {
   line_t *l = line_get(t->line);
@@ -1810,8 +1816,7 @@ static void atomic_try_apply(int htid, trk_t *t) {
   }
   if (l->owner >= 0 && t->snp_op[l->owner] < 0) evict_settle(l, l->owner, htid);
   if (!value_known(l) || ((l->val.known >> offset) & ((1ull << bytes) - 1)) != ((1ull << bytes) - 1)) return;
-  holder = others_hold(l, -1, 0);
-  while (holder >= 0 && t->snp_op[holder] < 0 && evict_settle(l, holder, htid)) holder = others_hold(l, -1, 0);
+  holder = holder_unsettled(l, t, htid, -1, 0);
   if (holder >= 0)
     ERR_LINE(t->req_cluster, t->line, "htid %d atomic executes while cluster %d still holds the line %s", htid,
              holder, st_name[l->state[holder]]);
