@@ -1561,11 +1561,15 @@ static void bad_fence_err_clean(void) {
  * Pages of 4 KiB alternate by parity: 0x0000 and 0x3000 are slice 0, 0x1000 and 0xb000 slice 1.
  * Slice 1's trackers are htids 32 to 63, and memory IDs are the same numbers.
  */
-static void start_x2(void) {
+static void start_slices(int slices) {
   eh_ref_init(8, 2);
-  eh_ref_set_slices(2);
+  eh_ref_set_slices(slices);
   cycle = 0;
   tick();
+}
+
+static void start_x2(void) {
+  start_slices(2);
 }
 
 static void legal_x2_both_slices(void) {
@@ -1735,10 +1739,7 @@ static void atomic_data_after_reuse(int slices, int overtake, int wrong_value, i
   uint32_t w[4];
   uint64_t sum;
   int b;
-  eh_ref_init(8, 2);
-  eh_ref_set_slices(slices);
-  cycle = 0;
-  tick();
+  start_slices(slices);
 
   eh_ref_req(0, AT, 2, 0x3010, 1, 0, 1);
   tick();
@@ -1812,10 +1813,7 @@ static void legal_x2_misaligned_atomic_waits_in_split(void) {
  * serves cluster 2's ReadUnique of the same line, which snooped nobody.
  */
 static void evict_comp_after_reuse(int slices) {
-  eh_ref_init(8, 2);
-  eh_ref_set_slices(slices);
-  cycle = 0;
-  tick();
+  start_slices(slices);
   read_shared_miss(1, 1, 3, 0x3040, 87);
   eh_ref_req(1, EV, 2, 0x3040, 1, 0, 0);
   tick();
@@ -1846,10 +1844,7 @@ static void bad_one_slice_evict_comp_after_reuse(void) {
  */
 static void evict_comp_after_later_read(int slices, int order) {
   uint32_t line = 0x3240 >> 6;
-  eh_ref_init(8, 2);
-  eh_ref_set_slices(slices);
-  cycle = 0;
-  tick();
+  start_slices(slices);
   read_shared_miss(1, 1, 3, 0x3240, 91);
   read_shared_miss(2, 1, 4, 0x3240, 91);
   eh_ref_req(1, EV, 2, 0x3240, 1, 0, 0);
