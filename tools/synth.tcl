@@ -1,4 +1,4 @@
-lassign $argv top file_list sdc out_dir threads effort stages_dir
+lassign $argv top file_list sdc out_dir threads effort stages_dir derate
 
 set ref_dir $env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set cell_dir $ref_dir/sg13g2_stdcell
@@ -46,6 +46,14 @@ set_thread_count $threads
 set_design_rules -same_polarity -no_loops
 read_sdc $sdc
 
+# MARGIN
+# gatesyn trades every spare picosecond for area until its layout estimate just meets the clock, so the
+# netlist's own figure lands anywhere within about half a nanosecond of the period. A late derate while
+# building asks for room; it is cleared again before the reports, which time against the SDC alone.
+if {$derate ne "" && $derate != 1.0} {
+  set_timing_derate -late $derate
+}
+
 # SYNTHESIS
 # The stages guide the equivalence checker and leave the netlist as it is.
 if {$stages_dir ne ""} {
@@ -53,6 +61,7 @@ if {$stages_dir ne ""} {
 } else {
   synthesize -effort $effort
 }
+unset_timing_derate
 write_netlist $out_dir/$top.v
 
 # REPORTS
@@ -129,6 +138,7 @@ puts $summary "setup_wns_slow_ns [format %.3f [worst_slack -max]]"
 puts $summary "setup_tns_slow_ns [format %.3f [total_negative_slack -max]]"
 puts $summary "setup_violations_slow [count_lines $out_dir/setup_slow_violations.rpt {^Endpoint }]"
 puts $summary "setup_estimate_slow_ns $estimate_slack"
+puts $summary "build_derate_late [expr {$derate eq "" ? 1.0 : $derate}]"
 puts $summary ""
 puts $summary "    slack   arrival levels  path"
 foreach row [path_table $out_dir/setup_slow_paths.rpt] {
