@@ -106,15 +106,22 @@ module eh_link_split_sva
   // ---------------------------------------------------------------------------
   // ROUTING OF EACH FLIT
   // ---------------------------------------------------------------------------
+  count_t cl_req_held;  // REQ credits held by the cluster
+
   logic [NUM_SLICES-1:0] req_in;  // cluster REQ bound for each slice
   logic [NUM_SLICES-1:0] rspu_in;
   logic [NUM_SLICES-1:0] datu_in;
   logic [NUM_SLICES-1:0] snp_out;  // cluster flit taken from each slice
   logic [NUM_SLICES-1:0] rspd_out;
   logic [NUM_SLICES-1:0] datd_out;
+  logic                  req_sent;  // REQ on a credit the cluster holds
+  logic                  req_uncredited;  // REQ without one, to be dropped
+
+  assign req_sent       = cl_req_valid && cl_req_held != '0;
+  assign req_uncredited = cl_req_valid && cl_req_held == '0;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_route
-    assign req_in[s]   = cl_req_valid && slice_of(cl_req_flit.addr) == SLICE_W'(s);
+    assign req_in[s]   = req_sent && slice_of(cl_req_flit.addr) == SLICE_W'(s);
     assign rspu_in[s]  = cl_rspu_valid && cl_rspu_slice == SLICE_W'(s);
     assign datu_in[s]  = cl_datu_valid && cl_datu_slice == SLICE_W'(s);
     assign snp_out[s]  = cl_snp_valid && cl_snp_slice == SLICE_W'(s);
@@ -125,8 +132,7 @@ module eh_link_split_sva
   // ---------------------------------------------------------------------------
   // CREDITS ON THE CLUSTER SIDE
   // ---------------------------------------------------------------------------
-  count_t cl_req_held;  // held by the cluster
-  count_t cl_rspu_held;
+  count_t cl_rspu_held;  // held by the cluster
   count_t cl_datu_held;
   count_t cl_snp_held;  // held by the split
   count_t cl_rspd_held;
@@ -141,7 +147,7 @@ module eh_link_split_sva
       cl_rspd_held <= '0;
       cl_datd_held <= '0;
     end else begin
-      cl_req_held  <= step(cl_req_held, cl_req_credit, cl_req_valid);
+      cl_req_held  <= step(cl_req_held, cl_req_credit, req_sent);
       cl_rspu_held <= step(cl_rspu_held, cl_rspu_credit, cl_rspu_valid);
       cl_datu_held <= step(cl_datu_held, cl_datu_credit, cl_datu_valid);
       cl_snp_held  <= step(cl_snp_held, cl_snp_credit, cl_snp_valid);
@@ -313,6 +319,9 @@ module eh_link_split_sva
   logic [NUM_SLICES-1:0] dn_present;
   logic [NUM_SLICES-1:0] dn_order;
   logic [NUM_SLICES-1:0] dn_credit_after_slice;
+  logic [NUM_SLICES-1:0] up_held_bounded;  // never more credits than the slice's queue, DR-19
+  logic [NUM_SLICES-1:0] req_bypass;  // a credited REQ with nothing ahead leaves at once
+  logic                  req_dropped;
 
   assign no_x = !$isunknown(
       {
@@ -348,10 +357,13 @@ module eh_link_split_sva
       ((!cl_snp_valid || cl_snp_held != '0) && (!cl_rspd_valid || cl_rspd_held != '0) &&
        (!cl_datd_valid || cl_datd_held != '0));
 
-  // the cluster's own rule, kept to tell its faults from the split's
+  // The cluster's own rule, kept to tell its faults from the split's. A REQ without a credit is left out
+  // because the split must drop it.
   assign cl_up_credit = isolated ||
-      ((!cl_req_valid || cl_req_held != '0) && (!cl_rspu_valid || cl_rspu_held != '0) &&
-       (!cl_datu_valid || cl_datu_held != '0));
+      ((!cl_rspu_valid || cl_rspu_held != '0) && (!cl_datu_valid || cl_datu_held != '0));
+
+  assign req_dropped = isolated || !req_uncredited ||
+      !(sl_req_valid[slice_of(cl_req_flit.addr)] && up_req_flight[slice_of(cl_req_flit.addr)] == '0);
 
   assign datd_whole = isolated || !cl_datd_valid || !datd_open_q ||
       (cl_datd_slice == datd_slice_q && cl_datd_flit.opcode == DATD_COMP_DATA &&
@@ -384,6 +396,11 @@ module eh_link_split_sva
          (!datd_out[s] || dn_datd_flight[s] != '0 || sl_datd_valid[s]));
     assign dn_credit_after_slice[s] = isolated || !reopened_q || slice_heard[s] ||
         !(sl_snp_credit[s] || sl_rspd_credit[s] || sl_datd_credit[s]);
+    assign up_held_bounded[s] = isolated ||
+        (up_req_held[s] <= count_t'(REQ_CREDITS) && up_rspu_held[s] <= count_t'(RSP_UP_CREDITS) &&
+         up_datu_held[s] <= count_t'(DAT_UP_CREDITS));
+    assign req_bypass[s] = isolated || up_req_held[s] == '0 || (up_req_flight[s] == '0 && !req_in[s]) ||
+        sl_req_valid[s];
     assign dn_order[s] = isolated ||
         ((!snp_out[s] || snp_match[s]) && (!rspd_out[s] || rspd_match[s]) &&
          (!datd_out[s] || datd_match[s]));
@@ -443,6 +460,15 @@ module eh_link_split_sva
   a_dn_credit_after_slice :
   assert property (@(posedge clk) disable iff (!rst_n) &dn_credit_after_slice)
   else failed("a_dn_credit_after_slice");
+  a_up_held_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) &up_held_bounded)
+  else failed("a_up_held_bounded");
+  a_req_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n) &req_bypass)
+  else failed("a_req_bypass");
+  a_req_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) req_dropped)
+  else failed("a_req_dropped");
 
   // ---------------------------------------------------------------------------
   // COVERAGE
@@ -518,6 +544,17 @@ module eh_link_split_sva
   cover property (@(posedge clk) disable iff (!rst_n)
                   datd_out[0] && !datd_open_q && datd_last_q == SLICE_W'(1) && datd_passed_q);
 
+  // bypass and drop
+  c_req_bypass_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) sl_req_valid[0] && up_req_flight[0] == '0 && !isolated);
+  c_req_bypass_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) sl_req_valid[1] && up_req_flight[1] == '0 && !isolated);
+  c_req_behind_older :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  req_in[0] && up_req_flight[0] != '0 && up_req_held[0] != '0 && !isolated);
+  c_req_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) req_uncredited && !isolated);
+
   // re-admission
   c_link_reopened :
   cover property (@(posedge clk) disable iff (!rst_n) isolated_q && !isolated);
@@ -543,6 +580,9 @@ module eh_link_split_sva
       p_dn_present : assert (&dn_present);
       p_dn_order : assert (&dn_order);
       p_dn_credit_after_slice : assert (&dn_credit_after_slice);
+      p_up_held_bounded : assert (&up_held_bounded);
+      p_req_bypass : assert (&req_bypass);
+      p_req_dropped : assert (req_dropped);
     end
   end
 `endif

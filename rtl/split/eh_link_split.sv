@@ -94,11 +94,32 @@ module eh_link_split
   end
 
   // ---------------------------------------------------------------------------
+  // REQ CREDITS OF THE CLUSTER
+  // ---------------------------------------------------------------------------
+  // A REQ flit sent while the cluster holds no credit is dropped here and changes no count. Before the
+  // first credit after reset or re-admission the cluster holds none.
+  logic [REQ_CNT_W-1:0] req_given_q;  // REQ credits the cluster holds
+  logic                 req_taken;
+
+  assign req_taken = cl_req_valid && (req_given_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_given_q <= '0;
+    end else if (closed) begin
+      req_given_q <= '0;
+    end else begin
+      req_given_q <= req_given_q + REQ_CNT_W'(cl_req_credit) - REQ_CNT_W'(req_taken);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // UPSTREAM BUFFERS
   // ---------------------------------------------------------------------------
   // Each slice takes its own oldest entry, so a slice without credits holds up only its own flits.
   // Arrival order per slice keeps the beats of a DAT up message in order. Beats of different
-  // messages may interleave on the way to a slice, as they may on the link.
+  // messages may interleave on the way to a slice, as they may on the link. A request with a credit of
+  // its slice and nothing of that slice ahead of it passes the REQ buffer in the cycle it arrives.
   logic [NUM_SLICES-1:0][   REQ_CNT_W-1:0] req_held_q;  // credits of each slice's REQ queue
   logic [NUM_SLICES-1:0]                   req_credited;
   logic [NUM_SLICES-1:0][RSP_UP_CNT_W-1:0] rspu_held_q;
@@ -113,13 +134,14 @@ module eh_link_split
   end
 
   eh_link_up_buffer #(
-      .WIDTH($bits(req_flit_t)),
-      .DEPTH(REQ_CREDITS)
+      .WIDTH ($bits(req_flit_t)),
+      .DEPTH (REQ_CREDITS),
+      .BYPASS(1'b1)
   ) u_req (
       .clk         (clk),
       .rst_n       (rst_n),
       .closed      (closed),
-      .in_valid    (cl_req_valid),
+      .in_valid    (req_taken),
       .in_flit     (cl_req_flit),
       .in_slice    (slice_of(cl_req_flit.addr)),
       .out_credited(req_credited),

@@ -3,7 +3,8 @@ module eh_link_up_buffer
   import eh_pkg::*;
 #(
     parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4   // the cluster's credits on this channel
+    parameter int unsigned DEPTH  = 4,    // the cluster's credits on this channel
+    parameter bit          BYPASS = 1'b0  // a flit with nothing of its slice ahead may pass at once
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,9 +28,23 @@ module eh_link_up_buffer
 
   logic [NUM_SLICES-1:0][  DEPTH-1:0] mine;
   logic [NUM_SLICES-1:0][  DEPTH-1:0] oldest;
+  logic [NUM_SLICES-1:0]              waiting;  // an entry of that slice is held
+  logic [NUM_SLICES-1:0]              send;  // the oldest held entry of that slice leaves
+  logic [NUM_SLICES-1:0]              pass;  // the arriving flit goes straight to that slice
+
+  // BYPASS
+  // The output mux is selected from registers, so the path from the input is only the slice compare and
+  // the valid gate. Keep it that way, because the slice's ingress takes the flit in the same cycle.
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_pass
+    if (BYPASS) begin : g_on
+      assign pass[s] = in_valid && !closed && (in_slice == SLICE_W'(s)) && out_credited[s] && !waiting[s];
+    end else begin : g_off
+      assign pass[s] = 1'b0;
+    end
+  end
 
   // ARRIVAL ORDER
-  assign enter = (in_valid && !closed) ? (~valid_q & (valid_q + 1'b1)) : '0;
+  assign enter = (in_valid && !closed && pass == '0) ? (~valid_q & (valid_q + 1'b1)) : '0;
 
   eh_age_matrix #(
       .NUM(DEPTH)
@@ -56,23 +71,28 @@ module eh_link_up_buffer
         .grant  (oldest[s])
     );
 
+    logic [WIDTH-1:0] held;
+
     always_comb begin
-      out_flit[s] = '0;
+      held = '0;
       for (int e = 0; e < DEPTH; e++) begin
         if (oldest[s][e]) begin
-          out_flit[s] = out_flit[s] | entry_q[e];
+          held = held | entry_q[e];
         end
       end
     end
 
-    assign out_valid[s] = (mine[s] != '0) && out_credited[s] && !closed;
+    assign waiting[s]   = mine[s] != '0;
+    assign send[s]      = waiting[s] && out_credited[s] && !closed;
+    assign out_flit[s]  = (BYPASS && !waiting[s]) ? in_flit : held;
+    assign out_valid[s] = send[s] || pass[s];
   end
 
   // ENTRIES
   always_comb begin
     leave = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (out_valid[s]) begin
+      if (send[s]) begin
         leave = leave | oldest[s];
       end
     end

@@ -166,6 +166,9 @@ module tb_link_split;
   int unsigned  up_flits  [CHANNELS];
   int unsigned  down_flits[CHANNELS];
   int unsigned  dropped;  // flits sent by the cluster while fenced
+  bit           rogue_on;  // the cluster also sends REQ flits while it holds no REQ credit
+  int unsigned  rogue_early;  // REQ flits without a credit, before init_done
+  int unsigned  rogue_late;
   int unsigned  early_credits;  // cluster credits returned before init_done
   int unsigned  fences_done;
   int unsigned  resets_done;
@@ -273,7 +276,11 @@ module tb_link_split;
       dropped += cl_req_valid + cl_rspu_valid + cl_datu_valid;
       return;
     end
-    if (cl_req_valid) begin
+    // a REQ without a credit must vanish, so nothing is expected of it
+    if (cl_req_valid && cluster_held[REQ] == 0) begin
+      if (init_done) rogue_late++;
+      else rogue_early++;
+    end else if (cl_req_valid) begin
       req_expected[slice_of(cl_req_flit.addr)].push_back(cl_req_flit);
       cluster_held[REQ]--;
       up_flits[REQ]++;
@@ -335,7 +342,7 @@ module tb_link_split;
           fail($sformatf("REQ for address %h reached slice %0d", sl_req_flit[s].addr, s));
         if (present) void'(req_expected[s].pop_front());
         if (probe_open && probe_slice == s) begin
-          if (cycle - probe_cycle > 1) fail($sformatf("lone REQ took %0d cycles to slice %0d", cycle - probe_cycle, s));
+          if (cycle != probe_cycle) fail($sformatf("lone REQ took %0d cycles to slice %0d", cycle - probe_cycle, s));
           probe_open = 1'b0;
         end
       end
@@ -510,6 +517,9 @@ module tb_link_split;
     if (random_on && cluster_held[REQ] != 0 && $urandom_range(99) < send_percent) begin
       cl_req_valid <= 1'b1;
       cl_req_flit  <= random_req();
+    end else if (rogue_on && cluster_held[REQ] == 0 && $urandom_range(99) < 20) begin
+      cl_req_valid <= 1'b1;
+      cl_req_flit  <= random_req();
     end
     if (random_on && cluster_held[RSPU] != 0 && $urandom_range(99) < send_percent) begin
       cl_rspu_valid <= 1'b1;
@@ -638,9 +648,11 @@ module tb_link_split;
     slice_init_at[first]  = cycle + 1 + 8;
     slice_init_at[second] = cycle + 1 + 24;
     restart_link(1'b0);
+    rogue_on = 1'b1;
     repeat (INIT_CYCLES) @(posedge clk);
     init_done <= 1'b1;
     @(posedge clk);
+    rogue_on = 1'b0;
   endtask
 
   // A slice fences the cluster; the other follows one or two cycles later, or in the same cycle. Both
@@ -684,6 +696,7 @@ module tb_link_split;
     probe_up       = NUM_SLICES;
     probe_down     = NUM_SLICES;
     probe_open     = 1'b0;
+    rogue_on       = 1'b0;
     cycle          = 0;
     errors         = 0;
     cl_req_valid   = 1'b0;
@@ -702,13 +715,15 @@ module tb_link_split;
     probe(0, 1);
     probe(1, 0);
 
-    // random traffic with fences in both orders
+    // random traffic with fences in both orders, REQ flits without a credit included
     random_on = 1'b1;
+    rogue_on  = 1'b1;
     for (int f = 0; f < FENCES; f++) begin
       repeat (RANDOM_CYCLES / (2 * FENCES)) @(posedge clk);
       fence_once(f % 2, (f / 2) % 3, $urandom_range(8, 200));
       random_on = 1'b1;
     end
+    rogue_on = 1'b0;
     wait_idle();
     check_counts("after the fences");
 
@@ -730,10 +745,12 @@ module tb_link_split;
              up_flits[REQ], up_flits[RSPU], up_flits[DATU], down_flits[SNP], down_flits[RSPD], down_flits[DATD]);
     $display("tb_link_split: %0d fences, %0d flits dropped while fenced, both slices waiting on SNP in %0d cycles",
              fences_done, dropped, both_waiting);
+    $display("tb_link_split: %0d REQ flits without a credit before init_done, %0d after", rogue_early, rogue_late);
     if (early_credits != 0) fail("credits to the cluster before init_done");
     if (up_flits[REQ] < 3000 || down_flits[DATD] < 3000) fail("too little traffic");
     if (both_waiting < 200) fail("slices seldom met on SNP");
     if (dropped < 100) fail("too few flits sent while fenced");
+    if (rogue_early < 10 || rogue_late < 100) fail("too few REQ flits sent without a credit");
     if (resets_done != 1) fail("the reset in mid-traffic did not run");
     errors += dut.u_sva.failures;
     errors += dut.u_req.u_sva.failures + dut.u_rspu.u_sva.failures + dut.u_datu.u_sva.failures;
