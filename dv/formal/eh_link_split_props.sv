@@ -171,8 +171,9 @@ module eh_link_split_props
   // ---------------------------------------------------------------------------
   // CLUSTER
   // ---------------------------------------------------------------------------
-  // The cluster sends upstream only with a credit and holds at most its own buffers' worth of
-  // downstream credits at the split. Its counts restart at the re-admission, and it then returns its
+  // The cluster sends RSP up and DAT up only with a credit and holds at most its own buffers' worth of
+  // downstream credits at the split. It may send a REQ at any time, and one without a credit must be
+  // dropped. Its counts restart at the re-admission, and it then returns its
   // downstream credits only once it has seen its first upstream credit. While the link is closed it may
   // send and pulse anything, which the split must ignore.
   logic [COUNT_W-1:0] cl_req_held_q;  // upstream credits held by the cluster
@@ -182,8 +183,12 @@ module eh_link_split_props
   logic [COUNT_W-1:0] cl_rspd_lent_q;
   logic [COUNT_W-1:0] cl_datd_lent_q;
   logic               cl_heard_q;
+  logic               cl_req_counted;  // a REQ on a credit the cluster holds
+  logic               cl_req_rogue;
 
-  assign cl_req_send  = cl_req_valid && (closed || cl_req_held_q != '0);
+  assign cl_req_send    = cl_req_valid;
+  assign cl_req_counted = cl_req_valid && !closed && cl_req_held_q != '0;
+  assign cl_req_rogue   = cl_req_valid && !closed && cl_req_held_q == '0;
   assign cl_rspu_send = cl_rspu_valid && (closed || cl_rspu_held_q != '0);
   assign cl_datu_send = cl_datu_valid && (closed || cl_datu_held_q != '0);
   assign cl_snp_give  = cl_snp_credit && (closed || ((cl_heard_q || !reopened_q) && cl_snp_lent_q < room_q[0]));
@@ -200,7 +205,7 @@ module eh_link_split_props
       cl_datd_lent_q <= '0;
       cl_heard_q     <= 1'b0;
     end else begin
-      cl_req_held_q  <= cl_req_held_q + COUNT_W'(cl_req_credit) - COUNT_W'(cl_req_send);
+      cl_req_held_q  <= cl_req_held_q + COUNT_W'(cl_req_credit) - COUNT_W'(cl_req_counted);
       cl_rspu_held_q <= cl_rspu_held_q + COUNT_W'(cl_rspu_credit) - COUNT_W'(cl_rspu_send);
       cl_datu_held_q <= cl_datu_held_q + COUNT_W'(cl_datu_credit) - COUNT_W'(cl_datu_send);
       cl_snp_lent_q  <= cl_snp_lent_q + COUNT_W'(cl_snp_give) - COUNT_W'(cl_snp_valid);
@@ -341,7 +346,7 @@ module eh_link_split_props
   dat_dn_flit_t [NUM_SLICES-1:0] datd_flit;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_stream
-    assign req_in[s]    = cl_req_send && !closed && slice_of(cl_req_flit.addr) == SLICE_W'(s);
+    assign req_in[s]    = cl_req_counted && slice_of(cl_req_flit.addr) == SLICE_W'(s);
     assign rspu_in[s]   = cl_rspu_send && !closed && cl_rspu_slice == SLICE_W'(s);
     assign datu_in[s]   = cl_datu_send && !closed && cl_datu_slice == SLICE_W'(s);
     assign snp_in[s]    = sl_snp_send[s] && !closed;
@@ -429,6 +434,8 @@ module eh_link_split_props
   logic                  down_kept;
   logic                  real_only;
   logic                  datd_whole;
+  logic                  req_bypass;  // a credited REQ with nothing of its slice ahead leaves at once
+  logic                  slice_credits_bounded;
 
   assign quiet_closed = !closed || (sl_req_valid == '0 && sl_rspu_valid == '0 && sl_datu_valid == '0 &&
                                     !cl_snp_valid && !cl_rspd_valid && !cl_datd_valid &&
@@ -463,6 +470,20 @@ module eh_link_split_props
   assign datd_whole = !cl_datd_valid || !datd_msg_q || cl_datd_slice == datd_msg_slice_q;
 
   always_comb begin
+    req_bypass            = 1'b1;
+    slice_credits_bounded = 1'b1;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (!closed && u_dut.req_held_q[s] != '0 && (req_flight_q[s] != '0 || req_in[s]) && !sl_req_valid[s]) begin
+        req_bypass = 1'b0;
+      end
+      if (int'(u_dut.req_held_q[s]) > REQ_CREDITS || int'(u_dut.rspu_held_q[s]) > RSP_UP_CREDITS ||
+          int'(u_dut.datu_held_q[s]) > DAT_UP_CREDITS) begin
+        slice_credits_bounded = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
     if (rst_n) begin
       p_quiet_closed : assert (quiet_closed);
       p_credit_after_init : assert (credit_after_init);
@@ -472,6 +493,8 @@ module eh_link_split_props
       p_cluster_buffers : assert (cluster_buffers);
       p_split_buffers : assert (split_buffers);
       p_real_only : assert (real_only);
+      p_req_bypass : assert (req_bypass);
+      p_slice_credits_bounded : assert (slice_credits_bounded);
       if (FLITS[0]) begin
         p_up_kept : assert (up_kept);
       end
@@ -487,6 +510,10 @@ module eh_link_split_props
       c_reopened_req : cover (reopened_q && sl_req_valid[1] && req_due);
       c_datd_both : cover (cl_datd_valid && datd_msg_q && sl_datd_valid == '1 && datd_due);
       c_snp_both : cover (snp_due && snp_flight_q[0] != '0 && snp_flight_q[1] != '0);
+      c_req_bypass : cover (reopened_q && sl_req_valid[0] && req_flight_q[0] == '0 && req_due);
+      c_req_behind : cover (req_in[1] && req_flight_q[1] != '0 && sl_req_valid[1]);
+      c_req_rogue_early : cover (cl_req_rogue && !init_done_q && sl_req_valid == '0);
+      c_req_rogue_after : cover (cl_req_rogue && init_done_q && req_flight_q[0] != '0);
     end
   end
 
@@ -585,6 +612,7 @@ module eh_link_split_props
 
   assign cluster_exact =
       req_slices_exact && u_dut.closed_q == (closed_for_q != '0) &&
+      int'(u_dut.req_given_q) == int'(cl_req_held_q) &&
       int'(u_dut.req_owed_q) + $countones(u_dut.u_req.valid_q) + int'(cl_req_held_q) == REQ_CREDITS &&
       int'(u_dut.rspu_owed_q) + $countones(u_dut.u_rspu.valid_q) + int'(cl_rspu_held_q) +
           int'(u_dut.rspu_credit_q) == RSP_UP_CREDITS &&

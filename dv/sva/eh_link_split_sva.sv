@@ -51,7 +51,12 @@ module eh_link_split_sva
     input logic         [NUM_SLICES-1:0] sl_datu_credit,
     input logic         [NUM_SLICES-1:0] sl_datd_valid,
     input dat_dn_flit_t [NUM_SLICES-1:0] sl_datd_flit,
-    input logic         [NUM_SLICES-1:0] sl_datd_credit
+    input logic         [NUM_SLICES-1:0] sl_datd_credit,
+
+    // the split's own counts of the credits it holds toward each slice
+    input logic [NUM_SLICES-1:0][$clog2(REQ_CREDITS+1)-1:0]    req_held_q,
+    input logic [NUM_SLICES-1:0][$clog2(RSP_UP_CREDITS+1)-1:0] rspu_held_q,
+    input logic [NUM_SLICES-1:0][$clog2(DAT_UP_CREDITS+1)-1:0] datu_held_q
 );
 
   // Counts are 7 bits wide, so a count taken below zero wraps far above every bound below.
@@ -320,6 +325,7 @@ module eh_link_split_sva
   logic [NUM_SLICES-1:0] dn_order;
   logic [NUM_SLICES-1:0] dn_credit_after_slice;
   logic [NUM_SLICES-1:0] up_held_bounded;  // never more credits than the slice's queue, DR-19
+  logic [NUM_SLICES-1:0] up_held_exact;  // the split's count is what the slice gave since the link opened
   logic [NUM_SLICES-1:0] req_bypass;  // a credited REQ with nothing ahead leaves at once
   logic                  req_dropped;
 
@@ -397,8 +403,13 @@ module eh_link_split_sva
     assign dn_credit_after_slice[s] = isolated || !reopened_q || slice_heard[s] ||
         !(sl_snp_credit[s] || sl_rspd_credit[s] || sl_datd_credit[s]);
     assign up_held_bounded[s] = isolated ||
-        (up_req_held[s] <= count_t'(REQ_CREDITS) && up_rspu_held[s] <= count_t'(RSP_UP_CREDITS) &&
-         up_datu_held[s] <= count_t'(DAT_UP_CREDITS));
+        (count_t'(req_held_q[s]) <= count_t'(REQ_CREDITS) &&
+         count_t'(rspu_held_q[s]) <= count_t'(RSP_UP_CREDITS) &&
+         count_t'(datu_held_q[s]) <= count_t'(DAT_UP_CREDITS) && up_req_held[s] <= count_t'(REQ_CREDITS) &&
+         up_rspu_held[s] <= count_t'(RSP_UP_CREDITS) && up_datu_held[s] <= count_t'(DAT_UP_CREDITS));
+    assign up_held_exact[s] = isolated ||
+        (count_t'(req_held_q[s]) == up_req_held[s] && count_t'(rspu_held_q[s]) == up_rspu_held[s] &&
+         count_t'(datu_held_q[s]) == up_datu_held[s]);
     assign req_bypass[s] = isolated || up_req_held[s] == '0 || (up_req_flight[s] == '0 && !req_in[s]) ||
         sl_req_valid[s];
     assign dn_order[s] = isolated ||
@@ -463,6 +474,9 @@ module eh_link_split_sva
   a_up_held_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) &up_held_bounded)
   else failed("a_up_held_bounded");
+  a_up_held_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) &up_held_exact)
+  else failed("a_up_held_exact");
   a_req_bypass :
   assert property (@(posedge clk) disable iff (!rst_n) &req_bypass)
   else failed("a_req_bypass");
@@ -581,6 +595,7 @@ module eh_link_split_sva
       p_dn_order : assert (&dn_order);
       p_dn_credit_after_slice : assert (&dn_credit_after_slice);
       p_up_held_bounded : assert (&up_held_bounded);
+      p_up_held_exact : assert (&up_held_exact);
       p_req_bypass : assert (&req_bypass);
       p_req_dropped : assert (req_dropped);
     end

@@ -45,7 +45,10 @@ bind eh_link_split eh_link_split_sva u_sva (
     .sl_datu_credit(sl_datu_credit),
     .sl_datd_valid (sl_datd_valid),
     .sl_datd_flit  (sl_datd_flit),
-    .sl_datd_credit(sl_datd_credit)
+    .sl_datd_credit(sl_datd_credit),
+    .req_held_q    (req_held_q),
+    .rspu_held_q   (rspu_held_q),
+    .datu_held_q   (datu_held_q)
 );
 
 bind eh_io_split eh_io_split_sva u_sva (
