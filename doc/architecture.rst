@@ -594,17 +594,29 @@ Link split
 
 The split is a credited receiver toward the cluster on the upstream channels and a credited sender on the
 downstream ones, and it is the same toward each slice in the other direction. Each direction has one
-register stage. Each upstream channel is an ``eh_link_up_buffer`` and each downstream channel an
-``eh_link_down_merge``, both sized by the flit width and depth of their channel. ``eh_link_split`` holds
-the credit counts of both sides, the isolation and the restart after a re-admission.
+register stage, which a REQ can pass. Each upstream channel is an ``eh_link_up_buffer`` and each
+downstream channel an ``eh_link_down_merge``, both sized by the flit width and depth of their channel.
+``eh_link_split`` holds the credit counts of both sides, the isolation and the restart after a
+re-admission.
 
 Upstream, each channel has one buffer whose size is the cluster's credit count. An entry stores the flit
 and its slice, taken from ``slice_of(addr)`` for REQ and from the cluster-side slice bit otherwise. An
 age matrix keeps the entries in arrival order, and each slice takes its oldest entry whenever the split
 holds a credit of that slice's buffer, so one slice's missing credit never holds up the other slice's
-flits. A freed entry owes the cluster a credit, and the owed credits go out one a cycle. A flit that
-reaches an empty buffer is offered to its slice in the next cycle, which is the one cycle the split adds
-to a filter-miss read.
+flits. A freed entry owes the cluster a credit, and the owed credits go out one a cycle. On RSP up and
+DAT up a flit that reaches an empty buffer is offered to its slice in the next cycle.
+
+The REQ buffer has a bypass, so the split adds no cycle to a filter-miss read. A request goes straight to
+its slice when the split holds a credit of that slice and the buffer holds no entry of that slice, and it
+is written into the buffer otherwise. A bypassed request owes the cluster its credit at once, as an entry
+freed in its arrival cycle. The output mux of each slice is selected by the buffer's own registers, so
+the path from the cluster's REQ port into the slice's request ingress is the slice hash, one compare and
+the valid gate. Nothing more should go on this path, because it continues into the ingress in the same
+cycle.
+
+The split also counts the REQ credits the cluster holds, raised by each credit pulse and lowered by each
+request taken. A REQ flit that arrives while the count is zero is dropped before the bypass and the
+buffer, and it frees no entry. The count is zero until the first credit after reset or a re-admission.
 
 Downstream, each slice has its own FIFO per channel, and the split returns its depth to that slice as
 credits once the slice's first credit has come, after reset as after a re-admission. The heads of the two FIFOs of a channel take turns toward the cluster whenever the split holds a
@@ -615,7 +627,7 @@ same cycle.
 ==============================  ========  ==============================================
 Buffer or count                 Size      Notes
 ==============================  ========  ==============================================
-REQ buffer                      4         Shared by both slices
+REQ buffer                      4         Shared by both slices, with a bypass
 RSP up buffer                   4         Shared by both slices
 DAT up buffer                   8 beats   Shared by both slices
 SNP FIFO, per slice             4         4 SNP credits to the slice after reset
@@ -623,6 +635,7 @@ RSP down FIFO, per slice        4         4 RSP down credits to the slice after 
 DAT down FIFO, per slice        4 beats   4 DAT down credits to the slice after reset
 Slice credits held, per slice   4, 4, 8   REQ, RSP up, DAT up, returned by the slice
 Cluster credits held            1-15      SNP, RSP down, DAT down, returned by the cluster
+Cluster REQ credits, counted    0-4       REQ credits the cluster holds, to drop a REQ without one
 ==============================  ========  ==============================================
 
 With a round trip of four cycles from a slice's flit to the credit it gets back, a FIFO of 4 lets one slice

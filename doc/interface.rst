@@ -1215,8 +1215,12 @@ A link split joins each cluster link to the two slices. Toward the cluster it be
   between flits of different slices on one channel is free.
 - A DAT down message goes out whole, four beats of CompData or one of AtomicData, and no beat of the
   other slice comes between its beats.
-- The split holds each flit for one cycle in each direction, so a request reaches its slice one cycle
-  later than at the one-slice top, and a downstream flit leaves one cycle after its slice sends it.
+- A request goes to its slice in the cycle it arrives when the split holds a credit of that slice and no
+  older request of that slice waits in the split. A lone request therefore reaches its slice in the same
+  cycle as at the one-slice top. Otherwise the request waits in the split, and the waiting requests of a
+  slice go in arrival order, one in each cycle in which the split holds a credit of that slice.
+- An RSP up or DAT up flit reaches its slice one cycle after it arrives at the earliest, and a downstream
+  flit leaves one cycle after its slice sends it at the earliest.
 - A slice counts a downstream flit as sent when the split takes it, and the flit may then wait in the
   split for a credit of the cluster. A tracker can therefore close, and its htid be used again, while
   the last message of its earlier transaction still waits in the split. That message reaches the cluster
@@ -1253,6 +1257,12 @@ REQ credits start in cycle 513 and RSP up and DAT up credits in cycle 514. No cr
 The split holds no SNP, RSP down or DAT down credit after reset, and it counts the cluster's pulses from
 cycle 1.
 
+The split is the receiver of the cluster's REQ flits, so it applies the rule of `Credits`_ to them. The
+cluster holds a REQ credit from the cycle after its pulse until a REQ flit uses it. A REQ flit that arrives
+while the cluster holds none is discarded by the split. It reaches no slice, changes no credit count and
+gets no answer. This covers every flit before the first REQ credit (cycle 513 after reset, cycle 1 after
+a re-admission) and every flit sent once all credits given have been used.
+
 Protocol credits per slice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1285,8 +1295,8 @@ The memory port is one AXI4 master, shared by the two slices, with the signals a
 - The two slices never access the same line, so the order between their reads and writes is free. A read
   and a write of one line are never outstanding together, as in the one-slice builds.
 - A read that misses in the filter, with no earlier read waiting in its slice or at the port, raises
-  ARVALID in the fifth cycle after the REQ handshake at the top, one cycle later than at the one-slice
-  top. The target is 6 cycles.
+  ARVALID in the fourth cycle after the REQ handshake at the top, as at the one-slice top. The target is
+  6 cycles.
 
 The two slices share the one channel's bandwidth, so the second slice adds trackers and lookup slots but
 no memory bandwidth.

@@ -24,9 +24,12 @@ Tests
   model is thought to be at fault, but this has not been traced.
 
 - Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
-  8 cycles on the two-slice build, against the 6 that this test holds every build to. The link split's
-  stage makes a lone miss take 5 cycles, the one F0 slot a cycle delays the third miss by two more, and
-  two slices that raise ARVALID in one cycle take turns at the memory merge. A read alone meets 6 (see
+  7 cycles on the two-slice build (``make top-test TEST=lat_pair CFG=payload_x2``), against the 6 that
+  this test holds every build to. It fails in the rounds where two misses go to one slice and the other
+  slice wins the memory merge's turn. The first AR of the two then waits one cycle in its slice's AR
+  register, and the second miss, one F0 slot behind, finds that register still held. The slice's read
+  path then sends it through its staging register and queue, two cycles slower than the path into a free
+  register, so it raises ARVALID 7 cycles after the handshake instead of 6. A read alone meets 6 (see
   Targets).
 
 - Test ``top:payload_x2:scrub_starve:1``: after every cluster has read lines of bank 0 of one slice for

@@ -310,8 +310,8 @@ These figures were measured on the two-slice top.
 =======================================  ======================================================  =================
 Target                                   Measured                                                Test
 =======================================  ======================================================  =================
-Filter miss to ARVALID, alone            5 cycles in each of 16 reads, both slices               ``lat_miss``
-Filter miss to ARVALID, under load       min 5, mean 6.24, max 47 cycles over 960 reads          ``lat_miss``
+Filter miss to ARVALID, alone            4 cycles in each of 16 reads, both slices               ``lat_miss``
+Filter miss to ARVALID, under load       min 4, mean 5.22, max 46 cycles over 960 reads          ``lat_miss``
 Memory R channel busy, 8 clusters        100.0 % of 20,000 cycles                                ``mem_occupancy``
 Idle scrub pass                          18,432 cycles and 512 rows in each slice                ``scrub_rate``
 Scrub pass under load                    18,432 cycles (slice 0) and 18,433 (slice 1)            ``scrub_rate``
@@ -795,12 +795,16 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
      - Valid and credit known, no credit before initialization. Credits and buffers counted at both ends.
        Every flit reaches the slice of its address hash or the cluster unchanged and in order. DAT down
        messages whole and from beat 0. From the first fenced cycle in either slice no flit and no credit
-       passes either way
+       passes either way. A REQ sent without a cluster credit reaches no slice. A credited REQ leaves in
+       its arrival cycle when the split holds a credit of its slice and nothing of that slice waits. The
+       split's credit counts toward each slice equal the slice's pulses since the link opened and never
+       exceed the slice's buffers (DR-19)
    * - ``eh_link_up_buffer_sva``
      - every ``eh_link_up_buffer``
      - No flit into a full buffer, one free entry written a cycle. A slice gets a flit only on a held
        credit and only its own oldest entry, which then leaves. Entries wait for their slice's credit and
-       are dropped in the first fenced cycle
+       are dropped in the first fenced cycle. Every flit on an open link is passed or stored, never both,
+       and the REQ bypass is taken exactly when its slice is credited and holds no entry
    * - ``eh_link_down_merge_sva``
      - every ``eh_link_down_merge``
      - A flit goes to the cluster only on a held credit and from a FIFO head, and frees that head alone. A
@@ -992,9 +996,9 @@ within 40,000 cycles   every 64 cycles (``+inject_gap=n``). The
                        no port or register shows
 =====================  ==========================================  ===================================================
 
-The two-slice top has the same targets, with these differences. A filter miss has one more stage for the
-link split and the memory merge, and must still reach ARVALID within 6 cycles (``make top-test
-TEST=lat_miss CFG=payload_x2``). The 85 % applies to the one memory read channel that both slices share
+The two-slice top has the same targets, with these differences. A filter miss passes the link split and
+the memory merge, and must still reach ARVALID within 6 cycles (``make top-test TEST=lat_miss
+CFG=payload_x2``). The 85 % applies to the one memory read channel that both slices share
 (``TEST=mem_occupancy CFG=payload_x2``). Each slice's idle scrub pass must be exactly 18,432 cycles, and
 each slice must end a pass under load within 40,000 cycles while its walker takes at most 3 % of that
 slice's lookup slots (``TEST=scrub_rate CFG=payload_x2``). The limits of ``scrub_corr`` and
@@ -1065,12 +1069,19 @@ m69    memory merge  data      W beat compare of ``tb_mem_merge``
 m70    memory merge  data      lone-read check of ``tb_mem_merge``
 m71    memory merge  data      cycle watchdog of ``tb_mem_merge``
 m72    link split    control   cluster REQ credit count of ``tb_link_split``
-m73    link split    control   lone REQ check of ``tb_link_split``
+m73    link split    control   link split checker (``a_up_held_exact``)
 m74    down merge    control   down merge checker (``a_message_whole``)
 m75    down merge    control   down merge checker (``a_message_whole``)
 m76    link split    control   link split checker (``a_cl_down_credit``)
 m77    down merge    data      down merge checker (``a_freed_is_sent``)
+m78    link split    control   REQ compare of ``tb_link_split``
+m79    up buffer     control   up buffer checker (``a_send_or_pass``)
 =====  ============  ========  ==================================================
+
+Rows m78 and m79 were written by hand for the REQ bypass. m78 lets a REQ without a cluster credit into
+the split, and m79 lets a request pass while an older one of its slice waits. The eight link split rows
+were run again after the bypass with ``make mutants MUTANT_ARGS="--ids m72,m73,m74,m75,m76,m77,m78,m79
+--jobs 2"``, and all eight were killed.
 
 Formal
 ------

@@ -132,7 +132,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 |---|---|---|---|
 | Filter-miss read, REQ handshake to ARVALID, read alone, scrubber running | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
 | Same, under load | reported | min 4, mean 8.95, max 34 cycles over 960 reads (payload); min 4, mean 4.81, max 24 over 480 (data handling) | `make top-test TEST=lat_miss` |
-| Same, two-slice build | 6 cycles or fewer | 5 cycles (16 reads); under load min 5, mean 6.24, max 47 over 960 reads | `make top-test TEST=lat_miss CFG=payload_x2` |
+| Same, two-slice build | 6 cycles or fewer | 4 cycles (16 reads); under load min 4, mean 5.22, max 46 over 960 reads | `make top-test TEST=lat_miss CFG=payload_x2` |
 | Lone filter miss sent at every phase of the scrub grid into the row scrubbed next | 6 cycles or fewer | 4 cycles in 144 of 144 reads (payload, data handling), 5 in 144 of 144 (two-slice) | `make top-test TEST=scrub_lone` |
 | Three misses accepted in one cycle | 6 cycles or fewer (held to the same figure) | 6 (payload, data handling); 8 on the two-slice build, a listed known issue | `make top-test TEST=lat_pair` |
 | Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles (payload), 100.0 % with 4 clusters (data handling) | `make top-test TEST=mem_occupancy` |
