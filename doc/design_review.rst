@@ -217,9 +217,9 @@ continue the numbering above.
      - Deadlock
      - A slice's bridge asks for a write line's tracker only once all the line's data is in, so a write
        that waits for W beats holds no tracker in either slice.
-     - Top ``x2_dr15``, ``x2_io_alternate``. Note that ``x2_dr15`` gives slice 0 four read lines and four
-       write lines, within the port's limit of 8, so RA never waits on the limit there and the test does
-       not reach the failing case of the flawed design
+     - Top ``x2_dr21``, which reaches the failing case with RA at the port's limit of 8 slice-0 trackers
+       and RB holding all 8 slice-1 trackers when WB and WA are sent, and ends a round open for 20,000
+       cycles as a deadlock. Also ``x2_dr15`` and ``x2_io_alternate``, which stay within the limit
    * - DR-22
      - A scrub read of set s enters F1 as a lone read of s reaches F0. The set interlock holds the read
        through the scrub's F1 to F3, and ARVALID rises in cycle 8 on the two-slice build (7 on one slice)

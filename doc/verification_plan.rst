@@ -299,6 +299,14 @@ Test                Purpose
                     of the five merges turns from slice 0 to 1 and from 1 to 0, and the port takes a write
                     and a read burst while the latest burst of its ID is for the other slice and open.
                     See `Cover points`_
+``x2_dr21``         Eight rounds on one port, alternating ports: RA reads a whole page of slice 0 (64
+                    lines) and RB at least 8 lines of slice 1, sent once RA's first R beat is out, so the R
+                    merge holds RB until RA's RLAST. WB writes 4 lines of slice 1 and WA 16 of slice 0 once
+                    RB has read 8 lines from memory while RA still has 8 or more lines without a tracker.
+                    Memory answers reads after 60 cycles, and RREADY is low in 30 % of cycles in half the
+                    rounds. Every burst must complete with the golden data, RA must hold all 8 of the
+                    port's slice-0 trackers at some point, and a round still open after 20,000 cycles
+                    fails the test at once as a deadlock
 ==================  ========================================================================================
 
 Every two-slice row above runs in ``make test`` with its listed seed. The ones that fail are listed in

@@ -91,6 +91,7 @@ package eh_tb_test_pkg;
         "x2_readmit_no_refence": test_x2_readmit_no_refence();
         "x2_atomic_credit_wait": test_x2_atomic_credit_wait();
         "x2_merge_order": test_x2_merge_order();
+        "x2_dr21":        test_x2_dr21();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask

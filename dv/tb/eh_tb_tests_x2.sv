@@ -140,6 +140,91 @@
       final_check();
     endtask
 
+    // WRITES BEHIND READS THAT HOLD THE PORT'S SHARE OF BOTH SLICES
+    // RA is a whole page of slice 0, so it keeps the port's 8 slice-0 trackers busy for hundreds of
+    // cycles, and its first R beat is out before RB is sent, so the R merge holds RB's data until RA's
+    // RLAST. RB then holds all 8 slice-1 trackers, and WB (slice 1) and WA (slice 0) are sent while most of
+    // RA's lines still wait for a tracker. A bridge that gave WA's lines trackers ahead of their data would
+    // stall RA on the port limit with WB's beats waiting on RB, and every round would stop.
+    localparam int unsigned DR21_RA_LINES = 64;
+    localparam int unsigned DR21_WA_LINES = 16;
+    localparam int unsigned DR21_ROUND_LIMIT = 20000;  // cycles; a round takes under 2,000
+
+    function int unsigned dr21_lines_read(eh_tb_io_txn txn);
+      line_t       lines[$];
+      int unsigned count = 0;
+      txn.lines_of(lines);
+      foreach (lines[i]) if (reads_of(lines[i]) > 0) count++;
+      return count;
+    endfunction
+
+    task automatic test_x2_dr21();
+      eh_tb_io_txn txn[4];
+      string       name[4] = '{"RA", "RB", "WB", "WA"};
+      int unsigned most_held;
+
+      start_up();
+      memory.read_latency = 60;
+      for (int round = 0; round < 8; round++) begin
+        int          p = round % num_io;
+        int unsigned start;
+        int unsigned ra_held;
+        int unsigned ra_waiting;
+        bit          open;
+
+        masters[p].ready_low = round % 4 < 2 ? 0 : 30;
+        @(negedge ctl.clk);
+        start = cycle;
+
+        // RA, then RB once RA's data flows
+        txn[0] = masters[p].start(x2_burst(0, 1, 0, DR21_RA_LINES));
+        while (txn[0].beat == 0 && cycle - start < DR21_ROUND_LIMIT) @(negedge ctl.clk);
+        txn[1] = masters[p].start(x2_burst(0, 2, 1, IO_PORT_TRK + round % 3));
+        while (dr21_lines_read(txn[1]) < IO_PORT_TRK && cycle - start < DR21_ROUND_LIMIT)
+          @(negedge ctl.clk);
+        wait_cycles(4);
+
+        // the case is reached only with RB's trackers full and RA far from done
+        ra_waiting = DR21_RA_LINES - dr21_lines_read(txn[0]);
+        if (txn[0].done || ra_waiting < IO_PORT_TRK)
+          fail($sformatf("round %0d: RA had %0d lines without a tracker when the writes were sent, expected %0d or more",
+                         round, txn[0].done ? 0 : ra_waiting, IO_PORT_TRK));
+        if (txn[1].beat != 0 || dr21_lines_read(txn[1]) < IO_PORT_TRK)
+          fail($sformatf("round %0d: RB had read %0d lines and returned %0d beats when the writes were sent",
+                         round, dr21_lines_read(txn[1]), txn[1].beat));
+
+        // WB, then WA
+        txn[2] = masters[p].start(x2_burst(1, 3, 1, 4));
+        txn[3] = masters[p].start(x2_burst(1, 4, 0, DR21_WA_LINES));
+
+        // round watchdog
+        do begin
+          @(negedge ctl.clk);
+          ra_held = dr21_lines_read(txn[0]) - txn[0].beat / BEATS;
+          if (ra_held > most_held) most_held = ra_held;
+          open = 0;
+          foreach (txn[i]) open |= !txn[i].done;
+        end while (open && cycle - start < DR21_ROUND_LIMIT);
+        if (open) begin
+          fail($sformatf("watchdog: round %0d on I/O port %0d still open %0d cycles after RA was sent",
+                         round, p, DR21_ROUND_LIMIT));
+          foreach (txn[i])
+            $display("  %s: %0d of %0d beats, %0d lines read from memory", name[i], txn[i].beat,
+                     txn[i].len + 1, txn[i].write ? 0 : dr21_lines_read(txn[i]));
+          report_open();
+          return;
+        end
+        $display("round %0d: all four bursts done in %0d cycles", round, cycle - start);
+        masters[p].ready_low = 0;
+        wait_quiet();
+      end
+
+      $display("MEASURE x2_dr21: RA held up to %0d slice-0 trackers of its port (limit %0d)", most_held,
+               IO_PORT_TRK);
+      if (most_held < IO_PORT_TRK) fail("RA never held the port's whole slice-0 share, so RA never met the limit");
+      final_check();
+    endtask
+
     // SLICE_ID IN EVERY REGISTER BLOCK
     // APB answers from the first cycle after reset, before the filters are initialized.
     localparam logic [11:0] X2_REG_SLICE_ID = 12'h00C;
