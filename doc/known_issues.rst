@@ -39,6 +39,17 @@ Tests
   38 % of a pass would therefore miss 3 % on the one-slice builds too, and 330 periods are 64 % of a
   two-slice pass.
 
+- Tests ``top:payload:req_no_credit:1``, ``top:datahandling:req_no_credit:1`` and
+  ``top:payload_x2:req_no_credit:1``: the present RTL takes a REQ flit that arrives while its cluster holds
+  no REQ credit. On the payload build the 8 flits sent during the initialization are queued and each is
+  given a credit back, so cluster 1 comes to hold 12 REQ credits. On the two-slice build the link split
+  overflows its REQ buffer (``a_no_overflow``) and cluster 1 comes to hold 8. The
+  specification discards such a flit at the link. With the discard in the RTL the testbench and the
+  reference model report no error on any build, and the two-slice run passes. The one-slice runs then still
+  fail in the bound checkers of the link (``a_req_credit`` and the count behind ``a_req_buffers``) and of
+  the request ingress (``request_holds_credit``, ``credits_in_range``, ``credit_for_freed``,
+  ``alloc_is_head``), which count every REQ flit as credited and must count only credited ones.
+
 Targets
 -------
 

@@ -220,11 +220,24 @@ Test                        Purpose
 ``model_readmit_poison``    A dirty line lost with its way, its owner fenced and re-admitted, then reads of
                             the lost line and of a line never cached in the set before the ERR-way clear
                             (poisoned) and after it (clean), from the model check's counterexample
+``req_no_credit``           Cluster 1 sends REQ flits of every non-atomic opcode during the filter
+                            initialization, up to the cycle of the first REQ credit, then in each of 12
+                            rounds a ReadUnique or CleanUnique of a line that cluster 2 shares while all its
+                            REQ credits are in use, behind older requests of every other agent. Each flit
+                            takes a txn ID that is kept out of use, so any answer to it fails, and the home
+                            must not snoop, read or write its line or return a credit for it. The credited
+                            requests of all clusters, and eight later ones of cluster 1, must complete
+                            normally, and memory must match the golden memory. Fails unless at least 8
+                            early flits and one round's flit went out without a credit
 ==========================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report
 no error. A VPI callback counts every error the simulator reports, failed assertions included, as it
 happens, and the count must be zero.
+
+The monitor counts the REQ credits each cluster holds and keeps a REQ flit sent without one from the
+reference model, because the home discards such a flit. Its count is capped at 4, so after a re-admission
+it may run above the cluster's own count for a few cycles, which can only let a flit through.
 
 Counter overflow cannot be reached in simulation at 48 bits, so ``regs_counters`` only checks that
 CNT_OVERFLOW stays clear, and the wrap is left to the ``regs`` unit testbench.

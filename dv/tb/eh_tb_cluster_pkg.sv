@@ -61,6 +61,18 @@ package eh_tb_cluster_pkg;
   endclass
 
   // RSP DOWN MESSAGE WAITING IN ITS BUFFER
+  // A REQ flit sent on purpose while the cluster holds no REQ credit. It goes at the first cycle from due
+  // on in which the cluster holds none, and is dropped unsent once that cycle passes due + window.
+  class eh_tb_cl_unpaid;
+    req_op_e     op;
+    line_t       line;
+    int          txn;
+    int unsigned due;
+    int unsigned window;
+    int unsigned sent_cycle;  // 0 while not sent
+    bit          skipped;
+  endclass
+
   class eh_tb_rspd_held;
     rsp_dn_op_e   op;
     int           txn;
@@ -163,6 +175,8 @@ package eh_tb_cluster_pkg;
     eh_tb_cl_req by_line[line_t];
     eh_tb_cl_req send_queue[$];
     eh_tb_cl_req retry_queue[$];
+    eh_tb_cl_unpaid unpaid_queue[$];
+    bit unpaid_txn[int];  // txn IDs of uncredited flits, kept out of use until released
     int protocol_credits;  // all slices
     int retries_open;
     int retries_of[NUM_SLICES];  // RetryAcks not yet answered, by the slice of the request
@@ -218,6 +232,7 @@ package eh_tb_cluster_pkg;
       by_line.delete();
       send_queue.delete();
       retry_queue.delete();
+      unpaid_queue.delete();
       snoops.delete();
       rspd_held.delete();
       rsp_queue.delete();
@@ -279,7 +294,8 @@ package eh_tb_cluster_pkg;
 
     function bit idle();
       return by_txn.num() == 0 && snoops.size() == 0 && rsp_queue.size() == 0 &&
-             data_queue.size() == 0 && retry_queue.size() == 0 && send_queue.size() == 0;
+             data_queue.size() == 0 && retry_queue.size() == 0 && send_queue.size() == 0 &&
+             unpaid_queue.size() == 0;
     endfunction
 
     function int held_lines();
@@ -348,7 +364,7 @@ package eh_tb_cluster_pkg;
       request.line = line;
       request.start_cycle = cycle;
       for (int txn = 0; txn < 32; txn++)
-      if (!by_txn.exists(txn) && !acking(txn)) begin
+      if (!by_txn.exists(txn) && !acking(txn) && !unpaid_txn.exists(txn)) begin
         request.txn = txn;
         break;
       end
@@ -357,6 +373,32 @@ package eh_tb_cluster_pkg;
       if (op inside {REQ_WRITE_BACK, REQ_EVICT}) leaving[line] = 1;
       send_queue.push_back(request);
       return request;
+    endfunction
+
+    // UNCREDITED FLITS
+    function eh_tb_cl_unpaid send_unpaid(req_op_e op, line_t line, int unsigned due, int unsigned window);
+      eh_tb_cl_unpaid flit = new();
+      flit.op     = op;
+      flit.line   = line;
+      flit.due    = due;
+      flit.window = window;
+      flit.txn    = -1;
+      for (int txn = 31; txn >= 0; txn--)
+      if (!by_txn.exists(txn) && !acking(txn) && !unpaid_txn.exists(txn)) begin
+        flit.txn = txn;
+        break;
+      end
+      if (flit.txn < 0) begin
+        fail($sformatf("%s: no free txn ID for an uncredited flit", name()));
+        return flit;
+      end
+      unpaid_txn[flit.txn] = 1;
+      unpaid_queue.push_back(flit);
+      return flit;
+    endfunction
+
+    function void release_unpaid();
+      unpaid_txn.delete();
     endfunction
 
     function void finish(eh_tb_cl_req request);
@@ -821,6 +863,22 @@ package eh_tb_cluster_pkg;
         drive_atomic(request);
         if (request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
           req_sent_cycle[request.line] = cycle + 1;
+      end else begin
+        while (unpaid_queue.size() > 0 && cycle > unpaid_queue[0].due + unpaid_queue[0].window) begin
+          unpaid_queue[0].skipped = 1;
+          void'(unpaid_queue.pop_front());
+        end
+        if (unpaid_queue.size() > 0 && req_credits == 0 && cycle >= unpaid_queue[0].due) begin
+          eh_tb_cl_unpaid flit = unpaid_queue.pop_front();
+          flit.sent_cycle = cycle + 1;
+          vif.req_valid       <= 1'b1;
+          vif.req_opcode      <= flit.op;
+          vif.req_txn_id      <= TXN_W'(flit.txn);
+          vif.req_addr        <= {flit.line, 6'b0};
+          vif.req_allow_retry <= 1'b1;
+          vif.req_atomic_op   <= '0;
+          vif.req_atomic_size <= 1'b0;
+        end
       end
 
       // RSP UP
@@ -1087,7 +1145,7 @@ package eh_tb_cluster_pkg;
       request.wide           = wide;
       request.operand        = operand;
       for (int txn = 0; txn < 32; txn++)
-      if (!by_txn.exists(txn) && !acking(txn)) begin
+      if (!by_txn.exists(txn) && !acking(txn) && !unpaid_txn.exists(txn)) begin
         request.txn = txn;
         break;
       end

@@ -169,7 +169,8 @@ module eh_tb_monitor
     input logic irq_fence
 );
 
-  // The monitor takes every port of the home node, and it has no use for credits, APB or interrupts.
+  // The monitor takes every port of the home node. Of the credits it uses REQ alone, and it has no use for
+  // APB or interrupts.
   /* verilator lint_off UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -329,6 +330,21 @@ module eh_tb_monitor
     eh_ref_set_verbose(verbose);
   end
 
+  // REQ CREDITS
+  // The home discards a REQ flit sent while its cluster holds no REQ credit, so such a flit is kept from the
+  // model. The count is capped at the 4 credits a cluster may hold. After a re-admission it can run above
+  // the cluster's own count for a few cycles, which can only let a flit through, never hold one back.
+  int unsigned req_held[NUM_CLUSTERS];
+  int unsigned req_uncredited[NUM_CLUSTERS];
+
+  function automatic bit req_credited(int c);
+    bit credited = cl_req_valid[c] === 1'b1 && req_held[c] > 0;
+    if (cl_req_valid[c] === 1'b1 && !credited) req_uncredited[c]++;
+    if (credited) req_held[c]--;
+    if (cl_req_credit[c] === 1'b1 && req_held[c] < REQ_CREDITS) req_held[c]++;
+    return credited;
+  endfunction
+
   // Errors are raised here rather than in C so that the simulator counts them and fails the run.
   function automatic void report_errors();
     while (eh_ref_pending_errors() > 0) $error("eh_ref: %s", eh_ref_next_error());
@@ -341,6 +357,10 @@ module eh_tb_monitor
     errors = eh_ref_end();
     report_errors();
     $display("eh_tb_monitor: %0d reference model errors in %0d cycles", errors, cycle);
+    foreach (req_uncredited[c])
+      if (req_uncredited[c] > 0)
+        $display("eh_tb_monitor: cluster %0d sent %0d REQ flits without a credit, kept from the model", c,
+                 req_uncredited[c]);
     return errors;
   endfunction
 
@@ -359,6 +379,7 @@ module eh_tb_monitor
     if (!ended) begin
       if (rst_n !== 1'b1) begin
         eh_ref_reset();
+        req_held = '{default: 0};
       end else begin
         eh_ref_cycle(cycle);
 
@@ -389,7 +410,7 @@ module eh_tb_monitor
                 cl_datu_data[c]
             ));
           end
-          if (cl_req_valid[c] === 1'b1) begin
+          if (req_credited(c)) begin
             void'(eh_ref_req(
                 c,
                 int'(cl_req_opcode[c]),

@@ -92,6 +92,7 @@ package eh_tb_test_pkg;
         "x2_atomic_credit_wait": test_x2_atomic_credit_wait();
         "x2_merge_order": test_x2_merge_order();
         "x2_dr21":        test_x2_dr21();
+        "req_no_credit":  test_req_no_credit();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1210,6 +1211,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_model.sv"
 `include "eh_tb_tests_x2.sv"
 `include "eh_tb_tests_cover_x2.sv"
+`include "eh_tb_tests_link.sv"
   endclass
 
   eh_tb_tests tests = new();
