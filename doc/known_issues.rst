@@ -29,26 +29,47 @@ Tests
   two slices that raise ARVALID in one cycle take turns at the memory merge. A read alone meets 6 (see
   Targets).
 
-- Test ``top:payload_x2:scrub_starve:1``: after every cluster has read lines of bank 0 of one slice for
-  330 scrub periods, that slice's walker has held 933 lookups (slice 0) and 922 (slice 1) in the pass,
-  5.06 % and 5.00 % of the slice's lookup slots against the 3 % limit (``make top-test TEST=scrub_starve
-  CFG=payload_x2``). The pass length, the lag and PASSES are met in both slices. The payload build holds
-  about as many lookups (931) in a pass twice as long, so it measures 2.53 % (``CFG=payload``). A row read
-  that has waited 16 cycles keeps lookups out of its bank, and under this load that costs about 2.8 lookup
-  slots for every starved row, 7.9 % of the slots while the starve lasts. A starve over more than about
-  38 % of a pass would therefore miss 3 % on the one-slice builds too, and 330 periods are 64 % of a
-  two-slice pass.
-
-- Tests ``top:payload:req_no_credit:1``, ``top:datahandling:req_no_credit:1`` and
-  ``top:payload_x2:req_no_credit:1``: the present RTL takes a REQ flit that arrives while its cluster holds
-  no REQ credit. On the payload build the 8 flits sent during the initialization are queued and each is
-  given a credit back, so cluster 1 comes to hold 12 REQ credits. On the two-slice build the link split
-  overflows its REQ buffer (``a_no_overflow``) and cluster 1 comes to hold 8. The
-  specification discards such a flit at the link. With the discard in the RTL the testbench and the
-  reference model report no error on any build, and the two-slice run passes. The one-slice runs then still
-  fail in the bound checkers of the link (``a_req_credit`` and the count behind ``a_req_buffers``) and of
+- Test ``top:payload:req_no_credit:1``: the present RTL takes a REQ flit that arrives while its cluster
+  holds no REQ credit, where the specification discards it at the link. The 8 flits sent during the
+  initialization are queued and each is given a credit back, so cluster 1 comes to hold 12 REQ credits.
+  With the discard in the RTL the testbench and the reference model report no error, but the run still
+  fails in the bound checkers of the link (``a_req_credit`` and the count behind ``a_req_buffers``) and of
   the request ingress (``request_holds_credit``, ``credits_in_range``, ``credit_for_freed``,
   ``alloc_is_head``), which count every REQ flit as credited and must count only credited ones.
+
+- Test ``top:datahandling:req_no_credit:1``: as the payload run.
+
+- Test ``top:payload_x2:req_no_credit:1``: the link split overflows its REQ buffer (``a_no_overflow``) on
+  the flits sent during the initialization, and cluster 1 comes to hold 8 REQ credits. With the split's
+  discard in the RTL and in its checkers the run passes.
+
+- Test ``top:payload_x2:scrub_rate:1``: the two-slice tests take SCRUB_PERIOD at its two-slice reset
+  value of 72, so a slice's pass is 36,864 cycles, while the present RTL resets it to 36 and ends its
+  passes every 18,432 cycles. PASSES reads 1 in cycle 37,383, where 0 is expected until cycle 37,896.
+
+- Test ``top:payload_x2:scrub_corr:1``: the period of 36 as under ``scrub_rate``. Both slices already
+  read PASSES 1 when the edge reads start in cycle 35,384, two thousand cycles before the grid lets the
+  first pass end.
+
+- Test ``top:payload_x2:scrub_catchup:1`` (``make test-long``): the period of 36 as under ``scrub_rate``.
+  Slice 1 runs ahead of the grid that the test counts, and its idle pass after the catch-up takes 1,758
+  cycles between pulses instead of 4,096.
+
+- Test ``top:payload_x2:scrub_starve:1``: the period of 36 as under ``scrub_rate``, so PASSES of slice 1
+  reads 3 after 2 of its passes. The walker also holds 5.40 % of the lookup slots in slice 0 and 5.08 % in
+  slice 1 against the 3 % limit (``make top-test TEST=scrub_starve CFG=payload_x2``). A row read that has
+  waited 16 cycles keeps lookups out of its bank, and under this load that costs about 2.8 lookup slots
+  for every starved row.
+
+- Test ``top:payload:scrub_starve_pass:1``: under a starve of bank 0 over a whole pass the walker holds
+  8.07 % of the lookup slots against 3 % (``make top-test TEST=scrub_starve_pass CFG=payload``). Both
+  passes end within 40,000 cycles (36,886 and 36,849). The specification lets a starved row cost one
+  lookup slot and wait while its pass is ahead of its deadline, which the present walker does not do.
+
+- Test ``top:datahandling:scrub_starve_pass:1``: as the payload run, 5.94 % of the slots.
+
+- Test ``top:payload_x2:scrub_starve_pass:1``: as the payload run, 7.99 % of slice 0's slots, and with the
+  period of 36 the load covers two and a half passes of 18,432 cycles.
 
 Targets
 -------

@@ -192,6 +192,11 @@ Test                        Purpose
 ``scrub_starve``            Every cluster reads lines of bank 0 only for 330 scrub periods. The rows read must
                             be back on the scrub grid within 1,000 cycles of the end of the load, and the pass
                             must read every row within 40,000 cycles, with at most 3 % of lookup slots taken
+``scrub_starve_pass``       The ``scrub_starve`` load on bank 0 of slice 0 from the end of the initialization
+                            for a pass and a quarter (1,280 periods, 640 on two slices), so the first pass is
+                            starved from its first row to its last. The walker may take at most 3 % of the
+                            lookup slots over the load, and the first two passes must each end within 40,000
+                            cycles with every row read
 ``scrub_catchup``           SCRUB_PERIOD at 8, then 30,000 cycles in which every agent works on lines of bank 0
                             only, half the clusters on fresh lines and the others and the I/O ports on a pool
                             of 16 lines. Prints the deepest lag behind the scrub grid and the rows that fell
@@ -269,9 +274,10 @@ added from ``dv/sva/top_x2.f`` once that list exists. The models change as follo
   reference to ``SLICE`` because Verilator resolves it to one instance for both.
 - ``same_set`` takes its twenty lines from one set of slice 0, because the hash uses the top five set bits
   and a set index alone would spread the lines over both slices.
+- The scrub tests take SCRUB_PERIOD at its two-slice reset value of 72, so a slice's pass of 512 rows
+  takes 36,864 cycles, as a one-slice pass of 1,024 rows at 36 does.
 - ``scrub_rate`` checks the pass pulses, rows and slot share of every slice. The PASSES edges are read in
-  slice 0 on the grid of that build (512 rows of 36 cycles, so 18,432 cycles a pass), and PASSES of slice 1
-  must read 2 after the two idle passes.
+  slice 0 on the grid of that build, and PASSES of slice 1 must read 2 after the two idle passes.
 - ``scrub_corr`` runs a stream of flips in each slice at once, armed through that slice's registers. Each
   kick line takes tag 0x3A5 of its set, or 0x3A4 where the hash puts 0x3A5 in the other slice, and the
   read load takes its lines from the two slices in turn. FILT_CE, FILT_UE, PLRU and PASSES are read in
@@ -281,10 +287,10 @@ added from ``dv/sva/top_x2.f`` once that list exists. The models change as follo
   split between them would give each bank 0 only half the lookups of a one-slice run. The starve of
   slice 1 falls in its second pass, which is timed from its first PASSES edge. That edge is read in turn
   with the edge of slice 0, so it can be seen a few cycles late and the pass then reads a few cycles
-  short. The catch-up writes SCRUB_PERIOD in the slice under test only and sets it back to 36 before the
-  next slice, and the next idle pass must take 512 periods (4,096 cycles). The catch-up simulates 81,947
-  cycles on this build (``make top-test TEST=scrub_catchup CFG=payload_x2``), about three minutes, so it
-  runs in ``make test-long``.
+  short. The catch-up writes SCRUB_PERIOD in the slice under test only and sets it back to 72 before the
+  next slice, and the next idle pass must take 512 periods (4,096 cycles). The catch-up is the longest
+  two-slice run, so it runs in ``make test-long``.
+- ``scrub_starve_pass`` loads slice 0 alone, because one starved slice is enough for the requirement.
 
 The two-slice rows of ``dv/tests/top_tests.txt`` are ``init_reset``, ``smoke``, ``flows``, ``same_line``,
 ``same_set``, ``random`` (seeds 1 and 2, and seed 3 from a random start), ``retry``, ``backpressure``,
@@ -1011,12 +1017,17 @@ within 40,000 cycles   every 64 cycles (``+inject_gap=n``). The
                        probe of ``scrub_rate`` counts the
                        correction writes and held lookups, which
                        no port or register shows
+Scrub pass within      Every cluster reads fresh lines of bank 0   ``make top-test TEST=scrub_starve_pass CFG=payload``,
+40,000 cycles and at   for a pass and a quarter from the end of    ``CFG=datahandling`` and ``CFG=payload_x2``
+most 3 % of slots      the initialization. The slot share is
+under a starve of a    taken over the load, and the first two
+whole pass             passes are timed by the probe's pulses
 =====================  ==========================================  ===================================================
 
 The two-slice top has the same targets, with these differences. A filter miss has one more stage for the
 link split and the memory merge, and must still reach ARVALID within 6 cycles (``make top-test
 TEST=lat_miss CFG=payload_x2``). The 85 % applies to the one memory read channel that both slices share
-(``TEST=mem_occupancy CFG=payload_x2``). Each slice's idle scrub pass must be exactly 18,432 cycles, and
+(``TEST=mem_occupancy CFG=payload_x2``). Each slice's idle scrub pass must be exactly 36,864 cycles, and
 each slice must end a pass under load within 40,000 cycles while its walker takes at most 3 % of that
 slice's lookup slots (``TEST=scrub_rate CFG=payload_x2``). The limits of ``scrub_corr`` and
 ``scrub_starve`` and the catch-up checks of ``scrub_catchup`` apply to each slice in the same way. The

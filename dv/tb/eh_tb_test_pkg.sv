@@ -93,6 +93,7 @@ package eh_tb_test_pkg;
         "x2_merge_order": test_x2_merge_order();
         "x2_dr21":        test_x2_dr21();
         "req_no_credit":  test_req_no_credit();
+        "scrub_starve_pass": test_scrub_starve_pass();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask

@@ -1,8 +1,9 @@
     // SCRUB GRID
-    // The last row of a pass falls due 1,024 periods after the same row of the pass before, and a read
-    // set up 8 cycles after that is the first to show the pass.
+    // The last row of a pass falls due ROWS periods after the same row of the pass before, and a read
+    // set up 8 cycles after that is the first to show the pass. The two-slice period resets to twice the
+    // one-slice value, so that a slice's pass of half the rows takes as long as a one-slice pass.
     localparam int unsigned INIT_CYCLES = ROWS;
-    localparam int unsigned SCRUB_PERIOD = 36;  // reset value of SCRUB_PERIOD
+    localparam int unsigned SCRUB_PERIOD = NUM_SLICES > 1 ? 72 : 36;  // reset value of SCRUB_PERIOD
     localparam int unsigned PASS_CYCLES = ROWS * SCRUB_PERIOD;
     localparam int unsigned FIRST_PASSES_READ = INIT_CYCLES + PASS_CYCLES + 8;
 
@@ -179,6 +180,7 @@
 
     // The same reads in every slice from `first` on, in turn, until each of them shows the count. The
     // slices below `first` are not read and return 0. One slice is read exactly as passes_edge reads it.
+    // A pass never ends ahead of its grid, so a count already reached at the first read fails.
     task automatic passes_edges(int first, int unsigned count, int unsigned from, int unsigned limit,
                                 output int unsigned prior[NUM_SLICES], output int unsigned seen[NUM_SLICES]);
       logic [31:0] value;
@@ -193,8 +195,12 @@
         for (int slice = first; slice < NUM_SLICES; slice++)
           if (seen[slice] == 0) begin
             csr_read_at(slice, REG_SCRUB_STATUS, value);
-            if (value[15:0] >= count) seen[slice] = last_setup;
-            else begin
+            if (value[15:0] >= count) begin
+              seen[slice] = last_setup;
+              if (prior[slice] == 0)
+                fail($sformatf("SCRUB_STATUS.PASSES of slice %0d already reads %0d in cycle %0d, before its grid allows",
+                               slice, value[15:0], last_setup));
+            end else begin
               prior[slice] = last_setup;
               done = 0;
             end
@@ -456,6 +462,89 @@
                          walk_slice + 1));
       end
       walk_slice = 0;
+      memory.read_latency = 24;
+      final_check();
+    endtask
+
+    // STARVE OVER A WHOLE PASS
+    // The scrub_starve load on bank 0 of slice 0 starts as the initialization ends and lasts a pass and a
+    // quarter, so the first pass runs starved from its first row to its last. Both passes that the load
+    // touches must end within 40,000 cycles with every row read, and the walker may take at most 3 % of
+    // the lookup slots while the load lasts.
+    localparam int unsigned STARVE_PASS_PERIODS = ROWS + ROWS / 4;
+
+    task automatic test_scrub_starve_pass();
+      line_t           pools[MAX_CLUSTERS][$];
+      longint unsigned start, release_at, offered;
+      int unsigned     requests;
+      int              behind, worst;
+      real             share;
+
+      for (int c = 0; c < num_clusters; c++) begin
+        clusters[c].max_outstanding = 64 / num_clusters;
+        clusters[c].capacity = 4;
+        for (int i = 0; i < 6000; i++) begin
+          line_t line;
+          do line = random_line(); while (line[1:0] != 2'b00 || slice_of_line(line) != 0);
+          pools[c].push_back(line);
+        end
+      end
+      memory.read_latency = 8;
+      start_up();
+      walk_slice = 0;
+
+      // LOAD
+      eh_tb_walk_pkg::clear();
+      eh_tb_walk_pkg::measuring = 1;
+      start = eh_tb_walk_pkg::now;
+      for (int c = 0; c < num_clusters; c++) requests -= clusters[c].completed;
+      for (int c = 0; c < num_clusters; c++) begin
+        automatic int index = c;
+        fork
+          fresh_reads(index, pools[index]);
+        join_none
+      end
+      while (eh_tb_walk_pkg::now - start < STARVE_PASS_PERIODS * SCRUB_PERIOD) begin
+        wait_cycles(SCRUB_PERIOD);
+        behind = rows_behind();
+        if (behind > worst) worst = behind;
+      end
+      stop = 1;
+      eh_tb_walk_pkg::measuring = 0;
+      release_at = eh_tb_walk_pkg::now;
+      offered = eh_tb_walk_pkg::offered[0];
+      for (int c = 0; c < num_clusters; c++) requests += clusters[c].completed;
+      wait fork;
+      stop = 0;
+      share = 100.0 * eh_tb_walk_pkg::taken[0] / eh_tb_walk_pkg::cycles[0];
+      $display("MEASURE %s: %0d bank-0 cluster requests in %0d cycles from cycle %0d, a lookup ready in %0.1f %% of the cycles, rows behind the grid at most %0d",
+               slice_label("scrub_starve_pass"), requests, release_at - start, start,
+               100.0 * offered / eh_tb_walk_pkg::cycles[0], worst);
+      $display("MEASURE %s: %0.2f %% of lookup slots taken by the walker during the load (%0d of %0d cycles, %0d walk writes, %0d lookups held, requirement 3 %%)",
+               slice_label("scrub_starve_pass"), share, eh_tb_walk_pkg::taken[0], eh_tb_walk_pkg::cycles[0],
+               eh_tb_walk_pkg::walk_writes[0], eh_tb_walk_pkg::blocked[0]);
+      if (offered < eh_tb_walk_pkg::cycles[0] / 4)
+        fail("lookups wanted bank 0 in less than a quarter of the cycles");
+      if (share > 3.0) fail("the walker took more than 3 % of the lookup slots during a starve of a whole pass");
+
+      // PASSES
+      while (eh_tb_walk_pkg::pass_cycle[0].size() < 2 && eh_tb_walk_pkg::now < INIT_CYCLES + 2 * 40000)
+        wait_cycles(100);
+      for (int pass = 0; pass < 2; pass++) begin
+        longint unsigned from = pass == 0 ? INIT_CYCLES : eh_tb_walk_pkg::pass_cycle[0][0];
+        if (eh_tb_walk_pkg::pass_cycle[0].size() <= pass) begin
+          fail($sformatf("scrub pass %0d of a starve over a whole pass did not end", pass + 1));
+          continue;
+        end
+        $display("MEASURE %s: pass %0d took %0d cycles and read %0d rows of every bank (requirement 40000 cycles)",
+                 slice_label("scrub_starve_pass"), pass + 1, eh_tb_walk_pkg::pass_cycle[0][pass] - from,
+                 eh_tb_walk_pkg::pass_rows[0][pass]);
+        if (eh_tb_walk_pkg::pass_cycle[0][pass] - from > 40000)
+          fail($sformatf("scrub pass %0d took more than 40000 cycles under a starve over a whole pass", pass + 1));
+        if (eh_tb_walk_pkg::pass_rows[0][pass] != ROWS)
+          fail($sformatf("scrub pass %0d read %0d rows of every bank, not %0d", pass + 1,
+                         eh_tb_walk_pkg::pass_rows[0][pass], ROWS));
+      end
       memory.read_latency = 24;
       final_check();
     endtask

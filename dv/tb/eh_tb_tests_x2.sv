@@ -3,7 +3,6 @@
     // scrubber reads next. Some phase puts its F0 on the scrub read of its own set, and even there the
     // read must reach ARVALID within the budget of 6 cycles. Every slice scrubs the same row at the same
     // time, so slice 0's row count names the row for both.
-    localparam int unsigned LONE_SCRUB_PERIOD = 36;  // reset value of SCRUB_PERIOD
     localparam int unsigned LONE_BUDGET = 6;
 
     task automatic test_scrub_lone();
@@ -13,7 +12,7 @@
       eh_tb_cl_req request;
 
       start_up();
-      for (int phase = 0; phase < LONE_SCRUB_PERIOD; phase++) begin
+      for (int phase = 0; phase < SCRUB_PERIOD; phase++) begin
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
           longint unsigned seen = eh_tb_walk_pkg::row_count[0];
           int unsigned row;
@@ -1278,7 +1277,7 @@
 
       // traffic runs with the settings restored
       csr_write_slices(REG_TIMEOUT, 32'h400);
-      csr_write_slices(REG_SCRUB_PERIOD, 32'h24);
+      csr_write_slices(REG_SCRUB_PERIOD, 32'(SCRUB_PERIOD));
       for (int i = 0; i < 8; i++) begin
         eh_tb_cl_req request;
         op(i, REQ_READ_SHARED, random_line_at(i % NUM_SLICES), request);
