@@ -295,9 +295,9 @@ added from ``dv/sva/top_x2.f`` once that list exists. The models change as follo
 The two-slice rows of ``dv/tests/top_tests.txt`` are ``init_reset``, ``smoke``, ``flows``, ``same_line``,
 ``same_set``, ``random`` (seeds 1 and 2, and seed 3 from a random start), ``retry``, ``backpressure``,
 ``reset_mid``, ``atomic_random``, ``io_random``, ``poison``, ``lat_miss``, ``mem_occupancy``,
-``scrub_rate``, ``scrub_corr``, ``scrub_starve``, ``fence_bound``, ``fence_slices`` and ``regs_slices``.
-The directed tests of the split
-units are added beside them. The last two also run on the one-slice builds.
+``scrub_rate``, ``scrub_corr``, ``scrub_starve``, ``scrub_starve_pass``, ``scrub_lone``, ``req_no_credit``,
+``fence_bound``, ``fence_slices`` and ``regs_slices``. The directed tests of the split units are added
+beside them. The last two also run on the one-slice builds.
 
 ==================  ========================================================================================
 Test                Purpose
@@ -332,7 +332,9 @@ Every two-slice row above runs in ``make test`` with its listed seed. The ones t
 ``doc/known_issues.rst`` with their reasons. Further seeds of the random, re-admission and scrub catch-up
 tests are in ``dv/tests/top_tests_long.txt`` and run in ``make test-long``, outside CI.
 
-These figures were measured on the two-slice top.
+These figures were measured on the two-slice top. The scrub figures come from the present RTL, whose
+SCRUB_PERIOD still resets to 36 on this build, so its passes take 18,432 cycles where the tests expect
+36,864, and those runs fail (``doc/known_issues.rst``).
 
 =======================================  ======================================================  =================
 Target                                   Measured                                                Test
@@ -346,14 +348,17 @@ Lookup slots taken by the walker         0.00 % in each slice under load        
 Same, a flip every 64 cycles             1.17 % in each slice, 217 correction writes each        ``scrub_corr``
 Flips counted by the next pass end       290 of 290 in FILT_CE in each slice, none as FILT_UE    ``scrub_corr``
                                          or PLRU
-Scrub pass after a starve of bank 0      18,432 cycles (slice 0) and 18,429 (slice 1), at most   ``scrub_starve``
-                                         1 row behind the grid
-Lookup slots after a starve of bank 0    5.06 % (slice 0) and 5.00 % (slice 1), over the 3 %     ``scrub_starve``
-                                         limit, a listed known issue
+Scrub pass after a starve of bank 0      every row read. The length cannot be timed at the       ``scrub_starve``
+                                         period of 36, whose edge comes before the reads start
+Lookup slots after a starve of bank 0    5.40 % (slice 0) and 5.08 % (slice 1), over the 3 %     ``scrub_starve``
+                                         limit
 Scrub catch-up at SCRUB_PERIOD 8         deepest lag 514 rows in each slice, back on the grid    ``scrub_catchup``
                                          2,994 and 2,989 cycles after the agents went idle,
                                          next pass 4,096 cycles
+Lookup slots, starve of a whole pass     7.99 % in slice 0, over the 3 % limit                   ``scrub_starve_pass``
 Fenced work after the first fence        28 cycles (slice 0) and 29 (slice 1)                    ``fence_slices``
+Port trackers of RA in the DR-21 case    all 8 of slice 0, every burst done, at most 911 cycles  ``x2_dr21``
+                                         a round
 =======================================  ======================================================  =================
 
 Netlist tests
