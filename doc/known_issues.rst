@@ -35,7 +35,8 @@ Tests
   With the discard in the RTL the testbench and the reference model report no error, but the run still
   fails in the bound checkers of the link (``a_req_credit`` and the count behind ``a_req_buffers``) and of
   the request ingress (``request_holds_credit``, ``credits_in_range``, ``credit_for_freed``,
-  ``alloc_is_head``), which count every REQ flit as credited and must count only credited ones.
+  ``alloc_is_head``, ``retry_is_head``), which count every REQ flit as credited and must count only
+  credited ones.
 
 - Test ``top:datahandling:req_no_credit:1``: as the payload run.
 
