@@ -192,6 +192,11 @@ Test                        Purpose
 ``scrub_starve``            Every cluster reads lines of bank 0 only for 330 scrub periods. The rows read must
                             be back on the scrub grid within 1,000 cycles of the end of the load, and the pass
                             must read every row within 40,000 cycles, with at most 3 % of lookup slots taken
+``scrub_starve_pass``       The ``scrub_starve`` load on bank 0 of slice 0 from the end of the initialization
+                            for a pass and a quarter (1,280 periods, 640 on two slices), so the first pass is
+                            starved from its first row to its last. The walker may take at most 3 % of the
+                            lookup slots over the load, and the first two passes must each end within 40,000
+                            cycles with every row read
 ``scrub_catchup``           SCRUB_PERIOD at 8, then 30,000 cycles in which every agent works on lines of bank 0
                             only, half the clusters on fresh lines and the others and the I/O ports on a pool
                             of 16 lines. Prints the deepest lag behind the scrub grid and the rows that fell
@@ -220,11 +225,24 @@ Test                        Purpose
 ``model_readmit_poison``    A dirty line lost with its way, its owner fenced and re-admitted, then reads of
                             the lost line and of a line never cached in the set before the ERR-way clear
                             (poisoned) and after it (clean), from the model check's counterexample
+``req_no_credit``           Cluster 1 sends REQ flits of every non-atomic opcode during the filter
+                            initialization, up to the cycle of the first REQ credit, then in each of 12
+                            rounds a ReadUnique or CleanUnique of a line that cluster 2 shares while all its
+                            REQ credits are in use, behind older requests of every other agent. Each flit
+                            takes a txn ID that is kept out of use, so any answer to it fails, and the home
+                            must not snoop, read or write its line or return a credit for it. The credited
+                            requests of all clusters, and eight later ones of cluster 1, must complete
+                            normally, and memory must match the golden memory. Fails unless at least 8
+                            early flits and one round's flit went out without a credit
 ==========================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report
 no error. A VPI callback counts every error the simulator reports, failed assertions included, as it
 happens, and the count must be zero.
+
+The monitor counts the REQ credits each cluster holds and keeps a REQ flit sent without one from the
+reference model, because the home discards such a flit. Its count is capped at 4, so after a re-admission
+it may run above the cluster's own count for a few cycles, which can only let a flit through.
 
 Counter overflow cannot be reached in simulation at 48 bits, so ``regs_counters`` only checks that
 CNT_OVERFLOW stays clear, and the wrap is left to the ``regs`` unit testbench.
@@ -256,9 +274,10 @@ added from ``dv/sva/top_x2.f`` once that list exists. The models change as follo
   reference to ``SLICE`` because Verilator resolves it to one instance for both.
 - ``same_set`` takes its twenty lines from one set of slice 0, because the hash uses the top five set bits
   and a set index alone would spread the lines over both slices.
+- The scrub tests take SCRUB_PERIOD at its two-slice reset value of 72, so a slice's pass of 512 rows
+  takes 36,864 cycles, as a one-slice pass of 1,024 rows at 36 does.
 - ``scrub_rate`` checks the pass pulses, rows and slot share of every slice. The PASSES edges are read in
-  slice 0 on the grid of that build (512 rows of 36 cycles, so 18,432 cycles a pass), and PASSES of slice 1
-  must read 2 after the two idle passes.
+  slice 0 on the grid of that build, and PASSES of slice 1 must read 2 after the two idle passes.
 - ``scrub_corr`` runs a stream of flips in each slice at once, armed through that slice's registers. Each
   kick line takes tag 0x3A5 of its set, or 0x3A4 where the hash puts 0x3A5 in the other slice, and the
   read load takes its lines from the two slices in turn. FILT_CE, FILT_UE, PLRU and PASSES are read in
@@ -268,17 +287,17 @@ added from ``dv/sva/top_x2.f`` once that list exists. The models change as follo
   split between them would give each bank 0 only half the lookups of a one-slice run. The starve of
   slice 1 falls in its second pass, which is timed from its first PASSES edge. That edge is read in turn
   with the edge of slice 0, so it can be seen a few cycles late and the pass then reads a few cycles
-  short. The catch-up writes SCRUB_PERIOD in the slice under test only and sets it back to 36 before the
-  next slice, and the next idle pass must take 512 periods (4,096 cycles). The catch-up simulates 81,947
-  cycles on this build (``make top-test TEST=scrub_catchup CFG=payload_x2``), about three minutes, so it
-  runs in ``make test-long``.
+  short. The catch-up writes SCRUB_PERIOD in the slice under test only and sets it back to 72 before the
+  next slice, and the next idle pass must take 512 periods (4,096 cycles). The catch-up is the longest
+  two-slice run, so it runs in ``make test-long``.
+- ``scrub_starve_pass`` loads slice 0 alone, because one starved slice is enough for the requirement.
 
 The two-slice rows of ``dv/tests/top_tests.txt`` are ``init_reset``, ``smoke``, ``flows``, ``same_line``,
 ``same_set``, ``random`` (seeds 1 and 2, and seed 3 from a random start), ``retry``, ``backpressure``,
 ``reset_mid``, ``atomic_random``, ``io_random``, ``poison``, ``lat_miss``, ``mem_occupancy``,
-``scrub_rate``, ``scrub_corr``, ``scrub_starve``, ``fence_bound``, ``fence_slices`` and ``regs_slices``.
-The directed tests of the split
-units are added beside them. The last two also run on the one-slice builds.
+``scrub_rate``, ``scrub_corr``, ``scrub_starve``, ``scrub_starve_pass``, ``scrub_lone``, ``req_no_credit``,
+``fence_bound``, ``fence_slices`` and ``regs_slices``. The directed tests of the split units are added
+beside them. The last two also run on the one-slice builds.
 
 ==================  ========================================================================================
 Test                Purpose
@@ -299,13 +318,23 @@ Test                Purpose
                     of the five merges turns from slice 0 to 1 and from 1 to 0, and the port takes a write
                     and a read burst while the latest burst of its ID is for the other slice and open.
                     See `Cover points`_
+``x2_dr21``         Eight rounds on one port, alternating ports: RA reads a whole page of slice 0 (64
+                    lines) and RB at least 8 lines of slice 1, sent once RA's first R beat is out, so the R
+                    merge holds RB until RA's RLAST. WB writes 4 lines of slice 1 and WA 16 of slice 0 once
+                    RB has read 8 lines from memory while RA still has 8 or more lines without a tracker.
+                    Memory answers reads after 60 cycles, and RREADY is low in 30 % of cycles in half the
+                    rounds. Every burst must complete with the golden data, RA must hold all 8 of the
+                    port's slice-0 trackers at some point, and a round still open after 20,000 cycles
+                    fails the test at once as a deadlock
 ==================  ========================================================================================
 
 Every two-slice row above runs in ``make test`` with its listed seed. The ones that fail are listed in
 ``doc/known_issues.rst`` with their reasons. Further seeds of the random, re-admission and scrub catch-up
 tests are in ``dv/tests/top_tests_long.txt`` and run in ``make test-long``, outside CI.
 
-These figures were measured on the two-slice top.
+These figures were measured on the two-slice top. The scrub figures come from the present RTL, whose
+SCRUB_PERIOD still resets to 36 on this build, so its passes take 18,432 cycles where the tests expect
+36,864, and those runs fail (``doc/known_issues.rst``).
 
 =======================================  ======================================================  =================
 Target                                   Measured                                                Test
@@ -319,14 +348,17 @@ Lookup slots taken by the walker         0.00 % in each slice under load        
 Same, a flip every 64 cycles             1.17 % in each slice, 217 correction writes each        ``scrub_corr``
 Flips counted by the next pass end       290 of 290 in FILT_CE in each slice, none as FILT_UE    ``scrub_corr``
                                          or PLRU
-Scrub pass after a starve of bank 0      18,432 cycles (slice 0) and 18,429 (slice 1), at most   ``scrub_starve``
-                                         1 row behind the grid
-Lookup slots after a starve of bank 0    5.06 % (slice 0) and 5.00 % (slice 1), over the 3 %     ``scrub_starve``
-                                         limit, a listed known issue
+Scrub pass after a starve of bank 0      every row read. The length cannot be timed at the       ``scrub_starve``
+                                         period of 36, whose edge comes before the reads start
+Lookup slots after a starve of bank 0    5.40 % (slice 0) and 5.08 % (slice 1), over the 3 %     ``scrub_starve``
+                                         limit
 Scrub catch-up at SCRUB_PERIOD 8         deepest lag 514 rows in each slice, back on the grid    ``scrub_catchup``
                                          2,994 and 2,989 cycles after the agents went idle,
                                          next pass 4,096 cycles
+Lookup slots, starve of a whole pass     7.99 % in slice 0, over the 3 % limit                   ``scrub_starve_pass``
 Fenced work after the first fence        28 cycles (slice 0) and 29 (slice 1)                    ``fence_slices``
+Port trackers of RA in the DR-21 case    all 8 of slice 0, every burst done, at most 911 cycles  ``x2_dr21``
+                                         a round
 =======================================  ======================================================  =================
 
 Netlist tests
@@ -994,12 +1026,17 @@ within 40,000 cycles   every 64 cycles (``+inject_gap=n``). The
                        probe of ``scrub_rate`` counts the
                        correction writes and held lookups, which
                        no port or register shows
+Scrub pass within      Every cluster reads fresh lines of bank 0   ``make top-test TEST=scrub_starve_pass CFG=payload``,
+40,000 cycles and at   for a pass and a quarter from the end of    ``CFG=datahandling`` and ``CFG=payload_x2``
+most 3 % of slots      the initialization. The slot share is
+under a starve of a    taken over the load, and the first two
+whole pass             passes are timed by the probe's pulses
 =====================  ==========================================  ===================================================
 
 The two-slice top has the same targets, with these differences. A filter miss passes the link split and
 the memory merge, and must still reach ARVALID within 6 cycles (``make top-test TEST=lat_miss
 CFG=payload_x2``). The 85 % applies to the one memory read channel that both slices share
-(``TEST=mem_occupancy CFG=payload_x2``). Each slice's idle scrub pass must be exactly 18,432 cycles, and
+(``TEST=mem_occupancy CFG=payload_x2``). Each slice's idle scrub pass must be exactly 36,864 cycles, and
 each slice must end a pass under load within 40,000 cycles while its walker takes at most 3 % of that
 slice's lookup slots (``TEST=scrub_rate CFG=payload_x2``). The limits of ``scrub_corr`` and
 ``scrub_starve`` and the catch-up checks of ``scrub_catchup`` apply to each slice in the same way. The

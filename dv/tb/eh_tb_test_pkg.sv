@@ -91,6 +91,9 @@ package eh_tb_test_pkg;
         "x2_readmit_no_refence": test_x2_readmit_no_refence();
         "x2_atomic_credit_wait": test_x2_atomic_credit_wait();
         "x2_merge_order": test_x2_merge_order();
+        "x2_dr21":        test_x2_dr21();
+        "req_no_credit":  test_req_no_credit();
+        "scrub_starve_pass": test_scrub_starve_pass();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1209,6 +1212,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_model.sv"
 `include "eh_tb_tests_x2.sv"
 `include "eh_tb_tests_cover_x2.sv"
+`include "eh_tb_tests_link.sv"
   endclass
 
   eh_tb_tests tests = new();
