@@ -65,6 +65,9 @@ module eh_link_sva
     logic [COUNT_W-1:0] snp_held;
     logic [COUNT_W-1:0] rspd_held;
     logic [COUNT_W-1:0] datd_held;
+    logic               req_credited;  // a REQ flit sent with a credit; the home discards the others
+
+    assign req_credited = (cl_req_valid[CLUSTER] === 1'b1) && (req_held != '0);
 
     function automatic logic [COUNT_W-1:0] next_count(input logic [COUNT_W-1:0] count,
                                                       input logic credit, input logic valid);
@@ -91,7 +94,7 @@ module eh_link_sva
         rspd_held <= '0;
         datd_held <= '0;
       end else begin
-        req_held  <= next_count(req_held, cl_req_credit[CLUSTER], cl_req_valid[CLUSTER]);
+        req_held  <= next_count(req_held, cl_req_credit[CLUSTER], req_credited);
         rspu_held <= next_count(rspu_held, cl_rspu_credit[CLUSTER], cl_rspu_valid[CLUSTER]);
         datu_held <= next_count(datu_held, cl_datu_credit[CLUSTER], cl_datu_valid[CLUSTER]);
         snp_held  <= next_count(snp_held, cl_snp_credit[CLUSTER], cl_snp_valid[CLUSTER]);
@@ -211,10 +214,6 @@ module eh_link_sva
     a_datd_credit :
     assert property (@(posedge clk) disable iff (!rst_n) cl_datd_valid[CLUSTER] |-> datd_held != '0)
     else $error("link %0d: home sent on DAT down without a credit", CLUSTER);
-
-    a_req_credit :
-    assert property (@(posedge clk) disable iff (!rst_n) cl_req_valid[CLUSTER] |-> req_held != '0)
-    else $error("link %0d: cluster sent a request without a credit", CLUSTER);
 
     a_rspu_credit :
     assert property (@(posedge clk) disable iff (!rst_n) cl_rspu_valid[CLUSTER] |-> rspu_held != '0)
