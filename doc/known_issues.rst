@@ -11,12 +11,6 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
-- Test ``top:payload_x2:backpressure:14`` (``make test-long``): the slice serves a ReadShared of cluster 2
-  on htid 41 while the Comp of cluster 3's Evict of the same line, sent on htid 41 before, still waits in
-  the link split. The specification lets a slice count a flit as sent when the split takes it, so the
-  tracker may serve a new transaction. The reference model binds the new memory read to the Evict and
-  reports two errors in cycles 3,383 and 3,397, so the error is in the model.
-
 - Test ``top:payload_x2:fence_random:11`` (``make test-long``): after cluster 6 hangs and line 0x3cf757e
   is lost, memory holds the line poisoned and every later read returns it poisoned. In cycle 11,962
   cluster 5, a clean owner, forwards the line with its poison, and the reference model reports that the
@@ -171,7 +165,9 @@ Weaknesses found by reading the design or by the model check
   AtomicData still waits in the link split. While a cluster's Evict waits for its Comp, the model accepts
   a later transaction of the line that leaves the cluster out and takes the Evict as looked up first. It
   reports this only if that Evict is then retried or never completed, so a later transaction allocated
-  ahead of the Evict that wrongly skips the evicting cluster is not caught.
+  ahead of the Evict that wrongly skips the evicting cluster is not caught. A memory read on the htid of an
+  Evict whose Comp has not yet arrived is taken as a later transaction's while a request that reads the
+  line waits for its tracker, so an Evict that reads memory is reported only when no such request waits.
 - The behavioural model of the two-port RAM wrapper returns the old word when one address is read and
   written in the same cycle, while the macro's model returns X. The equivalence check compares macros at
   their pins only, and it has not been checked whether the line buffer ever does this.

@@ -1636,8 +1636,38 @@ static trk_t *completion_target(int cluster, int txn_id, int htid, const char *w
 }
 
 /*
+ * An open record of the Evict's line cannot be the Evict's own once it has snooped, because an Evict's tracker
+ * never snoops. A memory read marks a later transaction only while a request that reads the line waits for
+ * its tracker, so an Evict that reads memory on its own is still reported.
+ */
+static int serves_later_request(const trk_t *t, uint32_t line) {
+  int c, n, p, k;
+  for (c = 0; c < num_clusters; c++)
+    if (t->snp_op[c] >= 0) return 1;
+  if (!t->ar) return 0;
+
+  for (c = 0; c < num_clusters; c++)
+    for (n = 0; n < NUM_TXN; n++) {
+      const request_t *r = &requests[c][n];
+      if (r->valid && r->htid < 0 && r->opcode != REQ_WRITE_BACK && r->opcode != REQ_EVICT && (r->addr >> 6) == line)
+        return 1;
+    }
+  for (p = 0; p < num_io_ports; p++) {
+    const io_port_t *port = &io_ports[p];
+    for (k = port->ar_head; k != port->ar_tail; k++) {
+      const axi_burst_t *b = &port->ar[k % AXI_QUEUE];
+      int beat;
+      if (b->illegal) continue;
+      for (beat = b->beat; beat <= b->len; beat++)
+        if ((axi_beat_addr(b, beat) >> 6) == line) return 1;
+    }
+  }
+  return 0;
+}
+
+/*
  * Two slices: the Comp of an Evict can wait in the link split after its tracker closed, so it may arrive
- * while its htid serves a later transaction.
+ * while its htid serves a later transaction, even one of the same line that has not yet shown its requester.
  */
 static int evict_comp_late(int cluster, int txn_id, int htid, int state, int ack_count) {
   request_t *r = &requests[cluster][txn_id];
@@ -1645,7 +1675,8 @@ static int evict_comp_late(int cluster, int txn_id, int htid, int state, int ack
   uint32_t line = r->addr >> 6;
   if (num_slices == 1 || !r->valid || r->opcode != REQ_EVICT || !t->open) return 0;
   if (t->kind == TK_CLUSTER && t->req_cluster == cluster && t->req_txn == txn_id) return 0;
-  if (t->kind == TK_UNKNOWN && (!t->line_known || t->line == line)) return 0;
+  if (t->kind == TK_UNKNOWN && !t->line_known) return 0;
+  if (t->kind == TK_UNKNOWN && t->line == line && !serves_later_request(t, line)) return 0;
 
   trace("Comp of the Evict of cluster %d txn %d on htid %d, which serves a later transaction", cluster, txn_id,
         htid);

@@ -1916,6 +1916,47 @@ static void legal_x2_owner_evict_comp_after_later_read(void) {
   expect("legal two-slice ReadShared served from memory while the clean owner's Evict waits for its Comp", 0);
 }
 
+/*
+ * Cluster 3 owns 0x32c0 (slice 0) clean and evicts it on htid 9. Htid 9 then serves cluster 2's ReadShared of
+ * the line, whose memory read starts before the Evict's Comp leaves the split and whose CompData follows it.
+ * Without the ReadShared the read can only be the Evict's own.
+ */
+static void evict_comp_inside_later_read(int reader) {
+  uint32_t w[4];
+  int b;
+  start_x2();
+  read_unique_miss(3, 1, 3, 0x32c0, 93);
+  eh_ref_req(3, EV, 3, 0x32c0, 1, 0, 0);
+  tick();
+  if (reader) eh_ref_req(2, RS, 5, 0x32c0, 1, 0, 0);
+  tick();
+  eh_ref_mem_ar(9, 0x32c0, 3, 4, 1);
+  tick();
+  eh_ref_rsp_dn(3, D_COMP, 3, 9, 0, I);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(93, b, w);
+    eh_ref_mem_r(9, w, 0, b == 3, 0);
+    tick();
+  }
+  if (!reader) return;
+  comp_data(2, 5, 9, SC, 0, 93, -1);
+  eh_ref_rsp_up(2, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+}
+
+static void legal_x2_evict_comp_inside_later_read(void) {
+  evict_comp_inside_later_read(1);
+  expect("legal two-slice Comp of an Evict reaches the cluster between the memory read and the CompData of a later "
+         "ReadShared on its htid",
+         0);
+}
+
+static void bad_x2_evict_reads_memory(void) {
+  evict_comp_inside_later_read(0);
+  expect("error: two-slice Evict reads memory on its own htid", 1);
+}
+
 static void bad_one_slice_atomic_data_after_reuse(void) {
   atomic_data_after_reuse(1, 0, 0, 1);
   expect("error: one-slice htid reused before its AtomicData was sent", 1);
@@ -2022,8 +2063,10 @@ int main(void) {
   legal_x2_evict_comp_after_later_lookup();
   legal_x2_evict_comp_after_later_close();
   legal_x2_owner_evict_comp_after_later_read();
+  legal_x2_evict_comp_inside_later_read();
   bad_x2_evict_retried_after_left_out();
   bad_one_slice_evict_comp_after_later_lookup();
+  bad_x2_evict_reads_memory();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
