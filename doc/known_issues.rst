@@ -11,12 +11,6 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
-- Test ``top:payload_x2:fence_random:11`` (``make test-long``): after cluster 6 hangs and line 0x3cf757e
-  is lost, memory holds the line poisoned and every later read returns it poisoned. In cycle 11,962
-  cluster 5, a clean owner, forwards the line with its poison, and the reference model reports that the
-  data differs from the line's last value. The outputs keep the poison as the specification asks, so the
-  model is thought to be at fault, but this has not been traced.
-
 - Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
   8 cycles on the two-slice build, against the 6 that this test holds every build to. The link split's
   stage makes a lone miss take 5 cycles, the one F0 slot a cycle delays the third miss by two more, and

@@ -2066,7 +2066,9 @@ int eh_ref_mem_r(int id, const uint32_t *data, int resp, int last, int user) {
     value_from_words(&fresh, beat, data, poison);
     l->mem = fresh;
   }
-  if (value_known(l)) {
+  /* A read started before the line was lost returns the old data, which no later copy may carry, so a lost
+     beat learns neither value nor poison from it. */
+  if (value_known(l) && !((l->lost >> beat) & 1)) {
     int i;
     int equal = beat_differs(&l->val, beat, data, 0xffff) < 0;
     for (i = 0; i < BEAT_BYTES; i++) {

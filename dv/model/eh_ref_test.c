@@ -1505,6 +1505,89 @@ static void bad_clean_unique_err_comp(void) {
   expect("error: CleanUnique in an ERR set answered with Comp", 1);
 }
 
+/*
+ * Cluster 6's ReadUnique of 0xe800 reads memory, and its relayed InvAck leaves after cluster 6 hangs, so the
+ * line is lost before the read data returns unpoisoned. Cluster 7 then gets the line poisoned, the poisoned
+ * write follows its grant, and it evicts the line. Cluster 5 reads it back poisoned and, as a clean owner,
+ * forwards it poisoned to cluster 0.
+ */
+static void legal_fence_read_data_after_loss(void) {
+  uint32_t line = 0xe800 >> 6, w[4], zero[4] = {0, 0, 0, 0};
+  int b;
+  start(8, 2);
+  read_shared_miss(5, 1, 3, 0xe800, 131);
+  eh_ref_req(6, RU, 2, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_req(7, RU, 0, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_mem_ar(2, 0xe800, 3, 4, 1);
+  tick();
+  hang(6);
+  eh_ref_snp(5, S_INV, 2, line, 6, 2);
+  tick();
+  eh_ref_rsp_up(5, U_INV_ACK, 2, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(6, D_INV_ACK, 2, 2, 0, 0);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(131, b, w);
+    eh_ref_mem_r(2, w, 0, b == 3, 0);
+    tick();
+  }
+
+  /* next access of the lost line */
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_dn(7, DD_COMP_DATA, 0, 9, b, UC, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_mem_aw(9, 0xe800, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    eh_ref_mem_w(zero, 0xffff, b == 3, 1);
+    tick();
+  }
+  eh_ref_mem_b(9, 0);
+  eh_ref_rsp_up(7, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  eh_ref_req(7, EV, 1, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(7, D_COMP, 1, 10, 0, I);
+  tick();
+
+  /* read back poisoned, then forwarded by a clean owner */
+  eh_ref_req(5, RU, 2, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_mem_ar(11, 0xe800, 3, 4, 1);
+  tick();
+  for (b = 0; b < 4; b++) {
+    eh_ref_mem_r(11, zero, 0, b == 3, 1);
+    tick();
+  }
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_dn(5, DD_COMP_DATA, 2, 11, b, UC, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_rsp_up(5, U_COMP_ACK, 11, 0, 0, 0, 0);
+  tick();
+  eh_ref_req(0, RU, 0, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_snp(5, S_FWD_UNIQUE, 12, line, 0, 0);
+  tick();
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_up(5, UD_FWD, 12, b, UC, 0, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_rsp_up(5, U_SNP_RESP, 12, 1, 0, 1, 0);
+  tick();
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_dn(0, DD_COMP_DATA, 0, 12, b, UC, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_rsp_up(0, U_COMP_ACK, 12, 0, 0, 0, 0);
+  tick();
+  expect("legal lost line whose earlier memory read returns afterwards, later forwarded poisoned by a clean owner",
+         0);
+}
+
 static void bad_lost_line_clean(void) {
   start(8, 2);
   read_unique_miss(2, 1, 4, 0xdc00, 124);
@@ -2004,6 +2087,7 @@ int main(void) {
   legal_fence_err_broadcast();
   legal_fence_requester_without_compack();
   legal_fence_evict_after_hang();
+  legal_fence_read_data_after_loss();
 
   bad_ack_count();
   bad_missed_sharer();
