@@ -1505,6 +1505,89 @@ static void bad_clean_unique_err_comp(void) {
   expect("error: CleanUnique in an ERR set answered with Comp", 1);
 }
 
+/*
+ * Cluster 6's ReadUnique of 0xe800 reads memory, and its relayed InvAck leaves after cluster 6 hangs, so the
+ * line is lost before the read data returns unpoisoned. Cluster 7 then gets the line poisoned, the poisoned
+ * write follows its grant, and it evicts the line. Cluster 5 reads it back poisoned and, as a clean owner,
+ * forwards it poisoned to cluster 0.
+ */
+static void legal_fence_read_data_after_loss(void) {
+  uint32_t line = 0xe800 >> 6, w[4], zero[4] = {0, 0, 0, 0};
+  int b;
+  start(8, 2);
+  read_shared_miss(5, 1, 3, 0xe800, 131);
+  eh_ref_req(6, RU, 2, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_req(7, RU, 0, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_mem_ar(2, 0xe800, 3, 4, 1);
+  tick();
+  hang(6);
+  eh_ref_snp(5, S_INV, 2, line, 6, 2);
+  tick();
+  eh_ref_rsp_up(5, U_INV_ACK, 2, 1, 0, 0, 0);
+  tick();
+  eh_ref_rsp_dn(6, D_INV_ACK, 2, 2, 0, 0);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(131, b, w);
+    eh_ref_mem_r(2, w, 0, b == 3, 0);
+    tick();
+  }
+
+  /* next access of the lost line */
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_dn(7, DD_COMP_DATA, 0, 9, b, UC, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_mem_aw(9, 0xe800, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    eh_ref_mem_w(zero, 0xffff, b == 3, 1);
+    tick();
+  }
+  eh_ref_mem_b(9, 0);
+  eh_ref_rsp_up(7, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+  eh_ref_req(7, EV, 1, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_rsp_dn(7, D_COMP, 1, 10, 0, I);
+  tick();
+
+  /* read back poisoned, then forwarded by a clean owner */
+  eh_ref_req(5, RU, 2, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_mem_ar(11, 0xe800, 3, 4, 1);
+  tick();
+  for (b = 0; b < 4; b++) {
+    eh_ref_mem_r(11, zero, 0, b == 3, 1);
+    tick();
+  }
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_dn(5, DD_COMP_DATA, 2, 11, b, UC, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_rsp_up(5, U_COMP_ACK, 11, 0, 0, 0, 0);
+  tick();
+  eh_ref_req(0, RU, 0, 0xe800, 1, 0, 0);
+  tick();
+  eh_ref_snp(5, S_FWD_UNIQUE, 12, line, 0, 0);
+  tick();
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_up(5, UD_FWD, 12, b, UC, 0, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_rsp_up(5, U_SNP_RESP, 12, 1, 0, 1, 0);
+  tick();
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_dn(0, DD_COMP_DATA, 0, 12, b, UC, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_rsp_up(0, U_COMP_ACK, 12, 0, 0, 0, 0);
+  tick();
+  expect("legal lost line whose earlier memory read returns afterwards, later forwarded poisoned by a clean owner",
+         0);
+}
+
 static void bad_lost_line_clean(void) {
   start(8, 2);
   read_unique_miss(2, 1, 4, 0xdc00, 124);
@@ -1916,6 +1999,47 @@ static void legal_x2_owner_evict_comp_after_later_read(void) {
   expect("legal two-slice ReadShared served from memory while the clean owner's Evict waits for its Comp", 0);
 }
 
+/*
+ * Cluster 3 owns 0x32c0 (slice 0) clean and evicts it on htid 9. Htid 9 then serves cluster 2's ReadShared of
+ * the line, whose memory read starts before the Evict's Comp leaves the split and whose CompData follows it.
+ * Without the ReadShared the read can only be the Evict's own.
+ */
+static void evict_comp_inside_later_read(int reader) {
+  uint32_t w[4];
+  int b;
+  start_x2();
+  read_unique_miss(3, 1, 3, 0x32c0, 93);
+  eh_ref_req(3, EV, 3, 0x32c0, 1, 0, 0);
+  tick();
+  if (reader) eh_ref_req(2, RS, 5, 0x32c0, 1, 0, 0);
+  tick();
+  eh_ref_mem_ar(9, 0x32c0, 3, 4, 1);
+  tick();
+  eh_ref_rsp_dn(3, D_COMP, 3, 9, 0, I);
+  tick();
+  for (b = 0; b < 4; b++) {
+    pattern(93, b, w);
+    eh_ref_mem_r(9, w, 0, b == 3, 0);
+    tick();
+  }
+  if (!reader) return;
+  comp_data(2, 5, 9, SC, 0, 93, -1);
+  eh_ref_rsp_up(2, U_COMP_ACK, 9, 0, 0, 0, 0);
+  tick();
+}
+
+static void legal_x2_evict_comp_inside_later_read(void) {
+  evict_comp_inside_later_read(1);
+  expect("legal two-slice Comp of an Evict reaches the cluster between the memory read and the CompData of a later "
+         "ReadShared on its htid",
+         0);
+}
+
+static void bad_x2_evict_reads_memory(void) {
+  evict_comp_inside_later_read(0);
+  expect("error: two-slice Evict reads memory on its own htid", 1);
+}
+
 static void bad_one_slice_atomic_data_after_reuse(void) {
   atomic_data_after_reuse(1, 0, 0, 1);
   expect("error: one-slice htid reused before its AtomicData was sent", 1);
@@ -1963,6 +2087,7 @@ int main(void) {
   legal_fence_err_broadcast();
   legal_fence_requester_without_compack();
   legal_fence_evict_after_hang();
+  legal_fence_read_data_after_loss();
 
   bad_ack_count();
   bad_missed_sharer();
@@ -2022,8 +2147,10 @@ int main(void) {
   legal_x2_evict_comp_after_later_lookup();
   legal_x2_evict_comp_after_later_close();
   legal_x2_owner_evict_comp_after_later_read();
+  legal_x2_evict_comp_inside_later_read();
   bad_x2_evict_retried_after_left_out();
   bad_one_slice_evict_comp_after_later_lookup();
+  bad_x2_evict_reads_memory();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
