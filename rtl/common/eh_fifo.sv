@@ -57,7 +57,21 @@ module eh_fifo #(
     end
   end
 
-  assign store_head  = mem[rd_ptr];
+  // A depth that is not a power of two leaves pointer values without a slot. Those reads give slot 0,
+  // so the read stays defined in the netlist.
+  if ((1 << PTR_W) == DEPTH) begin : g_read_full
+    assign store_head = mem[rd_ptr];
+  end else begin : g_read_part
+    always_comb begin
+      store_head = mem[0];
+      for (int i = 1; i < DEPTH; i++) begin
+        if (rd_ptr == PTR_W'(i)) begin
+          store_head = mem[i];
+        end
+      end
+    end
+  end
+
   assign store_empty = (count == '0);
   assign full        = (count == COUNT_W'(DEPTH));
 
