@@ -9,6 +9,7 @@ module eh_req_ingress_props
     input logic                         clk,
     input logic                         init_rise,
     input logic      [NUM_CLUSTERS-1:0] send,
+    input logic      [NUM_CLUSTERS-1:0] stray,  // a flit sent without a link credit
     input req_flit_t [NUM_CLUSTERS-1:0] flit,
     input logic      [NUM_IO_PORTS-1:0] io_send,
     input trk_req_t  [NUM_IO_PORTS-1:0] io_flit,
@@ -114,8 +115,9 @@ module eh_req_ingress_props
   // ---------------------------------------------------------------------------
   // CLUSTERS
   // ---------------------------------------------------------------------------
-  // A cluster sends only with a link credit, never reuses a transaction id still queued, and sends
-  // allow_retry = 0 only with a protocol credit.
+  // A cluster sends with a link credit, never reuses a transaction id still queued, and sends
+  // allow_retry = 0 only with a protocol credit. A stray flit sent without a link credit must be
+  // discarded, so it changes none of the cluster's counts.
   logic [NUM_CLUSTERS-1:0][COUNT_W-1:0] held_q;  // link credits held by the cluster
   logic [NUM_CLUSTERS-1:0][OWED_W-1:0] pcrd_q;  // protocol credits held by the cluster
   logic [NUM_CLUSTERS-1:0][OWED_W-1:0] unanswered_q;  // RetryAcks not yet granted
@@ -123,6 +125,8 @@ module eh_req_ingress_props
   logic [NUM_CLUSTERS-1:0][REQ_CREDITS-1:0][TXN_W:0] queue_q;  // allow_retry and txn_id in order
   logic [NUM_CLUSTERS-1:0][COUNT_W-1:0] count_q;
   logic [NUM_CLUSTERS-1:0] txn_clash;
+  logic [NUM_CLUSTERS-1:0] credited;
+  logic [NUM_CLUSTERS-1:0] discarded;
   logic [NUM_CLUSTERS-1:0] allocated;
   logic [NUM_CLUSTERS-1:0] retried;
   logic [NUM_CLUSTERS-1:0] granted;
@@ -136,8 +140,10 @@ module eh_req_ingress_props
           txn_clash[c] = 1'b1;
         end
       end
-      cl_req_valid[c] = send[c] && held_q[c] != '0 && !txn_clash[c] &&
-                        (flit[c].allow_retry || pcrd_q[c] != '0);
+      credited[c] = send[c] && held_q[c] != '0 && !txn_clash[c] &&
+                    (flit[c].allow_retry || pcrd_q[c] != '0);
+      discarded[c] = stray[c] && held_q[c] == '0;
+      cl_req_valid[c] = credited[c] || discarded[c];
       cl_req_flit[c] = flit[c];
       allocated[c] = alloc.fire && alloc.req.agent == AGENT_W'(c);
       retried[c] = retry.valid && retry.cluster == 3'(c) && retry.msg.kind == DN_RETRY_ACK;
@@ -155,19 +161,19 @@ module eh_req_ingress_props
       count_q      <= '0;
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        held_q[c] <= held_q[c] + COUNT_W'(cl_req_credit[c]) - COUNT_W'(cl_req_valid[c]);
+        held_q[c] <= held_q[c] + COUNT_W'(cl_req_credit[c]) - COUNT_W'(credited[c]);
         pcrd_q[c]       <= pcrd_q[c] + OWED_W'(granted[c]) -
-                           OWED_W'(cl_req_valid[c] && !cl_req_flit[c].allow_retry);
+                           OWED_W'(credited[c] && !cl_req_flit[c].allow_retry);
         unanswered_q[c] <= unanswered_q[c] + OWED_W'(retried[c]) - OWED_W'(granted[c]);
         reserved_q[c]   <= reserved_q[c] + OWED_W'(granted[c]) -
                            OWED_W'(allocated[c] && !alloc.req.allow_retry);
-        count_q[c] <= count_q[c] + COUNT_W'(cl_req_valid[c]) - COUNT_W'(answered[c]);
+        count_q[c] <= count_q[c] + COUNT_W'(credited[c]) - COUNT_W'(answered[c]);
         if (answered[c]) begin
           for (int k = 0; k < REQ_CREDITS - 1; k++) begin
             queue_q[c][k] <= queue_q[c][k+1];
           end
         end
-        if (cl_req_valid[c]) begin
+        if (credited[c]) begin
           queue_q[c][count_q[c]-COUNT_W'(answered[c])] <= {
             cl_req_flit[c].allow_retry, cl_req_flit[c].txn_id
           };
@@ -220,15 +226,18 @@ module eh_req_ingress_props
   logic port_queue_match;
 
   always_comb begin
-    trk_req_t entry;
-    port_queue_match = u_dut.g_io_queue[0].u_queue.count <= 2'd2 &&
-        u_dut.g_io_queue[0].u_queue.wr_ptr ==
-        1'(u_dut.g_io_queue[0].u_queue.rd_ptr + u_dut.g_io_queue[0].u_queue.count);
-    for (int k = 0; k < 2; k++) begin
-      entry = u_dut.g_io_queue[0].u_queue.mem[1'(u_dut.g_io_queue[0].u_queue.rd_ptr+1'(k))];
-      if (2'(k) < u_dut.g_io_queue[0].u_queue.count && entry.agent != AGENT_W'(NUM_CLUSTERS)) begin
-        port_queue_match = 1'b0;
-      end
+    trk_req_t head;
+    trk_req_t stored;
+    head   = u_dut.g_io_queue[0].u_queue.rdata;
+    stored = u_dut.g_io_queue[0].u_queue.mem[0];
+    port_queue_match = u_dut.g_io_queue[0].u_queue.count <= 2'd1 &&
+        !(u_dut.g_io_queue[0].u_queue.empty && u_dut.g_io_queue[0].u_queue.count != '0) &&
+        u_dut.g_io_queue[0].u_queue.wr_ptr == '0 && u_dut.g_io_queue[0].u_queue.rd_ptr == '0;
+    if (!u_dut.g_io_queue[0].u_queue.empty && head.agent != AGENT_W'(NUM_CLUSTERS)) begin
+      port_queue_match = 1'b0;
+    end
+    if (u_dut.g_io_queue[0].u_queue.count != '0 && stored.agent != AGENT_W'(NUM_CLUSTERS)) begin
+      port_queue_match = 1'b0;
     end
   end
 
@@ -240,8 +249,18 @@ module eh_req_ingress_props
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     // queue contents and counters of the device against the cluster's view, for the induction
+    localparam int unsigned STORE = REQ_CREDITS - 1;  // storage behind the head register
+
     logic queue_match;
     logic [OWED_W-1:0] resends;  // queued requests with allow_retry = 0
+    logic [COUNT_W-1:0] queued;  // head register and storage
+
+    function automatic logic [1:0] slot(input logic [1:0] base, input int k);
+      return 2'((int'(base) + k) % STORE);
+    endfunction
+
+    assign queued = COUNT_W'(u_dut.g_cluster_queue[c].u_queue.count) +
+                    COUNT_W'(!u_dut.g_cluster_queue[c].u_queue.empty);
 
     always_comb begin
       trk_req_t entry;
@@ -251,12 +270,14 @@ module eh_req_ingress_props
           resends = resends + 1'b1;
         end
       end
-      queue_match = count_q[c] <= COUNT_W'(REQ_CREDITS) &&
-          u_dut.g_cluster_queue[c].u_queue.count == 3'(count_q[c]) &&
+      queue_match = count_q[c] <= COUNT_W'(REQ_CREDITS) && queued == count_q[c] &&
+          !(u_dut.g_cluster_queue[c].u_queue.empty && u_dut.g_cluster_queue[c].u_queue.count != '0) &&
+          u_dut.g_cluster_queue[c].u_queue.rd_ptr < 2'(STORE) &&
           u_dut.g_cluster_queue[c].u_queue.wr_ptr ==
-          2'(u_dut.g_cluster_queue[c].u_queue.rd_ptr + count_q[c]);
+          slot(u_dut.g_cluster_queue[c].u_queue.rd_ptr, int'(u_dut.g_cluster_queue[c].u_queue.count));
       for (int k = 0; k < REQ_CREDITS; k++) begin
-        entry = u_dut.g_cluster_queue[c].u_queue.mem[2'(u_dut.g_cluster_queue[c].u_queue.rd_ptr + 2'(k))];
+        entry = (k == 0) ? u_dut.g_cluster_queue[c].u_queue.rdata :
+            u_dut.g_cluster_queue[c].u_queue.mem[slot(u_dut.g_cluster_queue[c].u_queue.rd_ptr, k - 1)];
         if (COUNT_W'(k) < count_q[c] &&
             ({entry.allow_retry, entry.txn_id} != queue_q[c][k] || entry.agent != AGENT_W'(c))) begin
           queue_match = 1'b0;
@@ -269,6 +290,7 @@ module eh_req_ingress_props
         queue_model : assert (queue_match);
         credit_model :
         assert (int'(u_dut.credit_q[c]) + int'(held_q[c]) + int'(count_q[c]) == REQ_CREDITS);
+        held_model : assert (int'(u_dut.held_q[c]) == int'(held_q[c]));
         owed_model : assert (u_dut.owed_q[c] == unanswered_q[c]);
         resend_model : assert (int'(reserved_q[c]) == int'(pcrd_q[c]) + int'(resends));
       end
@@ -280,6 +302,9 @@ module eh_req_ingress_props
         // link credits, so the cluster never holds more than REQ_CREDITS
         credit_for_freed :
         assert (!cl_req_credit[c] || held_q[c] + count_q[c] < COUNT_W'(REQ_CREDITS));
+
+        // a flit without a link credit is discarded at the link
+        discard_without_credit : assert (!discarded[c] || !u_dut.push[c]);
 
         // every popped head answered exactly once, in queue order
         one_answer : assert (!(allocated[c] && retried[c]));

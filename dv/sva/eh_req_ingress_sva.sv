@@ -10,6 +10,7 @@ module eh_req_ingress_sva
     input logic                                                      rst_n,
     input logic      [             NUM_CLUSTERS-1:0]                 cl_req_valid,
     input logic      [             NUM_CLUSTERS-1:0]                 cl_req_credit,
+    input logic      [             NUM_CLUSTERS-1:0]                 push,
     input logic                                                      init_done,
     input logic                                                      alloc_valid,
     input logic                                                      alloc_fire,
@@ -27,8 +28,7 @@ module eh_req_ingress_sva
     input trk_req_t                                                  alloc_req,
     input logic      [                    TXN_W-1:0]                 retry_txn,
     input logic      [NUM_CLUSTERS+NUM_IO_PORTS-1:0][       TXN_W:0] reserved,
-    input logic      [             MAX_CLUSTERS-1:0]                 fenced,
-    input logic      [             MAX_CLUSTERS-1:0]                 readmit
+    input logic      [             MAX_CLUSTERS-1:0]                 fenced
 );
 
   localparam int unsigned LINK_W = $clog2(REQ_CREDITS + 2);
@@ -41,8 +41,16 @@ module eh_req_ingress_sva
   int unsigned failures = 0;  // read by the testbench for its verdict
 
   // LINK CREDITS HELD BY EACH CLUSTER
+  // A flit sent without a credit uses none, because the link discards it.
   logic [NUM_CLUSTERS-1:0][LINK_W-1:0] link_credits;
+  logic [NUM_CLUSTERS-1:0] credited;  // flit sent with a credit
   logic [NUM_CLUSTERS-1:0][TXN_W:0] unanswered;  // RetryAcks not yet answered by a PCrdGrant
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      credited[c] = cl_req_valid[c] && link_credits[c] != '0 && !fenced[c];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -50,11 +58,11 @@ module eh_req_ingress_sva
       unanswered   <= '0;
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        // a re-admitted cluster comes back as after reset, holding no credit
-        if (readmit[c]) begin
+        // a fenced cluster loses its credits and comes back holding none
+        if (fenced[c]) begin
           link_credits[c] <= '0;
         end else begin
-          link_credits[c] <= link_credits[c] + LINK_W'(cl_req_credit[c]) - LINK_W'(cl_req_valid[c]);
+          link_credits[c] <= link_credits[c] + LINK_W'(cl_req_credit[c]) - LINK_W'(credited[c]);
         end
         if (fenced[c]) begin
           unanswered[c] <= '0;
@@ -75,11 +83,19 @@ module eh_req_ingress_sva
       $error("credits_in_range");
     end
 
-    request_holds_credit :
-    assert property (cl_req_valid[c] |-> link_credits[c] != '0)
+    // a flit without a credit, or of a fenced cluster, is discarded at the link
+    discard_without_credit :
+    assert property (cl_req_valid[c] && !credited[c] |-> !push[c])
     else begin
       failures++;
-      $error("request_holds_credit");
+      $error("discard_without_credit");
+    end
+
+    take_with_credit :
+    assert property (credited[c] |-> push[c])
+    else begin
+      failures++;
+      $error("take_with_credit");
     end
 
     credit_after_init :
@@ -230,7 +246,7 @@ module eh_req_ingress_sva
           queue_count[c]   <= '0;
           reserved_copy[c] <= '0;
         end else begin
-          queue_count[c] <= queue_count[c] + QUEUE_W'(cl_req_valid[c]) -
+          queue_count[c] <= queue_count[c] + QUEUE_W'(credited[c]) -
                             QUEUE_W'(allocated[c] || retried[c]);
           reserved_copy[c] <= reserved_copy[c] + (TXN_W + 1)'(granted[c]) -
                               (TXN_W + 1)'(allocated[c] && !alloc_req.allow_retry);
@@ -240,7 +256,7 @@ module eh_req_ingress_sva
             queue_copy[c][k] <= queue_copy[c][k+1];
           end
         end
-        if (cl_req_valid[c] && !fenced[c]) begin
+        if (credited[c]) begin
           queue_copy[c][queue_count[c]-QUEUE_W'(allocated[c]||retried[c])] <= {
             cl_req_flit[c].allow_retry, cl_req_flit[c].txn_id
           };
@@ -306,6 +322,7 @@ bind eh_req_ingress eh_req_ingress_sva #(
     .rst_n         (rst_n),
     .cl_req_valid  (cl_req_valid),
     .cl_req_credit (cl_req_credit),
+    .push          (push[NUM_CLUSTERS-1:0]),
     .init_done     (alloc.init_done),
     .alloc_valid   (alloc.valid),
     .alloc_fire    (alloc.fire),
@@ -323,6 +340,5 @@ bind eh_req_ingress eh_req_ingress_sva #(
     .alloc_req     (alloc.req),
     .retry_txn     (retry.msg.txn_id),
     .reserved      (reserved_q),
-    .fenced        (fence.fenced),
-    .readmit       (fence.readmit)
+    .fenced        (fence.fenced)
 );

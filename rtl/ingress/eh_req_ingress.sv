@@ -58,12 +58,15 @@ module eh_req_ingress
   assign readmit   = fence.readmit[NUM_CLUSTERS-1:0];
   assign fenced_agent = NUM_AGENT'(fenced);
 
-  // The link credit keeps a cluster queue from overflowing, so its full flag is left open.
+  // A flit is taken only while its cluster holds a link credit, and any other is discarded here. The
+  // queue counts its head register, so REQ_CREDITS entries in all never overflow it.
+  logic [NUM_CLUSTERS-1:0][CREDIT_CNT_W-1:0] held_q;  // link credits the cluster holds
+
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster_queue
     logic                    empty;
     logic [CREDIT_CNT_W-1:0] count;
 
-    assign push[c] = cl_req_valid[c] && !fenced[c];
+    assign push[c] = cl_req_valid[c] && !fenced[c] && (held_q[c] != '0);
 
     always_comb begin
       push_req[c]             = '0;
@@ -77,8 +80,10 @@ module eh_req_ingress
     end
 
     eh_fifo #(
-        .WIDTH($bits(trk_req_t)),
-        .DEPTH(REQ_CREDITS)
+        .WIDTH   ($bits(trk_req_t)),
+        .DEPTH   (REQ_CREDITS - 1),
+        .HEAD_REG(1'b1),
+        .COUNT_W (CREDIT_CNT_W)
     ) u_queue (
         .clk  (clk),
         .rst_n(rst_n),
@@ -95,7 +100,7 @@ module eh_req_ingress
 
     assign head_valid[c] = !empty && !fenced[c];
     assign drop[c]       = !empty && fenced[c];
-    assign head_new[c]   = pop[c] ? ((count > CREDIT_CNT_W'(1)) || push[c]) : (empty && push[c]);
+    assign head_new[c]   = pop[c] ? ((count != '0) || push[c]) : (empty && push[c]);
   end
 
   for (genvar p = 0; p < NUM_IO_PORTS; p++) begin : g_io_queue
@@ -115,8 +120,10 @@ module eh_req_ingress
     end
 
     eh_fifo #(
-        .WIDTH($bits(trk_req_t)),
-        .DEPTH(IO_QUEUE_DEPTH)
+        .WIDTH   ($bits(trk_req_t)),
+        .DEPTH   (IO_QUEUE_DEPTH - 1),
+        .HEAD_REG(1'b1),
+        .COUNT_W (COUNT_W)
     ) u_queue (
         .clk  (clk),
         .rst_n(rst_n),
@@ -130,7 +137,7 @@ module eh_req_ingress
     );
 
     assign head_valid[AGENT] = !empty;
-    assign head_new[AGENT]   = pop[AGENT] ? ((count > COUNT_W'(1)) || push[AGENT]) : (empty && push[AGENT]);
+    assign head_new[AGENT]   = pop[AGENT] ? ((count != '0) || push[AGENT]) : (empty && push[AGENT]);
   end
 
   // ---------------------------------------------------------------------------
@@ -339,6 +346,17 @@ module eh_req_ingress
   // a fenced cluster leaves the owed order
   logic [NUM_AGENT-1:0][OWED_W-1:0] owed_kept;
 
+  // Reservations after the grant are formed with and without a use, so the late fire only selects.
+  logic [NUM_AGENT-1:0][OWED_W-1:0] reserved_kept;
+  logic [NUM_AGENT-1:0][OWED_W-1:0] reserved_less;
+
+  always_comb begin
+    for (int a = 0; a < NUM_AGENT; a++) begin
+      reserved_kept[a] = reserved_q[a] + OWED_W'(grant[a]);
+      reserved_less[a] = reserved_kept[a] - 1'b1;
+    end
+  end
+
   always_comb begin
     for (int a = 0; a < NUM_AGENT; a++) begin
       owed_next[a] = owed_q[a] + OWED_W'(joined[a]) - OWED_W'(grant[a]);
@@ -360,7 +378,7 @@ module eh_req_ingress
         if (fenced_agent[a]) begin
           reserved_q[a] <= '0;
         end else begin
-          reserved_q[a] <= reserved_q[a] + OWED_W'(grant[a]) - OWED_W'(reserved_used[a]);
+          reserved_q[a] <= reserved_used[a] ? reserved_less[a] : reserved_kept[a];
         end
       end
       if (alloc.fire && ((offer_sel & use_reserved) != '0)) begin
@@ -380,10 +398,17 @@ module eh_req_ingress
   // The count starts full, so the link credits go out one a cycle once initialization is done. A
   // fenced cluster gets none, and re-admission fills the count again as after reset.
   logic [NUM_CLUSTERS-1:0][CREDIT_CNT_W-1:0] credit_q;
+  logic [NUM_CLUSTERS-1:0][CREDIT_CNT_W-1:0] credit_left;  // after this cycle's credit, before a pop
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       cl_req_credit[c] = alloc.init_done && (credit_q[c] != '0) && !fenced[c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      credit_left[c] = credit_q[c] - CREDIT_CNT_W'(cl_req_credit[c]);
     end
   end
 
@@ -392,6 +417,7 @@ module eh_req_ingress
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         credit_q[c] <= CREDIT_CNT_W'(REQ_CREDITS);
       end
+      held_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         if (fenced[c]) begin
@@ -399,7 +425,12 @@ module eh_req_ingress
         end else if (readmit[c]) begin
           credit_q[c] <= CREDIT_CNT_W'(REQ_CREDITS);
         end else begin
-          credit_q[c] <= credit_q[c] + CREDIT_CNT_W'(pop[c]) - CREDIT_CNT_W'(cl_req_credit[c]);
+          credit_q[c] <= pop[c] ? credit_left[c] + 1'b1 : credit_left[c];
+        end
+        if (fenced[c]) begin
+          held_q[c] <= '0;
+        end else begin
+          held_q[c] <= held_q[c] + CREDIT_CNT_W'(cl_req_credit[c]) - CREDIT_CNT_W'(push[c]);
         end
       end
     end
@@ -441,6 +472,7 @@ module eh_req_ingress
   // I/O PORT TRACKERS
   // ---------------------------------------------------------------------------
   logic [NUM_IO_PORTS-1:0][PORT_CNT_W-1:0] port_closed;
+  logic [NUM_IO_PORTS-1:0][PORT_CNT_W-1:0] port_left;  // after the closes, before an allocation
 
   always_comb begin
     for (int p = 0; p < NUM_IO_PORTS; p++) begin
@@ -453,12 +485,18 @@ module eh_req_ingress
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < NUM_IO_PORTS; p++) begin
+      port_left[p] = port_held_q[p] - port_closed[p];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       port_held_q <= '0;
     end else begin
       for (int p = 0; p < NUM_IO_PORTS; p++) begin
-        port_held_q[p] <= port_held_q[p] + PORT_CNT_W'(taken[NUM_CLUSTERS+p]) - port_closed[p];
+        port_held_q[p] <= taken[NUM_CLUSTERS+p] ? port_left[p] + 1'b1 : port_left[p];
       end
     end
   end

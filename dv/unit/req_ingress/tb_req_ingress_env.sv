@@ -22,6 +22,7 @@ module tb_req_ingress_env #(
     PH_PRESSURE,
     PH_PORT_LIMIT,
     PH_NO_ROOM,
+    PH_STRAY,
     PH_DRAIN
   } phase_e;
 
@@ -62,6 +63,13 @@ module tb_req_ingress_env #(
 
   for (genvar p = 0; p < NUM_IO_PORTS; p++) begin : g_port_checker
     assign port_queue_failures[p] = u_dut.g_io_queue[p].u_queue.u_fifo_sva.failures;
+  end
+
+  // requests the device holds for each cluster, head register included
+  int unsigned dut_queued[NUM_CLUSTERS];
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_queued
+    assign dut_queued[c] = int'(u_dut.g_cluster_queue[c].count) + int'(!u_dut.g_cluster_queue[c].empty);
   end
 
   function automatic int unsigned checker_failures();
@@ -207,6 +215,7 @@ module tb_req_ingress_env #(
   int p_close_io;  // per mille, an I/O tracker closes
   int p_room;  // percent, a cluster router queue has room
   int p_ready;  // percent, F0 takes the offer
+  int p_stray;  // percent, a cluster without a credit sends anyway
   int init_wait;
 
   // clusters
@@ -249,6 +258,11 @@ module tb_req_ingress_env #(
   int c_fenced_sent;
   int c_released;
   int c_readmit;
+  int c_stray_before_init;
+  int c_stray_full;
+  int c_stray_pop;
+  int c_stray_fence;
+  int c_stray_readmit;
 
   function automatic trk_req_t flit_to_req(req_flit_t f, int c);
     trk_req_t r;
@@ -327,6 +341,7 @@ module tb_req_ingress_env #(
     bit                           fire;
     logic      [     NUM_TRK-1:0] close;
     bit                           cl_push  [NUM_CLUSTERS];
+    bit                           cl_stray [NUM_CLUSTERS];  // sent without a link credit
     req_flit_t                    cl_flit  [NUM_CLUSTERS];
     bit                           io_push  [NUM_IO_PORTS];
 
@@ -343,9 +358,23 @@ module tb_req_ingress_env #(
     end
 
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      cl_push[c] = 0;
-      cl_flit[c] = '0;
-      if (f_fenced[c] && cl_credits[c] > 0 && $urandom_range(99) < 30) begin
+      cl_push[c]  = 0;
+      cl_stray[c] = 0;
+      cl_flit[c]  = '0;
+      if (p_stray > 0 && cl_credits[c] == 0 &&
+          (f_now[c] || f_readmit[c] || $urandom_range(99) < p_stray)) begin
+        // no credit held, so the link must discard the flit
+        cl_flit[c].opcode      = req_op_e'($urandom_range(5));
+        cl_flit[c].txn_id      = TXN_W'($urandom);
+        cl_flit[c].addr        = $urandom;
+        cl_flit[c].allow_retry = 1'($urandom);
+        cl_push[c]             = 1;
+        cl_stray[c]            = 1;
+        if (!init_done) c_stray_before_init++;
+        if (!f_fenced[c] && m_queue[c].size() == REQ_CREDITS) c_stray_full++;
+        if (f_now[c]) c_stray_fence++;
+        if (f_readmit[c]) c_stray_readmit++;
+      end else if (f_fenced[c] && cl_credits[c] > 0 && $urandom_range(99) < 30) begin
         // a fenced cluster's flits are dropped
         cl_flit[c].opcode      = REQ_READ_SHARED;
         cl_flit[c].txn_id      = TXN_W'($urandom);
@@ -374,7 +403,8 @@ module tb_req_ingress_env #(
           end
         end
       end
-      if (cl_push[c] && f_fenced[c]) begin
+      if (cl_stray[c]) begin
+      end else if (cl_push[c] && f_fenced[c]) begin
         cl_credits[c]--;
       end else if (cl_push[c]) begin
         cl_credits[c]--;
@@ -426,6 +456,14 @@ module tb_req_ingress_env #(
 
     if (!init_done && (alloc_if.valid || retry_if.valid || |cl_req_credit || |io_if.req_ready)) begin
       c_offer_before_init++;
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (!f_fenced[c] && dut_queued[c] != m_queue[c].size())
+        fail($sformatf("cluster %0d queue holds %0d requests, model %0d", c, dut_queued[c],
+                       m_queue[c].size()));
+      if (cl_stray[c] && ((x_offer == c && fire) || x_retry == c) &&
+          !(x_grant >= 0 && !is_io(x_grant)))
+        c_stray_pop++;
     end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       bit exp_credit;
@@ -598,7 +636,7 @@ module tb_req_ingress_env #(
           if (m_queue[c].size() > 0) m_head_since[c] = cycle + 1;
         end
         if (cl_req_credit[c]) m_credit[c]--;
-        if (cl_push[c] && !f_fenced[c]) begin
+        if (cl_push[c] && !cl_stray[c] && !f_fenced[c]) begin
           if (m_queue[c].size() == 0) m_head_since[c] = cycle + 1;
           m_queue[c].push_back(flit_to_req(cl_flit[c], c));
           if (m_queue[c].size() > REQ_CREDITS) fail($sformatf("cluster %0d queue overflow", c));
@@ -719,6 +757,7 @@ module tb_req_ingress_env #(
     p_close_io = 60;
     p_room     = 90;
     p_ready    = 85;
+    p_stray    = 0;
     case (p)
       PH_PRESSURE: begin
         p_close    = 8;
@@ -731,6 +770,10 @@ module tb_req_ingress_env #(
       PH_NO_ROOM: begin
         p_close = 10;
         p_room  = 30;
+      end
+      PH_STRAY: begin
+        p_close = 20;
+        p_stray = 40;
       end
       PH_DRAIN: begin
         p_close    = 80;
@@ -787,6 +830,26 @@ module tb_req_ingress_env #(
     run_cycles(1500);
   endtask
 
+  // Cluster 0 is fenced with four requests queued and no credit left, while F0 takes nothing, and it
+  // sends a flit in the cycle of its fence and again in the cycle of its re-admission.
+  task automatic stray_fence_scenario();
+    int n = 0;
+    set_phase(PH_NORMAL);
+    run_cycles(300);
+    p_stray = 20;
+    p_ready = 0;
+    while (!(m_queue[0].size() == REQ_CREDITS && cl_credits[0] == 0) && n < 200) begin
+      run_cycles(1);
+      n++;
+    end
+    f_fence_req[0] = 1;
+    run_cycles(1);
+    p_ready = 85;
+    run_cycles(100);
+    f_readmit_req[0] = 1;
+    run_cycles(300);
+  endtask
+
   task automatic require(int count, string what);
     if (count == 0) fail($sformatf("scenario never reached: %s", what));
   endtask
@@ -825,6 +888,9 @@ module tb_req_ingress_env #(
     run_cycles(2000);
     set_phase(PH_NO_ROOM);
     run_cycles(2000);
+    set_phase(PH_STRAY);
+    run_cycles(3000);
+    stray_fence_scenario();
 
     // FENCING
     // Cluster 1 stops after its retries and is fenced by its reservation timer. The last cluster is
@@ -836,6 +902,7 @@ module tb_req_ingress_env #(
     run_cycles(500);
     apply_reset(2);
     c_resets++;
+    p_stray = 30;
     run_cycles(1500);
     set_phase(PH_NORMAL);
     run_cycles(1500);
@@ -855,6 +922,11 @@ module tb_req_ingress_env #(
     require(c_released, "reservation released by a fence");
     require(c_fenced_sent, "flits of a fenced cluster dropped");
     require(c_readmit, "re-admission");
+    require(c_stray_before_init, "flit without a credit before initialization");
+    require(c_stray_full, "fifth flit with four requests outstanding");
+    require(c_stray_pop, "flit without a credit in the cycle an entry frees");
+    require(c_stray_fence, "flit without a credit in the cycle of a fence");
+    require(c_stray_readmit, "flit without a credit in the cycle of a re-admission");
     if (c_healthy_timeout > 0) fail($sformatf("%0d healthy clusters timed out", c_healthy_timeout));
     if (c_offer_before_init > 0) fail("offer, retry, credit or ready before initialization");
     if (checker_failures() != 0)
