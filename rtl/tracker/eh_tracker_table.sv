@@ -182,31 +182,21 @@ module eh_tracker_table
   // ---------------------------------------------------------------------------
   // A lookup parked while int_free_valid was low waits for an internal entry, any other parked lookup
   // waits for a busy way of its set.
-  logic [NUM_TRK-1:0] park_sel;
   logic [NUM_TRK-1:0] decided_sel;
   logic [NUM_TRK-1:0] holders_q;  // entries holding a busy way of the set now in F2
   logic               close_watched;
   logic               close_holder;
-  logic               way_park;
-  logic               release_parked;
 
   always_comb begin
-    park_sel                     = '0;
     decided_sel                  = '0;
-    park_sel[ctl.park_trk]       = ctl.park_valid;
     decided_sel[ctl.decided_trk] = ctl.decided_valid;
   end
-
-  // A lookup parked on an all-ERR set waits for a busy way or the end of an ERR clear pass, never for an
-  // internal entry.
-  assign way_park       = ctl.park_valid && (ctl.int_free_valid || ctl.park_err);
 
   // Any close of a watched holder releases every lookup parked on busy ways. A lookup of another set
   // finds its ways still busy and parks again, which costs an F0 slot but saves a set compare per pair
   // of entries. Both closes are reduced before the late park decision selects them.
-  assign close_watched  = |(ctl.close & watch_q);
-  assign close_holder   = |(ctl.close & holders_q);
-  assign release_parked = close_watched || (way_park && close_holder);
+  assign close_watched = |(ctl.close & watch_q);
+  assign close_holder  = |(ctl.close & holders_q);
 
   // WAKE FOR AN INTERNAL ENTRY
   // One lookup is woken for each internal close. A woken lookup that reaches F2 and takes no internal
@@ -322,6 +312,98 @@ module eh_tracker_table
   // ---------------------------------------------------------------------------
   // ENTRY UPDATE
   // ---------------------------------------------------------------------------
+  // The next state of an entry that neither opens nor closes is formed for each F2 outcome (no park, a
+  // park, an ERR park), and the late park decision only selects. The late fire and close select last.
+  typedef struct packed {
+    logic waiting;
+    logic parked;
+    logic park_int;
+    logic woken;
+    logic ready;
+    logic err_park;
+    logic watch;
+  } entry_bits_t;
+
+  function automatic entry_bits_t entry_step(input logic [TRK_W-1:0] i, input logic park_valid,
+                                             input logic park_err);
+    entry_bits_t next;
+    logic        park_here;
+    logic        park_ways;
+    logic        release_all;
+
+    // A lookup parked on an all-ERR set waits for a busy way or the end of an ERR clear pass, never for
+    // an internal entry.
+    park_here   = park_valid && (ctl.park_trk == i);
+    park_ways   = park_valid && (ctl.int_free_valid || park_err);
+    release_all = close_watched || (park_ways && close_holder);
+
+    next.waiting  = waiting_q[i];
+    next.parked   = parked_q[i];
+    next.park_int = park_int_q[i];
+    next.woken    = woken_q[i];
+    next.ready    = ready_q[i];
+    next.err_park = err_park_q[i];
+    next.watch    = watch_q[i];
+
+    if (release_all) begin
+      next.watch = 1'b0;
+    end else if (park_ways && holders_q[i]) begin
+      next.watch = 1'b1;
+    end
+
+    if (f2_valid_q && f2_trk_q == i) begin
+      next.woken = 1'b0;
+    end
+
+    // a victim of this line puts the chain head back to waiting, even one released just now
+    if (victim_head[i]) begin
+      next.waiting  = 1'b1;
+      next.parked   = 1'b0;
+      next.park_int = 1'b0;
+      next.woken    = 1'b0;
+      next.ready    = 1'b0;
+      next.err_park = 1'b0;
+    end else if (released[i]) begin
+      next.waiting = 1'b0;
+      next.ready   = !in_f1[i];
+    end else if (ctl.relook[i]) begin
+      next.ready = 1'b1;
+    end else if ((parked_q[i] || (park_here && park_ways)) &&
+                 (release_all || (walk.clear_end && (err_park_q[i] || (park_here && park_err))))) begin
+      next.parked   = 1'b0;
+      next.ready    = 1'b1;
+      next.err_park = 1'b0;
+    end else if (park_here) begin
+      next.parked   = park_ways;
+      next.park_int = !park_ways;
+      next.err_park = park_err;
+    end else if (wake_sel[i]) begin
+      next.park_int = 1'b0;
+      next.woken    = 1'b1;
+      next.ready    = 1'b1;
+    end else if (reissue_take[i]) begin
+      next.ready = 1'b0;
+    end
+    return next;
+  endfunction
+
+  entry_bits_t [NUM_TRK-1:0] step_none;
+  entry_bits_t [NUM_TRK-1:0] step_park;
+  entry_bits_t [NUM_TRK-1:0] step_err;
+  entry_bits_t [NUM_TRK-1:0] step;
+  logic        [NUM_TRK-1:0] entry_event;  // opens or closes this cycle
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      step_none[i] = entry_step(TRK_W'(i), 1'b0, 1'b0);
+      step_park[i] = entry_step(TRK_W'(i), 1'b1, 1'b0);
+      step_err[i]  = entry_step(TRK_W'(i), 1'b1, 1'b1);
+      step[i]      = !ctl.park_valid ? step_none[i] : (ctl.park_err ? step_err[i] : step_park[i]);
+    end
+  end
+
+  assign entry_event = alloc_open | victim_open | ctl.close;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q       <= '0;
@@ -338,7 +420,7 @@ module eh_tracker_table
       err_park_q   <= '0;
     end else begin
       for (int i = 0; i < NUM_TRK; i++) begin
-        if (alloc_open[i] || victim_open[i] || ctl.close[i]) begin
+        if (entry_event[i]) begin
           open_q[i]       <= !ctl.close[i];
           waiting_q[i]    <= alloc_open[i] && alloc_wait;
           internal_q[i]   <= victim_open[i];
@@ -352,67 +434,41 @@ module eh_tracker_table
           reclaim_q[i]    <= victim_open[i] && !victim_valid_q;
           err_park_q[i]   <= 1'b0;
         end else begin
-          if (alloc.fire && alloc_tail[i]) begin
-            succ_valid_q[i] <= 1'b1;
-          end
-
-          if (decided_sel[i]) begin
-            holds_q[i] <= 1'b1;
-          end
-
-          if (release_parked) begin
-            watch_q[i] <= 1'b0;
-          end else if (way_park && holders_q[i]) begin
-            watch_q[i] <= 1'b1;
-          end
-
-          if (f2_valid_q && f2_trk_q == TRK_W'(i)) begin
-            woken_q[i] <= 1'b0;
-          end
-
-          // a victim of this line puts the chain head back to waiting, even one released just now
-          if (victim_head[i]) begin
-            waiting_q[i]  <= 1'b1;
-            parked_q[i]   <= 1'b0;
-            park_int_q[i] <= 1'b0;
-            woken_q[i]    <= 1'b0;
-            ready_q[i]    <= 1'b0;
-            err_park_q[i] <= 1'b0;
-          end else if (released[i]) begin
-            waiting_q[i] <= 1'b0;
-            ready_q[i]   <= !in_f1[i];
-          end else if (ctl.relook[i]) begin
-            ready_q[i] <= 1'b1;
-          end else if ((parked_q[i] || (park_sel[i] && way_park)) &&
-                       (release_parked || (walk.clear_end && (err_park_q[i] || (park_sel[i] && ctl.park_err))))) begin
-            parked_q[i]   <= 1'b0;
-            ready_q[i]    <= 1'b1;
-            err_park_q[i] <= 1'b0;
-          end else if (park_sel[i]) begin
-            parked_q[i]   <= way_park;
-            park_int_q[i] <= !way_park;
-            err_park_q[i] <= ctl.park_err;
-          end else if (wake_sel[i]) begin
-            park_int_q[i] <= 1'b0;
-            woken_q[i]    <= 1'b1;
-            ready_q[i]    <= 1'b1;
-          end else if (reissue_take[i]) begin
-            ready_q[i] <= 1'b0;
-          end
+          succ_valid_q[i] <= succ_valid_q[i] || (alloc.fire && alloc_tail[i]);
+          holds_q[i]      <= holds_q[i] || decided_sel[i];
+          waiting_q[i]    <= step[i].waiting;
+          parked_q[i]     <= step[i].parked;
+          park_int_q[i]   <= step[i].park_int;
+          woken_q[i]      <= step[i].woken;
+          ready_q[i]      <= step[i].ready;
+          err_park_q[i]   <= step[i].err_park;
+          watch_q[i]      <= step[i].watch;
         end
       end
     end
   end
 
   // ENTRY PAYLOAD
+  // The offer is written into the free entry at alloc.trk on alloc.valid, not on alloc.fire, and a tail
+  // takes alloc.trk as its successor whether or not the offer fires. Both entries are unused until the
+  // open or the successor bit, so only the state bits above wait for the late fire.
+  logic [NUM_TRK-1:0] offer_write;
+
+  always_comb begin
+    offer_write            = '0;
+    offer_write[alloc.trk] = alloc.valid;
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      if (alloc_open[i]) begin
+      if (offer_write[i]) begin
         entry_q[i] <= alloc.req;
       end else if (victim_open[i]) begin
         entry_q[i] <= victim_req;
-        succ_q[i]  <= victim_succ;
-      end else if (alloc.fire && alloc_tail[i]) begin
+      end
+      if (victim_open[i]) begin
+        succ_q[i] <= victim_succ;
+      end else if (alloc_tail[i]) begin
         succ_q[i] <= alloc.trk;
       end
       if (decided_sel[i]) begin

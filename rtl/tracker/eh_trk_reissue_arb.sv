@@ -17,34 +17,46 @@ module eh_trk_reissue_arb
   logic [  TRK_W-1:0] offer_trk_q;
   logic [NUM_TRK-1:0] open;
   logic [NUM_TRK-1:0] upper;
-  logic [NUM_TRK-1:0] choice;
+  logic [  TRK_W-1:0] upper_trk;
+  logic [  TRK_W-1:0] open_trk;
+  logic               upper_any;
+  logic               open_any;
   logic [NUM_TRK-1:0] above;  // entries above the pick
   logic [NUM_TRK-1:0] pick;
   logic [  TRK_W-1:0] pick_trk;
   logic               load;
 
-  function automatic logic [NUM_TRK-1:0] spread_up(input logic [NUM_TRK-1:0] bits);
-    logic [NUM_TRK-1:0] spread;
-    spread = bits;
-    for (int span = 1; span < NUM_TRK; span = span * 2) begin
-      spread = spread | (spread << span);
+  // Lowest set bit as an index, found by halves. The tree keeps the search log deep, where a spread of
+  // the bits was mapped as a chain through all 32 entries.
+  function automatic logic [TRK_W:0] first_of(input logic [NUM_TRK-1:0] bits);
+    logic [NUM_TRK-1:0]            any;
+    logic [NUM_TRK-1:0][TRK_W-1:0] index;
+    any   = bits;
+    index = '0;
+    for (int level = 0; level < TRK_W; level++) begin
+      for (int b = 0; b < (NUM_TRK >> (level + 1)); b++) begin
+        index[b] = any[2*b] ? index[2*b] : (index[2*b+1] | TRK_W'(1 << level));
+        any[b]   = any[2*b] || any[2*b+1];
+      end
     end
-    return spread;
+    return {any[0], index[0]};
   endfunction
 
   // ROUND ROBIN
   // The choice is made a cycle ahead into an offer register, so F0 sees the entry from flops. The entry
   // on offer is left out of the next choice, because its ready bit is still set in the cycle it is taken.
-  assign open   = ready & ~offer_pick_q;
-  assign upper  = open & after_q;
-  assign choice = (upper != '0) ? upper : open;
-  assign above  = spread_up(choice << 1);
-  assign pick   = choice & ~above;
+  // Both searches run at once and the wrap only selects between them.
+  assign open  = ready & ~offer_pick_q;
+  assign upper = open & after_q;
+
+  assign {upper_any, upper_trk} = first_of(upper);
+  assign {open_any, open_trk}   = first_of(open);
+  assign pick_trk               = upper_any ? upper_trk : open_trk;
 
   always_comb begin
-    pick_trk = '0;
     for (int i = 0; i < NUM_TRK; i++) begin
-      pick_trk = pick_trk | (pick[i] ? TRK_W'(i) : '0);
+      pick[i]  = open_any && (pick_trk == TRK_W'(i));
+      above[i] = open_any && (TRK_W'(i) > pick_trk);
     end
   end
 
@@ -67,7 +79,7 @@ module eh_trk_reissue_arb
         after_q <= offer_after_q;
       end
       if (load) begin
-        offer_q       <= open != '0;
+        offer_q       <= open_any;
         offer_pick_q  <= pick;
         offer_after_q <= above;
         offer_trk_q   <= pick_trk;
