@@ -63,7 +63,8 @@ Far atomics           ``eh_atomic_unit``           atomic        Add, swap, CAS,
 ====================  ===========================  ============  ================================================
 
 Shared building blocks sit in ``rtl/common``: the flop FIFO ``eh_fifo``, which can keep its head in a
-register in front of its other entries (both DAT queues of a cluster link), the SECDED
+register in front of its other entries (both DAT queues of a cluster link and the ingress request
+queues), the SECDED
 coder (``eh_secded_enc``, ``eh_secded_dec``) and the RAM wrappers ``eh_sram_1p`` and ``eh_sram_2p``.
 
 ==================  ===========================================  ==============================================
@@ -290,6 +291,14 @@ pointer, the way it holds busy, and parking state.
   never left unused while lookups wait for it.
 - Re-issues are chosen round-robin into an offer register, a cycle after the entry becomes ready. An
   offer that can enter F0 wins it over a new allocation, and an offer that cannot is held until F0 takes it.
+  The lowest ready entry above the last one taken and the lowest ready entry overall are found at once,
+  each by a tree of halves, and the wrap selects between them.
+- The offered request is written into the entry at ``alloc.trk`` whenever the offer is valid, and an
+  entry without a successor that matches the offered line takes ``alloc.trk`` as its successor. Neither is
+  read before the open or the successor flag, which wait for ``alloc.fire``, so only the entry flags
+  wait for the late fire.
+- The next flags of every entry are formed for each F2 outcome (no park, a park, a park on an all-ERR
+  set) before the engine's park decision arrives, and the decision only selects among them.
 - A relook pulse from the engine queues a tracker for a second lookup after its broadcast, as a released
   waiter is queued.
 - A lookup parked on an all-ERR set waits for a busy way of its set like any way park, and never for an
@@ -303,9 +312,17 @@ pointer, the way it holds busy, and parking state.
 Request ingress
 ---------------
 
-Cluster queues are 4 deep, one per REQ credit. I/O queues are 2 deep and fed by the bridge. Two age
-matrices order the agents, one by the cycle a head appeared and one by the cycle an agent joined the owed
-order.
+Cluster queues are 4 deep, one per REQ credit, and I/O queues are 2 deep and fed by the bridge. Each
+queue keeps its head in a register in front of its other entries, so the offer starts from flip-flops and
+a flit reaches the head in the cycle after it arrives, as before. Two age matrices order the agents, one by
+the cycle a head appeared and one by the cycle an agent joined the owed order.
+
+- A cluster queue takes a flit only while the cluster holds a REQ credit. The ingress counts the credits
+  each cluster holds from the credit pulses and the flits taken, and clears the count while the cluster is
+  fenced. Any other flit is discarded at the link, so the head register and the 3 entries behind it never
+  overflow.
+- ``alloc.fire`` comes back from the filter's set interlock late in the cycle. The reservation, link
+  credit and port counts are formed with and without the allocation beforehand, and the fire only selects.
 
 - A cluster head is offered if a tracker is free beyond the reservations and nothing is owed, or if it has
   allow_retry = 0 and its cluster holds a reservation.

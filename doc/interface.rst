@@ -256,6 +256,11 @@ DAT down   home, cluster  cluster          chosen by the cluster, 1-15   ``cl_da
   credits outstanding on a channel.
 - After reset and the filter initialization the home returns 4 REQ, 4 RSP up and 8 DAT up credits to each
   cluster, one pulse a cycle on each channel. No credit is returned before that (see `Reset`_).
+- A cluster holds the REQ credits the home has returned less the REQ flits it has sent with one. A credit
+  pulse can be used from the cycle after it, and a fence voids the credits the cluster holds. A REQ flit
+  that arrives while its cluster holds no REQ credit is discarded at the link. This happens when every
+  credit returned has been used, and when none has been returned since reset or re-admission, which
+  includes the filter initialization. A discarded flit changes no other state and gets no answer.
 - The home frees a REQ entry when the request is allocated a tracker or answered with RetryAck, an RSP up
   entry when the message has been applied to its tracker, and a DAT up entry when the beat has been written
   into its tracker's slot. RSP up and DAT up entries never wait for a request, a tracker or another
