@@ -297,8 +297,8 @@ pointer, the way it holds busy, and parking state.
   entry without a successor that matches the offered line takes ``alloc.trk`` as its successor. Neither is
   read before the open or the successor flag, which wait for ``alloc.fire``, so only the entry flags
   wait for the late fire.
-- The next flags of every entry are formed for each F2 outcome (no park, a park, a park on an all-ERR
-  set) before the engine's park decision arrives, and the decision only selects among them.
+- The flags of an entry that neither opens nor closes are formed apart from the open values, and the
+  late fire and close select between the two last.
 - A relook pulse from the engine queues a tracker for a second lookup after its broadcast, as a released
   waiter is queued.
 - A lookup parked on an all-ERR set waits for a busy way of its set like any way park, and never for an

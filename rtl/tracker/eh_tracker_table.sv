@@ -182,21 +182,31 @@ module eh_tracker_table
   // ---------------------------------------------------------------------------
   // A lookup parked while int_free_valid was low waits for an internal entry, any other parked lookup
   // waits for a busy way of its set.
+  logic [NUM_TRK-1:0] park_sel;
   logic [NUM_TRK-1:0] decided_sel;
   logic [NUM_TRK-1:0] holders_q;  // entries holding a busy way of the set now in F2
   logic               close_watched;
   logic               close_holder;
+  logic               way_park;
+  logic               release_parked;
 
   always_comb begin
+    park_sel                     = '0;
     decided_sel                  = '0;
+    park_sel[ctl.park_trk]       = ctl.park_valid;
     decided_sel[ctl.decided_trk] = ctl.decided_valid;
   end
+
+  // A lookup parked on an all-ERR set waits for a busy way or the end of an ERR clear pass, never for an
+  // internal entry.
+  assign way_park = ctl.park_valid && (ctl.int_free_valid || ctl.park_err);
 
   // Any close of a watched holder releases every lookup parked on busy ways. A lookup of another set
   // finds its ways still busy and parks again, which costs an F0 slot but saves a set compare per pair
   // of entries. Both closes are reduced before the late park decision selects them.
   assign close_watched = |(ctl.close & watch_q);
   assign close_holder  = |(ctl.close & holders_q);
+  assign release_parked = close_watched || (way_park && close_holder);
 
   // WAKE FOR AN INTERNAL ENTRY
   // One lookup is woken for each internal close. A woken lookup that reaches F2 and takes no internal
@@ -312,8 +322,8 @@ module eh_tracker_table
   // ---------------------------------------------------------------------------
   // ENTRY UPDATE
   // ---------------------------------------------------------------------------
-  // The next state of an entry that neither opens nor closes is formed for each F2 outcome (no park, a
-  // park, an ERR park), and the late park decision only selects. The late fire and close select last.
+  // The flags of an entry that neither opens nor closes are formed first, and the late fire and close
+  // select between them and the open values last.
   typedef struct packed {
     logic waiting;
     logic parked;
@@ -324,81 +334,53 @@ module eh_tracker_table
     logic watch;
   } entry_bits_t;
 
-  function automatic entry_bits_t entry_step(input logic [TRK_W-1:0] i, input logic park_valid,
-                                             input logic park_err);
-    entry_bits_t next;
-    logic        park_here;
-    logic        park_ways;
-    logic        release_all;
-
-    // A lookup parked on an all-ERR set waits for a busy way or the end of an ERR clear pass, never for
-    // an internal entry.
-    park_here   = park_valid && (ctl.park_trk == i);
-    park_ways   = park_valid && (ctl.int_free_valid || park_err);
-    release_all = close_watched || (park_ways && close_holder);
-
-    next.waiting  = waiting_q[i];
-    next.parked   = parked_q[i];
-    next.park_int = park_int_q[i];
-    next.woken    = woken_q[i];
-    next.ready    = ready_q[i];
-    next.err_park = err_park_q[i];
-    next.watch    = watch_q[i];
-
-    if (release_all) begin
-      next.watch = 1'b0;
-    end else if (park_ways && holders_q[i]) begin
-      next.watch = 1'b1;
-    end
-
-    if (f2_valid_q && f2_trk_q == i) begin
-      next.woken = 1'b0;
-    end
-
-    // a victim of this line puts the chain head back to waiting, even one released just now
-    if (victim_head[i]) begin
-      next.waiting  = 1'b1;
-      next.parked   = 1'b0;
-      next.park_int = 1'b0;
-      next.woken    = 1'b0;
-      next.ready    = 1'b0;
-      next.err_park = 1'b0;
-    end else if (released[i]) begin
-      next.waiting = 1'b0;
-      next.ready   = !in_f1[i];
-    end else if (ctl.relook[i]) begin
-      next.ready = 1'b1;
-    end else if ((parked_q[i] || (park_here && park_ways)) &&
-                 (release_all || (walk.clear_end && (err_park_q[i] || (park_here && park_err))))) begin
-      next.parked   = 1'b0;
-      next.ready    = 1'b1;
-      next.err_park = 1'b0;
-    end else if (park_here) begin
-      next.parked   = park_ways;
-      next.park_int = !park_ways;
-      next.err_park = park_err;
-    end else if (wake_sel[i]) begin
-      next.park_int = 1'b0;
-      next.woken    = 1'b1;
-      next.ready    = 1'b1;
-    end else if (reissue_take[i]) begin
-      next.ready = 1'b0;
-    end
-    return next;
-  endfunction
-
-  entry_bits_t [NUM_TRK-1:0] step_none;
-  entry_bits_t [NUM_TRK-1:0] step_park;
-  entry_bits_t [NUM_TRK-1:0] step_err;
   entry_bits_t [NUM_TRK-1:0] step;
   logic        [NUM_TRK-1:0] entry_event;  // opens or closes this cycle
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      step_none[i] = entry_step(TRK_W'(i), 1'b0, 1'b0);
-      step_park[i] = entry_step(TRK_W'(i), 1'b1, 1'b0);
-      step_err[i]  = entry_step(TRK_W'(i), 1'b1, 1'b1);
-      step[i]      = !ctl.park_valid ? step_none[i] : (ctl.park_err ? step_err[i] : step_park[i]);
+      step[i] = '{waiting_q[i], parked_q[i], park_int_q[i], woken_q[i], ready_q[i], err_park_q[i],
+                  watch_q[i]};
+
+      if (release_parked) begin
+        step[i].watch = 1'b0;
+      end else if (way_park && holders_q[i]) begin
+        step[i].watch = 1'b1;
+      end
+
+      if (f2_valid_q && f2_trk_q == TRK_W'(i)) begin
+        step[i].woken = 1'b0;
+      end
+
+      // a victim of this line puts the chain head back to waiting, even one released just now
+      if (victim_head[i]) begin
+        step[i].waiting  = 1'b1;
+        step[i].parked   = 1'b0;
+        step[i].park_int = 1'b0;
+        step[i].woken    = 1'b0;
+        step[i].ready    = 1'b0;
+        step[i].err_park = 1'b0;
+      end else if (released[i]) begin
+        step[i].waiting = 1'b0;
+        step[i].ready   = !in_f1[i];
+      end else if (ctl.relook[i]) begin
+        step[i].ready = 1'b1;
+      end else if ((parked_q[i] || (park_sel[i] && way_park)) &&
+                   (release_parked || (walk.clear_end && (err_park_q[i] || (park_sel[i] && ctl.park_err))))) begin
+        step[i].parked   = 1'b0;
+        step[i].ready    = 1'b1;
+        step[i].err_park = 1'b0;
+      end else if (park_sel[i]) begin
+        step[i].parked   = way_park;
+        step[i].park_int = !way_park;
+        step[i].err_park = ctl.park_err;
+      end else if (wake_sel[i]) begin
+        step[i].park_int = 1'b0;
+        step[i].woken    = 1'b1;
+        step[i].ready    = 1'b1;
+      end else if (reissue_take[i]) begin
+        step[i].ready = 1'b0;
+      end
     end
   end
 
