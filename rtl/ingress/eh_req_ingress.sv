@@ -279,13 +279,20 @@ module eh_req_ingress
 
   // OFFER
   // The age order is total, so some head is picked whenever one is eligible. Valid is taken from the
-  // eligible heads to keep the pick off the allocation path.
+  // eligible heads to keep the pick off the allocation path. Each pick drives a request of its own and
+  // slots_spare selects last, so its compare stays off the request muxes.
+  trk_req_t spare_req;
+  trk_req_t held_req;
+
   always_comb begin
     alloc.valid = slots_spare ? |offer_spare_ok : |offer_held_ok;
-    alloc.req   = '0;
+    spare_req   = '0;
+    held_req    = '0;
     for (int a = 0; a < NUM_AGENT; a++) begin
-      alloc.req = alloc.req | (offer_sel[a] ? head[a] : '0);
+      spare_req = spare_req | (offer_spare_sel[a] ? head[a] : '0);
+      held_req  = held_req | (offer_held_sel[a] ? head[a] : '0);
     end
+    alloc.req = slots_spare ? spare_req : held_req;
   end
 
   for (genvar p = 0; p < NUM_IO_PORTS; p++) begin : g_io_alloc
