@@ -199,13 +199,13 @@ module eh_tracker_table
 
   // A lookup parked on an all-ERR set waits for a busy way or the end of an ERR clear pass, never for an
   // internal entry.
-  assign way_park       = ctl.park_valid && (ctl.int_free_valid || ctl.park_err);
+  assign way_park = ctl.park_valid && (ctl.int_free_valid || ctl.park_err);
 
   // Any close of a watched holder releases every lookup parked on busy ways. A lookup of another set
   // finds its ways still busy and parks again, which costs an F0 slot but saves a set compare per pair
   // of entries. Both closes are reduced before the late park decision selects them.
-  assign close_watched  = |(ctl.close & watch_q);
-  assign close_holder   = |(ctl.close & holders_q);
+  assign close_watched = |(ctl.close & watch_q);
+  assign close_holder  = |(ctl.close & holders_q);
   assign release_parked = close_watched || (way_park && close_holder);
 
   // WAKE FOR AN INTERNAL ENTRY
@@ -322,6 +322,70 @@ module eh_tracker_table
   // ---------------------------------------------------------------------------
   // ENTRY UPDATE
   // ---------------------------------------------------------------------------
+  // The flags of an entry that neither opens nor closes are formed first, and the late fire and close
+  // select between them and the open values last.
+  typedef struct packed {
+    logic waiting;
+    logic parked;
+    logic park_int;
+    logic woken;
+    logic ready;
+    logic err_park;
+    logic watch;
+  } entry_bits_t;
+
+  entry_bits_t [NUM_TRK-1:0] step;
+  logic        [NUM_TRK-1:0] entry_event;  // opens or closes this cycle
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      step[i] = '{waiting_q[i], parked_q[i], park_int_q[i], woken_q[i], ready_q[i], err_park_q[i],
+                  watch_q[i]};
+
+      if (release_parked) begin
+        step[i].watch = 1'b0;
+      end else if (way_park && holders_q[i]) begin
+        step[i].watch = 1'b1;
+      end
+
+      if (f2_valid_q && f2_trk_q == TRK_W'(i)) begin
+        step[i].woken = 1'b0;
+      end
+
+      // a victim of this line puts the chain head back to waiting, even one released just now
+      if (victim_head[i]) begin
+        step[i].waiting  = 1'b1;
+        step[i].parked   = 1'b0;
+        step[i].park_int = 1'b0;
+        step[i].woken    = 1'b0;
+        step[i].ready    = 1'b0;
+        step[i].err_park = 1'b0;
+      end else if (released[i]) begin
+        step[i].waiting = 1'b0;
+        step[i].ready   = !in_f1[i];
+      end else if (ctl.relook[i]) begin
+        step[i].ready = 1'b1;
+      end else if ((parked_q[i] || (park_sel[i] && way_park)) &&
+                   (release_parked || (walk.clear_end && (err_park_q[i] || (park_sel[i] && ctl.park_err))))) begin
+        step[i].parked   = 1'b0;
+        step[i].ready    = 1'b1;
+        step[i].err_park = 1'b0;
+      end else if (park_sel[i]) begin
+        step[i].parked   = way_park;
+        step[i].park_int = !way_park;
+        step[i].err_park = ctl.park_err;
+      end else if (wake_sel[i]) begin
+        step[i].park_int = 1'b0;
+        step[i].woken    = 1'b1;
+        step[i].ready    = 1'b1;
+      end else if (reissue_take[i]) begin
+        step[i].ready = 1'b0;
+      end
+    end
+  end
+
+  assign entry_event = alloc_open | victim_open | ctl.close;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q       <= '0;
@@ -338,7 +402,7 @@ module eh_tracker_table
       err_park_q   <= '0;
     end else begin
       for (int i = 0; i < NUM_TRK; i++) begin
-        if (alloc_open[i] || victim_open[i] || ctl.close[i]) begin
+        if (entry_event[i]) begin
           open_q[i]       <= !ctl.close[i];
           waiting_q[i]    <= alloc_open[i] && alloc_wait;
           internal_q[i]   <= victim_open[i];
@@ -352,67 +416,41 @@ module eh_tracker_table
           reclaim_q[i]    <= victim_open[i] && !victim_valid_q;
           err_park_q[i]   <= 1'b0;
         end else begin
-          if (alloc.fire && alloc_tail[i]) begin
-            succ_valid_q[i] <= 1'b1;
-          end
-
-          if (decided_sel[i]) begin
-            holds_q[i] <= 1'b1;
-          end
-
-          if (release_parked) begin
-            watch_q[i] <= 1'b0;
-          end else if (way_park && holders_q[i]) begin
-            watch_q[i] <= 1'b1;
-          end
-
-          if (f2_valid_q && f2_trk_q == TRK_W'(i)) begin
-            woken_q[i] <= 1'b0;
-          end
-
-          // a victim of this line puts the chain head back to waiting, even one released just now
-          if (victim_head[i]) begin
-            waiting_q[i]  <= 1'b1;
-            parked_q[i]   <= 1'b0;
-            park_int_q[i] <= 1'b0;
-            woken_q[i]    <= 1'b0;
-            ready_q[i]    <= 1'b0;
-            err_park_q[i] <= 1'b0;
-          end else if (released[i]) begin
-            waiting_q[i] <= 1'b0;
-            ready_q[i]   <= !in_f1[i];
-          end else if (ctl.relook[i]) begin
-            ready_q[i] <= 1'b1;
-          end else if ((parked_q[i] || (park_sel[i] && way_park)) &&
-                       (release_parked || (walk.clear_end && (err_park_q[i] || (park_sel[i] && ctl.park_err))))) begin
-            parked_q[i]   <= 1'b0;
-            ready_q[i]    <= 1'b1;
-            err_park_q[i] <= 1'b0;
-          end else if (park_sel[i]) begin
-            parked_q[i]   <= way_park;
-            park_int_q[i] <= !way_park;
-            err_park_q[i] <= ctl.park_err;
-          end else if (wake_sel[i]) begin
-            park_int_q[i] <= 1'b0;
-            woken_q[i]    <= 1'b1;
-            ready_q[i]    <= 1'b1;
-          end else if (reissue_take[i]) begin
-            ready_q[i] <= 1'b0;
-          end
+          succ_valid_q[i] <= succ_valid_q[i] || (alloc.fire && alloc_tail[i]);
+          holds_q[i]      <= holds_q[i] || decided_sel[i];
+          waiting_q[i]    <= step[i].waiting;
+          parked_q[i]     <= step[i].parked;
+          park_int_q[i]   <= step[i].park_int;
+          woken_q[i]      <= step[i].woken;
+          ready_q[i]      <= step[i].ready;
+          err_park_q[i]   <= step[i].err_park;
+          watch_q[i]      <= step[i].watch;
         end
       end
     end
   end
 
   // ENTRY PAYLOAD
+  // The offer is written into the free entry at alloc.trk on alloc.valid, not on alloc.fire, and a tail
+  // takes alloc.trk as its successor whether or not the offer fires. Both entries are unused until the
+  // open or the successor bit, so only the state bits above wait for the late fire.
+  logic [NUM_TRK-1:0] offer_write;
+
+  always_comb begin
+    offer_write            = '0;
+    offer_write[alloc.trk] = alloc.valid;
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      if (alloc_open[i]) begin
+      if (offer_write[i]) begin
         entry_q[i] <= alloc.req;
       end else if (victim_open[i]) begin
         entry_q[i] <= victim_req;
-        succ_q[i]  <= victim_succ;
-      end else if (alloc.fire && alloc_tail[i]) begin
+      end
+      if (victim_open[i]) begin
+        succ_q[i] <= victim_succ;
+      end else if (alloc_tail[i]) begin
         succ_q[i] <= alloc.trk;
       end
       if (decided_sel[i]) begin
