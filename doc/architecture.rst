@@ -444,8 +444,9 @@ old value waits in the unit for the AtomicData message.
 
 The operand is the hazard. The router writes it into beat 0 of the slot, where the line will land later.
 The unit copies it from the router lane into an operand store of one 128-bit entry per tracker, two
-16-entry RAMs by ``trk[0]`` like the lanes. The copy is registered and written one cycle after the lane
-carries it, which keeps the router's lane choice off the store's write enables. The engine posts the
+16-entry RAMs by ``trk[0]`` like the lanes. Both lanes' data are registered every cycle, and the store
+is written from that register one cycle after the lane carries the operand. This keeps the router's lane
+choice and the line buffer's write ready off the store's write enables and off the data flops. The engine posts the
 snoops and the memory read only after the operand, so the line always overwrites it and the operation
 never looks for it in the slot. The store is read many cycles after that write.
 
@@ -458,15 +459,19 @@ Cycle  Work
 2      RAM read in the bank, operand store read
 3      Corrected beat and operand in, word selected and registered
 4      Compare, and 8-bit block sums for carry 0 and carry 1
-5      Block carries chained, result chosen and merged into the beat, new beat and old value into an
-       8-entry FIFO
+5      Block carries chained, result chosen and merged into the beat, new beat into an 8-entry FIFO,
+       old value and poison into the tracker's flops
 6      Slot write on the unit's own writer port, waiting its turn in the bank
-7      Done to the engine, old value and poison in the tracker's flops
+7      Done to the engine
 =====  ==============================================================================================
 
 A burst of 16 atomics on different trackers is done at 1.00 a cycle in the unit testbench. Done is
 registered after the slot write, so the memory write of the tracker can never read the beat before the
-new value is in.
+new value is in. The old value is written when the result enters the FIFO rather than when the slot
+write leaves it. The slot write's ready comes from the line buffer's write arbitration, which the I/O
+write offers reach in the same cycle, and the enable of all 32 old values did not fit behind it on the
+two-slice build. A tracker has one operation in the unit at a time and reads its old value only after
+done, so the earlier write is never seen.
 
 - In the engine, the decision writes the entry I and records whether the line comes from memory (I or S)
   or from the owner. The tracker posts the snoops and, for I or S, the memory read when the operand

@@ -42,7 +42,6 @@ module eh_atomic_unit
     logic [BEAT_W-1:0]  beat;
     logic [DATA_W-1:0]  data;
     logic               poison;
-    logic [VALUE_W-1:0] old_value;
   } atomic_result_t;
 
   // ---------------------------------------------------------------------------
@@ -50,9 +49,12 @@ module eh_atomic_unit
   // ---------------------------------------------------------------------------
   // The operand is copied from the router lane as it is written into beat 0 of the slot. The line
   // read into the slot later overwrites that beat, so the operation takes its operand from here.
-  // The copy is registered before the store, because the lane comes late through the router's
-  // arbitration. The store is read only after the line is in, many cycles after the operand.
+  // Both lanes are registered every cycle and the store is written from the register a cycle later,
+  // because the lane's write ready comes late through the line buffer's arbitration and must not
+  // enable the wide data flops. The store is read only after the line is in, many cycles after the
+  // operand.
   logic [ LANES-1:0][DATA_W-1:0] lane_data;
+  logic [ LANES-1:0][DATA_W-1:0] lane_data_q;
   logic [ BANKS-1:0]             store_rd_en;
   logic [SLOT_W-1:0]             store_rd_slot;
   logic [ BANKS-1:0][DATA_W-1:0] store_rd_data;
@@ -60,24 +62,28 @@ module eh_atomic_unit
   assign lane_data[0] = lane0.data;
   assign lane_data[1] = lane1.data;
 
+  always_ff @(posedge clk) begin
+    lane_data_q <= lane_data;
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_operand
     logic              wr_en;
     logic [SLOT_W-1:0] wr_slot;
-    logic [DATA_W-1:0] wr_data;
+    logic              wr_lane;
     logic              wr_en_q;
     logic [SLOT_W-1:0] wr_slot_q;
-    logic [DATA_W-1:0] wr_data_q;
+    logic              wr_lane_q;
 
     always_comb begin
       wr_en   = 1'b0;
       wr_slot = '0;
-      wr_data = '0;
+      wr_lane = 1'b0;
       for (int l = 0; l < LANES; l++) begin
         if (up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_ATOMIC_DATA) &&
             (up.dat_hdr[l].htid[0] == 1'(b))) begin
           wr_en   = 1'b1;
           wr_slot = up.dat_hdr[l].htid[TRK_W-1:1];
-          wr_data = lane_data[l];
+          wr_lane = 1'(l);
         end
       end
     end
@@ -91,10 +97,8 @@ module eh_atomic_unit
     end
 
     always_ff @(posedge clk) begin
-      if (wr_en) begin
-        wr_slot_q <= wr_slot;
-        wr_data_q <= wr_data;
-      end
+      wr_slot_q <= wr_slot;
+      wr_lane_q <= wr_lane;
     end
 
     eh_sram_2p #(
@@ -104,7 +108,7 @@ module eh_atomic_unit
         .clk    (clk),
         .wr_en  (wr_en_q),
         .wr_addr(wr_slot_q),
-        .wr_data(wr_data_q),
+        .wr_data(lane_data_q[wr_lane_q]),
         .rd_en  (store_rd_en[b]),
         .rd_addr(store_rd_slot),
         .rd_data(store_rd_data[b])
@@ -276,14 +280,16 @@ module eh_atomic_unit
   assign result.beat      = alu_beat_q[ALU_STAGES-1];
   assign result.data      = new_beat;
   assign result.poison    = alu_poison_q[ALU_STAGES-1];
-  assign result.old_value = old_value;
 
   // ---------------------------------------------------------------------------
   // SLOT WRITE
   // ---------------------------------------------------------------------------
   atomic_result_t head;
   logic           fifo_empty;
+  logic           push_result;
   logic           wr_fire;
+
+  assign push_result = alu_valid_q[ALU_STAGES-1];
 
   /* verilator lint_off PINCONNECTEMPTY */
   eh_fifo #(
@@ -292,7 +298,7 @@ module eh_atomic_unit
   ) u_results (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (alu_valid_q[ALU_STAGES-1]),
+      .push (push_result),
       .wdata(result),
       .pop  (wr_fire),
       .rdata(head),
@@ -312,18 +318,22 @@ module eh_atomic_unit
   // ---------------------------------------------------------------------------
   // OLD VALUES AND DONE
   // ---------------------------------------------------------------------------
+  // The old value is written as the result enters the FIFO, not when the slot write leaves it. The
+  // write's ready comes through the line buffer's arbitration from the other writers, and its enable
+  // on all trackers' old values did not fit behind it. A tracker has one operation at a time, so its
+  // old value is already in place when done rises, and nothing reads it before.
+  always_ff @(posedge clk) begin
+    if (push_result) begin
+      atomic.old_value[result.trk]  <= old_value;
+      atomic.old_poison[result.trk] <= result.poison;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       atomic.done <= '0;
     end else begin
       atomic.done <= wr_fire ? (NUM_TRK'(1) << head.trk) : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr_fire) begin
-      atomic.old_value[head.trk]  <= head.old_value;
-      atomic.old_poison[head.trk] <= head.poison;
     end
   end
 

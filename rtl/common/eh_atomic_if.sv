@@ -7,7 +7,7 @@ interface eh_atomic_if;
   logic [NUM_TRK-1:0]              req;  // operand held, line in the slot, snoops answered
   logic [NUM_TRK-1:0]              take;  // pulse: the operation was taken
   logic [NUM_TRK-1:0]              done;  // pulse: the new value is in the slot
-  logic [NUM_TRK-1:0][VALUE_W-1:0] old_value;  // kept from done until the tracker's next atomic
+  logic [NUM_TRK-1:0][VALUE_W-1:0] old_value;  // set by done, kept until the next result of the tracker
   logic [NUM_TRK-1:0]              old_poison;
 
   modport engine(output req, input take, input done, input old_value, input old_poison);
