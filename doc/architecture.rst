@@ -332,10 +332,11 @@ memory write, the I/O order pulse) and what is still awaited (snoop answers, for
 WriteData, operand, read data, write response, the I/O read leaving on R). The tracker closes in the cycle
 both sets are empty. ``eh_pe_issue`` picks one snoop, one downstream message, one memory read and one
 memory write a cycle, round-robin over the trackers. Each is chosen a cycle ahead into an offer register,
-so it leaves from flops. The F2 read has the read port whenever it issues, and a read offer then waits
-for the next free cycle. A memory write offer that was not taken stays unchanged until it is. A snoop or
-downstream offer whose queue has lost its room in the meantime is dropped and chosen again, so that a full
-queue does not hold up the other clusters. The downstream offer records whether it is the tracker's main
+so it leaves from flops. The fields of a downstream message (the AtomicData value and poison, the CompData
+poison mask) are settled per tracker beside the pick, which then only selects them. The F2 read has the
+read port whenever it issues, and a read offer then waits for the next free cycle. A memory write offer
+that was not taken stays unchanged until it is. A snoop or downstream offer whose queue has lost its room
+in the meantime is dropped and chosen again, so that a full queue does not hold up the other clusters. The downstream offer records whether it is the tracker's main
 message or a relayed InvAck, and the grant tells the tracker which one was posted.
 
 Snoop unit

@@ -92,7 +92,8 @@ module eh_pe_issue
   end
 
   assign snp_post = snp_offer_q && ((snp_offer_targets_q & ~snp.room) == '0);
-  assign snp_open = snp_ready & ~(snp_offer_q ? snp_offer_pick_q : '0);
+  // the pick register is all zero whenever no offer is loaded
+  assign snp_open = snp_ready & ~snp_offer_pick_q;
   assign snp_any  = snp_open != '0;
   assign snp_pick = rr_pick(snp_open, snp_after_q);
 
@@ -164,6 +165,11 @@ module eh_pe_issue
   logic                         dn_err_sel;
   logic         [         63:0] dn_value_sel;
   logic                         dn_old_poison_sel;
+  logic         [  NUM_TRK-1:0] dn_atomic_each;  // AtomicData with the unit's old value
+  logic         [  NUM_TRK-1:0] dn_err_each;
+  logic         [  NUM_TRK-1:0][BEATS-1:0] dn_beats_each;
+  logic         [  NUM_TRK-1:0][     63:0] dn_value_each;
+  logic         [  NUM_TRK-1:0] dn_old_poison_each;
   trk_req_t                     dn_entry;
   logic                         dn_offer_q;
   logic         [  NUM_TRK-1:0] dn_offer_pick_q;
@@ -196,6 +202,19 @@ module eh_pe_issue
   assign dn_any  = dn_open != '0;
   assign dn_pick = rr_pick(dn_open, dn_after_q);
 
+  // The message fields are settled per tracker beside the pick, so that the pick only selects them. The
+  // kind chosen by the pick fanned out to all 64 value bits and missed the slow corner.
+  // The unit's old value is stale for a misaligned atomic and for a lost line, so it is sent as 0.
+  always_comb begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      dn_atomic_each[t]      = (dn_kind[t] == DN_ATOMIC_DATA) && !dn_err[t];
+      dn_err_each[t]         = (dn_kind[t] == DN_ATOMIC_DATA) && dn_err[t];
+      dn_beats_each[t]       = (dn_kind[t] == DN_COMP_DATA) ? dn_poison[t] : '0;
+      dn_value_each[t]       = (dn_atomic_each[t] && (dn_poison[t] == '0)) ? dn_value[t] : '0;
+      dn_old_poison_each[t]  = dn_atomic_each[t] && (dn_old_poison[t] || (dn_poison[t] != '0));
+    end
+  end
+
   always_comb begin
     dn_main_sel       = 1'b0;
     dn_kind_sel       = dn_kind_e'('0);
@@ -211,10 +230,10 @@ module eh_pe_issue
       dn_kind_sel = dn_kind_e'(dn_kind_sel | (dn_pick[t] ? dn_kind[t] : dn_kind_e'('0)));
       dn_state_sel = cache_state_e'(dn_state_sel | (dn_pick[t] ? dn_state[t] : cache_state_e'('0)));
       dn_ack_sel = dn_ack_sel | (dn_pick[t] ? dn_ack[t] : '0);
-      dn_poison_sel = dn_poison_sel | (dn_pick[t] ? dn_poison[t] : '0);
-      dn_err_sel = dn_err_sel | (dn_pick[t] && dn_err[t]);
-      dn_value_sel = dn_value_sel | (dn_pick[t] ? dn_value[t] : '0);
-      dn_old_poison_sel = dn_old_poison_sel | (dn_pick[t] && dn_old_poison[t]);
+      dn_poison_sel = dn_poison_sel | (dn_pick[t] ? dn_beats_each[t] : '0);
+      dn_err_sel = dn_err_sel | (dn_pick[t] && dn_err_each[t]);
+      dn_value_sel = dn_value_sel | (dn_pick[t] ? dn_value_each[t] : '0);
+      dn_old_poison_sel = dn_old_poison_sel | (dn_pick[t] && dn_old_poison_each[t]);
       dn_entry = dn_entry | (dn_pick[t] ? entry[t] : '0);
     end
   end
@@ -238,13 +257,10 @@ module eh_pe_issue
       dn_offer_msg_q.trk       <= index_of(dn_pick);
       dn_offer_msg_q.ack_count <= dn_ack_sel;
       dn_offer_msg_q.state     <= dn_state_sel;
-      dn_offer_msg_q.poison_beats <= (dn_kind_sel == DN_COMP_DATA) ? dn_poison_sel : '0;
-      // The unit's old value is stale for a misaligned atomic and for a lost line, so it is sent as 0.
-      dn_offer_msg_q.err       <= (dn_kind_sel == DN_ATOMIC_DATA) && dn_err_sel;
-      dn_offer_msg_q.value     <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel && (dn_poison_sel == '0) ?
-                                  dn_value_sel : '0;
-      dn_offer_msg_q.poison    <= (dn_kind_sel == DN_ATOMIC_DATA) && !dn_err_sel &&
-                                  (dn_old_poison_sel || (dn_poison_sel != '0));
+      dn_offer_msg_q.poison_beats <= dn_poison_sel;
+      dn_offer_msg_q.err       <= dn_err_sel;
+      dn_offer_msg_q.value     <= dn_value_sel;
+      dn_offer_msg_q.poison    <= dn_old_poison_sel;
       if (dn_offer_q) begin
         dn_after_q <= spread_up(dn_offer_pick_q << 1);
       end
@@ -285,11 +301,15 @@ module eh_pe_issue
   logic [    NUM_TRK-1:0] rd_pick;
   logic                   rd_any;
   logic [LINE_ADDR_W-1:0] rd_line_sel;
+  logic [    NUM_TRK-1:0] rd_kept_q;  // trackers in the offer or held register
+  logic                   rd_held_next;
+  logic [    NUM_TRK-1:0] rd_offer_pick_next;
+  logic [    NUM_TRK-1:0] rd_held_pick_next;
 
   assign rd_waiting = rd_held_q || rd_offer_q;
   assign rd_post    = rd_waiting && !f2_rd_valid;
   assign rd_load    = !rd_offer_q || !rd_held_q;
-  assign rd_open    = rd_req & ~rd_offer_pick_q & ~(rd_held_q ? rd_held_pick_q : '0);
+  assign rd_open    = rd_req & ~rd_kept_q;
   assign rd_any     = rd_open != '0;
   assign rd_pick    = rr_pick(rd_open, rd_after_q);
 
@@ -340,6 +360,20 @@ module eh_pe_issue
         rd_held_trk_q  <= rd_offer_trk_q;
         rd_held_line_q <= rd_offer_line_q;
       end
+    end
+  end
+
+  // Both registers' trackers are kept in one mask from their next state, so the held valid bit does not
+  // fan out to the pick.
+  assign rd_held_next       = rd_waiting && f2_rd_valid;
+  assign rd_offer_pick_next = rd_load ? rd_pick : rd_offer_pick_q;
+  assign rd_held_pick_next  = rd_held_q ? rd_held_pick_q : rd_offer_pick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_kept_q <= '0;
+    end else begin
+      rd_kept_q <= rd_offer_pick_next | (rd_held_next ? rd_held_pick_next : '0);
     end
   end
 
