@@ -363,7 +363,10 @@ queue is at the head in the next cycle, and the queue holds one beat more than i
 
 Downstream, each cluster has an engine queue of 4 RSP messages, a retry queue of 4 and a queue of 5 DAT
 descriptors. The DAT queue is a head register in front of a 4-entry FIFO, so the CompData read request
-starts from a flip-flop and the shared read choice fits in the cycle. RSP down takes the two queues in
+starts from a flip-flop and the shared read choice fits in the cycle. Only the fields of the read request
+(kind, tracker and poison bits) pass through that head register. The rest of the descriptor waits in 5
+entries beside it, read through a one-hot pointer, because the pop comes through the line buffer's grant
+and could not enable the whole descriptor in the same cycle. RSP down takes the two queues in
 turn. A CompData descriptor reads its four beats from the slot, and a DAT down credit is taken when each
 beat's read is granted, so the beat goes straight onto the link when it returns. An AtomicData beat waits
 until no read of that cluster is in flight. A sent pulse per tracker tells the engine when the last flit

@@ -46,7 +46,6 @@ module eh_router_dn
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned DAT_DEPTH = 4;
   localparam int unsigned RSP_W = $bits(rsp_dn_flit_t);
-  localparam int unsigned MSG_W = $bits(dn_msg_t);
   localparam int unsigned INFLIGHT_W = $clog2(LB_RD_LAT + 1);
 
   function automatic rsp_dn_flit_t rsp_flit_of(
@@ -126,28 +125,88 @@ module eh_router_dn
 
   // DAT HEAD REGISTER
   // The DAT queue keeps its head in a register in front of the FIFO, because the read request
-  // behind the FIFO's read mux, the shared read arbitration and the pop of another cluster did
-  // not fit in one cycle. A push into an empty queue still reaches the head in the next cycle.
+  // behind the FIFO's read mux, the shared read arbitration and the pop of another cluster did not
+  // fit in one cycle. A push into an empty queue still reaches the head in the next cycle.
   // DAT_DEPTH messages wait behind the head, so the queue holds DAT_DEPTH + 1.
   // Every push writes a FIFO slot, also one that goes straight to the head, which is safe only
   // because the engine pushes while the FIFO has room.
+  // Only the fields of the read request pass through the head register. The rest of the message waits
+  // in DAT_DEPTH + 1 bodies beside it, pushed and popped with it, because the pop comes through the line
+  // buffer's grant and its enable on the whole message did not fit behind it.
+  typedef struct packed {
+    dn_kind_e         kind;
+    logic [TRK_W-1:0] trk;
+    logic             poison;
+    logic [BEATS-1:0] poison_beats;
+  } dat_key_t;
+
+  dat_key_t dat_key;
+  dn_msg_t  dat_body;
+  logic     dat_push;
+
+  assign dat_push = eng_push && is_dat_kind(eng_msg.kind);
+
   /* verilator lint_off PINCONNECTEMPTY */
   eh_fifo #(
-      .WIDTH   (MSG_W),
+      .WIDTH   ($bits(dat_key_t)),
       .DEPTH   (DAT_DEPTH),
       .HEAD_REG(1'b1)
   ) u_dat_queue (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (eng_push && is_dat_kind(eng_msg.kind)),
-      .wdata(eng_msg),
+      .push (dat_push),
+      .wdata({eng_msg.kind, eng_msg.trk, eng_msg.poison, eng_msg.poison_beats}),
       .pop  (dat_pop),
-      .rdata(dat_head),
+      .rdata(dat_key),
       .empty(dat_empty),
       .full (dat_full),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // DAT BODIES, one-hot pointers over DAT_DEPTH + 1 entries
+  localparam int unsigned BODIES = DAT_DEPTH + 1;
+
+  dn_msg_t             body_q[BODIES];
+  logic   [BODIES-1:0] body_put_q;
+  logic   [BODIES-1:0] body_take_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      body_put_q  <= BODIES'(1);
+      body_take_q <= BODIES'(1);
+    end else begin
+      if (dat_push) begin
+        body_put_q <= {body_put_q[BODIES-2:0], body_put_q[BODIES-1]};
+      end
+      if (dat_pop) begin
+        body_take_q <= {body_take_q[BODIES-2:0], body_take_q[BODIES-1]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < BODIES; e++) begin
+      if (dat_push && body_put_q[e]) begin
+        body_q[e] <= eng_msg;
+      end
+    end
+  end
+
+  always_comb begin
+    dat_body = '0;
+    for (int e = 0; e < BODIES; e++) begin
+      dat_body = dat_body | (body_take_q[e] ? body_q[e] : '0);
+    end
+  end
+
+  always_comb begin
+    dat_head              = dat_body;
+    dat_head.kind         = dat_key.kind;
+    dat_head.trk          = dat_key.trk;
+    dat_head.poison       = dat_key.poison;
+    dat_head.poison_beats = dat_key.poison_beats;
+  end
 
   // the engine sees one room bit a cluster, whichever channel its message takes
   assign eng_room   = !eng_rsp_full && !dat_full;
