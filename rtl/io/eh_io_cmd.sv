@@ -236,22 +236,38 @@ module eh_io_cmd
     alloc_trk_q <= alloc_trk;
   end
 
+  // A free entry at the put pointer copies the issuing line's ID and last flag every cycle, and only
+  // the live and tracker flags wait for the take. The take comes through the port's tracker limit and
+  // the request register, too late to enable the whole entry.
   for (genvar e = 0; e < LINE_DEPTH; e++) begin : g_line
+    logic put_here;
+    logic alloc_here;
+
+    assign put_here   = line_put_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e);
+    assign alloc_here = alloc_q && line_alloc_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         line_q[e] <= '0;
-      end else if (line_take && line_put_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
-        line_q[e]      <= '0;
-        line_q[e].live <= 1'b1;
-        line_q[e].id   <= issue_cmd.id;
-        line_q[e].last <= issue_done;
       end else begin
-        if (retire && line_retire_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
-          line_q[e].live <= 1'b0;
+        if (put_here && !line_q[e].live) begin
+          line_q[e].id   <= issue_cmd.id;
+          line_q[e].last <= issue_done;
         end
-        if (alloc_q && line_alloc_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
-          line_q[e].has_trk <= 1'b1;
-          line_q[e].trk     <= alloc_trk_q;
+        if (alloc_here) begin
+          line_q[e].trk <= alloc_trk_q;
+        end
+
+        if (line_take && put_here) begin
+          line_q[e].live    <= 1'b1;
+          line_q[e].has_trk <= 1'b0;
+        end else begin
+          if (retire && line_retire_q[LINE_IDX_W-1:0] == LINE_IDX_W'(e)) begin
+            line_q[e].live <= 1'b0;
+          end
+          if (alloc_here) begin
+            line_q[e].has_trk <= 1'b1;
+          end
         end
       end
     end

@@ -163,6 +163,10 @@ module eh_io_rd
   // reach the beat walk. A beat is queued only while the R buffer has room for it and every beat ahead
   // of it, so the line buffer read never has to wait for RREADY. SLVERR beats take the same path to
   // keep R in order.
+  // The head is a register in front of the FIFO, and a beat is queued only while the FIFO is empty, so
+  // the queue still holds two. The request then starts at a flop rather than at the queue's read mux,
+  // because the shared read arbitration and the router's DAT head behind it leave no room for the mux.
+  // A beat still reaches the head in the cycle after it is queued.
   localparam int unsigned OFFER_DEPTH = 2;
 
   rtag_t                  tag_q    [LB_RD_LAT];
@@ -172,7 +176,7 @@ module eh_io_rd
   rtag_t                  offer_head;
   logic [BEAT_W-1:0]      offer_beat;
   logic                   offer_empty;
-  logic                   offer_full;
+  logic                   unused_offer_full;
   logic [1:0]             offer_count;
   logic                   offer_pop;
   logic [RBUF_CNT_W-1:0]  in_flight;
@@ -180,7 +184,7 @@ module eh_io_rd
   logic                   credit;
 
   always_comb begin
-    in_flight = RBUF_CNT_W'(offer_count);
+    in_flight = RBUF_CNT_W'(offer_count) + RBUF_CNT_W'(!offer_empty);
     for (int s = 0; s < LB_RD_LAT; s++) begin
       in_flight = in_flight + RBUF_CNT_W'(tag_q[s].valid);
     end
@@ -191,7 +195,7 @@ module eh_io_rd
   logic reuse_q;
 
   assign credit  = (rbuf_count + in_flight) < RBUF_CNT_W'(RBUF_DEPTH) + RBUF_CNT_W'(r_fire);
-  assign beat_go = !offer_full && beat_pending && credit
+  assign beat_go = (offer_count == '0) && beat_pending && credit
                    && (!beat_legal || reuse_q || (use_valid && ready_q[use_slot]));
 
   always_ff @(posedge clk) begin
@@ -214,8 +218,9 @@ module eh_io_rd
   end
 
   eh_fifo #(
-      .WIDTH($bits(rtag_t) + BEAT_W),
-      .DEPTH(OFFER_DEPTH)
+      .WIDTH   ($bits(rtag_t) + BEAT_W),
+      .DEPTH   (OFFER_DEPTH),
+      .HEAD_REG(1'b1)
   ) u_offer (
       .clk  (clk),
       .rst_n(rst_n),
@@ -224,7 +229,7 @@ module eh_io_rd
       .pop  (offer_pop),
       .rdata({offer_head, offer_beat}),
       .empty(offer_empty),
-      .full (offer_full),
+      .full (unused_offer_full),
       .count(offer_count)
   );
 

@@ -231,18 +231,23 @@ module eh_io_wr
     end
   end
 
+  logic [STAGE_PTR_W-1:0] fill_next;
+  logic [STAGE_PTR_W-1:0] issue_next;
+  logic                   filled_q;  // a staged line waits for its request
+
+  assign fill_next  = fill_q + STAGE_PTR_W'(w_fire && w_legal && w_end);
+  assign issue_next = issue_q + STAGE_PTR_W'(line_take);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_q  <= '0;
-      issue_q <= '0;
-      copy_q  <= '0;
+      fill_q   <= '0;
+      issue_q  <= '0;
+      copy_q   <= '0;
+      filled_q <= 1'b0;
     end else begin
-      if (w_fire && w_legal && w_end) begin
-        fill_q <= fill_q + 1'b1;
-      end
-      if (line_take) begin
-        issue_q <= issue_q + 1'b1;
-      end
+      fill_q   <= fill_next;
+      issue_q  <= issue_next;
+      filled_q <= fill_next != issue_next;
       if (copy_done) begin
         copy_q <= copy_q + 1'b1;
       end
@@ -262,7 +267,7 @@ module eh_io_wr
     end
   end
 
-  assign line_allow = fill_q != issue_q && !id_busy;
+  assign line_allow = filled_q && !id_busy;
   assign line_full  = &{stage_mask_q[issue_idx][0], stage_mask_q[issue_idx][1], stage_mask_q[issue_idx][2],
                         stage_mask_q[issue_idx][3]};
 
@@ -283,8 +288,6 @@ module eh_io_wr
   logic [DATA_W-1:0]    copy_bytes;
 
   typedef struct packed {
-    logic [TRK_W-1:0]  trk;
-    logic [BEAT_W-1:0] idx;
     logic [DATA_W-1:0] data;
     logic [STRB_W-1:0] strb;
     logic              poison;
@@ -294,7 +297,7 @@ module eh_io_wr
   offer_t     offer_in;
   offer_t     offer_head;
   logic       offer_load;
-  logic       offer_empty;
+  logic       unused_offer_empty;
   logic       offer_full;
   logic [1:0] unused_offer_count;
 
@@ -369,8 +372,6 @@ module eh_io_wr
   assign use_step   = copy_done;
 
   always_comb begin
-    offer_in.trk    = trk[use_slot];
-    offer_in.idx    = copy_beat_q;
     offer_in.data   = merge ? merged_data_q : copy_bytes;
     offer_in.strb   = copy_mask;
     offer_in.poison = merge && merged_poison_q;
@@ -387,14 +388,36 @@ module eh_io_wr
       .wdata(offer_in),
       .pop  (beat_valid && beat_ready),
       .rdata(offer_head),
-      .empty(offer_empty),
+      .empty(unused_offer_empty),
       .full (offer_full),
       .count(unused_offer_count)
   );
 
-  assign beat_valid  = !offer_empty;
-  assign beat_trk    = offer_head.trk;
-  assign beat_idx    = offer_head.idx;
+  // The request's valid, tracker and beat also wait in a head register, pushed and popped with the
+  // queue, so the line buffer's write choice starts from flops and not from the queue's count and mux.
+  logic [TRK_W+BEAT_W-1:0] key_head;
+  logic                    key_empty;
+  logic                    unused_key_full;
+  logic [             1:0] unused_key_count;
+
+  eh_fifo #(
+      .WIDTH   (TRK_W + BEAT_W),
+      .DEPTH   (2),
+      .HEAD_REG(1'b1)
+  ) u_offer_key (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (offer_load),
+      .wdata({trk[use_slot], copy_beat_q}),
+      .pop  (beat_valid && beat_ready),
+      .rdata(key_head),
+      .empty(key_empty),
+      .full (unused_key_full),
+      .count(unused_key_count)
+  );
+
+  assign beat_valid  = !key_empty;
+  assign {beat_trk, beat_idx} = key_head;
   assign beat_data   = offer_head.data;
   assign beat_strb   = offer_head.strb;
   assign beat_poison = offer_head.poison;
