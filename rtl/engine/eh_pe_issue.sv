@@ -75,21 +75,23 @@ module eh_pe_issue
   logic     [       TXN_W-1:0] snp_offer_txn_q;
   logic                        snp_post;
 
-  // The pick reads the room of the cycle before, to keep the fence state and the snoop queue counts off
-  // the offer path. The post still checks the room of its own cycle.
-  logic [MAX_CLUSTERS-1:0] snp_room_q;
+  // The pick reads whether each tracker's targets had room in the cycle before, to keep the fence state,
+  // the snoop queue counts and the target compare off the offer path. Targets loaded in that cycle are
+  // not seen yet. The post still checks the room of its own cycle, so a stale fit only costs a dropped
+  // offer, and a stale miss a cycle.
+  logic [NUM_TRK-1:0] snp_fits_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      snp_room_q <= '0;
+      snp_fits_q <= '0;
     end else begin
-      snp_room_q <= snp.room;
+      for (int t = 0; t < NUM_TRK; t++) begin
+        snp_fits_q[t] <= (snp_targets[t] & ~snp.room) == '0;
+      end
     end
   end
 
-  for (genvar t = 0; t < NUM_TRK; t++) begin : g_snp_ready
-    assign snp_ready[t] = snp_req[t] && ((snp_targets[t] & ~snp_room_q) == '0);
-  end
+  assign snp_ready = snp_req & snp_fits_q;
 
   assign snp_post = snp_offer_q && ((snp_offer_targets_q & ~snp.room) == '0);
   // the pick register is all zero whenever no offer is loaded
