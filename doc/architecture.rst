@@ -368,7 +368,9 @@ starts from a flip-flop and the shared read choice fits in the cycle. Only the f
 entries beside it, read through a one-hot pointer, because the pop comes through the line buffer's grant
 and could not enable the whole descriptor in the same cycle. RSP down takes the two queues in
 turn. A CompData descriptor reads its four beats from the slot, and a DAT down credit is taken when each
-beat's read is granted, so the beat goes straight onto the link when it returns. An AtomicData beat waits
+beat's read is granted, so the beat goes straight onto the link when it returns. The descriptor leaves
+the queue in the cycle after its last beat's grant and asks for nothing in that cycle, because the grant
+arrives too late to move the queue in its own cycle. An AtomicData beat waits
 until no read of that cluster is in flight. A sent pulse per tracker tells the engine when the last flit
 of each message has left.
 

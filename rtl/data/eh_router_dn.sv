@@ -225,16 +225,28 @@ module eh_router_dn
   logic                  atomic_load;
   logic                  dat_take;
   logic                  dat_drop;
+  logic                  read_done_q;  // last beat granted, the head leaves now
 
   // A fenced cluster's message is dropped without slot reads once its reads in flight are back, so
   // a message cut between beats still gives exactly one sent pulse.
-  assign head_comp   = !dat_empty && (dat_head.kind == DN_COMP_DATA);
+  // A CompData descriptor leaves the queue in the cycle after its last beat's grant, and asks nothing
+  // in that cycle. The grant comes through the shared read arbitration and was too late to move the
+  // queue in its own cycle.
+  assign head_comp   = !dat_empty && (dat_head.kind == DN_COMP_DATA) && !read_done_q;
   assign head_atomic = !dat_empty && (dat_head.kind == DN_ATOMIC_DATA);
   assign rd_req      = head_comp && (dat_credit_q != '0) && !fenced;
   assign atomic_load = head_atomic && (dat_credit_q != '0) && (inflight_q == '0) && !fenced;
-  assign dat_drop    = !dat_empty && fenced && (inflight_q == '0);
+  assign dat_drop    = !dat_empty && fenced && (inflight_q == '0) && !read_done_q;
   assign dat_take    = rd_grant || atomic_load;
-  assign dat_pop     = atomic_load || dat_drop || (rd_grant && (issue_beat_q == BEAT_W'(BEATS - 1)));
+  assign dat_pop     = atomic_load || dat_drop || read_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_done_q <= 1'b0;
+    end else begin
+      read_done_q <= rd_grant && (issue_beat_q == BEAT_W'(BEATS - 1));
+    end
+  end
 
   always_comb begin
     rd_flit           = '0;
