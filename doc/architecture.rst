@@ -438,10 +438,11 @@ carries each byte on the lane of its address, which is where the slot beat holds
 Both sides ask the line buffer from registers, slot writes and R beat reads through two-entry offer
 queues. The line buffer's read choice and poison flops follow a request in the same cycle, so the request
 must leave from flops, and the grant reaches only the queue heads. For the same reason reset gates only
-the READY outputs of a port. The R beat queue keeps its head in a register in front of its FIFO, and a
-beat is queued only while that FIFO is empty, so the queue still holds two. The read mux of a plain queue,
-the shared read arbitration and the router's DAT head register behind it did not fit in one cycle. A
-queued beat still reaches the head in the next cycle, so an I/O read takes no extra cycle.
+the READY outputs of a port. The slot write queue keeps the valid, tracker and beat of its head in a
+narrow head register beside the data. The R beat queue keeps its whole head in a register in front of its
+FIFO, and a beat is queued only while that FIFO is empty, so the queue still holds two. The read mux of a
+plain queue, the shared read arbitration and the router's DAT head register behind it did not fit in one
+cycle. A queued beat still reaches the head in the next cycle, so an I/O read takes no extra cycle.
 
 Far atomics
 -----------
