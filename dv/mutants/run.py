@@ -75,18 +75,47 @@ def verdict(status, log):
         ("no build", "the copy did not compile")
 
 
-def trial(test, folder, row=None, keep=False):
-    """Runs the test on a copy of the tree, with the row's mutant applied when there is one."""
+def overlay(source, tree):
+    """Copies every file below source into the tree at the same relative path."""
+    for folder, _, names in os.walk(source):
+        for name in names:
+            path = os.path.join(folder, name)
+            target = os.path.join(tree, os.path.relpath(path, source))
+            os.makedirs(os.path.dirname(target), exist_ok=True)
+            shutil.copy2(path, target)
+
+
+def command(test):
+    """Make command of a suite test, or of a top-level test named top:cfg:test:seed outside the lists."""
+    if test in COMMANDS:
+        return COMMANDS[test]
+    kind, cfg, name, seed = test.split(":")
+    assert kind == "top", test
+    return ["make", "--no-print-directory", "top-test", f"TEST={name}", f"CFG={cfg}", f"SEED={seed}",
+            "BUILD=build"]
+
+
+def trial(test, folder, row=None, keep=False, extra=None):
+    """Runs the test on a copy of the tree, with the mutant applied when there is one.
+
+    row is one table row, or a list of rows that make one planted bug together."""
     tree, log = os.path.join(folder, "tree"), os.path.join(folder, "test.log")
     copy_tree(tree)
-    number = apply(row, tree) if row else 0
-    if number is None:
-        shutil.rmtree(tree, ignore_errors=True)
-        return "line gone", f"{row['file']}:{row['line']} no longer holds the old text", 0.0, None
+    if extra:
+        overlay(extra, tree)
+    edits = row if isinstance(row, list) else [row] if row else []
+    moved = []
+    for edit in edits:
+        number = apply(edit, tree)
+        if number is None:
+            shutil.rmtree(tree, ignore_errors=True)
+            return "line gone", f"{edit['file']}:{edit['line']} no longer holds the old text", 0.0, None
+        if number != int(edit["line"]):
+            moved.append(f"{edit['line']} to {number}")
     start = time.time()
-    outcome, detail = verdict(run(COMMANDS[test], log, WALL_LIMIT_S, cwd=tree), log)
-    if row and number != int(row["line"]):
-        detail = f"{detail} (line moved to {number})".strip()
+    outcome, detail = verdict(run(command(test), log, WALL_LIMIT_S, cwd=tree), log)
+    if moved:
+        detail = f"{detail} (line moved: {', '.join(moved)})".strip()
     if not keep:
         shutil.rmtree(tree, ignore_errors=True)
     return outcome, detail, time.time() - start, log
@@ -95,19 +124,62 @@ def trial(test, folder, row=None, keep=False):
 COMMANDS = dict(tests(build="build"))
 
 
+def table_of(name, args):
+    with open(os.path.join(ROOT, "dv/mutants", name)) as handle:
+        table = [dict(zip(COLUMNS, line.rstrip("\n").split("\t"))) for line in handle
+                 if line.strip() and not line.startswith(("#", "id\t"))]
+    return [row for row in table if (not args.units or row["unit"] in args.units.split(","))
+            and (not args.ids or row["id"] in args.ids.split(","))]
+
+
+def planted(args):
+    """Runs each planted bug of planted.tsv, whose rows of one id are applied together. A bug counts
+    only when its test passes on the clean copy and fails by the testbench's cycle watchdog."""
+    bugs = {}
+    for row in table_of("planted.tsv", args):
+        bugs.setdefault(row["id"], []).append(row)
+    if not bugs:
+        print("no planted bugs selected")
+        return 1
+    if any(len({row["test"] for row in edits}) != 1 for edits in bugs.values()):
+        sys.exit("every row of one planted bug must name the same test")
+    extra = os.path.abspath(args.overlay) if args.overlay else None
+    build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "planted")
+    failed = 0
+    for identifier, edits in sorted(bugs.items()):
+        test = edits[0]["test"]
+        outcome, detail, seconds, log = trial(test, os.path.join(build, "clean-" + identifier), None,
+                                              args.keep, extra)
+        if outcome != "survived":
+            failed += 1
+            print(f"{identifier:4} {edits[0]['unit']:8} not run   {test} fails without the bug: {detail}, see {log}")
+            continue
+        print(f"clean  {test:28} passes  {seconds:5.1f} s", flush=True)
+        outcome, detail, seconds, log = trial(test, os.path.join(build, identifier), edits, args.keep, extra)
+        watchdog = outcome == "killed" and detail.startswith("watchdog")
+        failed += not watchdog
+        note = detail if watchdog else f"not a watchdog failure: {outcome} {detail}, see {log}"
+        print(f"{identifier:4} {edits[0]['unit']:8} {outcome:9} {test:28} {seconds:5.1f} s  {note}".rstrip(),
+              flush=True)
+    print(f"{len(bugs) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", help="comma-separated units (the table's unit column)")
     parser.add_argument("--ids", help="comma-separated mutant ids")
     parser.add_argument("--jobs", type=int, default=JOBS)
     parser.add_argument("--keep", action="store_true", help="keep each mutated copy")
+    parser.add_argument("--planted", action="store_true",
+                        help="run the planted bugs of dv/mutants/planted.tsv instead of the mutants")
+    parser.add_argument("--overlay", help="folder whose files are copied into every copy, for a test "
+                        "not yet in the tree")
     args = parser.parse_args()
 
-    with open(os.path.join(ROOT, "dv/mutants/mutants.tsv")) as handle:
-        table = [dict(zip(COLUMNS, line.rstrip("\n").split("\t"))) for line in handle
-                 if line.strip() and not line.startswith(("#", "id\t"))]
-    table = [row for row in table if (not args.units or row["unit"] in args.units.split(","))
-             and (not args.ids or row["id"] in args.ids.split(","))]
+    if args.planted:
+        return planted(args)
+    table = table_of("mutants.tsv", args)
     if not table:
         print("no mutants selected")
         return 1
