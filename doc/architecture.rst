@@ -349,10 +349,11 @@ memory write, the I/O order pulse) and what is still awaited (snoop answers, for
 WriteData, operand, read data, write response, the I/O read leaving on R). The tracker closes in the cycle
 both sets are empty. ``eh_pe_issue`` picks one snoop, one downstream message, one memory read and one
 memory write a cycle, round-robin over the trackers. Each is chosen a cycle ahead into an offer register,
-so it leaves from flops. The F2 read has the read port whenever it issues, and a read offer then waits
-for the next free cycle. A memory write offer that was not taken stays unchanged until it is. A snoop or
-downstream offer whose queue has lost its room in the meantime is dropped and chosen again, so that a full
-queue does not hold up the other clusters. The downstream offer records whether it is the tracker's main
+so it leaves from flops. The fields of a downstream message (the AtomicData value and poison, the CompData
+poison mask) are settled per tracker beside the pick, which then only selects them. The F2 read has the
+read port whenever it issues, and a read offer then waits for the next free cycle. A memory write offer
+that was not taken stays unchanged until it is. A snoop or downstream offer whose queue has lost its room
+in the meantime is dropped and chosen again, so that a full queue does not hold up the other clusters. The downstream offer records whether it is the tracker's main
 message or a relayed InvAck, and the grant tells the tracker which one was posted.
 
 Snoop unit
@@ -379,9 +380,14 @@ queue is at the head in the next cycle, and the queue holds one beat more than i
 
 Downstream, each cluster has an engine queue of 4 RSP messages, a retry queue of 4 and a queue of 5 DAT
 descriptors. The DAT queue is a head register in front of a 4-entry FIFO, so the CompData read request
-starts from a flip-flop and the shared read choice fits in the cycle. RSP down takes the two queues in
+starts from a flip-flop and the shared read choice fits in the cycle. Only the fields of the read request
+(kind, tracker and poison bits) pass through that head register. The rest of the descriptor waits in 5
+entries beside it, read through a one-hot pointer, because the pop comes through the line buffer's grant
+and could not enable the whole descriptor in the same cycle. RSP down takes the two queues in
 turn. A CompData descriptor reads its four beats from the slot, and a DAT down credit is taken when each
-beat's read is granted, so the beat goes straight onto the link when it returns. An AtomicData beat waits
+beat's read is granted, so the beat goes straight onto the link when it returns. The descriptor leaves
+the queue in the cycle after its last beat's grant and asks for nothing in that cycle, because the grant
+arrives too late to move the queue in its own cycle. An AtomicData beat waits
 until no read of that cluster is in flight. A sent pulse per tracker tells the engine when the last flit
 of each message has left.
 
@@ -449,7 +455,11 @@ carries each byte on the lane of its address, which is where the slot beat holds
 Both sides ask the line buffer from registers, slot writes and R beat reads through two-entry offer
 queues. The line buffer's read choice and poison flops follow a request in the same cycle, so the request
 must leave from flops, and the grant reaches only the queue heads. For the same reason reset gates only
-the READY outputs of a port.
+the READY outputs of a port. The slot write queue keeps the valid, tracker and beat of its head in a
+narrow head register beside the data. The R beat queue keeps its whole head in a register in front of its
+FIFO, and a beat is queued only while that FIFO is empty, so the queue still holds two. The read mux of a
+plain queue, the shared read arbitration and the router's DAT head register behind it did not fit in one
+cycle. A queued beat still reaches the head in the next cycle, so an I/O read takes no extra cycle.
 
 Far atomics
 -----------
@@ -461,8 +471,9 @@ old value waits in the unit for the AtomicData message.
 
 The operand is the hazard. The router writes it into beat 0 of the slot, where the line will land later.
 The unit copies it from the router lane into an operand store of one 128-bit entry per tracker, two
-16-entry RAMs by ``trk[0]`` like the lanes. The copy is registered and written one cycle after the lane
-carries it, which keeps the router's lane choice off the store's write enables. The engine posts the
+16-entry RAMs by ``trk[0]`` like the lanes. Both lanes' data are registered every cycle, and the store
+is written from that register one cycle after the lane carries the operand. This keeps the router's lane
+choice and the line buffer's write ready off the store's write enables and off the data flops. The engine posts the
 snoops and the memory read only after the operand, so the line always overwrites it and the operation
 never looks for it in the slot. The store is read many cycles after that write.
 
@@ -475,15 +486,19 @@ Cycle  Work
 2      RAM read in the bank, operand store read
 3      Corrected beat and operand in, word selected and registered
 4      Compare, and 8-bit block sums for carry 0 and carry 1
-5      Block carries chained, result chosen and merged into the beat, new beat and old value into an
-       8-entry FIFO
+5      Block carries chained, result chosen and merged into the beat, new beat into an 8-entry FIFO,
+       old value and poison into the tracker's flops
 6      Slot write on the unit's own writer port, waiting its turn in the bank
-7      Done to the engine, old value and poison in the tracker's flops
+7      Done to the engine
 =====  ==============================================================================================
 
 A burst of 16 atomics on different trackers is done at 1.00 a cycle in the unit testbench. Done is
 registered after the slot write, so the memory write of the tracker can never read the beat before the
-new value is in.
+new value is in. The old value is written when the result enters the FIFO rather than when the slot
+write leaves it. The slot write's ready comes from the line buffer's write arbitration, which the I/O
+write offers reach in the same cycle, and the enable of all 32 old values did not fit behind it on the
+two-slice build. A tracker has one operation in the unit at a time and reads its old value only after
+done, so the earlier write is never seen.
 
 - In the engine, the decision writes the entry I and records whether the line comes from memory (I or S)
   or from the owner. The tracker posts the snoops and, for I or S, the memory read when the operand
