@@ -23,7 +23,7 @@ Units
 -----
 
 Units connect through interfaces, each with a modport per side and a ``monitor`` modport for checkers.
-They sit in ``rtl/common``, apart from ``eh_walk_trk_if`` in ``rtl/filter``. The end of the filter
+They sit in ``rtl/common``, apart from ``eh_walk_trk_if`` and ``eh_walk_pick_if`` in ``rtl/filter``. The end of the filter
 initialization reaches the router, the memory interface, the I/O bridge and the registers through the
 ``init`` modport of ``eh_alloc_if``. The agent timer tick and the timeouts of SNP credits and unused
 reservations travel in ``eh_fence_if``. At the two-slice top the split units and the slices meet at the
@@ -66,34 +66,36 @@ Shared building blocks sit in ``rtl/common``: the flop FIFO ``eh_fifo``, which c
 register in front of its other entries (both DAT queues of a cluster link), the SECDED
 coder (``eh_secded_enc``, ``eh_secded_dec``) and the RAM wrappers ``eh_sram_1p`` and ``eh_sram_2p``.
 
-==================  ===========================================  ==============================================
-Interface           Between                                      Carries
-==================  ===========================================  ==============================================
-``eh_alloc_if``     ingress, tracker table, filter               The offered head, its tracker and F0 entry in
-                                                                 one cycle, agent slots, initialization done
-``eh_reissue_if``   tracker table to filter                      Released chain waiters and parked lookups
-``eh_busy_if``      filter, tracker table                        Set in F1, busy ways of that set for F2
-``eh_f2_if``        filter, protocol engine                      Lookup result and the decision, same cycle
-``eh_trk_ctl_if``   protocol engine, tracker table               Decided ways, parks, victims, closes, entries
-``eh_snp_if``       protocol engine to snoop unit                Snoops with targets, pending answers
-``eh_upev_if``      router to engine, snoop unit and bridge      Accepted responses and data beat headers
-``eh_dnmsg_if``     engine and ingress to router                 Downstream descriptors, sent pulses
-``eh_memreq_if``    protocol engine, memory interface            Reads, writes, completions
-``eh_io_if``        bridge, ingress and engine                   Line requests, allocations, per-tracker events
-``eh_mask_if``      bridge to memory interface                   Byte mask of a slot beat, for WSTRB
-``eh_lb_wr_if``     memory, router lanes, bridge to line buffer  Beat writes into slots
-``eh_lb_rd_if``     router, memory, bridge to line buffer        Beat reads, data two cycles after the grant
-``eh_walk_trk_if``  filter walker, tracker table                 Busy ways of the walked set, reclaim opens,
-                                                                 clear-pass wakes, ERR parking
-``eh_atomic_if``    protocol engine, far-atomics unit            Operations to run, takes, dones, old values
-``eh_err_if``       filter, line buffer, memory to error mgr     Error events
-``eh_csr_if``       error manager, registers                     Records, status, enables, clears
-``eh_fence_if``     fence control, registers, snoop unit,        Timer limit, timeouts, fence and
-                    engine, router, ingress                      re-admission pulses, fenced clusters
-``eh_walk_if``      filter walker, registers, fence control      Scrub controls and pulses, clear start and
-                                                                 busy, sweep requests and done, ERR parking
-``eh_inject_if``    registers to filter and line buffer          Injection targets, bits, arms and done
-==================  ===========================================  ==============================================
+===================  ===========================================  ==============================================
+Interface            Between                                      Carries
+===================  ===========================================  ==============================================
+``eh_alloc_if``      ingress, tracker table, filter               The offered head, its tracker and F0 entry in
+                                                                  one cycle, agent slots, initialization done
+``eh_reissue_if``    tracker table to filter                      Released chain waiters and parked lookups
+``eh_busy_if``       filter, tracker table                        Set in F1, busy ways of that set for F2
+``eh_f2_if``         filter, protocol engine                      Lookup result and the decision, same cycle
+``eh_trk_ctl_if``    protocol engine, tracker table               Decided ways, parks, victims, closes, entries
+``eh_snp_if``        protocol engine to snoop unit                Snoops with targets, pending answers
+``eh_upev_if``       router to engine, snoop unit and bridge      Accepted responses and data beat headers
+``eh_dnmsg_if``      engine and ingress to router                 Downstream descriptors, sent pulses
+``eh_memreq_if``     protocol engine, memory interface            Reads, writes, completions
+``eh_io_if``         bridge, ingress and engine                   Line requests, allocations, per-tracker events
+``eh_mask_if``       bridge to memory interface                   Byte mask of a slot beat, for WSTRB
+``eh_lb_wr_if``      memory, router lanes, bridge to line buffer  Beat writes into slots
+``eh_lb_rd_if``      router, memory, bridge to line buffer        Beat reads, data two cycles after the grant
+``eh_walk_trk_if``   filter walker, tracker table                 Busy ways of the walked set, reclaim opens,
+                                                                  clear-pass wakes, ERR parking
+``eh_walk_pick_if``  scrub scheduler, walk row pipeline           The chosen read, the kind of the row in W1,
+                                                                  rows in flight, cancels, the pass row
+``eh_atomic_if``     protocol engine, far-atomics unit            Operations to run, takes, dones, old values
+``eh_err_if``        filter, line buffer, memory to error mgr     Error events
+``eh_csr_if``        error manager, registers                     Records, status, enables, clears
+``eh_fence_if``      fence control, registers, snoop unit,        Timer limit, timeouts, fence and
+                     engine, router, ingress                      re-admission pulses, fenced clusters
+``eh_walk_if``       filter walker, registers, fence control      Scrub controls and pulses, clear start and
+                                                                  busy, sweep requests and done, ERR parking
+``eh_inject_if``     registers to filter and line buffer          Injection targets, bits, arms and done
+===================  ===========================================  ==============================================
 
 Request path
 ------------
@@ -199,6 +201,11 @@ Walker
 ``eh_filter_walk`` sits beside the lookup pipeline and shares the banks with it. It serves three kinds of
 rows: scrub rows on the scrub grid, and the rows of a clear pass or a sweep pass, which walk the sets in
 order. It has its own decoder and write encoders, so no lookup stage is lent to it.
+
+The walker is two modules joined by ``eh_walk_pick_if``. ``eh_filter_walk_sched`` keeps the scrub grid,
+the rows each bank owes, the redo rows and the wait of the pass row, and makes the read choice (W0).
+``eh_filter_walk_rows`` runs the clear and sweep passes and carries every row through W1 to W3, with the
+scrub cancel and the interlock outputs. ``eh_filter_walk`` only joins the two.
 
 =====  ======================================================================================
 Stage  Work

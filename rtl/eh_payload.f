@@ -24,6 +24,7 @@ rtl/common/eh_snp_if.sv
 rtl/common/eh_trk_ctl_if.sv
 rtl/common/eh_upev_if.sv
 rtl/filter/eh_walk_trk_if.sv
+rtl/filter/eh_walk_pick_if.sv
 rtl/common/eh_fifo.sv
 rtl/common/eh_secded_dec.sv
 rtl/common/eh_secded_enc.sv
@@ -44,6 +45,8 @@ rtl/filter/eh_filter_pipe.sv
 rtl/filter/eh_filter_plru_update.sv
 rtl/filter/eh_filter_plru_victim.sv
 rtl/filter/eh_filter_row_enc.sv
+rtl/filter/eh_filter_walk_sched.sv
+rtl/filter/eh_filter_walk_rows.sv
 rtl/filter/eh_filter_walk.sv
 rtl/engine/eh_pe_decide.sv
 rtl/engine/eh_pe_flow.sv

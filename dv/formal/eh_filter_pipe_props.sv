@@ -125,10 +125,10 @@ module eh_filter_pipe_props
   assign walk_read      = u_dut.walk_rd_valid && {u_dut.walk_rd_row, u_dut.walk_rd_bank} == watched;
   assign walk_write     = (u_dut.walk_wr_entry_en || u_dut.walk_wr_plru_en) &&
                           {u_dut.walk_wr_row, u_dut.walk_wr_bank} == watched;
-  assign walk_retire    = u_dut.u_walk.w2_advance && !u_dut.u_walk.w2_cancel && !u_dut.u_walk.w2_write &&
-                          u_dut.u_walk.w2_set == watched;
-  assign walk_kill      = (u_dut.u_walk.w1_kill && u_dut.u_walk.w1_set == watched) ||
-                          (u_dut.u_walk.w2_cancel && u_dut.u_walk.w2_set == watched);
+  assign walk_retire    = u_dut.u_walk.u_rows.w2_advance && !u_dut.u_walk.u_rows.w2_cancel && !u_dut.u_walk.u_rows.w2_write &&
+                          u_dut.u_walk.u_rows.w2_set == watched;
+  assign walk_kill      = (u_dut.u_walk.u_rows.w1_kill && u_dut.u_walk.u_rows.w1_set == watched) ||
+                          (u_dut.u_walk.u_rows.w2_cancel && u_dut.u_walk.u_rows.w2_set == watched);
   assign bank_write     = u_dut.bank_entry_wr_en | u_dut.bank_plru_wr_en;
   assign set_write      = !u_dut.init_busy && bank_write[bank_of(watched)] &&
                           u_dut.wr_row[bank_of(watched)] == row_of(watched);
@@ -163,10 +163,10 @@ module eh_filter_pipe_props
   logic kill_scrub_only;
 
   assign scrub_in_front =
-      (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == watched && u_dut.u_walk.w1_scrub &&
-       !u_dut.u_walk.w1_claim) ||
-      (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == watched && !u_dut.u_walk.w2_pass &&
-       !u_dut.u_walk.w2_claim);
+      (u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == watched && u_dut.u_walk.u_rows.w1_scrub &&
+       !u_dut.u_walk.u_rows.w1_claim) ||
+      (u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == watched && !u_dut.u_walk.u_rows.w2_pass &&
+       !u_dut.u_walk.u_rows.w2_claim);
 
   // A lookup reads a set that a walk row holds only when it cancels that row, a scrub row in W1 or W2.
   assign lookup_alone = lookup_read == '0 ||
@@ -178,11 +178,11 @@ module eh_filter_pipe_props
       !u_dut.init_done || (reissue.valid && reissue.ready) || lookup_open_q != '0 ||
       (u_dut.f3_bank_write && bank_of(u_dut.f3_set) == bank_of(watched)) ||
       u_dut.walk_hold_banks[bank_of(watched)] ||
-      (u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == watched) ||
-      (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == watched &&
-       (u_dut.u_walk.w2_pass || u_dut.u_walk.w2_claim)) ||
-      (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == watched &&
-       (u_dut.u_walk.w1_pass || u_dut.u_walk.w1_claim));
+      (u_dut.u_walk.u_rows.w3_valid && u_dut.u_walk.u_rows.w3_set == watched) ||
+      (u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == watched &&
+       (u_dut.u_walk.u_rows.w2_pass || u_dut.u_walk.u_rows.w2_claim)) ||
+      (u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == watched &&
+       (u_dut.u_walk.u_rows.w1_pass || u_dut.u_walk.u_rows.w1_claim));
   assign not_held_by_scrub = !(alloc.valid && set_of(line_of(alloc.req.addr)) == watched) || held_elsewise ||
                              alloc.f0_ready;
   assign kill_scrub_only = !walk_kill || scrub_in_front;
@@ -199,18 +199,18 @@ module eh_filter_pipe_props
 
   assign walk_write_wait =
       alloc.valid && set_of(line_of(alloc.req.addr)) == watched && !alloc.fire &&
-      u_dut.u_walk.w3_fire && bank_of(u_dut.u_walk.w3_set) == bank_of(watched) &&
-      !(u_dut.u_walk.claim_q && u_dut.u_walk.claim_bank_q == bank_of(watched)) &&
-      !(u_dut.u_walk.w2_valid && bank_of(u_dut.u_walk.w2_set) == bank_of(watched) &&
-        (u_dut.u_walk.w2_pass || u_dut.u_walk.w2_claim));
+      u_dut.u_walk.u_rows.w3_fire && bank_of(u_dut.u_walk.u_rows.w3_set) == bank_of(watched) &&
+      !(u_dut.u_walk.u_sched.claim_q && u_dut.u_walk.u_sched.claim_bank_q == bank_of(watched)) &&
+      !(u_dut.u_walk.u_rows.w2_valid && bank_of(u_dut.u_walk.u_rows.w2_set) == bank_of(watched) &&
+        (u_dut.u_walk.u_rows.w2_pass || u_dut.u_walk.u_rows.w2_claim));
   assign held_by_others =
       !u_dut.init_done || (reissue.valid && reissue.ready) || lookup_open_q != '0 ||
       (u_dut.f3_bank_write && bank_of(u_dut.f3_set) == bank_of(watched)) ||
-      (u_dut.u_walk.claim_q && u_dut.u_walk.claim_bank_q == bank_of(watched)) ||
-      (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == watched &&
-       (u_dut.u_walk.w2_pass || u_dut.u_walk.w2_claim)) ||
-      (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == watched &&
-       (u_dut.u_walk.w1_pass || u_dut.u_walk.w1_claim));
+      (u_dut.u_walk.u_sched.claim_q && u_dut.u_walk.u_sched.claim_bank_q == bank_of(watched)) ||
+      (u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == watched &&
+       (u_dut.u_walk.u_rows.w2_pass || u_dut.u_walk.u_rows.w2_claim)) ||
+      (u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == watched &&
+       (u_dut.u_walk.u_rows.w1_pass || u_dut.u_walk.u_rows.w1_claim));
   assign one_walk_write = !(walk_write_wait_q && alloc.valid && set_of(line_of(alloc.req.addr)) == watched) ||
                           held_by_others || alloc.f0_ready;
 
@@ -239,11 +239,11 @@ module eh_filter_pipe_props
   logic              redo_w1_alone;  // a scrub row in W1 that is not a redo row has none pending
   logic              redo_w2_same;  // a cancellable row in W2 is its bank's redo row if one is pending
 
-  assign w1_bank = bank_of(u_dut.u_walk.w1_set);
-  assign w2_bank = bank_of(u_dut.u_walk.w2_set);
-  assign w2_owed = u_dut.u_walk.w2_cancel && u_dut.u_walk.scrub_on;
-  assign w1_owed = u_dut.u_walk.w1_valid && u_dut.u_walk.w1_redo && u_dut.u_walk.w1_kill &&
-                   u_dut.u_walk.scrub_on;
+  assign w1_bank = bank_of(u_dut.u_walk.u_rows.w1_set);
+  assign w2_bank = bank_of(u_dut.u_walk.u_rows.w2_set);
+  assign w2_owed = u_dut.u_walk.u_rows.w2_cancel && u_dut.u_walk.u_sched.scrub_on;
+  assign w1_owed = u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_sched.w1_redo && u_dut.u_walk.u_rows.w1_kill &&
+                   u_dut.u_walk.u_sched.scrub_on;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,25 +255,25 @@ module eh_filter_pipe_props
     end
     w2_bank_q <= w2_bank;
     w1_bank_q <= w1_bank;
-    w2_row_q  <= row_of(u_dut.u_walk.w2_set);
-    w1_row_q  <= row_of(u_dut.u_walk.w1_set);
+    w2_row_q  <= row_of(u_dut.u_walk.u_rows.w2_set);
+    w1_row_q  <= row_of(u_dut.u_walk.u_rows.w1_set);
   end
 
-  assign redo_w1_held  = !(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_redo) ||
-                         (u_dut.u_walk.redo_q[w1_bank] &&
-                          u_dut.u_walk.redo_row_q[w1_bank] == row_of(u_dut.u_walk.w1_set));
-  assign redo_w1_alone = !(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_scrub && !u_dut.u_walk.w1_redo) ||
-                         !u_dut.u_walk.redo_q[w1_bank];
-  assign redo_w2_same  = !(u_dut.u_walk.w2_valid && !u_dut.u_walk.w2_pass && !u_dut.u_walk.w2_claim &&
-                           u_dut.u_walk.redo_q[w2_bank]) ||
-                         u_dut.u_walk.redo_row_q[w2_bank] == row_of(u_dut.u_walk.w2_set);
+  assign redo_w1_held  = !(u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_sched.w1_redo) ||
+                         (u_dut.u_walk.u_sched.redo_q[w1_bank] &&
+                          u_dut.u_walk.u_sched.redo_row_q[w1_bank] == row_of(u_dut.u_walk.u_rows.w1_set));
+  assign redo_w1_alone = !(u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_scrub && !u_dut.u_walk.u_sched.w1_redo) ||
+                         !u_dut.u_walk.u_sched.redo_q[w1_bank];
+  assign redo_w2_same  = !(u_dut.u_walk.u_rows.w2_valid && !u_dut.u_walk.u_rows.w2_pass && !u_dut.u_walk.u_rows.w2_claim &&
+                           u_dut.u_walk.u_sched.redo_q[w2_bank]) ||
+                         u_dut.u_walk.u_sched.redo_row_q[w2_bank] == row_of(u_dut.u_walk.u_rows.w2_set);
 
   logic row_up_ok;
 
   always_comb begin
     row_up_ok = 1'b1;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (u_dut.u_walk.row_up_q[b] != u_dut.u_walk.row_q[b] + 1'b1) begin
+      if (u_dut.u_walk.u_sched.row_up_q[b] != u_dut.u_walk.u_sched.row_q[b] + 1'b1) begin
         row_up_ok = 1'b0;
       end
     end
@@ -287,9 +287,9 @@ module eh_filter_pipe_props
     u_dut.f2_valid && u_dut.f2_set == watched,
     u_dut.f1_valid && u_dut.f1_set == watched
   };
-  assign walk_stages   = 2'(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == watched) +
-                         2'(u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == watched) +
-                         2'(u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == watched);
+  assign walk_stages   = 2'(u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == watched) +
+                         2'(u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == watched) +
+                         2'(u_dut.u_walk.u_rows.w3_valid && u_dut.u_walk.u_rows.w3_set == watched);
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -305,22 +305,22 @@ module eh_filter_pipe_props
       one_window : assert (3'($countones(lookup_open_q)) + 3'(walk_open_q) <= 3'd1);
       // no cancelled row is lost from the pass through the redo register
       redo_w2_kept :
-      assert (!w2_owed_q || (u_dut.u_walk.redo_q[w2_bank_q] && u_dut.u_walk.redo_row_q[w2_bank_q] == w2_row_q));
+      assert (!w2_owed_q || (u_dut.u_walk.u_sched.redo_q[w2_bank_q] && u_dut.u_walk.u_sched.redo_row_q[w2_bank_q] == w2_row_q));
       redo_w1_kept :
-      assert (!w1_owed_q || (u_dut.u_walk.redo_q[w1_bank_q] && u_dut.u_walk.redo_row_q[w1_bank_q] == w1_row_q));
+      assert (!w1_owed_q || (u_dut.u_walk.u_sched.redo_q[w1_bank_q] && u_dut.u_walk.u_sched.redo_row_q[w1_bank_q] == w1_row_q));
       // the bank gives a walk read its own row, not the row of a lookup read beside it
       walk_read_own_bank : assert (!u_dut.walk_rd_valid || !u_dut.f0_banks[u_dut.walk_rd_bank]);
       if (INVARIANTS) begin
         lookup_open_exact : assert (lookup_open_q == lookup_stages);
         walk_open_exact : assert (walk_open_q == walk_stages);
         // a walk row enters W1 only when W2 will be free for it
-        walk_room : assert (!(u_dut.u_walk.w1_valid && u_dut.u_walk.w2_valid && u_dut.u_walk.w3_valid));
+        walk_room : assert (!(u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w3_valid));
         walk_w3_writes :
-        assert (!u_dut.u_walk.w3_valid || u_dut.u_walk.w3_entry_write || u_dut.u_walk.w3_plru_write);
-        walk_w1_pick : assert (u_dut.u_walk.w1_valid == (u_dut.u_walk.w1_cand != '0) &&
-                               $countones(u_dut.u_walk.w1_cand) <= 1);
-        walk_w1_bank : assert (!(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_scrub) || u_dut.u_walk.w1_cand[w1_bank]);
-        walk_w1_redo : assert (!u_dut.u_walk.w1_redo || (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_scrub));
+        assert (!u_dut.u_walk.u_rows.w3_valid || u_dut.u_walk.u_rows.w3_entry_write || u_dut.u_walk.u_rows.w3_plru_write);
+        walk_w1_pick : assert (u_dut.u_walk.u_rows.w1_valid == (u_dut.u_walk.u_sched.w1_cand != '0) &&
+                               $countones(u_dut.u_walk.u_sched.w1_cand) <= 1);
+        walk_w1_bank : assert (!(u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_scrub) || u_dut.u_walk.u_sched.w1_cand[w1_bank]);
+        walk_w1_redo : assert (!u_dut.u_walk.u_sched.w1_redo || (u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_scrub));
         walk_redo_w1_held : assert (redo_w1_held);
         walk_redo_w1_alone : assert (redo_w1_alone);
         walk_redo_w2_same : assert (redo_w2_same);
@@ -328,8 +328,8 @@ module eh_filter_pipe_props
       end
 
       // REACHABILITY
-      scrub_row_written : cover (walk_write && !u_dut.u_walk.w3_reclaim && walk_open_q != '0);
-      pass_read : cover (walk_read && u_dut.u_walk.pick[NUM_BANKS]);
+      scrub_row_written : cover (walk_write && !u_dut.u_walk.u_rows.w3_reclaim && walk_open_q != '0);
+      pass_read : cover (walk_read && u_dut.u_walk.u_sched.pick[NUM_BANKS]);
       lookup_written : cover (set_write && !walk_write);
       alloc_held_by_walk :
       cover (alloc.valid && set_of(line_of(alloc.req.addr)) == watched && walk_open_q != '0);
@@ -338,9 +338,9 @@ module eh_filter_pipe_props
       walk_after_lookup : cover (walk_read && lookup_closed_q);
       walk_row_retired : cover (walk_retire);
       scrub_cancelled_w1 :
-      cover (lookup_read != '0 && u_dut.u_walk.w1_kill && u_dut.u_walk.w1_set == watched);
+      cover (lookup_read != '0 && u_dut.u_walk.u_rows.w1_kill && u_dut.u_walk.u_rows.w1_set == watched);
       scrub_cancelled_w2 :
-      cover (lookup_read != '0 && u_dut.u_walk.w2_cancel && u_dut.u_walk.w2_set == watched);
+      cover (lookup_read != '0 && u_dut.u_walk.u_rows.w2_cancel && u_dut.u_walk.u_rows.w2_set == watched);
       walk_write_then_lookup : cover (walk_write_wait_q && lookup_read[1]);
     end
   end

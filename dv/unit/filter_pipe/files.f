@@ -8,6 +8,7 @@ rtl/common/eh_err_if.sv
 rtl/common/eh_walk_if.sv
 rtl/common/eh_inject_if.sv
 rtl/filter/eh_walk_trk_if.sv
+rtl/filter/eh_walk_pick_if.sv
 rtl/common/eh_sram_1p.sv
 rtl/common/eh_secded_enc.sv
 rtl/common/eh_secded_dec.sv
@@ -20,6 +21,8 @@ rtl/filter/eh_filter_plru_victim.sv
 rtl/filter/eh_filter_row_enc.sv
 rtl/filter/eh_filter_plru_update.sv
 rtl/filter/eh_filter_lookup.sv
+rtl/filter/eh_filter_walk_sched.sv
+rtl/filter/eh_filter_walk_rows.sv
 rtl/filter/eh_filter_walk.sv
 rtl/filter/eh_filter_pipe.sv
 dv/sva/eh_filter_pipe_sva.sv

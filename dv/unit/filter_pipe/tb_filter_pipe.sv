@@ -811,20 +811,20 @@ module tb_filter_pipe;
   // A pass row or a claimed row holds its set from its read to its write. A scrub row holds it only in
   // W3, because a lookup cancels it in W1 and W2. The bank of a write that waits is held too.
   function automatic logic walk_holds(input logic [SET_W-1:0] set);
-    if (u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == set) return 1'b1;
-    if (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == set &&
-        (u_dut.u_walk.w2_pass || u_dut.u_walk.w2_claim))
+    if (u_dut.u_walk.u_rows.w3_valid && u_dut.u_walk.u_rows.w3_set == set) return 1'b1;
+    if (u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == set &&
+        (u_dut.u_walk.u_rows.w2_pass || u_dut.u_walk.u_rows.w2_claim))
       return 1'b1;
-    if (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == set &&
-        (u_dut.u_walk.w1_pass || u_dut.u_walk.w1_claim))
+    if (u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == set &&
+        (u_dut.u_walk.u_rows.w1_pass || u_dut.u_walk.u_rows.w1_claim))
       return 1'b1;
     return u_dut.walk_hold_banks[bank_of(set)];
   endfunction
 
   function automatic logic walk_busy(input logic [SET_W-1:0] set);
-    return (u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == set) ||
-           (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == set) ||
-           (u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == set);
+    return (u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == set) ||
+           (u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == set) ||
+           (u_dut.u_walk.u_rows.w3_valid && u_dut.u_walk.u_rows.w3_set == set);
   endfunction
 
   function automatic logic [FILTER_WORD_W-1:0] inj_mask();
@@ -867,8 +867,8 @@ module tb_filter_pipe;
       if (open && alloc_if.valid && !set_locked(alloc_set) && !bank_taken(alloc_set) &&
           walk_holds(alloc_set)) begin
         n_walk_stalls++;
-        if ((u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == alloc_set && u_dut.u_walk.w1_claim) ||
-            (u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == alloc_set && u_dut.u_walk.w2_claim))
+        if ((u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == alloc_set && u_dut.u_walk.u_rows.w1_claim) ||
+            (u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == alloc_set && u_dut.u_walk.u_rows.w2_claim))
           n_claim_holds++;
       end
       if (reissue_if.ready !== want_reissue) begin
@@ -1205,33 +1205,33 @@ module tb_filter_pipe;
     logic [SET_W-1:0]        redo_set;
     logic [BANK_W-1:0]       bank;
 
-    w1_scrub_row = u_dut.u_walk.w1_valid && u_dut.u_walk.w1_cand[NUM_BANKS-1:0] != '0 &&
-                   !u_dut.u_walk.w1_claim;
-    w2_scrub_row = u_dut.u_walk.w2_valid && !u_dut.u_walk.w2_pass && !u_dut.u_walk.w2_claim;
-    waiting      = (alloc_if.valid && bank_of(set_of(line_of(alloc_if.req.addr))) == bank_of(u_dut.u_walk.w2_set)) ||
-                   (reissue_if.valid && bank_of(set_of(line_of(reissue_if.req.addr))) == bank_of(u_dut.u_walk.w2_set));
-    cancel_w1 = lookup_fired && w1_scrub_row && u_dut.u_walk.w1_set == lookup_set;
-    cancel_w2 = w2_scrub_row && ((lookup_fired && u_dut.u_walk.w2_set == lookup_set) ||
-                                 (waiting && u_dut.u_walk.w3_valid &&
-                                  bank_of(u_dut.u_walk.w3_set) == bank_of(u_dut.u_walk.w2_set)));
-    drop_w1   = cancel_w2 && w1_scrub_row && bank_of(u_dut.u_walk.w1_set) == bank_of(u_dut.u_walk.w2_set);
-    if (cancel_w2 && !(lookup_fired && u_dut.u_walk.w2_set == lookup_set)) n_yields++;
-    if (u_dut.u_walk.w2_cancel !== cancel_w2)
-      fail($sformatf("W2 cancel is %b, expected %b", u_dut.u_walk.w2_cancel, cancel_w2));
-    if (u_dut.u_walk.w1_kill !== (cancel_w1 || drop_w1))
-      fail($sformatf("W1 cancel is %b, expected %b", u_dut.u_walk.w1_kill, cancel_w1 || drop_w1));
+    w1_scrub_row = u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_sched.w1_cand[NUM_BANKS-1:0] != '0 &&
+                   !u_dut.u_walk.u_rows.w1_claim;
+    w2_scrub_row = u_dut.u_walk.u_rows.w2_valid && !u_dut.u_walk.u_rows.w2_pass && !u_dut.u_walk.u_rows.w2_claim;
+    waiting      = (alloc_if.valid && bank_of(set_of(line_of(alloc_if.req.addr))) == bank_of(u_dut.u_walk.u_rows.w2_set)) ||
+                   (reissue_if.valid && bank_of(set_of(line_of(reissue_if.req.addr))) == bank_of(u_dut.u_walk.u_rows.w2_set));
+    cancel_w1 = lookup_fired && w1_scrub_row && u_dut.u_walk.u_rows.w1_set == lookup_set;
+    cancel_w2 = w2_scrub_row && ((lookup_fired && u_dut.u_walk.u_rows.w2_set == lookup_set) ||
+                                 (waiting && u_dut.u_walk.u_rows.w3_valid &&
+                                  bank_of(u_dut.u_walk.u_rows.w3_set) == bank_of(u_dut.u_walk.u_rows.w2_set)));
+    drop_w1   = cancel_w2 && w1_scrub_row && bank_of(u_dut.u_walk.u_rows.w1_set) == bank_of(u_dut.u_walk.u_rows.w2_set);
+    if (cancel_w2 && !(lookup_fired && u_dut.u_walk.u_rows.w2_set == lookup_set)) n_yields++;
+    if (u_dut.u_walk.u_rows.w2_cancel !== cancel_w2)
+      fail($sformatf("W2 cancel is %b, expected %b", u_dut.u_walk.u_rows.w2_cancel, cancel_w2));
+    if (u_dut.u_walk.u_rows.w1_kill !== (cancel_w1 || drop_w1))
+      fail($sformatf("W1 cancel is %b, expected %b", u_dut.u_walk.u_rows.w1_kill, cancel_w1 || drop_w1));
     if (cancel_w1) n_cancel_w1++;
     if (drop_w1) n_dropped++;
-    if (cancel_w1 && u_dut.u_walk.w1_redo) n_redo_cancel_w1++;
-    if (w1_scrub_row && u_dut.u_walk.w1_redo && w2_scrub_row &&
-        bank_of(u_dut.u_walk.w1_set) == bank_of(u_dut.u_walk.w2_set))
+    if (cancel_w1 && u_dut.u_walk.u_sched.w1_redo) n_redo_cancel_w1++;
+    if (w1_scrub_row && u_dut.u_walk.u_sched.w1_redo && w2_scrub_row &&
+        bank_of(u_dut.u_walk.u_rows.w1_set) == bank_of(u_dut.u_walk.u_rows.w2_set))
       n_redo_beside++;
-    if ((cancel_w1 || drop_w1) && u_dut.u_walk.row_all[1] && !u_dut.u_walk.row_all[0]) n_cancel_last_row++;
+    if ((cancel_w1 || drop_w1) && u_dut.u_walk.u_sched.row_all[1] && !u_dut.u_walk.u_sched.row_all[0]) n_cancel_last_row++;
 
     // A row cancelled in W2 was counted in W1 and is owed again. The redo row cancelled again stays owed.
     if (cancel_w2) begin
       n_cancel_w2++;
-      set  = u_dut.u_walk.w2_set;
+      set  = u_dut.u_walk.u_rows.w2_set;
       bank = bank_of(set);
       if (m_redo[bank] && m_redo_row[bank] == row_of(set)) n_redo_cancel_w2++;
       if (!(m_redo[bank] && m_redo_row[bank] == row_of(set))) begin
@@ -1246,9 +1246,9 @@ module tb_filter_pipe;
     if (!walk_if.scrub_en) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         redo_set = {m_redo_row[b], BANK_W'(b)};
-        if (m_redo[b] && !(cancel_w2 && bank_of(u_dut.u_walk.w2_set) == BANK_W'(b)) &&
-            !(u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == redo_set) &&
-            !(u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == redo_set) &&
+        if (m_redo[b] && !(cancel_w2 && bank_of(u_dut.u_walk.u_rows.w2_set) == BANK_W'(b)) &&
+            !(u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == redo_set) &&
+            !(u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == redo_set) &&
             !(u_dut.walk_rd_valid && {u_dut.walk_rd_row, u_dut.walk_rd_bank} == redo_set))
           m_redo[b] = 1'b0;
       end
@@ -1315,8 +1315,8 @@ module tb_filter_pipe;
     // ROW LEAVING W2
     if (cu_on) catchup_tick();
     scrub_cancel(lookup_fired, lookup_set, cancel_w2);
-    if (u_dut.u_walk.w2_advance && !cancel_w2) begin
-      walk_row(u_dut.u_walk.w2_set, u_dut.u_walk.w2_pass);
+    if (u_dut.u_walk.u_rows.w2_advance && !cancel_w2) begin
+      walk_row(u_dut.u_walk.u_rows.w2_set, u_dut.u_walk.u_rows.w2_pass);
     end
 
     // RECLAIM OPEN
@@ -1407,8 +1407,8 @@ module tb_filter_pipe;
   always @(posedge clk) begin
     recent_walk_valid[1] = recent_walk_valid[0];
     recent_walk_set[1]   = recent_walk_set[0];
-    recent_walk_valid[0] = rst_n && u_dut.u_walk.w3_fire;
-    recent_walk_set[0]   = u_dut.u_walk.w3_set;
+    recent_walk_valid[0] = rst_n && u_dut.u_walk.u_rows.w3_fire;
+    recent_walk_set[0]   = u_dut.u_walk.u_rows.w3_set;
   end
 
   // ---------------------------------------------------------------------------
@@ -1709,9 +1709,9 @@ module tb_filter_pipe;
       set_a = {m_scrub_row[stage_index] + ROW_W'(2), BANK_W'(stage_index)};
       flip_way(set_a, 6, FILTER_WORD_W'(1) << 11);
       t0 = cycle;
-      while (!((stage_index == 1 && u_dut.u_walk.w1_valid && u_dut.u_walk.w1_set == set_a) ||
-               (stage_index == 2 && u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == set_a) ||
-               (stage_index == 3 && u_dut.u_walk.w3_valid && u_dut.u_walk.w3_set == set_a)) &&
+      while (!((stage_index == 1 && u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == set_a) ||
+               (stage_index == 2 && u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == set_a) ||
+               (stage_index == 3 && u_dut.u_walk.u_rows.w3_valid && u_dut.u_walk.u_rows.w3_set == set_a)) &&
              cycle - t0 < 100)
         @(negedge clk);
       if (cycle - t0 >= 100) fail($sformatf("scrub of the chosen set not seen in W%0d", stage_index));
@@ -1779,14 +1779,14 @@ module tb_filter_pipe;
       end
       idle_inputs();
       t0 = cycle;
-      while (!(u_dut.u_walk.w3_valid && bank_of(u_dut.u_walk.w3_set) == BANK_W'(1) &&
-               u_dut.u_walk.w2_valid && bank_of(u_dut.u_walk.w2_set) == BANK_W'(1) &&
-               !u_dut.u_walk.w2_pass && !u_dut.u_walk.w2_claim && !bank_taken(u_dut.u_walk.w3_set)) &&
+      while (!(u_dut.u_walk.u_rows.w3_valid && bank_of(u_dut.u_walk.u_rows.w3_set) == BANK_W'(1) &&
+               u_dut.u_walk.u_rows.w2_valid && bank_of(u_dut.u_walk.u_rows.w2_set) == BANK_W'(1) &&
+               !u_dut.u_walk.u_rows.w2_pass && !u_dut.u_walk.u_rows.w2_claim && !bank_taken(u_dut.u_walk.u_rows.w3_set)) &&
              cycle - t0 < 24)
         @(negedge clk);
       if (cycle - t0 < 24) begin
         met   = 1'b1;
-        set_b = u_dut.u_walk.w2_set;
+        set_b = u_dut.u_walk.u_rows.w2_set;
         offer_alloc(set_b, absent_tag(set_b));
         t0 = cycle;
         do @(negedge clk); while (!last_fire && cycle - t0 < 20);
@@ -1828,14 +1828,14 @@ module tb_filter_pipe;
       end
       idle_inputs();
       t0 = cycle;
-      while (!(u_dut.u_walk.w1_valid && bank_of(u_dut.u_walk.w1_set) == BANK_W'(2) &&
-               u_dut.u_walk.w1_scrub && !u_dut.u_walk.w1_claim &&
-               u_dut.u_walk.w2_valid && bank_of(u_dut.u_walk.w2_set) == BANK_W'(2) &&
-               !u_dut.u_walk.w2_pass && !u_dut.u_walk.w2_claim) &&
+      while (!(u_dut.u_walk.u_rows.w1_valid && bank_of(u_dut.u_walk.u_rows.w1_set) == BANK_W'(2) &&
+               u_dut.u_walk.u_rows.w1_scrub && !u_dut.u_walk.u_rows.w1_claim &&
+               u_dut.u_walk.u_rows.w2_valid && bank_of(u_dut.u_walk.u_rows.w2_set) == BANK_W'(2) &&
+               !u_dut.u_walk.u_rows.w2_pass && !u_dut.u_walk.u_rows.w2_claim) &&
              cycle - t0 < 24)
         @(negedge clk);
       if (cycle - t0 < 24) begin
-        set_b = u_dut.u_walk.w2_set;
+        set_b = u_dut.u_walk.u_rows.w2_set;
         offer_alloc(set_b, absent_tag(set_b));
         t0 = cycle;
         do @(negedge clk); while (!last_fire && cycle - t0 < 20);
@@ -1853,12 +1853,12 @@ module tb_filter_pipe;
         while (m_redo[2] && cycle - t0 < 200) begin
           if (alloc_if.valid && !last_fire) begin
             // the offer stands until it leaves F0
-          end else if (hits_w1 < 1 && u_dut.u_walk.w1_valid && u_dut.u_walk.w1_redo &&
-                       u_dut.u_walk.w1_set == set_b && !u_dut.u_walk.w1_claim) begin
+          end else if (hits_w1 < 1 && u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_sched.w1_redo &&
+                       u_dut.u_walk.u_rows.w1_set == set_b && !u_dut.u_walk.u_rows.w1_claim) begin
             hits_w1++;
             offer_alloc(set_b, absent_tag(set_b));
-          end else if (hits_w2 < 1 && u_dut.u_walk.w2_valid && u_dut.u_walk.w2_set == set_b &&
-                       !u_dut.u_walk.w2_claim) begin
+          end else if (hits_w2 < 1 && u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == set_b &&
+                       !u_dut.u_walk.u_rows.w2_claim) begin
             hits_w2++;
             offer_alloc(set_b, absent_tag(set_b));
           end else if ($urandom_range(0, 99) < 50) begin
