@@ -23,9 +23,9 @@ Units
 -----
 
 Units connect through interfaces, each with a modport per side and a ``monitor`` modport for checkers.
-They sit in ``rtl/common``, apart from ``eh_walk_trk_if`` and ``eh_walk_pick_if`` in ``rtl/filter``. The end of the filter
-initialization reaches the router, the memory interface, the I/O bridge and the registers through the
-``init`` modport of ``eh_alloc_if``. The agent timer tick and the timeouts of SNP credits and unused
+They sit in ``rtl/common``, apart from ``eh_walk_trk_if`` and ``eh_walk_pick_if`` in ``rtl/filter``. The
+end of the filter initialization reaches the router, the memory interface, the I/O bridge and the
+registers through the ``init`` modport of ``eh_alloc_if``. The agent timer tick and the timeouts of SNP credits and unused
 reservations travel in ``eh_fence_if``. At the two-slice top the split units and the slices meet at the
 slices' ports, as the one-slice wrappers meet them.
 
@@ -192,7 +192,7 @@ Bank and set rules:
 - The interlock covers walk reads in both directions. A walk read waits while a lookup of the set is in
   F1 to F3 or another walk row of the set is in flight. A lookup of a set stays in F0 while a clear or
   sweep row of that set is between its read and its write. A scrub row holds lookups only in W3, unless
-  it claimed its bank. A lookup that leaves F0 while an unclaimed scrub row of its set is in W1 or W2
+  it was forced. A lookup that leaves F0 while a scrub row of its set that was not forced is in W1 or W2
   cancels that row (see `Walker`_), so the scrubber never delays a lone read.
 
 Walker
@@ -226,15 +226,23 @@ W3     Write of the changed ways and PLRU word, with new check bits. A reclaim o
 - A W3 write waits while F3 writes its bank, and a write with a reclaim also while a victim opens, because
   the table enters one internal entry in the CAM a cycle. While a write waits, F0 reads nothing from its
   bank, so it waits at most three cycles.
-- A walk read that has waited 16 cycles claims its bank in the same way, and is chosen before every other
-  walk row. Without the claim, lookups of one set every four cycles, or of one bank in every cycle, would
-  starve it. Each candidate keeps its own wait counter, so reads of other banks do not reset it.
+- Lookups of one set every four cycles, or of one bank in every cycle, would starve a walk read that
+  yields to them, so a row is forced after a while. A bank's scrub row is forced once the bank owes 32
+  rows besides it (``LATE_ROWS``), which comes from the grid counters at no cost. The pass row is forced
+  once it has waited 16 cycles.
+- A forced row claims its bank only in a cycle in which it is ready on every other count, and the choice
+  then takes it first, so the claim and the read fall in the same cycle and the row costs one lookup
+  slot. The claim is built from registered state (F1 to F3, the walk stages and the grid), the same terms
+  that make the row ready, and reaches F0 in the cycle it is made.
+- Under lookups of one bank in every cycle the bank stays about 32 rows behind and reads one forced row a
+  period, which is 1 in 36 slots of the bank at the one-slice reset period and 1 in 72 on the two-slice
+  build.
 - The grid counts a due row per bank every period into a counter of up to 1,024 rows, so late rows do not
   move the grid. A full counter moves its bank's row on by one at the next due row, because the oldest
   owed row is then due again. A bank whose row is in W1 offers its next row, so a bank that owes several
   rows reads two in three cycles on its own.
-- The choice takes, in order: a read that has waited 16 cycles, rows that owe only the latest due row (in
-  bank order), then owed rows and the pass row in turn. A bank that falls behind therefore moves no
+- The choice takes, in order: a forced row, rows that owe only the latest due row (in bank order), then
+  owed rows and the pass row in turn. A bank that falls behind therefore moves no
   other bank off its grid.
 - SCRUB_ROW pulses when every bank has passed one more row, and SCRUB_PASS when that count wraps. Each bank
   keeps a count of the rows it has passed ahead of the slowest bank, wide enough for a whole pass.
@@ -248,8 +256,8 @@ Scrub cancel:
 
 - F0 compares the set of the lookup leaving it with the scrub rows in W1 and W2. A match cancels the row,
   which then reports no error, takes no injection and writes nothing. F0's choice is late, so the cancel
-  reaches only registers (the W2 and W3 valids, the grid counters, the redo row and the wait counters),
-  never a read enable.
+  reaches only registers (the W2 and W3 valids, the grid counters, the redo row and the pass row's wait
+  counter), never a read enable.
 - The cancel arrives after the ingress pick, the allocation and the F0 fire, so we keep what follows it
   short. The sets of the re-issue and the allocation offered to F0 are both compared with W1 and W2
   before F0 chooses, and the fires only enable the matches. The walker keeps its grid (rows owed, row
@@ -261,11 +269,11 @@ Scrub cancel:
 - The grid counts a row in W1. A row cancelled there is not counted and stays owed. In the cancel cycle
   F0 reads that bank, so the bank's offer of its next row is masked anyway.
 - A row cancelled in W2 was counted, so it becomes its bank's redo row, which the bank offers ahead of the
-  rows it owes, as a row on time. An unclaimed scrub row of the same bank in W1 is dropped with it and
-  stays owed. While a redo row is pending its bank reads no other scrub row, so a bank never owes two.
-- Rows read after a wait of 16 cycles (claimed rows) and pass rows are never cancelled and hold lookups
-  of their sets in W1 and W2. Without that, lookups of one set every four cycles could cancel a claimed
-  row each time. A cancelled read and a redo read leave the bank's wait counter running.
+  rows it owes, as a row on time. A scrub row of the same bank in W1 that was not forced is dropped with
+  it and stays owed. While a redo row is pending its bank reads no other scrub row, so a bank never owes two.
+- Forced rows and pass rows are never cancelled and hold lookups of their sets in W1 and W2. Without
+  that, lookups of one set every four cycles could cancel a forced row each time. A cancelled read and a
+  redo read leave the bank's owed count unchanged, so its next row stays forced.
 - A redo row is dropped when SCRUB_CTRL.EN falls, as are the rows a bank owes.
 
 Tracker table

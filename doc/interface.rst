@@ -1086,7 +1086,7 @@ last cycle of the initialization.
   PLRU parity error resets the set's PLRU bits. Each is counted in the same record as a lookup's error
   and sets the same interrupt, one event of each kind per row, naming the lowest way.
 - A scrub read does not start while a lookup of its set is in F1 to F3. A lookup does not wait behind a
-  scrub read of its set, unless that read has claimed its bank (see below). A lookup that leaves F0 in
+  scrub read of its set, unless that read was forced (see below). A lookup that leaves F0 in
   either of the two cycles after the cycle of a scrub read of its set cancels that read. The cancelled
   read writes nothing and reports no error, and the lookup corrects what it finds on its own.
 - A row cancelled in the first cycle after its read is still owed and is read again in its bank's order.
@@ -1097,15 +1097,22 @@ last cycle of the initialization.
 - Once a scrub read has a correction to write, the write takes its bank for one cycle, and a lookup of
   that bank offered in that cycle waits for it. With nothing else in the bank that costs the lookup one
   cycle. A bank that owes rows can read its next row one cycle after the row being written. A lookup of
-  the bank offered in the write cycle cancels that next row too, unless it has claimed its bank, as a
-  row cancelled in the second cycle after its read. Two corrections of one bank in a row therefore cost
+  the bank offered in the write cycle cancels that next row too, unless it was forced, as a row
+  cancelled in the second cycle after its read. Two corrections of one bank in a row therefore cost
   a lookup one cycle, not two.
 - A write takes its bank for one cycle, which is the only lookup slot the scrubber takes in normal
-  operation. A write that waits for its bank, and a read that has waited 16 cycles, keep lookups out of
-  that bank until they go, so a set or bank that lookups use in every cycle cannot starve the scrubber.
-  Such a read also goes ahead of every other row of the walker. It is never cancelled and, like a clear
-  or sweep read, holds lookups of its set until its write. The 16 cycles of a bank keep running through
-  its cancelled reads and redo reads.
+  operation. A write that waits for its bank keeps lookups out of that bank until it goes.
+- A bank that lookups keep busy falls behind its grid. The row it would read next, its redo row included,
+  is forced once 32 more rows of the bank have fallen due after it and are owed. A forced row is
+  therefore at least 32 periods late (1,152 cycles at the one-slice reset value, 2,304 at the two-slice
+  one), and no row is forced earlier. A clear or sweep row is forced once it has waited 16 cycles.
+- A forced row goes ahead of every other row of the walker. It keeps lookups out of its bank only in the
+  cycle of its read, and only in a cycle in which the read goes, so a forced row costs exactly one lookup
+  slot. It is never cancelled and, like a clear or sweep read, holds lookups of its set until its write.
+- A set or bank that lookups use in every cycle therefore cannot starve the scrubber. Such a bank reads
+  about one forced row a period and its last row of a pass is read about 32 periods after it falls due.
+  A pass must end within 40,000 cycles of its start, which leaves 3,136 cycles over the grid at the
+  reset value.
 - A SCRUB_PERIOD write does not restart the grid, and rows already due still go. The interval after a row
   that falls due in cycle t is the value in force in cycle t, so the interval running at the write ends as
   it would have and the following ones take the new value.

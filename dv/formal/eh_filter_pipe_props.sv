@@ -200,13 +200,13 @@ module eh_filter_pipe_props
   assign walk_write_wait =
       alloc.valid && set_of(line_of(alloc.req.addr)) == watched && !alloc.fire &&
       u_dut.u_walk.u_rows.w3_fire && bank_of(u_dut.u_walk.u_rows.w3_set) == bank_of(watched) &&
-      !(u_dut.u_walk.u_sched.claim_q && u_dut.u_walk.u_sched.claim_bank_q == bank_of(watched)) &&
+      !(u_dut.u_walk.u_sched.claim_valid && u_dut.u_walk.u_sched.claim_bank == bank_of(watched)) &&
       !(u_dut.u_walk.u_rows.w2_valid && bank_of(u_dut.u_walk.u_rows.w2_set) == bank_of(watched) &&
         (u_dut.u_walk.u_rows.w2_pass || u_dut.u_walk.u_rows.w2_claim));
   assign held_by_others =
       !u_dut.init_done || (reissue.valid && reissue.ready) || lookup_open_q != '0 ||
       (u_dut.f3_bank_write && bank_of(u_dut.f3_set) == bank_of(watched)) ||
-      (u_dut.u_walk.u_sched.claim_q && u_dut.u_walk.u_sched.claim_bank_q == bank_of(watched)) ||
+      (u_dut.u_walk.u_sched.claim_valid && u_dut.u_walk.u_sched.claim_bank == bank_of(watched)) ||
       (u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == watched &&
        (u_dut.u_walk.u_rows.w2_pass || u_dut.u_walk.u_rows.w2_claim)) ||
       (u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == watched &&
@@ -279,6 +279,34 @@ module eh_filter_pipe_props
     end
   end
 
+  // FORCED ROWS
+  // A bank kept from lookups with no walk write waiting in it is read by a forced row in that same cycle,
+  // so a forced row costs one lookup slot. A forced scrub row is at least LATE_ROWS periods late, which
+  // the rows its bank owes show.
+  localparam int unsigned LATE_ROWS = 32;  // of the specification
+  localparam int unsigned CANDIDATES = NUM_BANKS + 1;
+
+  logic [NUM_BANKS-1:0]  hold_alone;  // held with no walk write waiting in the bank
+  logic                  forced_read;
+  logic                  forced_late;
+  logic [CANDIDATES-1:0] forced_pick;
+  logic [NUM_BANKS-1:0]  owed_rows_ok;
+
+  assign forced_pick = u_dut.u_walk.u_sched.pick & u_dut.u_walk.u_sched.forced;
+  assign forced_read  = u_dut.walk_rd_valid && forced_pick != '0;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      hold_alone[b]   = u_dut.walk_hold_banks[b] &&
+                        !(u_dut.u_walk.u_rows.w3_valid && bank_of(u_dut.u_walk.u_rows.w3_set) == BANK_W'(b));
+      owed_rows_ok[b] = !(forced_read && forced_pick[b]) ||
+                        u_dut.u_walk.u_sched.pending_q[b] > (ROW_W + 1)'(LATE_ROWS) +
+                                                             (ROW_W + 1)'(u_dut.u_walk.u_sched.in_w1[b]);
+    end
+  end
+
+  assign forced_late = owed_rows_ok == '1;
+
   logic [2:0] lookup_stages;
   logic [1:0] walk_stages;
 
@@ -310,6 +338,13 @@ module eh_filter_pipe_props
       assert (!w1_owed_q || (u_dut.u_walk.u_sched.redo_q[w1_bank_q] && u_dut.u_walk.u_sched.redo_row_q[w1_bank_q] == w1_row_q));
       // the bank gives a walk read its own row, not the row of a lookup read beside it
       walk_read_own_bank : assert (!u_dut.walk_rd_valid || !u_dut.f0_banks[u_dut.walk_rd_bank]);
+      // a forced row costs one lookup slot, the cycle of its read
+      forced_hold_read :
+      assert (hold_alone == '0 ||
+              (forced_read && hold_alone == (NUM_BANKS'(1) << u_dut.walk_rd_bank)));
+      // a scrub row is never forced before its bank owes LATE_ROWS rows after it
+      forced_pick_late : assert (forced_late);
+      // a forced row waits a bounded time whatever the lookups do
       if (INVARIANTS) begin
         lookup_open_exact : assert (lookup_open_q == lookup_stages);
         walk_open_exact : assert (walk_open_q == walk_stages);

@@ -50,7 +50,7 @@ module eh_filter_walk
     // INTERLOCK
     output logic [LOOKUP_SLOTS-1:0]            lock_valid,  // W1 to W3, rows that hold lookups
     output logic [LOOKUP_SLOTS-1:0][SET_W-1:0] lock_set,
-    output logic [   NUM_BANKS-1:0]            hold_banks   // kept from lookups, registered
+    output logic [   NUM_BANKS-1:0]            hold_banks   // kept from lookups, from registered state
 );
 
   eh_walk_pick_if #(.SLOTS(LOOKUP_SLOTS)) pick_if ();

@@ -22,7 +22,7 @@ module eh_filter_walk_sched
     input logic                               alloc_fire,    // late
     input logic [       SET_W-1:0]            alloc_set,
 
-    output logic [NUM_BANKS-1:0] hold_banks  // kept from lookups, registered
+    output logic [NUM_BANKS-1:0] hold_banks  // kept from lookups, from registered state
 );
 
   localparam int unsigned CANDIDATES = NUM_BANKS + 1;  // a scrub row per bank, then the pass
@@ -32,7 +32,8 @@ module eh_filter_walk_sched
   localparam logic [DUE_W-1:0] DUE_MAX = DUE_W'(ROWS);
   localparam int unsigned LEAD_W = DUE_W + 1;
   localparam logic [SCRUB_PERIOD_W-1:0] PERIOD_MIN = SCRUB_PERIOD_W'(8);
-  localparam int unsigned STARVE_W = 4;  // wait counter of a walk read before it claims its bank
+  localparam int unsigned STARVE_W = 4;  // wait of a clear or sweep row before it is forced
+  localparam logic [DUE_W-1:0] LATE_ROWS = DUE_W'(32);  // owed after a scrub row before it is forced
   localparam int unsigned OUTCOMES = 2;  // of the row in W1: cancelled, or counted
   localparam int unsigned CANCELLED = 0;
   localparam int unsigned COUNTED = 1;
@@ -120,8 +121,8 @@ module eh_filter_walk_sched
   logic [CANDIDATES-1:0]                            cand_first;
   logic [CANDIDATES-1:0]                            cand_go;
   logic [CANDIDATES-1:0]                            pick;
-  logic [CANDIDATES-1:0][  STARVE_W-1:0]            starve_q;
-  logic [CANDIDATES-1:0]                            starved;
+  logic [  OUTCOMES-1:0][CANDIDATES-1:0]            copy_forced;
+  logic [CANDIDATES-1:0]                            forced;  // of the copy that holds
   logic [CANDIDATES-1:0]                            w1_cand;
   logic [CANDIDATES-1:0]                            w1_first;
   logic [ NUM_BANKS-1:0]                            redo_q;
@@ -235,11 +236,11 @@ module eh_filter_walk_sched
         for (int c = 0; c < CANDIDATES; c++) begin
           cand_go[c] = copy_ready[k][c] && bank_of(copy_set[k][c]) != BANK_W'(b);
         end
-        beside_pick[k][b]  = choose(cand_go, starved, copy_first[k], pass_turn_q);
+        beside_pick[k][b]  = choose(cand_go, copy_forced[k], copy_first[k], pass_turn_q);
         beside_valid[k][b] = beside_pick[k][b] != '0;
         beside_set[k][b]   = picked_set(beside_pick[k][b], copy_set[k]);
       end
-      alone_pick[k]  = choose(copy_ready[k], starved, copy_first[k], pass_turn_q);
+      alone_pick[k]  = choose(copy_ready[k], copy_forced[k], copy_first[k], pass_turn_q);
       alone_valid[k] = alone_pick[k] != '0;
       alone_set[k]   = picked_set(alone_pick[k], copy_set[k]);
     end
@@ -284,55 +285,49 @@ module eh_filter_walk_sched
   // interlock keeps the row in W1 from being chosen again meanwhile. A row that the grid moved past
   // while its read was in W1 stays owed, so that read counts for nothing.
 
-  // BANK CLAIM
-  // Lookups of one set every four cycles, or of one bank every cycle, would starve a walk read that
-  // yields to them. A read that has waited 16 cycles keeps lookups out of its bank until it goes, and so
-  // does a write waiting for its bank. Each candidate keeps its own wait, because reads of other banks
-  // do not help the one that waits. A cancelled read or a redo read leaves the wait running, because
-  // neither moves its bank on.
-  logic                                claim_q;
-  logic [    BANK_W-1:0]               claim_bank_q;
-  logic [    BANK_W-1:0]               starved_bank;
+  // FORCED ROWS
+  // A scrub row that yields to lookups could wait for ever under lookups of its bank in every cycle. It
+  // is forced once its bank owes LATE_ROWS more rows that fell due after it, so at most LATE_ROWS + 1
+  // periods late, and a clear or sweep row once it has waited 16 cycles. A forced row keeps lookups out
+  // of its bank only in the cycle in which it is read, so each costs one lookup slot.
+  // The claim is taken from registered state alone, the same checks that make the row ready, so F0 never
+  // loses its bank to a read that then cannot go.
+  logic [  STARVE_W-1:0] pass_starve_q;
+  logic [OUTCOMES-1:0][CANDIDATES-1:0] claim_pick;
+  logic [CANDIDATES-1:0] claim;
+  logic                  claim_valid;
+  logic [    BANK_W-1:0] claim_bank;
 
-  always_comb begin
-    starved_bank = '0;
-    for (int c = CANDIDATES - 1; c >= 0; c--) begin
-      starved[c] = starve_q[c] == '1;
-      if (starved[c]) begin
-        starved_bank = bank_of(cand_set[c]);
-      end
+  for (genvar k = 0; k < OUTCOMES; k++) begin : g_forced
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_scrub_forced
+      assign copy_forced[k][b] = copy_want[k][b] &&
+                                 pending_copy_q[k][b] > LATE_ROWS + DUE_W'(copy_in_w1[k][b]);
+    end
+    assign copy_forced[k][PASS_SLOT] = copy_want[k][PASS_SLOT] && pass_starve_q == '1;
+    assign claim_pick[k]             = lowest_bit(copy_ready[k] & copy_forced[k]);
+  end
+
+  assign forced      = counted_q ? copy_forced[COUNTED] : copy_forced[CANCELLED];
+  assign claim       = counted_q ? claim_pick[COUNTED] : claim_pick[CANCELLED];
+  assign claim_valid = claim != '0;
+  assign claim_bank  = bank_of(picked_set(claim, cand_set));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !cand_want[PASS_SLOT] || (w1_cand[PASS_SLOT] && !w1_kill)) begin
+      pass_starve_q <= '0;
+    end else if (pass_starve_q != '1) begin
+      pass_starve_q <= pass_starve_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CANDIDATES; c++) begin
-      if (!rst_n || !cand_want[c] || (w1_cand[c] && !w1_kill && !w1_redo)) begin
-        starve_q[c] <= '0;
-      end else if (!starved[c]) begin
-        starve_q[c] <= starve_q[c] + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      claim_q <= 1'b0;
-    end else begin
-      claim_q <= |starved;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    claim_bank_q <= starved_bank;
-  end
-
+  // A write waiting for its bank holds it too, so that F3 drains from it.
   always_comb begin
     hold_banks = '0;
     if (w3_valid) begin
       hold_banks[bank_of(w3_set)] = 1'b1;
     end
-    if (claim_q) begin
-      hold_banks[claim_bank_q] = 1'b1;
+    if (claim_valid) begin
+      hold_banks[claim_bank] = 1'b1;
     end
   end
 
@@ -454,7 +449,7 @@ module eh_filter_walk_sched
     end else begin
       w1_cand  <= pick;
       w1_first <= cand_first;
-      w1_claim <= (pick & starved) != '0;
+      w1_claim <= (pick & forced) != '0;
       w1_redo  <= (pick[NUM_BANKS-1:0] & redo_q) != '0;
     end
   end

@@ -2129,17 +2129,100 @@ module tb_filter_pipe;
     end
   endtask
 
-  // Lookups read bank 0 in every cycle they can, at the shortest period, until the count of rows due
-  // there has been full for CATCHUP_FULL rows. Bank 0 then owes a whole bank and reads it in order. The
-  // other banks have no lookups, so their rows must stay on the grid throughout, and bank 0 keeps its
-  // place on the grid while its count is full.
+  // Lookups read bank 0 in every cycle they can, at the shortest period, for CATCHUP_LOAD cycles. Bank 0
+  // falls LATE_ROWS rows behind and then reads one forced row a period. The other banks have no lookups,
+  // so their rows must stay on the grid throughout.
   localparam int unsigned CATCHUP_PERIOD = 8;
-  localparam int unsigned CATCHUP_FULL = 300;
-  localparam int unsigned CATCHUP_LIMIT = 80000;  // cycles of load at most
-  // A due row waits 16 cycles, claims the bank a cycle later, and then waits for up to three F3 writes
-  // of lookups already past F0, for walk rows of other banks already in W1 to W3 (three cycles) and for
-  // its own read and decode (two cycles).
-  localparam int unsigned CLAIM_GAP = 16 + 1 + 3 + 3 + 2;
+  localparam int unsigned CATCHUP_LOAD = 3000;  // cycles
+  localparam int unsigned LATE_ROWS = 32;  // rows owed after a scrub row before it is forced
+  // The model counts a row due up to half a period early and a read only when it leaves W2, so it may
+  // show two rows more than the walker's own count.
+  localparam int unsigned OWED_SLACK = 2;
+
+  // FORCED ROWS
+  // Every cycle in which the walker keeps lookups out of a bank with no walk write waiting there must
+  // carry a forced read of that bank, so a forced row costs one lookup slot. A forced scrub row of bank 0
+  // must find at least LATE_ROWS + 1 rows owed in the model.
+  bit          fw_on;
+  int unsigned fw_holds;  // bank 0 held with a lookup of bank 0 offered and no walk write waiting
+  int unsigned fw_reads;  // forced reads of bank 0
+  int unsigned fw_early;
+  int unsigned fw_min_owed;
+
+  always @(posedge clk) begin
+    if (rst_n && fw_on) begin
+      logic forced_read;
+      logic w3_bank0;
+      logic offered0;
+      forced_read = u_dut.walk_rd_valid && u_dut.walk_rd_bank == '0 &&
+                    (u_dut.u_walk.u_sched.pick & u_dut.u_walk.u_sched.forced) != '0;
+      w3_bank0    = u_dut.u_walk.u_rows.w3_valid && bank_of(u_dut.u_walk.u_rows.w3_set) == '0;
+      offered0    = (alloc_if.valid && bank_of(set_of(line_of(alloc_if.req.addr))) == '0) ||
+                    (reissue_if.valid && bank_of(set_of(line_of(reissue_if.req.addr))) == '0);
+      if (u_dut.walk_hold_banks[0] && !w3_bank0) begin
+        if (!forced_read) fail("bank 0 kept from lookups without a forced read or a walk write");
+        if (offered0) fw_holds++;
+      end
+      if (forced_read && u_dut.u_walk.u_sched.pick[0]) begin
+        fw_reads++;
+        if (cu_on && cu_owed < int'(fw_min_owed)) fw_min_owed = cu_owed;
+        if (cu_on && cu_owed < int'(LATE_ROWS + 1)) fw_early++;
+      end
+    end
+  end
+
+  // WHOLE PASS UNDER LOAD
+  // Lookups read bank 0 in every cycle they can for a whole pass at the reset period, from the cycle the
+  // scrub is enabled. The pass must end within PASS_LIMIT cycles of its start.
+  localparam int unsigned RESET_PERIOD = 36;
+  localparam int unsigned PASS_LIMIT = 40000;
+
+  task automatic forced_pass();
+    logic [SET_W-1:0] sets[8];
+    int unsigned      t0;
+    int unsigned      fires;
+    int unsigned      next;
+    int unsigned      length;
+
+    policy        = POLICY_READ;
+    p_walk_busy   = 0;
+    p_victim_open = 0;
+    walk_if.scrub_en = 1'b0;
+    drain();
+    for (int i = 0; i < 8; i++) sets[i] = {ROW_W'($urandom), BANK_W'(0)};
+
+    walk_if.scrub_period = SCRUB_PERIOD_W'(RESET_PERIOD);
+    walk_if.scrub_en     = 1'b1;
+    fw_holds = 0;
+    fw_reads = 0;
+    fw_on    = 1'b1;
+    fires    = 0;
+    next     = 0;
+    t0       = cycle;
+    while (!walk_if.scrub_pass && cycle - t0 < PASS_LIMIT + 1000) begin
+      @(negedge clk);
+      if (last_fire) fires++;
+      if (last_fire || !alloc_if.valid) begin
+        offer_alloc(sets[next], pick_tag());
+        next = (next + 1) % 8;
+      end
+    end
+    length = cycle - t0;
+    idle_inputs();
+    fw_on = 1'b0;
+    $display("tb_filter_pipe: pass under bank 0 load %0d cycles (limit %0d, idle grid %0d), %0d lookups of bank 0, %0d forced reads of bank 0, %0d cycles bank 0 held from an offered lookup",
+             length, PASS_LIMIT, ROWS * RESET_PERIOD, fires, fw_reads, fw_holds);
+    if (length > PASS_LIMIT) fail($sformatf("pass under bank 0 load took %0d cycles", length));
+    if (fires < length * 3 / 4) fail($sformatf("only %0d lookups of bank 0 in %0d cycles", fires, length));
+    if (fw_reads < ROWS - LATE_ROWS - OWED_SLACK)
+      fail($sformatf("only %0d forced reads of bank 0 in a pass under load", fw_reads));
+    if (fw_holds > fw_reads)
+      fail($sformatf("%0d forced reads of bank 0 held lookups in %0d cycles", fw_reads, fw_holds));
+    walk_if.scrub_en = 1'b0;
+    drain();
+    audit("after the pass under load");
+    policy = POLICY_RANDOM;
+  endtask
 
   task automatic scrub_catchup();
     logic        [SET_W-1:0] sets[8];
@@ -2198,14 +2281,19 @@ module tb_filter_pipe;
     cu_exact = 1'b0;
 
     // LOAD ON BANK 0
-    // Eight sets of bank 0 in turn never meet the set interlock, so only F3 writes and the walker's
-    // claims keep a lookup out of F0.
-    lookups0 = n_lookups;
-    reads0   = cu_read[0];
-    fires    = 0;
-    next     = 0;
-    t0       = cycle;
-    while (cu_rotated < CATCHUP_FULL && cycle - t0 < CATCHUP_LIMIT) begin
+    // Eight sets of bank 0 in turn never meet the set interlock, so only F3 writes and forced rows keep
+    // a lookup out of F0.
+    lookups0    = n_lookups;
+    reads0      = cu_read[0];
+    fires       = 0;
+    next        = 0;
+    fw_holds    = 0;
+    fw_reads    = 0;
+    fw_early    = 0;
+    fw_min_owed = ROWS;
+    fw_on       = 1'b1;
+    t0          = cycle;
+    while (cycle - t0 < CATCHUP_LOAD) begin
       @(negedge clk);
       if (last_fire) fires++;
       if (last_fire || !alloc_if.valid) begin
@@ -2214,6 +2302,7 @@ module tb_filter_pipe;
       end
     end
     idle_inputs();
+    fw_on = 1'b0;
     release_cycle   = cycle;
     load_cycles     = cycle - t0;
     owed_at_release = cu_owed;
@@ -2226,12 +2315,20 @@ module tb_filter_pipe;
     $display("tb_filter_pipe: catch-up release with %0d rows owed (most %0d), %0d rows moved on a full count, banks 1 to 3 at most %0d %0d %0d rows behind",
              owed_at_release, cu_max_owed, full_at_release, cu_worst_lag[1], cu_worst_lag[2],
              cu_worst_lag[3]);
-    if (full_at_release < CATCHUP_FULL || cu_max_owed != ROWS)
-      fail($sformatf("catch-up: the count of rows due was never full, %0d rows owed at most", cu_max_owed));
+    $display("tb_filter_pipe: catch-up %0d forced reads of bank 0, %0d cycles bank 0 held from an offered lookup, %0d rows owed at least at a forced read",
+             fw_reads, fw_holds, fw_min_owed);
+    if (cu_max_owed < LATE_ROWS || cu_max_owed > LATE_ROWS + 1 + OWED_SLACK)
+      fail($sformatf("catch-up: bank 0 owed up to %0d rows under load, forced after %0d", cu_max_owed, LATE_ROWS));
+    if (fw_early != 0)
+      fail($sformatf("catch-up: %0d rows of bank 0 forced with fewer than %0d rows owed", fw_early, LATE_ROWS + 1));
+    if (fw_reads < (load_cycles / CATCHUP_PERIOD - LATE_ROWS - OWED_SLACK) * 3 / 4)
+      fail($sformatf("catch-up: only %0d forced reads of bank 0 in %0d cycles", fw_reads, load_cycles));
+    if (fw_holds > fw_reads)
+      fail($sformatf("catch-up: %0d forced reads of bank 0 held lookups in %0d cycles", fw_reads, fw_holds));
+    if (full_at_release != 0)
+      fail($sformatf("catch-up: %0d rows of bank 0 moved on a full count under load", full_at_release));
     if (fires < load_cycles * 3 / 4)
       fail($sformatf("catch-up: only %0d lookups of bank 0 in %0d cycles", fires, load_cycles));
-    if (gap_at_release > CLAIM_GAP)
-      fail($sformatf("catch-up: a bank 0 row waited up to %0d cycles under load, claim after 16", gap_at_release));
     if (worst > 1)
       fail($sformatf("catch-up: banks without lookups fell up to %0d rows behind their grid", worst));
 
@@ -2509,6 +2606,7 @@ module tb_filter_pipe;
 
     walk_sequences();
     scrub_catchup();
+    forced_pass();
 
     // SUMMARY
     $display(
