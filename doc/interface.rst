@@ -1056,14 +1056,16 @@ Scrubber
 ~~~~~~~~
 
 A background scrubber reads the filter one row of one bank at a time, with its own decoder. While
-SCRUB_CTRL.EN is 1, a row of every bank falls due every SCRUB_PERIOD cycles (reset 36, values below 8 act
-as 8), counted from the end of the initialization. A pass over the 1,024 rows therefore takes 1,024
-periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes completed.
+SCRUB_CTRL.EN is 1, a row of every bank falls due every SCRUB_PERIOD cycles (reset 36 on the one-slice
+builds, values below 8 act as 8), counted from the end of the initialization. A pass over the 1,024 rows
+therefore takes 1,024 periods, 36,864 cycles at the reset value. SCRUB_STATUS.PASSES counts the passes
+completed.
 
-Each slice of the two-slice build scrubs its own filter, whose banks have 512 rows. A pass there takes 512
-periods, 18,432 cycles at the reset value, and the first PASSES increment of a slice comes 512 periods
-and 8 cycles after the last cycle of its initialization. Everything else in this section holds for each
-slice, with 512 rows and 18,432 cycles in place of 1,024 rows and 36,864 cycles.
+Each slice of the two-slice build scrubs its own filter, whose banks have 512 rows. SCRUB_PERIOD resets
+to 72 there, so a slice's pass of 512 periods also takes 36,864 cycles at the reset value, and the
+scrubber of a slice takes half as many lookup slots as at 36. The first PASSES increment of a slice comes
+512 periods and 8 cycles after the last cycle of its initialization. Everything else in this section
+holds for each slice, with 512 rows and 512 periods in place of 1,024 rows and 1,024 periods.
 
 The 36,864 cycles are the spacing of the grid. Every row falls due exactly 1,024 periods after the same row
 of the pass before, and a row that nothing holds up (a lookup, a correction write or a clear or sweep

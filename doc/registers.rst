@@ -225,6 +225,10 @@ Bits  Field   Access  Reset  Description
 9:0   CYCLES  RW      0x024  Cycles between two rows of one bank. Values below 8 act as 8
 ====  ======  ======  =====  ============================================================
 
+In the two-slice build SCRUB_PERIOD of each slice resets to 0x048 (72), so that a slice's pass over its
+512 rows takes as long as the one-slice pass. The C header gives that value when ``EH_TWO_SLICE_BUILD``
+is defined.
+
 SCRUB_STATUS (0x04C)
 ^^^^^^^^^^^^^^^^^^^^
 

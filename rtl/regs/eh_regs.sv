@@ -5,7 +5,8 @@ module eh_regs
 #(
     parameter int unsigned NUM_CLUSTERS = 8,
     parameter int unsigned NUM_IO_PORTS = 2,
-    parameter int unsigned SLICE        = 0
+    parameter int unsigned SLICE        = 0,
+    parameter int unsigned SCRUB_PERIOD_RESET = 36
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -78,7 +79,6 @@ module eh_regs
   localparam logic [7:0] VERSION_MINOR = 8'd2;
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = TIMEOUT_W'(1024);
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_MIN = TIMEOUT_W'(16);
-  localparam logic [SCRUB_PERIOD_W-1:0] SCRUB_PERIOD_RESET = SCRUB_PERIOD_W'(36);
   localparam logic [SCRUB_PERIOD_W-1:0] SCRUB_PERIOD_MIN = SCRUB_PERIOD_W'(8);
   localparam int unsigned PASSES_W = 16;
   localparam logic [MAX_CLUSTERS-1:0] CLUSTER_MASK = MAX_CLUSTERS'((1 << NUM_CLUSTERS) - 1);
@@ -179,7 +179,7 @@ module eh_regs
       irq_enable_q    <= '0;
       timeout_q       <= TIMEOUT_RESET;
       scrub_en_q      <= 1'b1;
-      scrub_period_q  <= SCRUB_PERIOD_RESET;
+      scrub_period_q  <= SCRUB_PERIOD_W'(SCRUB_PERIOD_RESET);
       inj_set_q       <= '0;
       inj_way_q       <= '0;
       inj_any_set_q   <= 1'b0;

@@ -3,7 +3,8 @@ module eh_hn_datahandling
   import eh_pkg::*;
 #(
     localparam int unsigned NUM_CLUSTERS = 4,
-    localparam int unsigned NUM_IO_PORTS = 6
+    localparam int unsigned NUM_IO_PORTS = 6,
+    localparam int unsigned SCRUB_PERIOD_RESET = 36
 ) (
     input logic clk,
     input logic rst_n,
@@ -177,7 +178,8 @@ module eh_hn_datahandling
   eh_home_node #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .NUM_IO_PORTS(NUM_IO_PORTS),
-      .SLICE       (0)
+      .SLICE       (0),
+      .SCRUB_PERIOD_RESET(SCRUB_PERIOD_RESET)
   ) u_home_node (
       .clk                (clk),
       .rst_n              (rst_n),

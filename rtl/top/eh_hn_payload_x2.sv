@@ -3,7 +3,8 @@ module eh_hn_payload_x2
   import eh_pkg::*;
 #(
     localparam int unsigned NUM_CLUSTERS = 8,
-    localparam int unsigned NUM_IO_PORTS = 2
+    localparam int unsigned NUM_IO_PORTS = 2,
+    localparam int unsigned SCRUB_PERIOD_RESET = 72  // a slice's pass takes as long as the one-slice pass
 ) (
     input logic clk,
     input logic rst_n,
@@ -727,7 +728,8 @@ module eh_hn_payload_x2
     eh_home_node #(
         .NUM_CLUSTERS(NUM_CLUSTERS),
         .NUM_IO_PORTS(NUM_IO_PORTS),
-        .SLICE       (s)
+        .SLICE       (s),
+        .SCRUB_PERIOD_RESET(SCRUB_PERIOD_RESET)
     ) u_slice (
         .clk                (clk),
         .rst_n              (rst_n),

@@ -4,7 +4,8 @@ module eh_home_node
 #(
     parameter int unsigned NUM_CLUSTERS = 8,
     parameter int unsigned NUM_IO_PORTS = 2,
-    parameter int unsigned SLICE        = 0   // slice index, 0 in the one-slice builds
+    parameter int unsigned SLICE        = 0,  // slice index, 0 in the one-slice builds
+    parameter int unsigned SCRUB_PERIOD_RESET = 36
 ) (
     input logic clk,
     input logic rst_n,
@@ -546,9 +547,10 @@ module eh_home_node
   );
 
   eh_regs #(
-      .NUM_CLUSTERS(NUM_CLUSTERS),
-      .NUM_IO_PORTS(NUM_IO_PORTS),
-      .SLICE       (SLICE)
+      .NUM_CLUSTERS      (NUM_CLUSTERS),
+      .NUM_IO_PORTS      (NUM_IO_PORTS),
+      .SLICE             (SLICE),
+      .SCRUB_PERIOD_RESET(SCRUB_PERIOD_RESET)
   ) u_regs (
       .clk        (clk),
       .rst_n      (rst_n),
