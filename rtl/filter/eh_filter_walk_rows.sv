@@ -107,11 +107,11 @@ module eh_filter_walk_rows
   // SCRUB CANCEL
   // A lookup that leaves F0 for the set of a scrub row in W1 or W2 cancels that row, so a lone read never
   // waits behind the scrubber. A row cancelled in W1 is not counted and stays owed. A row cancelled in W2
-  // was counted in W1, so it becomes its bank's redo row, and an unclaimed row of the same bank in W1
-  // is dropped with it so that a bank never owes two redo rows. Claimed rows and pass rows are never
-  // cancelled and hold lookups of their sets as a W3 write does, which keeps a claim from starving.
-  // A lookup held by the W3 write of its bank also cancels an unclaimed scrub row of that bank in W2,
-  // whose own write would otherwise hold the lookup for a second cycle.
+  // was counted in W1, so it becomes its bank's redo row, and a row of the same bank in W1 that was not
+  // forced is dropped with it so that a bank never owes two redo rows. Forced rows and pass rows are
+  // never cancelled and hold lookups of their sets as a W3 write does, which keeps a forced row from
+  // starving. A lookup held by the W3 write of its bank also cancels a scrub row of that bank in W2 that
+  // was not forced, whose own write would otherwise hold the lookup for a second cycle.
   // Both offered sets are compared before F0 chooses, and the late fires only enable the matches. At
   // most one of the two fires in a cycle.
   assign f0_hits_w1 = (reissue_fire && reissue_set == w1_set) || (alloc_fire && alloc_set == w1_set);
