@@ -142,20 +142,53 @@ module eh_lb_bank
   // ---------------------------------------------------------------------------
   // STORAGE
   // ---------------------------------------------------------------------------
-  logic [WORD_W-1:0]            rd_word;
-  logic [ SLOTS-1:0][BEATS-1:0] poison_q;
+  // The RAM write lags the grant by one cycle, and a read of the row in the write register takes the
+  // register instead of the RAM. The macro returns X for a read of the row it writes in the same cycle,
+  // and the lag keeps the read of a row written in the grant cycle returning the old word.
+  logic                             wr_pend_q;
+  logic [SLOT_ROW_W-1:0]            wr_pend_addr_q;
+  logic [    WORD_W-1:0]            wr_pend_word_q;
+  logic [   READERS-1:0]            rd_pend_each;
+  logic                             rd_bypass;
+  logic [    WORD_W-1:0]            ram_word;
+  logic [    WORD_W-1:0]            rd_word;
+  logic [     SLOTS-1:0][BEATS-1:0] poison_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_pend_q <= 1'b0;
+    end else begin
+      wr_pend_q <= wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      wr_pend_addr_q <= wr_addr;
+      wr_pend_word_q <= wr_stored;
+    end
+  end
+
+  // each reader's address is compared beside the arbitration, like its poison flop
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      rd_pend_each[r] = wr_pend_q && ({rd_slot[r], rd_beat[r]} == wr_pend_addr_q);
+    end
+  end
+
+  assign rd_bypass = (rd_grant & rd_pend_each) != '0;
 
   eh_sram_2p #(
       .DEPTH(SLOTS * BEATS),
       .WIDTH(WORD_W)
   ) u_sram (
       .clk    (clk),
-      .wr_en  (wr_en),
-      .wr_addr(wr_addr),
-      .wr_data(wr_stored),
-      .rd_en  (rd_en),
+      .wr_en  (wr_pend_q),
+      .wr_addr(wr_pend_addr_q),
+      .wr_data(wr_pend_word_q),
+      .rd_en  (rd_en && !rd_bypass),
       .rd_addr(rd_addr),
-      .rd_data(rd_word)
+      .rd_data(ram_word)
   );
 
   always_ff @(posedge clk) begin
@@ -174,6 +207,8 @@ module eh_lb_bank
   logic [  SLOT_W-1:0] s1_slot_q;
   logic                s1_poison_q;
   logic                s1_nocheck_q;
+  logic                s1_bypass_q;
+  logic [  WORD_W-1:0] s1_bypass_word_q;
   logic [ READERS-1:0] rd_poison_each;
 
   // Each reader's poison flop is picked from its own address, beside the arbitration rather than behind it.
@@ -198,8 +233,17 @@ module eh_lb_bank
       s1_slot_q    <= rd_addr[SLOT_ROW_W-1:BEAT_W];
       s1_poison_q  <= (rd_grant & rd_poison_each) != '0;
       s1_nocheck_q <= rd_sel_nocheck;
+      s1_bypass_q  <= rd_bypass;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (rd_en && rd_bypass) begin
+      s1_bypass_word_q <= wr_pend_word_q;
+    end
+  end
+
+  assign rd_word = s1_bypass_q ? s1_bypass_word_q : ram_word;
 
   // ---------------------------------------------------------------------------
   // DECODE AND CORRECT

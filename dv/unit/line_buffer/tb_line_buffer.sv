@@ -226,10 +226,18 @@ module tb_line_buffer;
                           input int half, input int bit_index);
     int unsigned row = row_of_beat(trk, beat);
     int unsigned pos = half * CODE_W + bit_index;
+    // A row written in the last cycle still sits in the bank's write register, which overwrites the RAM
+    // word at the next edge, so the bit is flipped there as well.
     if (trk[0] == 1'b0) begin
       dut.g_bank[0].u_bank.u_sram.g_flops.mem[row][pos] = !dut.g_bank[0].u_bank.u_sram.g_flops.mem[row][pos];
+      if (dut.g_bank[0].u_bank.wr_pend_q && dut.g_bank[0].u_bank.wr_pend_addr_q == row) begin
+        dut.g_bank[0].u_bank.wr_pend_word_q[pos] = !dut.g_bank[0].u_bank.wr_pend_word_q[pos];
+      end
     end else begin
       dut.g_bank[1].u_bank.u_sram.g_flops.mem[row][pos] = !dut.g_bank[1].u_bank.u_sram.g_flops.mem[row][pos];
+      if (dut.g_bank[1].u_bank.wr_pend_q && dut.g_bank[1].u_bank.wr_pend_addr_q == row) begin
+        dut.g_bank[1].u_bank.wr_pend_word_q[pos] = !dut.g_bank[1].u_bank.wr_pend_word_q[pos];
+      end
     end
     model[trk][beat].flips[half]++;
   endtask
