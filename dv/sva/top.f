@@ -6,6 +6,7 @@ dv/sva/eh_fifo_sva.sv
 dv/sva/eh_filter_pipe_sva.sv
 dv/sva/eh_io_bridge_sva.sv
 dv/sva/eh_line_buffer_sva.sv
+dv/sva/eh_sram_2p_sva.sv
 dv/sva/eh_link_sva.sv
 dv/sva/eh_mem_if_sva.sv
 dv/sva/eh_protocol_engine_sva.sv

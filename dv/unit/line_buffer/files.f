@@ -14,5 +14,6 @@ rtl/data/eh_lb_bank.sv
 rtl/data/eh_line_buffer.sv
 rtl/err/eh_err_mgr.sv
 dv/sva/eh_line_buffer_sva.sv
+dv/sva/eh_sram_2p_sva.sv
 dv/sva/eh_err_mgr_sva.sv
 dv/unit/line_buffer/tb_line_buffer.sv

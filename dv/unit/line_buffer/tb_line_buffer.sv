@@ -983,6 +983,7 @@ module tb_line_buffer;
       fail("wrong number of accesses in the first cycle after a reset");
     end
     errors += dut.u_sva.failures + u_mgr.u_err_mgr_sva.failures;
+    errors += dut.g_bank[0].u_bank.u_sram.u_sva.failures + dut.g_bank[1].u_bank.u_sram.u_sva.failures;
     if (errors == 0) begin
       $display("PASS tb_line_buffer");
     end else begin
