@@ -387,6 +387,11 @@ of 64 words, each beat stored as two 64-bit halves with 8 check bits each, and a
 - Readers are DAT down, memory write data, AXI R and the far-atomics unit. They take turns.
 - Read data follows the grant by two cycles. A correctable error is corrected on the way out and reported
   with the tracker. An uncorrectable one poisons the beat and is reported the same way.
+- A read granted in the same cycle as a write of its beat returns the word from before the write. A read
+  granted in any later cycle returns the written word.
+- The RAM is written one cycle after the grant, from a register that holds the row and the encoded word.
+  A read of the row in that register takes the word from the register and leaves the RAM idle. The RAM
+  therefore never reads and writes one row in the same cycle, which the macro would answer with X.
 - An armed injection flips its bits in the encoded word of the next write of its row, after the check
   bits are made. The arm is then ignored until the registers drop it, so one arming flips one write.
 

@@ -172,9 +172,6 @@ Weaknesses found by reading the design or by the model check
   a later transaction of the line that leaves the cluster out and takes the Evict as looked up first. It
   reports this only if that Evict is then retried or never completed, so a later transaction allocated
   ahead of the Evict that wrongly skips the evicting cluster is not caught.
-- The behavioural model of the two-port RAM wrapper returns the old word when one address is read and
-  written in the same cycle, while the macro's model returns X. The equivalence check compares macros at
-  their pins only, and it has not been checked whether the line buffer ever does this.
 - The link-split proof narrows data to bits 7:0 and assumes fences of at least 4 cycles, and the I/O-split
   proof uses two AXI IDs. The I/O-split checker's queues are not checked empty at the end of a run, so a
   loss of the very last item of a run is seen only by the testbench.

@@ -757,6 +757,9 @@ Concurrent assertions sit in checker modules under ``dv/sva``, bound into the RT
      - ``eh_line_buffer``
      - Memory data always taken. One write and one read per bank a cycle. Nothing taken in reset. Read data
        two cycles after each grant and only then
+   * - ``eh_sram_2p_sva``
+     - every ``eh_sram_2p``
+     - No read of the row that is written in the same cycle
    * - ``eh_mem_if_sva``
      - ``eh_mem_if``
      - One-line INCR bursts, WLAST on the fourth beat, no second read or write of an open ID, RREADY and
