@@ -101,7 +101,15 @@ formal-faults:
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
-ci: lint test elab mutants formal coverage
+# Formal runs beside the other steps and prints its output when it ends. Its longest task holds one core
+# for most of the step, which alone would leave the other cores idle.
+ci:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory formal > $(BUILD)/ci-formal.log 2>&1 & formal=$$!; \
+	$(MAKE) --no-print-directory -j1 lint test elab mutants coverage; status=$$?; \
+	wait $$formal; formal_status=$$?; \
+	echo "formal, run beside the other steps:"; cat $(BUILD)/ci-formal.log; \
+	test $$status -eq 0 && test $$formal_status -eq 0
 
 tools-check:
 	@for t in $(TOOLS_USED); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done

@@ -5,7 +5,8 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from suite import BUILD, JOBS, ROOT, known_failures, log_path, run, tests  # noqa: E402
+from suite import (BUILD, JOBS, ROOT, known_failures, last_seconds, log_path, longest_first, run,  # noqa: E402
+                   seconds_path, tests)
 
 WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT_S", "1200"))
 
@@ -18,13 +19,19 @@ def main():
         print("no tests listed")
         return 1
 
+    # longest runs first, so that no long run starts when the others are nearly done
+    seconds = last_seconds()
+    commands = dict(suite)
+    suite = [(name, commands[name]) for name in longest_first(commands, seconds)]
+
     def one(test):
         start = time.time()
         return test[0], run(test[1], log_path(logs, test[0]), WALL_LIMIT_S), time.time() - start
 
     passed, unexpected = 0, []
     with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
-        for name, status, seconds in pool.map(one, suite):
+        for name, status, taken in pool.map(one, suite):
+            seconds[name] = taken
             if status == 0:
                 passed += 1
                 note = "  (listed as a known issue, now passing)" if name in known else ""
@@ -32,7 +39,9 @@ def main():
                 unexpected += [] if name in known else [name]
                 note = ("  known issue," if name in known else " ") + \
                     f" see {os.path.relpath(log_path(logs, name), ROOT)}"
-            print(f"{'PASS' if status == 0 else 'FAIL'}  {name}  {seconds:6.1f} s{note}", flush=True)
+            print(f"{'PASS' if status == 0 else 'FAIL'}  {name}  {taken:6.1f} s{note}", flush=True)
+    with open(seconds_path(), "w") as handle:
+        handle.writelines(f"{name} {value:.1f}\n" for name, value in sorted(seconds.items()))
     if unexpected:
         print("failures not listed as known issues: " + " ".join(unexpected))
     print(f"{passed} passed, {len(suite) - passed} failed")

@@ -4,7 +4,21 @@ import subprocess
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("BUILD", "build")
-JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
+
+
+def cores():
+    """Cores this process may use: its CPU affinity, capped by a cgroup CPU quota when one is set."""
+    count = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
+    try:
+        quota, period = open("/sys/fs/cgroup/cpu.max").read().split()
+        if quota != "max":
+            count = min(count, max(1, int(quota) // int(period)))
+    except (OSError, ValueError):
+        pass
+    return count
+
+
+JOBS = int(os.environ.get("JOBS", cores()))
 
 
 def rows(path):
@@ -31,6 +45,30 @@ def tests(build=BUILD, long_list=False):
     if not long_list:
         result += [(f"check:{name}", command) for name, *command in rows("dv/tests/checks.txt")]
     return result
+
+
+def seconds_path(build=BUILD):
+    return os.path.join(ROOT, build, "logs", "seconds.txt")
+
+
+def last_seconds(build=BUILD):
+    """Wall time of each run in the last make test of the build folder, by name."""
+    try:
+        with open(seconds_path(build)) as handle:
+            return {name: float(value) for name, value in (line.split() for line in handle if line.strip())}
+    except (OSError, ValueError):
+        return {}
+
+
+def longest_first(names, seconds):
+    """Names ordered by their last time, longest first. Runs without a time go ahead, because a new run
+    may be long. Among them top-level runs go ahead of the unit runs and checks, which take seconds and
+    fill the cores at the end, and two-slice runs go ahead of the one-slice ones."""
+    def key(name):
+        if name in seconds:
+            return (1, -seconds[name])
+        return (0, not name.startswith("top:"), not name.startswith("top:payload_x2:"))
+    return sorted(names, key=key)
 
 
 def known_failures():

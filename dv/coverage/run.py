@@ -11,7 +11,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from suite import BUILD, JOBS, known_failures, log_path, rows  # noqa: E402
+from suite import BUILD, JOBS, known_failures, last_seconds, log_path, longest_first, rows  # noqa: E402
 
 OUT = os.path.join(ROOT, BUILD, "coverage")
 BUILD_LIMIT_S = int(os.environ.get("COVERAGE_BUILD_LIMIT_S", "2700"))
@@ -392,17 +392,22 @@ def main():
         for folder in ("logs", "data"):
             os.makedirs(os.path.join(OUT, folder), exist_ok=True)
         # The runs of a testbench start as soon as it is built, so the other runs fill the cores while the
-        # two-slice testbench, by far the longest build, still compiles.
+        # two-slice testbench, by far the longest build, still compiles. It is built first, then the other
+        # top-level testbenches, because with few cores the builds run one or two at a time. A testbench's
+        # runs start longest first by the times of the last make test in the build folder.
         built, build_cpu, started = {}, 0.0, []
+        order = sorted(benches, key=lambda name: (not name.startswith("top-"), name != "top-payload_x2"))
+        seconds = last_seconds()
         with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as run_pool, \
                 concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as build_pool:
-            builds = {build_pool.submit(build, name, benches[name]): name for name in benches}
+            builds = {build_pool.submit(build, name, benches[name]): name for name in order}
             for future in concurrent.futures.as_completed(builds):
                 name = builds[future]
                 built[name], cpu = future.result()
                 build_cpu += cpu
                 if built[name]:
-                    started += [run_pool.submit(simulate, test) for test in runs if test[1] == name]
+                    mine = {test[0]: test for test in runs if test[1] == name}
+                    started += [run_pool.submit(simulate, mine[test]) for test in longest_first(mine, seconds)]
             print(f"{sum(built.values())} of {len(built)} testbenches built, {time.time() - start:.0f} s, "
                   f"{build_cpu:.0f} s of processor time", flush=True)
             results = [future.result() for future in started]

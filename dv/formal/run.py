@@ -14,15 +14,35 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 FAULT_DEPTH = 16
 
+sys.path.insert(0, str(ROOT / "dv"))
+from suite import JOBS  # noqa: E402
+
+# Tasks start longest first, timed by the last run's log in the build folder, so the longest proof does not
+# start last and hold the step alone. A build folder without logs takes these times from the plan's table.
+FIRST_RUN_SECONDS = {"eh_tracker_table_order": 490, "eh_tracker_table_unique": 316}
+
 
 def tasks_of(sby):
     match = re.search(r"^\[tasks\]\n(.*?)(?=^\[)", sby.read_text(), re.S | re.M)
     return [line.split()[0] for line in match.group(1).splitlines() if line.strip()] if match else [None]
 
 
+def name_of(sby, task):
+    return sby.stem + (f"_{task}" if task else "")
+
+
+def last_seconds(build, name):
+    """Wall time of the task in its last log, or the plan's figure when there is none."""
+    try:
+        found = re.findall(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", (build / f"{name}.log").read_text())
+    except OSError:
+        found = []
+    return int(found[-1]) if found else FIRST_RUN_SECONDS.get(name, 0)
+
+
 def run(sby, task, build, timeout, cwd=HERE, name=None):
     """Status from the DONE line of SymbiYosys, and the assertions it reports failed."""
-    name = name or sby.stem + (f"_{task}" if task else "")
+    name = name or name_of(sby, task)
     start = time.monotonic()
     try:
         result = subprocess.run(["sby", "-f", "-d", str(build / name), sby.name] + ([task] if task else []),
@@ -68,7 +88,7 @@ def run_fault(index, row, build, timeout):
 def main():
     parser = argparse.ArgumentParser(description="Run every proof in dv/formal, PASS only.")
     parser.add_argument("--build", default=os.environ.get("BUILD", "build") + "/formal")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=JOBS)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--faults", action="store_true",
                         help="apply each row of faults.tsv to a copy of the RTL and require a FAIL")
@@ -86,7 +106,9 @@ def main():
         wanted, closing = "FAIL", "{} faults caught, {} missed"
     else:
         files = [f for f in sorted(HERE.glob("*.sby")) if not args.only or f.stem in args.only or f.name in args.only]
-        jobs = [pool.submit(run, f, t, build, args.timeout) for f in files for t in tasks_of(f)]
+        tasks = sorted(((f, t) for f in files for t in tasks_of(f)),
+                       key=lambda task: -last_seconds(build, name_of(*task)))
+        jobs = [pool.submit(run, f, t, build, args.timeout) for f, t in tasks]
         wanted, closing = "PASS", "{} passed, {} failed"
 
     good = bad = 0
