@@ -20,6 +20,8 @@ Command                                               Runs
 ``make top-test TEST=<name> CFG=<build> SEED=<n>``    One top-level test, ``CFG`` is ``payload``,
                                                       ``datahandling`` or ``payload_x2``
 ``make unit U=<name> SEED=<n>``                       One unit testbench
+``make test-long``                                    The rows of ``dv/tests/top_tests_long.txt``,
+                                                      outside CI
 ``make mutants``                                      Every row of the mutant table against its test
 ``make formal``                                       The formal proofs of ``dv/formal``
 ``make coverage``                                     Line and branch coverage under Verilator
@@ -34,6 +36,64 @@ Command                                               Runs
 
 A test passes when it ends without an error, a failed assertion or a watchdog expiry. Tests that fail for a
 known reason stay in the suite and are listed in the known issues.
+
+CI runs ``make ci``. It runs lint, ``make test``, elaboration, the mutants and coverage in turn, and
+``make formal`` beside them. The tracker-table order task takes most of the formal step on one core, so
+the proofs are run beside the other steps to avoid leaving the other cores idle.
+
+The suite scripts behind ``make test``, ``make mutants``, ``make coverage`` and ``make formal`` run one job
+a core, counting the cores that the process may use (its CPU affinity, capped by a cgroup CPU quota), and
+``JOBS`` overrides the count. Each starts its longest work first, so that a long run never starts last:
+
+- ``make test`` writes the time of every run to ``<build>/logs/seconds.txt`` and starts the runs of the
+  next suite longest first. Runs without a time go ahead, two-slice rows first and the unit runs and
+  checks last.
+- ``make coverage`` builds the two-slice testbench first, then the other top-level testbenches, and
+  starts the runs of each testbench in the order of the same file.
+- ``make formal`` starts its tasks in the order of their last logs in the build folder. Without logs the
+  tracker-table order and unique tasks go first.
+
+Runs outside CI
+~~~~~~~~~~~~~~~
+
+These rows are in ``dv/tests/top_tests_long.txt`` and run only in ``make test-long``. Each is a further
+seed of a test that CI runs on the same build, or is too long for CI.
+
+=============================================  ===================================================================
+Run                                            Reason
+=============================================  ===================================================================
+``top:payload_x2:random:4``                    Further two-slice seed of ``random``
+``top:payload_x2:random:5:start=random``       Further two-slice seed of ``random`` from a random start
+``top:payload_x2:same_line:2``                 Further two-slice seed of ``same_line``
+``top:payload_x2:backpressure:2``              Further two-slice seed of ``backpressure``
+``top:payload_x2:backpressure:3``              An Evict's Comp reaches the cluster after a later request of the
+                                               line was looked up
+``top:payload_x2:backpressure:4``              The same case as seed 3
+``top:payload_x2:backpressure:14``             Known issue, an error of the reference model
+``top:payload_x2:io_random:2``                 Further two-slice seed of ``io_random``
+``top:payload_x2:atomic_random:2``             Further two-slice seed of ``atomic_random``
+``top:payload_x2:x2_fence_joint:2``            Further seed of the joint re-admission
+``top:payload_x2:fence_random:11``             Known issue, an error of the reference model
+``top:payload_x2:x2_readmit_credit:2``         Further seed of the re-admission credits
+``top:payload_x2:scrub_catchup:1``             The two-slice scrub catch-up, too long for CI
+``top:payload:random:2``                       Repeats seeds 1 and 3 and the random start
+``top:datahandling:random:2``                  Repeats seed 1 and the random start
+``top:payload:atomic_random:2``                Repeats seed 1
+``top:payload:io_random:2``                    Repeats seed 1
+``top:datahandling:io_random:2``               Repeats seeds 1 and 5
+``top:payload:err_random:2``                   Repeats seed 1
+``top:datahandling:err_random:1``              Repeats seed 2
+``top:payload:fence_random:2``                 Repeats seed 1
+``top:datahandling:fence_random:2``            Repeats seeds 1 and 4
+=============================================  ===================================================================
+
+A row "repeats" the others when it reaches no line, branch, cover property or covergroup bin that the kept
+rows miss. We ran every row of ``random``, ``atomic_random``, ``io_random``, ``err_random`` and
+``fence_random`` on both one-slice builds in the coverage testbenches of ``make coverage`` and compared the
+points of each. The nine rows above together reach nothing that the 15 kept rows of those tests miss. The
+seeds that found a design error (``io_random`` seed 5 and ``fence_random`` seed 4 on the data-handling
+build) and the random starts stay in CI, as do the measurement rows, every row named in the design review
+and every row that is the only one of its test on its build.
 
 Top-level testbench
 -------------------
@@ -72,9 +132,9 @@ credits and no unused protocol credit, memory must equal the golden memory on ev
 beats excepted), and the monitor reports every transaction still open.
 
 The suite runs every test on both one-slice builds, and most of them on the two-slice build too. The
-seeds are listed in ``dv/tests/top_tests.txt``. Further seeds of the two-slice random and re-admission
-tests, and the two-slice ``scrub_catchup``, are in ``dv/tests/top_tests_long.txt``, which ``make test-long``
-runs outside CI to keep CI near half an hour.
+seeds are listed in ``dv/tests/top_tests.txt``. Further seeds and the two-slice ``scrub_catchup`` are in
+``dv/tests/top_tests_long.txt``, which ``make test-long`` runs outside CI to keep CI near half an hour (see
+`Runs outside CI`_).
 
 ==========================  ==============================================================================
 Test                        Purpose

@@ -172,14 +172,15 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage`. `.ci/run` installs
-what these need and calls it.
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make mutants` and `make coverage` in turn, and `make formal` beside
+them, because its longest proof would otherwise hold the step on one core. `.ci/run` installs what these need and calls it. The runs that CI leaves out
+are listed with their reasons in `doc/verification_plan.rst` (Runs outside CI).
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the three builds, and slang on the top-level testbench of each build with its bound checkers; waivers in `rtl/lint_waivers.vlt`, each with its reason |
 | `make test` | every unit testbench, every top-level test of `dv/tests/top_tests.txt` on its build and seed, and the checks of `dv/tests/checks.txt` (register header, reference model self-test); ends with a count of passed and failed tests |
-| `make test-long` | the runs of `dv/tests/top_tests.txt`'s companion `dv/tests/top_tests_long.txt`: further seeds of the two-slice random and re-admission tests, which CI leaves out to stay near half an hour (outside CI) |
+| `make test-long` | the runs of `dv/tests/top_tests.txt`'s companion `dv/tests/top_tests_long.txt`: further seeds that reach nothing the CI rows miss, seeds of the two-slice random and re-admission tests and the two-slice scrub catch-up, which CI leaves out to stay near half an hour (outside CI) |
 | `make elab` | synthesis reads the three builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make top-test TEST=t CFG=payload SEED=n` | one top-level test (`CFG` is `payload`, `datahandling` or `payload_x2`) |
 | `make unit U=name SEED=n` | one unit testbench (`dv/unit/name`) |
