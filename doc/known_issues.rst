@@ -198,9 +198,6 @@ Weaknesses found by reading the design or by the model check
   ahead of the Evict that wrongly skips the evicting cluster is not caught. A memory read on the htid of an
   Evict whose Comp has not yet arrived is taken as a later transaction's while a request that reads the
   line waits for its tracker, so an Evict that reads memory is reported only when no such request waits.
-- The behavioural model of the two-port RAM wrapper returns the old word when one address is read and
-  written in the same cycle, while the macro's model returns X. The equivalence check compares macros at
-  their pins only, and it has not been checked whether the line buffer ever does this.
 - The link-split proof narrows data to bits 7:0 and assumes fences of at least 4 cycles, and the I/O-split
   proof uses two AXI IDs. The I/O-split checker's queues are not checked empty at the end of a run, so a
   loss of the very last item of a run is seen only by the testbench.
