@@ -336,7 +336,9 @@ so it leaves from flops. The fields of a downstream message (the AtomicData valu
 poison mask) are settled per tracker beside the pick, which then only selects them. The F2 read has the
 read port whenever it issues, and a read offer then waits for the next free cycle. A memory write offer
 that was not taken stays unchanged until it is. A snoop or downstream offer whose queue has lost its room
-in the meantime is dropped and chosen again, so that a full queue does not hold up the other clusters. The downstream offer records whether it is the tracker's main
+in the meantime is dropped and chosen again, so that a full queue does not hold up the other clusters.
+The snoop pick reads whether each tracker's targets had room in the cycle before. Targets loaded in that
+cycle are not seen yet, which at worst costs a dropped offer or a cycle. The downstream offer records whether it is the tracker's main
 message or a relayed InvAck, and the grant tells the tracker which one was posted.
 
 Snoop unit
