@@ -194,19 +194,24 @@ module eh_filter_pipe_props
   // in the next cycle. Pass rows and claimed rows in W2 behind that write keep their own rule.
   logic walk_write_wait;
   logic walk_write_wait_q;
+  logic claim_watched_bank;  // a forced row keeps lookups out of the watched set's bank
+
+  assign claim_watched_bank =
+      u_dut.u_walk.u_sched.claim[bank_of(watched)] ||
+      (u_dut.u_walk.u_sched.claim[NUM_BANKS] && bank_of(u_dut.u_walk.u_sched.pass_set_q) == bank_of(watched));
   logic held_by_others;
   logic one_walk_write;
 
   assign walk_write_wait =
       alloc.valid && set_of(line_of(alloc.req.addr)) == watched && !alloc.fire &&
       u_dut.u_walk.u_rows.w3_fire && bank_of(u_dut.u_walk.u_rows.w3_set) == bank_of(watched) &&
-      !(u_dut.u_walk.u_sched.claim_valid && u_dut.u_walk.u_sched.claim_bank == bank_of(watched)) &&
+      !claim_watched_bank &&
       !(u_dut.u_walk.u_rows.w2_valid && bank_of(u_dut.u_walk.u_rows.w2_set) == bank_of(watched) &&
         (u_dut.u_walk.u_rows.w2_pass || u_dut.u_walk.u_rows.w2_claim));
   assign held_by_others =
       !u_dut.init_done || (reissue.valid && reissue.ready) || lookup_open_q != '0 ||
       (u_dut.f3_bank_write && bank_of(u_dut.f3_set) == bank_of(watched)) ||
-      (u_dut.u_walk.u_sched.claim_valid && u_dut.u_walk.u_sched.claim_bank == bank_of(watched)) ||
+      claim_watched_bank ||
       (u_dut.u_walk.u_rows.w2_valid && u_dut.u_walk.u_rows.w2_set == watched &&
        (u_dut.u_walk.u_rows.w2_pass || u_dut.u_walk.u_rows.w2_claim)) ||
       (u_dut.u_walk.u_rows.w1_valid && u_dut.u_walk.u_rows.w1_set == watched &&
@@ -292,7 +297,8 @@ module eh_filter_pipe_props
   logic [CANDIDATES-1:0] forced_pick;
   logic [NUM_BANKS-1:0]  owed_rows_ok;
 
-  assign forced_pick = u_dut.u_walk.u_sched.pick & u_dut.u_walk.u_sched.forced;
+  assign forced_pick = u_dut.u_walk.u_sched.pick &
+                        u_dut.u_walk.u_sched.copy_forced[u_dut.u_walk.u_sched.counted_q];
   assign forced_read  = u_dut.walk_rd_valid && forced_pick != '0;
 
   always_comb begin

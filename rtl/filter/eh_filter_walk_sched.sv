@@ -116,13 +116,11 @@ module eh_filter_walk_sched
   logic [  OUTCOMES-1:0][CANDIDATES-1:0]            copy_ready;
   logic [  OUTCOMES-1:0][ NUM_BANKS-1:0]            copy_in_w1;
   logic [  OUTCOMES-1:0][ NUM_BANKS-1:0]            in_w1_match_q;  // W1 row is the bank's row in the copy
-  logic [CANDIDATES-1:0][     SET_W-1:0]            cand_set;  // of the copy that holds
   logic [CANDIDATES-1:0]                            cand_want;
   logic [CANDIDATES-1:0]                            cand_first;
   logic [CANDIDATES-1:0]                            cand_go;
   logic [CANDIDATES-1:0]                            pick;
   logic [  OUTCOMES-1:0][CANDIDATES-1:0]            copy_forced;
-  logic [CANDIDATES-1:0]                            forced;  // of the copy that holds
   logic [CANDIDATES-1:0]                            w1_cand;
   logic [CANDIDATES-1:0]                            w1_first;
   logic [ NUM_BANKS-1:0]                            redo_q;
@@ -147,7 +145,6 @@ module eh_filter_walk_sched
   end
 
   assign in_w1      = counted_q ? copy_in_w1[COUNTED] : copy_in_w1[CANCELLED];
-  assign cand_set   = counted_q ? copy_set[COUNTED] : copy_set[CANCELLED];
   assign cand_want  = counted_q ? copy_want[COUNTED] : copy_want[CANCELLED];
   assign cand_first = counted_q ? copy_first[COUNTED] : copy_first[CANCELLED];
 
@@ -296,7 +293,6 @@ module eh_filter_walk_sched
   logic [OUTCOMES-1:0][CANDIDATES-1:0] claim_pick;
   logic [CANDIDATES-1:0] claim;
   logic                  claim_valid;
-  logic [    BANK_W-1:0] claim_bank;
 
   for (genvar k = 0; k < OUTCOMES; k++) begin : g_forced
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_scrub_forced
@@ -307,10 +303,8 @@ module eh_filter_walk_sched
     assign claim_pick[k]             = lowest_bit(copy_ready[k] & copy_forced[k]);
   end
 
-  assign forced      = counted_q ? copy_forced[COUNTED] : copy_forced[CANCELLED];
   assign claim       = counted_q ? claim_pick[COUNTED] : claim_pick[CANCELLED];
   assign claim_valid = claim != '0;
-  assign claim_bank  = bank_of(picked_set(claim, cand_set));
 
   always_ff @(posedge clk) begin
     if (!rst_n || !cand_want[PASS_SLOT] || (w1_cand[PASS_SLOT] && !w1_kill)) begin
@@ -320,14 +314,15 @@ module eh_filter_walk_sched
     end
   end
 
-  // A write waiting for its bank holds it too, so that F3 drains from it.
+  // A write waiting for its bank holds it too, so that F3 drains from it. A scrub candidate's bank is
+  // its index, which keeps the set multiplexer off this path into F0.
   always_comb begin
-    hold_banks = '0;
+    hold_banks = claim[NUM_BANKS-1:0];
+    if (claim[PASS_SLOT]) begin
+      hold_banks[bank_of(pass_set_q)] = 1'b1;
+    end
     if (w3_valid) begin
       hold_banks[bank_of(w3_set)] = 1'b1;
-    end
-    if (claim_valid) begin
-      hold_banks[claim_bank] = 1'b1;
     end
   end
 
@@ -449,7 +444,7 @@ module eh_filter_walk_sched
     end else begin
       w1_cand  <= pick;
       w1_first <= cand_first;
-      w1_claim <= (pick & forced) != '0;
+      w1_claim <= claim_valid;
       w1_redo  <= (pick[NUM_BANKS-1:0] & redo_q) != '0;
     end
   end

@@ -2155,7 +2155,7 @@ module tb_filter_pipe;
       logic w3_bank0;
       logic offered0;
       forced_read = u_dut.walk_rd_valid && u_dut.walk_rd_bank == '0 &&
-                    (u_dut.u_walk.u_sched.pick & u_dut.u_walk.u_sched.forced) != '0;
+                    (u_dut.u_walk.u_sched.pick & u_dut.u_walk.u_sched.copy_forced[u_dut.u_walk.u_sched.counted_q]) != '0;
       w3_bank0    = u_dut.u_walk.u_rows.w3_valid && bank_of(u_dut.u_walk.u_rows.w3_set) == '0;
       offered0    = (alloc_if.valid && bank_of(set_of(line_of(alloc_if.req.addr))) == '0) ||
                     (reissue_if.valid && bank_of(set_of(line_of(reissue_if.req.addr))) == '0);
