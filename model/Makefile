@@ -9,7 +9,8 @@ RFLAGS  ?= --threads $(THREADS)
 # CONFIGURATIONS
 # name: source model and constant overrides
 CONFIGS := protocol-core protocol-atomic protocol-io protocol-err protocol-err2 protocol-err-atomic protocol-err-io \
-           protocol-fence protocol-fence2 pipeline pipeline-clear slices slices-err slices-retry slices-credit
+           protocol-fence protocol-fence2 protocol-stash protocol-stash-err \
+           pipeline pipeline-clear slices slices-err slices-retry slices-credit
 
 protocol-core.src     := eh_protocol.m
 protocol-core.set     := USE_IO=false USE_ATOM=false USE_UE=false USE_HANG=false AGENT_TRK=1 ONE_REQ=false MAX_REQ=4
@@ -29,6 +30,10 @@ protocol-fence.src    := eh_protocol.m
 protocol-fence.set    := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true USE_READMIT=true USE_FORCE=true AGENT_TRK=1 ONE_REQ=true NW=2 RSPD_CAP=1 NV=2 REQ_CAP=1 USE_DROP=false
 protocol-fence2.src   := eh_protocol.m
 protocol-fence2.set   := USE_IO=false USE_ATOM=false USE_UE=true USE_HANG=true USE_READMIT=true MAX_HANG=2 AGENT_TRK=1 ONE_REQ=true NW=2 RSPD_CAP=1 NV=2 REQ_CAP=1 USE_DROP=false MAX_REQ=2
+protocol-stash.src    := eh_protocol.m
+protocol-stash.set    := USE_IO=true USE_STASH=true USE_ATOM=false USE_UE=false USE_HANG=true AGENT_TRK=2 ONE_REQ=true NV=2 RSPD_CAP=1 REQ_CAP=1 NW=1 MAX_REQ=3
+protocol-stash-err.src := eh_protocol.m
+protocol-stash-err.set := USE_IO=true USE_STASH=true USE_ATOM=false USE_UE=true USE_HANG=false AGENT_TRK=2 ONE_REQ=true NV=2 RSPD_CAP=1 REQ_CAP=1 NW=2 MAX_REQ=2 USE_DROP=false
 protocol.rflags       := --deadlock-detection stuck --symmetry-reduction heuristic
 slices.src            := eh_slices.m
 slices.set            := USE_DROP=false USE_UE=false
@@ -50,7 +55,8 @@ PLANS := protocol-core:PLAN_RESERVATION protocol-io:PLAN_IO_ORDER \
          protocol-fence:PLAN_READMIT protocol-err2:PLAN_ERR_PARK protocol-err2:PLAN_FLUSH_RUN \
          pipeline:PLAN_WAKE pipeline:PLAN_RELEASE pipeline:PLAN_INT_WAKE pipeline:PLAN_CAM_CLOSE pipeline:PLAN_ERR_PARK \
          pipeline:CUT_INTERLOCK pipeline:CUT_BUSY \
-         slices:PLAN_READMIT_ZERO slices:PLAN_READMIT_KEEP slices-err:PLAN_EARLY_LIVE slices:PLAN_PEER_DELAY
+         slices:PLAN_READMIT_ZERO slices:PLAN_READMIT_KEEP slices-err:PLAN_EARLY_LIVE slices:PLAN_PEER_DELAY \
+         protocol-stash:PLAN_STASH_U protocol-stash:PLAN_STASH_BUSY
 
 .PHONY: all run plan clean $(CONFIGS)
 

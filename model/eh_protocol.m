@@ -33,6 +33,8 @@ const
   PLAN_FLUSH_RUN   : false;  -- clusters go on reading while software flushes and clears
   PLAN_READMIT     : false;  -- misses in ERR sets are poisoned only while a cluster is fenced
   PLAN_PASS_FENCE  : false;  -- a clear pass that started with none fenced ends the poison state despite a fence inside it
+  PLAN_STASH_U     : false;  -- the stash fill writes U {T} and grants UC
+  PLAN_STASH_BUSY  : false;  -- a way stays busy while any tracker that looked it up is open, even once written I
 
   -- feature set of one run, the Makefile picks these per configuration
   USE_IO    : true;
@@ -42,6 +44,7 @@ const
   USE_DROP  : true;   -- clusters drop shared lines silently, not only to flush a set with ERR ways
   USE_READMIT : false; -- software re-admits a fenced cluster once it is swept
   USE_FORCE : false;   -- software may fence a stopped cluster with FENCE_FORCE during a clear pass
+  USE_STASH : false;   -- I/O writes may ask to stash their line into a cluster
 
 type
   Clu    : scalarset(NC);   -- clusters are alike, and the I/O port is kept apart from them
@@ -56,11 +59,11 @@ type
 
   CState  : enum { CI, CSC, CUC, CUD };
   ReqOp   : enum { R_RS, R_RU, R_CU, R_WB, R_EV, R_AT };
-  SnpOp   : enum { S_INV, S_UNIQUE, S_SHARED, S_FWDS, S_FWDU };
+  SnpOp   : enum { S_INV, S_UNIQUE, S_SHARED, S_FWDS, S_FWDU, S_STASH };
   RspUpOp : enum { U_SNPRESP, U_COMPACK, U_INVACK };
   RspDnOp : enum { D_COMP, D_DBID, D_RETRY, D_PCRD, D_INVACK };
   DatUpOp : enum { U_SNPDATA, U_WRDATA, U_ATDATA, U_FWDDATA };
-  DatDnOp : enum { D_COMPDATA, D_ATDATA };
+  DatDnOp : enum { D_COMPDATA, D_ATDATA, D_STASH };   -- D_STASH is a CompData with stash set
   FState  : enum { F_I, F_S, F_U, F_ERR };
   TOp     : enum { T_RS, T_RU, T_CU, T_WB, T_EV, T_AT, T_IOR, T_IOW, T_VIC };
   TStage  : enum { T_ALLOC, T_PARK, T_OPND, T_BCAST, T_ACTIVE };
@@ -68,6 +71,7 @@ type
   IoStage : enum { IO_QUEUED, IO_OWED, IO_ALLOC, IO_ORDERED };
   Pool    : enum { P_AGENT, P_INT };
   Pass    : enum { PS_IDLE, PS_READ, PS_WRITTEN };   -- clear pass, before and after the set's row
+  StashSt : enum { SS_NONE, SS_ASKED, SS_OFFERED, SS_FILL, SS_GRANTED };
 
   -- LINK MESSAGES
   ReqMsg : record
@@ -209,6 +213,9 @@ type
     opWait    : boolean;
     done      : boolean;     -- atomic operated, I/O read delivered, I/O write performed
     wv        : Val;
+    stashSt   : StashSt;
+    stashTo   : Clu;
+    ioDone    : boolean;     -- B sent while the stash goes on
   end;
 
   IoReq : record
@@ -218,6 +225,8 @@ type
     v      : Val;
     stage  : IoStage;
     age    : IoIdx;
+    stash  : boolean;
+    target : Clu;
   end;
 
   Owed : record
@@ -256,6 +265,11 @@ var
   swPassStart : boolean;               -- a cluster was fenced when the pass started
   swPassFence : boolean;               -- a cluster was fenced while the pass ran
   gRepeat : boolean;                   -- the flush was repeated after a new error
+  gStash  : array [Line] of boolean;   -- memory holds a stash fill's line, not granted unique or written since
+
+  -- SnpStash accepted and its CompData not yet in. Kept out of the cluster record, because a field there
+  -- changes the order in which the symmetry reduction compares clusters, and so the state counts.
+  stashAcc : array [Clu] of array [Line] of boolean;
 
 -- QUEUE HELPERS
 procedure PopReq(var x : ReqQ);
@@ -357,7 +371,7 @@ begin
   assert lk[c].datDn.n < DATD_CAP "DAT down overflow";
   undefine m;
   m.op := op; m.line := l; m.trk := t; m.poison := p; m.v := v;
-  if op = D_COMPDATA then m.st := st; m.ack := ack; endif;
+  if op != D_ATDATA then m.st := st; m.ack := ack; endif;
   lk[c].datDn.q[lk[c].datDn.n] := m;
   lk[c].datDn.n := lk[c].datDn.n + 1;
 end;
@@ -411,10 +425,14 @@ begin
   return false;
 end;
 
+-- With stashing, a way is busy only while it holds the line of the tracker that looked it up.
 function Busy(w : Way) : boolean;
 begin
   for t : Trk do
-    if trk[t].valid & trk[t].hasWay & trk[t].way = w then return true; endif;
+    if trk[t].valid & trk[t].hasWay & trk[t].way = w
+       & (!USE_STASH | PLAN_STASH_BUSY | ((fw[w].st = F_S | fw[w].st = F_U) & fw[w].tag = trk[t].line)) then
+      return true;
+    endif;
   endfor;
   return false;
 end;
@@ -534,6 +552,8 @@ begin
   trk[t].compAck := false;
   trk[t].opWait := false;
   trk[t].done := false;
+  trk[t].stashSt := SS_NONE;
+  trk[t].ioDone := false;
   chain[l].q[chain[l].n] := t;
   chain[l].n := chain[l].n + 1;
 end;
@@ -750,6 +770,7 @@ begin
   if trk[t].bcastDone & !trk[t].held & !PLAN_FENCE_ERR & ErrSet()
      & (PLAN_READMIT ? AnyFenced() : gFencePoison) then
     PoisonLine(t);
+    gStash[trk[t].line] := false;
   else
     MemToSlot(t);
   endif;
@@ -766,14 +787,46 @@ begin
   if PLAN_CU_ERR & trk[t].op = T_CU then trk[t].held := true; endif;
 end;
 
+-- The fill's lookup. The write invalidated every holder and its tracker has held the line since, so no
+-- ERR broadcast is needed and a held answer of the write's own broadcast takes no ERR way here.
+procedure Fill(t : Trk);
+var l : Line;
+begin
+  l := trk[t].line;
+  trk[t].stage := T_ACTIVE;
+  assert Find(l) = NW "stash fill finds its line in the filter";
+  assert forall c : Clu do
+           cl[c].fenced | !Holds(c, l) | (cl[c].line[l].active & cl[c].line[l].op = R_EV & cl[c].line[l].st = CI)
+         endforall "stash fill of a line that a cluster holds";
+  if !Allocate(t, PLAN_STASH_U ? F_U : F_S) then trk[t].stage := T_PARK; return; endif;
+  trk[t].slot := true;
+  trk[t].sv := trk[t].wv;
+  trk[t].sp := false;
+  trk[t].grantSt := PLAN_STASH_U ? CUC : CSC;
+  trk[t].dataPend := true;
+  trk[t].compAck := true;
+  trk[t].stashSt := SS_GRANTED;
+  gStash[l] := true;
+end;
+
 -- One F2 decision. Filter writes take effect at once, as F3 follows with no other lookup of the set between.
 procedure Decide(t : Trk);
 var l : Line; a : Clu; h : 0..NW; o : Clu; uLost : boolean; n : Cnt; self : boolean;
 begin
+  if trk[t].stashSt = SS_FILL then Fill(t); return; endif;
+
   l := trk[t].line;
   if !trk[t].fromIo then a := trk[t].agent; endif;
   h := Find(l);
   trk[t].stage := T_ACTIVE;
+  if trk[t].op != T_RS & trk[t].op != T_IOR & trk[t].op != T_WB & trk[t].op != T_EV then
+    gStash[l] := false;
+  endif;
+
+  -- stash dropped for a fenced target
+  if trk[t].stashSt = SS_ASKED then
+    if cl[trk[t].stashTo].fenced then trk[t].stashSt := SS_NONE; endif;
+  endif;
 
   -- owner, ignoring fenced clusters
   uLost := false;
@@ -987,6 +1040,7 @@ begin
     cl[f].line[l].st := CI;
     cl[f].line[l].ebSt := CI;
     cl[f].line[l].active := false;
+    stashAcc[f][l] := false;
   endfor;
   cl[f].credits := 0;
   swDone[f] := false;
@@ -1036,6 +1090,15 @@ begin
         trk[t].fwdResp := true;
       endif;
 
+      -- a stash of the fenced target: declined on its behalf before the accept, a fenced ReadShared after it
+      if trk[t].stashSt != SS_NONE then
+        if trk[t].stashTo = f then
+          if trk[t].stashSt = SS_FILL then trk[t].stage := T_ACTIVE; endif;
+          if trk[t].stashSt = SS_GRANTED then trk[t].dataPend := false; trk[t].compAck := false; endif;
+          trk[t].stashSt := SS_NONE;
+        endif;
+      endif;
+
       -- the fenced cluster's own requests
       if IsAgent(t, f) then
         trk[t].reqGone := true;
@@ -1072,6 +1135,7 @@ begin
       cl[c].line[l].st := CI;
       cl[c].line[l].ebSt := CI;
       cl[c].line[l].active := false;
+      stashAcc[c][l] := false;
     endfor;
     cl[c].credits := 0;
     cl[c].hung := false;
@@ -1090,6 +1154,7 @@ begin
     mem[l].v := 0; mem[l].p := false;
     gLast[l] := 0;
     gAccept[l] := false;
+    gStash[l] := false;
   endfor;
   for c : Clu do resv[c] := 0; endfor;
   resvIo := 0;
@@ -1115,6 +1180,7 @@ ruleset c : Clu; l : Line do
 
   rule "cluster read shared"
     !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & (!ONE_REQ | Idle(c)) & cl[c].line[l].st = CI
+    & !stashAcc[c][l]
     & cl[c].line[l].ebSt = CI & lk[c].req.n < REQ_CAP
     & gReq < MAX_REQ & MayRead()
   ==>
@@ -1130,6 +1196,7 @@ ruleset c : Clu; l : Line do
 
   rule "cluster read unique"
     !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & (!ONE_REQ | Idle(c)) & cl[c].line[l].st = CI
+    & !stashAcc[c][l]
     & cl[c].line[l].ebSt = CI & lk[c].req.n < REQ_CAP
     & gReq < MAX_REQ & MayRead()
   ==>
@@ -1194,6 +1261,7 @@ ruleset c : Clu; l : Line do
 
   rule "cluster atomic"
     USE_ATOM & !cl[c].hung & !cl[c].fenced & !cl[c].line[l].active & (!ONE_REQ | Idle(c))
+    & !stashAcc[c][l]
     & (cl[c].line[l].st = CI | cl[c].line[l].st = CSC) & cl[c].line[l].ebSt = CI & lk[c].req.n < REQ_CAP
     & gReq < MAX_REQ & MayRead()
   ==>
@@ -1216,6 +1284,7 @@ ruleset c : Clu; l : Line do
     cl[c].line[l].st := CUD;
     gLast[l] := cl[c].line[l].v;
     gAccept[l] := false;
+    gStash[l] := false;
   end;
 
   rule "cluster drops shared copy"
@@ -1263,6 +1332,7 @@ ruleset c : Clu do
 
   rule "cluster answers a snoop"
     !cl[c].hung & !cl[c].fenced & lk[c].snp.n > 0 & lk[c].rspUp.n < RSPU_CAP & lk[c].datUp.n < DATU_CAP
+    & lk[c].snp.q[0].op != S_STASH
   ==>
   var m : SnpMsg; l : Line; s : CState; eb : boolean; v : Val; p : boolean;
   begin
@@ -1372,7 +1442,7 @@ ruleset c : Clu do
   end;
 
   rule "cluster takes DAT down"
-    !cl[c].hung & !cl[c].fenced & lk[c].datDn.n > 0
+    !cl[c].hung & !cl[c].fenced & lk[c].datDn.n > 0 & lk[c].datDn.q[0].op != D_STASH
   ==>
   var m : DatDnMsg; l : Line;
   begin
@@ -1395,6 +1465,60 @@ ruleset c : Clu do
       cl[c].line[l].active := false;
       undefine cl[c].line[l].op; undefine cl[c].line[l].retried; undefine cl[c].line[l].got;
     endif;
+  end;
+
+  -- STASH AT THE TARGET
+  -- StashAck is modeled as a SnpResp with fwd set, which keeps the message encoding of the configurations
+  -- without stashing and so their state counts. A cluster whose reads are stopped for the flush declines.
+  rule "cluster accepts a stash"
+    !cl[c].hung & !cl[c].fenced & lk[c].snp.n > 0 & lk[c].snp.q[0].op = S_STASH & lk[c].rspUp.n < RSPU_CAP
+    & !cl[c].line[lk[c].snp.q[0].line].active & MayRead()
+  ==>
+  var m : SnpMsg;
+  begin
+    m := lk[c].snp.q[0];
+    PopSnp(lk[c].snp);
+    assert !Holds(c, m.line) & !stashAcc[c][m.line] "SnpStash to a cluster that holds the line";
+    stashAcc[c][m.line] := true;
+    SendRspUp(c, U_SNPRESP, m.trk, false, false, true);
+  end;
+
+  -- a decline is always allowed, and the only answer while a request or eviction of the line is open
+  rule "cluster declines a stash"
+    !cl[c].hung & !cl[c].fenced & lk[c].snp.n > 0 & lk[c].snp.q[0].op = S_STASH & lk[c].rspUp.n < RSPU_CAP
+  ==>
+  var m : SnpMsg; l : Line;
+  begin
+    m := lk[c].snp.q[0];
+    PopSnp(lk[c].snp);
+    l := m.line;
+    assert (!Holds(c, l) | (cl[c].line[l].active & cl[c].line[l].op = R_EV)) & !stashAcc[c][l]
+           "SnpStash to a cluster that holds the line";
+
+    -- An Evict's home tracker may close before its Comp arrives, so the clean line can still wait in the
+    -- eviction buffer. It is dropped as for any other snoop.
+    if cl[c].line[l].active & cl[c].line[l].op = R_EV then
+      cl[c].line[l].ebSt := CI; undefine cl[c].line[l].ebV; undefine cl[c].line[l].ebP;
+    endif;
+    SendRspUp(c, U_SNPRESP, m.trk, false, false, false);
+  end;
+
+  rule "cluster takes a stash CompData"
+    !cl[c].hung & !cl[c].fenced & lk[c].datDn.n > 0 & lk[c].datDn.q[0].op = D_STASH & lk[c].rspUp.n < RSPU_CAP
+  ==>
+  var m : DatDnMsg; l : Line;
+  begin
+    m := lk[c].datDn.q[0];
+    PopDatDn(lk[c].datDn);
+    l := m.line;
+    assert m.ack = 0 "stash CompData with an AckCount";
+    assert stashAcc[c][l] & !cl[c].line[l].active & !Holds(c, l) "stash CompData without an accept";
+    assert m.poison | gAccept[l] | m.v = gLast[l] "stale data stashed into a cluster";
+    stashAcc[c][l] := false;
+    cl[c].line[l].st := m.st;
+    cl[c].line[l].v := m.v;
+    cl[c].line[l].poison := m.poison;
+    SendRspUp(c, U_COMPACK, m.trk, false, false, false);
   end;
 
   rule "cluster stops answering"
@@ -1436,8 +1560,31 @@ ruleset l : Line; k : IoIdx do
     io[k].v := ioNext; ioNext := (ioNext + 1) % NV;
     io[k].age := 0;
     for j : IoIdx do if io[j].active & j != k then io[k].age := io[k].age + 1; endif; endfor;
+    io[k].stash := false;
   end;
 
+endruleset;
+
+-- AWUSER asks for a stash into cluster c. A target out of range or not in STASH_ENABLE is dropped at
+-- the bridge, which is the plain write above.
+ruleset l : Line; k : IoIdx; c : Clu do
+  rule "I/O full-line write with a stash"
+    USE_STASH & !io[k].active & forall j : IoIdx do j < k -> io[j].active endforall
+    & forall j : IoIdx do
+        (io[j].active & io[j].op = IO_WR)
+        -> (io[j].stage = IO_ORDERED | (PLAN_IO_ORDER & io[j].stage = IO_ALLOC))
+      endforall
+    & gReq < MAX_REQ
+  ==>
+  begin
+    gReq := gReq + 1;
+    io[k].active := true; io[k].op := IO_WR; io[k].line := l; io[k].stage := IO_QUEUED;
+    io[k].v := ioNext; ioNext := (ioNext + 1) % NV;
+    io[k].age := 0;
+    for j : IoIdx do if io[j].active & j != k then io[k].age := io[k].age + 1; endif; endfor;
+    io[k].stash := true;
+    io[k].target := c;
+  end;
 endruleset;
 
 -- REQUEST INGRESS
@@ -1501,7 +1648,10 @@ ruleset k : IoIdx do
     OpenTrk(t, (io[k].op = IO_RD) ? T_IOR : T_IOW, io[k].line);
     trk[t].fromIo := true;
     trk[t].io := k;
-    if io[k].op = IO_WR then trk[t].wv := io[k].v; endif;
+    if io[k].op = IO_WR then
+      trk[t].wv := io[k].v;
+      if io[k].stash then trk[t].stashSt := SS_ASKED; trk[t].stashTo := io[k].target; endif;
+    endif;
     io[k].stage := IO_ALLOC;
   end;
 endruleset;
@@ -1656,6 +1806,23 @@ ruleset t : Trk do
     gAccept[l] := false;
     io[trk[t].io].stage := IO_ORDERED;
     trk[t].done := true;
+
+    -- B goes now, and the stash is offered
+    if trk[t].stashSt = SS_ASKED then
+      IoClose(t);
+      trk[t].ioDone := true;
+      Snoop(t, trk[t].stashTo, S_STASH);
+      trk[t].stashSt := SS_OFFERED;
+    endif;
+  end;
+
+  rule "home sends a stash CompData"
+    trk[t].valid & trk[t].stashSt = SS_GRANTED & trk[t].dataPend & lk[trk[t].stashTo].datDn.n < DATD_CAP
+  ==>
+  begin
+    SendDatDn(trk[t].stashTo, D_STASH, trk[t].line, t, trk[t].grantSt, 0, trk[t].sp, trk[t].sv);
+    trk[t].dataPend := false;
+    trk[t].dataSent := true;
   end;
 
   rule "tracker closes"
@@ -1667,7 +1834,7 @@ ruleset t : Trk do
     & (trk[t].op != T_IOW | trk[t].done)
   ==>
   begin
-    if trk[t].op = T_IOR | trk[t].op = T_IOW then IoClose(t); endif;
+    if (trk[t].op = T_IOR | trk[t].op = T_IOW) & !trk[t].ioDone then IoClose(t); endif;
     Close(t);
   end;
 
@@ -1687,7 +1854,8 @@ ruleset c : Clu do
     assert trk[t].valid "response to a free tracker";
     switch m.op
     case U_COMPACK:
-      assert trk[t].compAck & IsAgent(t, c) & trk[t].dataSent "unexpected CompAck";
+      assert trk[t].compAck & trk[t].dataSent
+             & (IsAgent(t, c) | (trk[t].stashSt = SS_GRANTED & trk[t].stashTo = c)) "unexpected CompAck";
       assert trk[t].invRelay = 0 "CompAck before every InvAck was relayed";
       trk[t].compAck := false;
     case U_INVACK:
@@ -1698,6 +1866,17 @@ ruleset c : Clu do
     case U_SNPRESP:
       assert trk[t].snpWait[c] & trk[t].snpOp != S_INV "unexpected SnpResp";
       trk[t].snpWait[c] := false;
+      if trk[t].snpOp = S_STASH then
+        assert !m.held & !m.dirty & trk[t].stashSt = SS_OFFERED "stash answered held";
+        if m.fwd then
+          trk[t].stashSt := SS_FILL;
+          trk[t].agent := c;
+          trk[t].held := false;
+          trk[t].stage := T_ALLOC;
+        else
+          trk[t].stashSt := SS_NONE;
+        endif;
+      endif;
       if m.held & trk[t].stage = T_BCAST then trk[t].held := true; endif;
       if trk[t].snpOp = S_FWDS | trk[t].snpOp = S_FWDU then
         assert !trk[t].fwdResp "second SnpResp to a forward";
@@ -1796,7 +1975,7 @@ end;
 ruleset c : Clu do
   rule "cluster has flushed"
     Flushing(c) & !cl[c].hung & !cl[c].fenced & Idle(c)
-    & forall l : Line do !Holds(c, l) endforall
+    & forall l : Line do !Holds(c, l) & !stashAcc[c][l] endforall
   ==>
   begin
     swDone[c] := true;
@@ -1883,7 +2062,8 @@ ruleset t : Trk; c : Clu do
     & ( (cl[c].hung
          & (trk[t].snpPend[c] | trk[t].snpWait[c]
             | (IsAgent(t, c) & (trk[t].compAck | trk[t].opWait | trk[t].dataPend
-                                   | trk[t].compPend | trk[t].dbidPend | trk[t].invRelay > 0))))
+                                   | trk[t].compPend | trk[t].dbidPend | trk[t].invRelay > 0))
+            | (trk[t].stashSt = SS_GRANTED & trk[t].stashTo = c & (trk[t].dataPend | trk[t].compAck))))
       | (PLAN_TIMER & !cl[c].hung & IsAgent(t, c) & trk[t].compAck & trk[t].dataSent & trk[t].countInv
          & exists h : Clu do cl[h].hung & (trk[t].snpPend[h] | trk[t].snpWait[h]) endexists))
   ==>
@@ -1941,13 +2121,39 @@ invariant "a U owner in the filter is the only holder"
       (a != b & fw[w].pres[a]) -> !fw[w].pres[b] endforall endforall
   endforall;
 
+invariant "a stashed line is never poisoned by its target's fence"
+  forall l : Line do gStash[l] -> !mem[l].p endforall;
+
+invariant "memory and the stashed copy agree"
+  forall c : Clu do forall l : Line do
+    (gStash[l] & !cl[c].fenced & cl[c].line[l].st = CSC)
+    -> (cl[c].line[l].v = mem[l].v & cl[c].line[l].poison = mem[l].p)
+  endforall endforall;
+
+-- A pending fill needs the target's accept, and the target takes the fill's CompData only once, which
+-- the rule that takes it checks.
+invariant "a fill is taken at most once and only after an accept"
+  forall t : Trk do
+    (trk[t].valid & (trk[t].stashSt = SS_FILL | (trk[t].stashSt = SS_GRANTED & trk[t].dataPend)))
+    -> stashAcc[trk[t].stashTo][trk[t].line]
+  endforall
+  & forall c : Clu do forall l : Line do
+    stashAcc[c][l]
+    -> exists t : Trk do
+         trk[t].valid & trk[t].line = l & trk[t].stashSt != SS_NONE & trk[t].stashSt != SS_ASKED
+         & trk[t].stashTo = c
+       endexists
+  endforall endforall;
+
 -- DRAIN
 -- The request budget makes every path finite, so a state without an enabled rule that is not drained
 -- is a hang. The verifier runs with stuck-state detection and this rule keeps drained states live.
 function Drained() : boolean;
 begin
   return forall t : Trk do !trk[t].valid endforall
-       & forall c : Clu do forall l : Line do cl[c].hung | !cl[c].line[l].active endforall endforall
+       & forall c : Clu do forall l : Line do
+           cl[c].hung | (!cl[c].line[l].active & !stashAcc[c][l])
+         endforall endforall
        & forall k : IoIdx do !io[k].active endforall
        & Reserved() = 0
        & forall c : Clu do pcrd[c] = 0 endforall;
@@ -2050,3 +2256,56 @@ cover "atomic broadcast after its operand reaches a holder"
     trk[t].valid & trk[t].op = T_AT & trk[t].stage = T_BCAST & !trk[t].opWait & trk[t].snpWait[c]
     & Holds(c, trk[t].line)
   endexists endexists;
+
+cover "SnpStash reaches a target with a request of the line open"
+  !USE_STASH | exists c : Clu do
+    lk[c].snp.n > 0 & lk[c].snp.q[0].op = S_STASH & cl[c].line[lk[c].snp.q[0].line].active
+  endexists;
+
+cover "request of the line waits behind a granted fill"
+  !USE_STASH | exists t : Trk do exists u : Trk do
+    trk[t].valid & trk[t].stashSt = SS_GRANTED & trk[u].valid & u != t & trk[u].line = trk[t].line
+    & trk[u].op != T_VIC
+  endexists endexists;
+
+cover "fill parked on a busy way"
+  !USE_STASH | NW > 1 | exists t : Trk do trk[t].valid & trk[t].stashSt = SS_FILL & trk[t].stage = T_PARK endexists;
+
+cover "fill opens a victim"
+  !USE_STASH | NW > 1 | exists t : Trk do exists v : Trk do
+    trk[t].valid & trk[t].stashSt = SS_GRANTED & trk[t].dataPend & trk[v].valid & trk[v].op = T_VIC
+  endexists endexists;
+
+cover "I/O request issued while a stash is open"
+  !USE_STASH | exists t : Trk do
+    trk[t].valid & trk[t].ioDone & trk[t].stashSt != SS_NONE
+    & exists k : IoIdx do io[k].active endexists
+  endexists;
+
+cover "stash target stops before its answer"
+  !USE_STASH | !USE_HANG | exists t : Trk do
+    trk[t].valid & trk[t].stashSt = SS_OFFERED & cl[trk[t].stashTo].hung
+  endexists;
+
+cover "stash target stops after its accept, before its CompAck"
+  !USE_STASH | !USE_HANG | exists t : Trk do
+    trk[t].valid & trk[t].stashSt = SS_GRANTED & trk[t].compAck & cl[trk[t].stashTo].hung
+  endexists;
+
+cover "fill in a set with an ERR way"
+  !USE_STASH | !USE_UE | exists t : Trk do trk[t].valid & trk[t].stashSt = SS_GRANTED & ErrSet() endexists;
+
+cover "SnpStash reaches a target whose Evict of the line waits for its Comp"
+  !USE_STASH | MAX_REQ < 3 | exists c : Clu do
+    lk[c].snp.n > 0 & lk[c].snp.q[0].op = S_STASH & cl[c].line[lk[c].snp.q[0].line].active
+    & cl[c].line[lk[c].snp.q[0].line].op = R_EV & cl[c].line[lk[c].snp.q[0].line].ebSt != CI
+  endexists;
+
+cover "fill while another cluster's Evict of the line waits for its Comp"
+  !USE_STASH | MAX_REQ < 3 | exists t : Trk do exists c : Clu do
+    trk[t].valid & trk[t].stashSt = SS_GRANTED & trk[t].dataPend & c != trk[t].stashTo
+    & cl[c].line[trk[t].line].active & cl[c].line[trk[t].line].op = R_EV & cl[c].line[trk[t].line].ebSt != CI
+  endexists endexists;
+
+cover "SnpStash reaches a cluster whose reads are stopped for the flush"
+  !USE_STASH | !USE_UE | swFlush & exists c : Clu do lk[c].snp.n > 0 & lk[c].snp.q[0].op = S_STASH endexists;
