@@ -107,6 +107,7 @@ Port                       Direction  Width           Meaning
 ``cl_datd_state``          out        N x 2           Cache state granted
 ``cl_datd_ack_count``      out        N x 3           InvAcks the requester must collect
 ``cl_datd_err``            out        N               AtomicData: the atomic failed
+``cl_datd_stash``          out        N               CompData: a stash fill
 ``cl_datd_poison``         out        N               The beat is poisoned
 ``cl_datd_data``           out        N x 128         Beat data
 ``cl_datd_credit``         in         N               One DAT down beat buffer freed
@@ -115,7 +116,8 @@ Port                       Direction  Width           Meaning
 I/O ports
 ~~~~~~~~~
 
-Each I/O port is an AXI4 slave with 4-bit IDs and 128-bit data. There are no user signals on these ports.
+Each I/O port is an AXI4 slave with 4-bit IDs and 128-bit data. Its one user signal, ``io_awuser``, asks
+for a stash (see `Stashing of I/O writes`_).
 
 =================  =========  =======  ==========================================
 Port               Direction  Width    Meaning
@@ -128,6 +130,7 @@ Port               Direction  Width    Meaning
 ``io_awlock``      in         M        Exclusive access, served as normal
 ``io_awcache``     in         M x 4    Ignored
 ``io_awprot``      in         M x 3    Ignored
+``io_awuser``      in         M x 4    Stash request and target cluster
 ``io_awvalid``     in         M
 ``io_awready``     out        M
 ``io_wdata``       in         M x 128
@@ -270,9 +273,9 @@ Code    REQ          Atomic      SNP           RSP up    RSP down
 0       ReadShared   ADD         SnpInv        SnpResp   Comp
 1       ReadUnique   SWAP        SnpUnique     CompAck   DBIDResp
 2       CleanUnique  CAS         SnpShared     InvAck    RetryAck
-3       WriteBack    SMIN        SnpFwdShared  reserved  PCrdGrant
+3       WriteBack    SMIN        SnpFwdShared  StashAck  PCrdGrant
 4       Evict        SMAX        SnpFwdUnique            InvAck
-5       Atomic       UMIN        reserved                reserved
+5       Atomic       UMIN        SnpStash                reserved
 6       reserved     UMAX        reserved                reserved
 7       reserved     reserved    reserved                reserved
 ======  ===========  ==========  ============  ========  =========
@@ -325,7 +328,7 @@ RSP up (11 bits):
 =================  =====  ==============================================================
 Field              Width  Meaning
 =================  =====  ==============================================================
-opcode             2      SnpResp, CompAck or InvAck
+opcode             2      SnpResp, CompAck, InvAck or StashAck
 htid               5      Tracker of the snoop, or of the CompData or Comp being acknowledged
 held               1      SnpResp and InvAck: the cluster held a copy when the snoop arrived
 dirty              1      SnpResp: that copy was dirty
@@ -361,7 +364,7 @@ poison             1      The beat is poisoned
 data               128    Beat data
 =================  =====  ==============================================================
 
-DAT down (148 bits):
+DAT down (149 bits):
 
 =================  =====  ==============================================================
 Field              Width  Meaning
@@ -373,6 +376,7 @@ beat               2      Beat index, 0 for AtomicData
 state              2      CompData: state granted, the same on all four beats
 ack_count          3      CompData: InvAcks the requester must collect
 err                1      AtomicData: the atomic was not performed
+stash              1      CompData: a stash fill, see `Stashing of I/O writes`_
 poison             1      The beat is poisoned
 data               128    Beat data
 =================  =====  ==============================================================
@@ -1133,6 +1137,150 @@ one bit wider, so bits 24:0 are the entry, 30:25 the check bits and bit 31 is sp
 - FILT_ARM reads 1 until the flipped word has been written, then the arm falls.
 - One flipped bit in the entry or check bits is a correctable error at the next read of the way, two are
   an uncorrectable one. A flipped spare bit is never reported.
+
+Stashing of I/O writes
+----------------------
+
+An I/O write can ask the home to place the written line in the cache of one cluster, its target T. Once
+the write's snoops are answered the whole line is in the tracker's slot, so the home offers the line to T
+with SnpStash and, if T accepts, sends it to T as CompData from the slot. Memory is written as for any I/O
+write, and T receives the line SC. Memory therefore always holds a stashed line, and a fence of T loses
+nothing. A stash is a hint. A write whose stash is dropped or declined is served as in `I/O requests`_.
+
+The request comes on ``io_awuser``. Bit 3 asks for a stash and bits 2:0 name the target cluster. It
+applies to every line request of the burst, and a burst answered SLVERR without reaching the home asks for
+nothing. In the two-slice build the I/O split passes AWUSER with its AW, so the slice of the burst decides
+the stash with its own STASH_ENABLE.
+
+Stash flow
+~~~~~~~~~~
+
+I/O write with a stash into T:
+
+1. The write is looked up as any I/O write, and its holders are invalidated (after a broadcast in a set
+   with an ERR way). The stash is dropped at this lookup, the second one after a broadcast, if the target
+   is not below N, its STASH_ENABLE bit is 0, or T is fenced or armed.
+2. When every snoop answer of the write is in, the home issues the memory write as usual and sends
+   SnpStash to T.
+3. T answers StashAck to accept, or SnpResp with held 0 to decline. After a decline the tracker closes on
+   the write response, as without a stash.
+4. After StashAck the tracker is looked up again, which is the fill. The fill goes at once when the slot
+   holds the whole line, and after the write response otherwise. It takes a way as described below and
+   writes S {T}.
+5. The home sends CompData to T with state SC, ack_count 0, txn_id 0 and stash 1, from the slot. When the
+   slot does not hold the whole line (a partial write that no owner returned data for), the fill reads
+   memory and sends that line, with its poison per beat.
+6. T sends CompAck with the CompData's htid. The tracker closes once it has the CompAck and the write
+   response.
+
+Final state S {T}, or I when the stash was dropped or declined.
+
+SnpStash carries the htid and the line, and its other fields are 0. StashAck carries the htid with held,
+dirty, fwd and shared 0. The stash CompData is the one downstream message of a tracker that goes to a
+cluster other than its requester, and stash is 0 on every other DAT down message.
+
+The fill always finds its line missing, because the write's lookup wrote the line's entry I or found none,
+and the tracker has held the line since. No cluster holds the line, so the fill sends no snoop and never
+broadcasts, also in a set with an ERR way, where the write's own broadcast has already invalidated every
+holder. It takes a way as a read miss does:
+
+- an I way,
+- else the victim choice among the ways that are neither ERR nor busy, with its victim transaction,
+- else an ERR way that is not the last one of the set.
+
+With none of these the fill waits as a parked lookup, and it is looked up again when a tracker of its set
+closes. A held answer to the write's broadcast has already released an ERR way at the write's second
+lookup, so the fill does not count it again to take one.
+
+The stash changes nothing else of the write:
+
+- B is sent as without a stash, once the memory write responses and the answers to the write's snoops are
+  in. It never waits for the stash.
+- The next write of the same AXI ID waits only for the previous write's lookup and snoop answers.
+- The tracker keeps its line until it closes, so a later request of the line waits behind the stash. The
+  tracker also stays its port's and counts against the port's 8 trackers until then.
+- SnpStash, the stash CompData and T's CompAck use the same channels, credits and timers as any snoop,
+  CompData and CompAck.
+
+Target obligations
+~~~~~~~~~~~~~~~~~~
+
+- SnpStash is answered like any snoop, with StashAck or SnpResp held 0, and never waits for T's own
+  requests.
+- T declines while it has a request of the line outstanding, or a WriteBack or Evict of it that the home
+  has not completed. T may decline for any other reason, such as having no room.
+- T holds no copy of the line when SnpStash arrives, except a clean line that waits in the eviction buffer
+  for its Evict's Comp. The home closes an Evict when it sends Comp, so the write can be looked up and
+  answered before that Comp arrives (found by the model check). T drops that line, as at any snoop, and
+  declines.
+- After StashAck, T sends no request for the line until the stash CompData has arrived and its CompAck has
+  been sent.
+- The stashed line is SC. T may drop it silently or Evict it, and sends CleanUnique before writing it.
+- While its reads are stopped for the ERR-way clear sequence of `Broadcast recovery`_, T declines every
+  stash. Its flush waits for a stash it accepted earlier, as for a request of its own, and then removes
+  that line too. Otherwise the line could arrive after the flush, and the clear would release the ERR way
+  that covers it (found by the model check).
+
+Busy ways
+~~~~~~~~~
+
+Stashing changes the busy rule of `Victims`_. A way is busy only while it holds the line of an open tracker
+that looked it up. A tracker's mark therefore ends when its lookup writes the way I, and the fill marks the
+way it takes. Under the rule of `Victims`_, a stash tracker whose write emptied its way would keep that way
+busy after reads had filled it with other lines. A set whose ways were all held that way would park every
+fill behind the marks of the others, and no stash tracker could close without its fill.
+
+====================================  ======================================================================
+Tracker                               Busy way after its lookup
+====================================  ======================================================================
+ReadShared, ReadUnique, CleanUnique   The way of its line, until it closes
+I/O read                              The way of a hit, until it closes. None on a miss
+I/O write, Atomic                     None, because the lookup writes the way I or misses
+WriteBack, Evict                      The way while other holders keep the line there, until it closes.
+                                      None when the lookup writes the way I
+Stash fill                            The way it takes, until the tracker closes
+Victim                                None. The request that chose the way holds it with its own line
+Any, once its way is made ERR         None, because an ERR way holds no line
+====================================  ======================================================================
+
+Every busy way still belongs to a decided tracker that never waits for a fill, so a parked lookup is woken
+as before, by a close in its set.
+
+Fencing the target
+~~~~~~~~~~~~~~~~~~
+
+- T fenced or armed at the write's lookup: the stash is dropped.
+- T fenced after that lookup and before its answer reaches the home: the SnpStash is answered on its
+  behalf as declined, whether it was sent or not.
+- T fenced after its StashAck reached the home and before the fill's lookup: the fill is dropped, takes no
+  way and sends nothing, and the tracker closes on the write response.
+- T fenced after the fill's lookup: T is treated as a fenced ReadShared requester. Its CompData is
+  discarded, no CompAck is awaited, and the sweep clears T's presence bit in S {T} like any other. The
+  line is never poisoned, because its entry is S and memory holds it.
+- The SnpStash answer is timed as a snoop answer (FENCE cause 0) and T's CompAck as any CompAck (cause
+  1), both with the write's line in the record.
+
+A stashed line whose entry is later lost to an uncorrectable error is treated as any line of an ERR set,
+so after a fence a miss of it whose broadcast finds no live holder is served poisoned.
+
+Where a stash meets other requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A request of the line allocated after the write waits until the stash tracker closes, and is then
+  served from the entry S {T}. A ReadShared adds its requester, a ReadUnique or CleanUnique invalidates T,
+  and an I/O read reads memory.
+- A request of T's own that is outstanding when SnpStash arrives makes T decline, and the request is
+  served after the write.
+- A WriteBack that crossed the write is looked up after the stash, finds its cluster out of the entry,
+  because the write's SnpInv took the copy, and writes nothing.
+- Another cluster's clean line may still wait for its Evict's Comp when the fill looks up. That cluster
+  drops the line at the Comp or at any snoop, so the fill still has no holder to snoop.
+- A second write of the line, with or without a stash, waits behind the stash tracker, and its SnpInv then
+  takes T's stashed copy.
+- A fill in a set with no free way waits as a parked lookup. A fill that needs a victim runs beside the
+  victim transaction of the other line, as a read miss does.
+- The way of a fill is busy until the stash tracker closes, so no victim takes it before T has the line.
+  After that the stashed line is an ordinary S line.
 
 Reset
 -----
