@@ -859,3 +859,197 @@ Decisions taken for the two-slice build
 - A copy of the other slice's fence that a slice registers must not fence the cluster after the joint
   re-admission, because in the first cycle after it the copy is still set while the slice's own fence is
   already clear.
+
+Stashing
+--------
+
+The message model carries the stash of I/O writes under ``USE_STASH``, which only protocol-stash and
+protocol-stash-err set. The I/O port may ask any full-line write to stash into either cluster. A target
+out of range or outside STASH_ENABLE is dropped before the offer, which leaves the plain write that the
+port also issues, so the model drops a stash at the lookup only for a fenced target.
+
+- Once the write is performed and every snoop answer is in, the home offers the stash with SnpStash. The
+  I/O request leaves the port at the same step, which stands for its B, so the port can issue its next
+  request while the stash is open.
+- The target accepts when it has no request of the line open and its reads are not stopped for a flush,
+  and it may always decline. It takes the stash CompData, installs the line and sends CompAck in one step.
+- The accept puts the tracker back to its lookup. The fill takes a way by the rule of a read miss, with no
+  broadcast, writes S {T} and grants SC from the slot.
+- A fence of the target drops a stash that has not reached its fill and ends a granted fill as for a
+  fenced ReadShared requester.
+- With stashing on, a way is busy only while it holds the line of the tracker that looked it up.
+
+StashAck travels as a SnpResp with fwd set, the stash CompData as a DAT down opcode of its own, and the
+target's open accepts sit in an array beside the cluster records. rumur's heuristic symmetry reduction
+compares the fields of a record in an order that a new field or a wider one changes, and with it the
+states kept for each class. A field added to the cluster's line record moved protocol-io off its state
+count although the model explored the same states without symmetry reduction. These encodings keep
+every other configuration at its state count.
+
+Checks
+~~~~~~
+
+Besides the checks of the message model, which all hold with stashing on:
+
+- A stashed line is never poisoned by its target's fence. From the fill's lookup until the line is next
+  granted unique or written, memory holds it without poison.
+- Memory and the stashed copy agree. In that span every live SC copy of the line equals memory, value and
+  poison.
+- A fill is taken at most once and only after an accept. A pending fill needs its target's open accept, an
+  open accept needs a stash tracker that has offered to that target, and the target takes a stash
+  CompData only while its accept is open.
+- The target holds no copy of the line when SnpStash arrives, apart from an Evict's clean line that waits
+  for its Comp, and the fill finds the line out of the filter and held nowhere but in such a buffer.
+- The CompAck of a fill comes from its target, and the stash CompData has AckCount 0 and the written value.
+
+================================================================  ==================================
+Cover                                                             Configurations
+================================================================  ==================================
+SnpStash reaches a target with a request of the line open         both
+Request of the line waits behind a granted fill                   both
+I/O request issued while a stash is open                          both
+Fill parked on a busy way                                         protocol-stash
+Fill opens a victim                                               protocol-stash
+Stash target stops before its answer                              protocol-stash
+Stash target stops after its accept, before its CompAck           protocol-stash
+SnpStash reaches a target whose Evict of the line waits for its   protocol-stash
+Comp
+Fill while another cluster's Evict of the line waits for its      protocol-stash
+Comp
+Fill in a set with an ERR way                                     protocol-stash-err
+SnpStash reaches a cluster whose reads are stopped for the flush  protocol-stash-err
+================================================================  ==================================
+
+The covers of the message model that need a feature these configurations do not have are written as true
+there, as before.
+
+Configurations
+~~~~~~~~~~~~~~
+
+protocol-stash is the smallest size at which a stash meets a request of its line and a fence, with two
+clusters, one I/O port on one AXI ID and three requests. It has one way, so that a fill can find no free
+way and either park or open a victim.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Configuration
+     - Features
+     - Trackers and requests
+   * - protocol-stash
+     - The I/O port with stashing and one stopped cluster, no filter error
+     - 2 agent, 1 internal. One read per cluster. Budget 3. One way. Values 0 to 1.
+   * - protocol-stash-err
+     - The I/O port with stashing and one filter error, no stop
+     - 2 agent, 1 internal. One read per cluster. Budget 2. Two ways. Values 0 to 1. Shared lines are
+       dropped only in a flush.
+
+Results
+~~~~~~~
+
+These are from ``make -C model THREADS=2 protocol-stash protocol-stash-err``, one after the other on the
+shared machine at a load average of 20 to 30 on eight cores, so only the state counts compare between
+runs. ``make -C model THREADS=2`` on protocol-io, protocol-core, protocol-atomic, protocol-err,
+protocol-err2, protocol-err-atomic, protocol-err-io, protocol-fence and protocol-fence2 with this model
+gives the state counts of the message model's results above, every one unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 14 42
+
+   * - Configuration
+     - States
+     - Time (s)
+     - Verdict
+   * - protocol-stash
+     - 1,737,887
+     - 74
+     - No error, every cover reached
+   * - protocol-stash-err
+     - 458,430
+     - 26
+     - No error, every cover reached
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+The two rules that the review of the stash plan replaced are switches of protocol-stash, and ``make -C
+model plan`` fails each. The state counts are from their two targets of that plan
+(``protocol-stash.PLAN_STASH_U.result`` and ``protocol-stash.PLAN_STASH_BUSY.result``) with two threads,
+so they vary with the search order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 22 44
+
+   * - Switch, configuration
+     - States to failure
+     - Check that fails
+     - Case and rule that removes it
+   * - ``PLAN_STASH_U``, protocol-stash
+     - 30,564
+     - A stashed line is never poisoned by its target's fence
+     - C1 accepts a stash of L0 and stops, and the fill writes U {C1}. The CompAck timer fences C1, the
+       tracker closes, and the sweep finds C1 the U owner of L0 and writes poison over the line that
+       memory holds. Rule: the fill writes S {T} and grants SC (ST-1). Test ``stash_fence_clean``.
+   * - ``PLAN_STASH_BUSY``, protocol-stash
+     - 131,897
+     - A parked lookup waits for a decided tracker of its set
+     - A write of L1 with a stash into C0 hits the one way and writes it I, keeping its mark. C0's
+       ReadShared of L0 takes the way and completes, and C0 accepts the stash. The fill finds the way busy
+       through the write's own mark and parks with no decided tracker left to wake it. Rule: a way is busy
+       only while it holds the line of an open tracker (ST-2). Test ``stash_fill_park``.
+
+Writing the model found three more cases, each a check that failed on the first version of the model and
+a rule of the specification now:
+
+- SnpStash reached C1 while C1's Evict of the line waited for its Comp. The home closes an Evict when it
+  sends Comp, and the write had been looked up and answered in between, so C1 still held the clean line in
+  its eviction buffer. Rule: the target declines and drops that line, as at any snoop. Test
+  ``stash_evict_cross``.
+- For the same reason the fill can find another cluster's clean line waiting for its Evict's Comp. That
+  cluster drops the line at the Comp or at any snoop, so the fill has no holder to snoop and the model's
+  check allows such a line. Test ``stash_fill_evict``.
+- C1 accepted a stash, and software started the ERR-way flush while the stash CompData was on its way.
+  C1 counted as flushed, took the line, and the clear released the ERR way that covered it (presence
+  covers every cached copy). Rule: a cluster whose reads are stopped declines every stash, and its flush
+  waits for a stash it accepted before. Test ``stash_flush_clear``.
+
+Decisions taken to write the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification states each of these:
+
+- SnpStash goes once every snoop answer of the write is in, and the write's B does not wait for the
+  stash.
+- A decline is a SnpResp with held 0. A fence answers SnpStash on the target's behalf as declined, whether
+  it was sent or not.
+- The fill is a second lookup of the write's tracker, through the line chain, so a later request of the
+  line waits behind it. It finds the line missing and held nowhere, sends no snoop and never broadcasts.
+- A held answer to the write's own broadcast already released its ERR way at the write's second lookup, so
+  the fill does not use it to take an ERR way.
+- A fill whose target is fenced before the fill's lookup takes no way and sends nothing. After the lookup
+  the target is a fenced ReadShared requester.
+- The stash CompData and its CompAck are timed as any CompData and CompAck, so a stopped target is fenced
+  from the fill as well as from SnpStash.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Partial writes, so a fill never reads memory and SnpStash never waits for a write response. Memory
+  latency is left out as in the rest of the message model.
+- Atomics, re-admission and FENCE_FORCE. An armed target is a fenced one.
+- A stop together with a filter error. protocol-stash has no error and protocol-stash-err no stop, so the
+  ERR-set poison of a stashed line after a fence is not checked. With one error the last ERR way is never
+  taken or released, so neither a held answer to the write's broadcast next to its fill nor a fill that
+  takes an ERR way for room is reached.
+- protocol-stash-err has a budget of two requests, so its write meets one other request. With a budget of
+  three (``MAX_REQ=3`` in its settings, ``make -C model THREADS=2 protocol-stash-err``) it had explored
+  6,940,000 states without a verdict when the 300 s limit stopped it. The cases of three requests are left
+  to protocol-stash, which has no filter error.
+- More than one way in protocol-stash, so the eight-way case of ST-2 becomes a fill parked behind its own
+  tracker's mark. The new busy rule is checked with two ways only beside a filter error.
+- The pipeline model. Its lookups all keep their lines in their ways, so the busy mask marks the same ways
+  under both rules except a way that turned ERR, and the fill's re-issue through F0 and the cycle in which
+  a mark ends are not modeled there.
