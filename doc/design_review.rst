@@ -239,3 +239,41 @@ continue the numbering above.
        the AW order, and R and B return by the top ID bit. The split and the merge together add one cycle
        to a miss, and the occupancy target is 85 % of the one channel.
      - Unit ``mem_merge``, the memory-merge proof, top ``mem_occupancy`` and ``lat_miss`` (payload_x2)
+
+Stashing
+--------
+
+Stashing of I/O writes was reviewed in the same way, against the requirements and its plan alone, before
+its RTL. Its rows are numbered on their own. The model check covers each of them now, and the top-level
+tests named here are planned with the RTL (see the verification plan).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - ST-1
+     - Port 0 writes line L with a stash into cluster 3, which accepts. The fill writes U {3}, memory is
+       written and B OKAY is sent. Cluster 3 then stops and is fenced. A fenced cluster's U lines count as
+       possibly dirty, so the next access of L is served poisoned and the sweep writes poison over the
+       correct line in memory.
+     - Data loss
+     - The fill writes S {T} and sends CompData SC. T may drop the line silently and needs CleanUnique to
+       write it, and a fence of T only clears its presence bit.
+     - ``make -C model protocol-stash`` holds with the rule, and ``make -C model plan`` fails with
+       ``PLAN_STASH_U``. Top ``stash_fence_clean`` is planned
+   * - ST-2
+     - Set S holds L1 to L8, shared by cluster A. Eight partial writes of one port, one to each Li, each
+       with a stash into T, hit, write their ways I and stay open, so all eight ways stay busy. T accepts
+       every stash and each fill waits for its memory write response. Meanwhile cluster C's reads of M1 to
+       M8 take the eight I ways. The fills then find eight valid ways, all busy through the stash trackers'
+       own marks, and park until a tracker of S closes, which none can do without its fill.
+     - Deadlock
+     - A way is busy only while it holds the line of an open tracker. An I/O write's mark ends when its
+       lookup writes the way I, and the fill marks the way it takes.
+     - ``make -C model protocol-stash`` holds with the rule, and ``make -C model plan`` fails with
+       ``PLAN_STASH_BUSY``. Top ``stash_fill_park`` is planned

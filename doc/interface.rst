@@ -1277,8 +1277,7 @@ Where a stash meets other requests
   drops the line at the Comp or at any snoop, so the fill still has no holder to snoop.
 - A second write of the line, with or without a stash, waits behind the stash tracker, and its SnpInv then
   takes T's stashed copy.
-- A fill in a set with no free way waits as a parked lookup. A fill that needs a victim runs beside the
-  victim transaction of the other line, as a read miss does.
+- A fill that needs a victim runs beside the victim transaction of the other line, as a read miss does.
 - The way of a fill is busy until the stash tracker closes, so no victim takes it before T has the line.
   After that the stashed line is an ordinary S line.
 

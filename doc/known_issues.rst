@@ -178,3 +178,12 @@ Weaknesses found by reading the design or by the model check
 - The link-split proof narrows data to bits 7:0 and assumes fences of at least 4 cycles, and the I/O-split
   proof uses two AXI IDs. The I/O-split checker's queues are not checked empty at the end of a run, so a
   loss of the very last item of a run is seen only by the testbench.
+
+Not built
+---------
+
+- Stashing of I/O writes is specified and model-checked (``make -C model protocol-stash
+  protocol-stash-err``), but not built in the RTL yet. The present RTL has no ``io_awuser`` or
+  ``cl_datd_stash`` port, no STASH_ENABLE register and none of the four stash events, and its busy ways
+  follow the rule given under Victims. The C header does not have the new register either, and the
+  stash tests of the verification plan wait for the RTL.

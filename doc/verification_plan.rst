@@ -649,6 +649,38 @@ DR-17   A new request at the head while its cluster holds a reservation
 DR-18   A miss in a set with an ERR way after the owner was fenced
 ======  =========================================================================================
 
+Stashing
+--------
+
+Stashing of I/O writes is specified and model-checked but not yet built, so its tests are planned with
+its RTL. The cluster models will then follow the target obligations of the specification and accept or
+decline each SnpStash as a test asks, or at random. The reference model will check that SnpStash goes
+only after every snoop answer of its write and only to a target that was live and enabled at the write's
+lookup, that the stash CompData is SC with ack_count 0 and the written line, that B never waits for the
+stash, and that no fence of a target poisons a stashed line. Each test below comes from a case that the
+model check or the review found.
+
+==========================  ====================================================================  =======
+Test                        Purpose                                                               Status
+==========================  ====================================================================  =======
+``stash_evict_cross``       SnpStash reaches a target whose Evict of the line waits for a         planned
+                            delayed Comp. The target must decline and drop the line, and the
+                            write's line must stay out of its cache (model check)
+``stash_fill_evict``        A fill looks up while another cluster's Evict of the line waits for   planned
+                            a delayed Comp. The fill must send no snoop and the other cluster
+                            drops the line at its Comp (model check)
+``stash_flush_clear``       A stash accepted just before software stops reads for an ERR-way      planned
+                            clear, and a SnpStash while they are stopped. The flush must wait
+                            for the accepted stash, the later one must be declined, and no line
+                            may stay cached after the clear without an entry (model check)
+``stash_fence_clean``       The target fenced after its StashAck, before and after the fill's     planned
+                            lookup. The line must read clean afterwards, memory must stay
+                            unpoisoned through the sweep, and no LOST event is logged (ST-1)
+``stash_fill_park``         The case of ST-2 on one set: eight stash writes over lines shared by  planned
+                            one cluster, and reads of eight other lines of the set while the
+                            fills wait. Every fill and every read must complete (ST-2)
+==========================  ====================================================================  =======
+
 Reference model
 ---------------
 
