@@ -1199,8 +1199,8 @@ The stash changes nothing else of the write:
 - The next write of the same AXI ID waits only for the previous write's lookup and snoop answers.
 - The tracker keeps its line until it closes, so a later request of the line waits behind the stash. The
   tracker also stays its port's and counts against the port's 8 trackers until then.
-- SnpStash, the stash CompData and T's CompAck use the same channels, credits and timers as any snoop,
-  CompData and CompAck.
+- SnpStash, the stash CompData and T's CompAck use the same channels and credits as any snoop, CompData
+  and CompAck.
 
 Target obligations
 ~~~~~~~~~~~~~~~~~~
@@ -1249,9 +1249,11 @@ as before, by a close in its set.
 Fencing the target
 ~~~~~~~~~~~~~~~~~~
 
-- T fenced or armed at the write's lookup: the stash is dropped.
-- T fenced after that lookup and before its answer reaches the home: the SnpStash is answered on its
-  behalf as declined, whether it was sent or not.
+A target fenced or armed at the write's lookup drops the stash, as in step 1. A later fence of T is
+handled as follows.
+
+- T fenced before its answer reaches the home: the SnpStash is answered on its behalf as declined,
+  whether it was sent or not.
 - T fenced after its StashAck reached the home and before the fill's lookup: the fill is dropped, takes no
   way and sends nothing, and the tracker closes on the write response.
 - T fenced after the fill's lookup: T is treated as a fenced ReadShared requester. Its CompData is
