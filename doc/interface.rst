@@ -1252,11 +1252,11 @@ Fencing the target
 A target fenced or armed at the write's lookup drops the stash, as in step 1. A later fence of T is
 handled as follows.
 
-- T fenced before its answer reaches the home: the SnpStash is answered on its behalf as declined,
+- If T is fenced before its answer reaches the home, the SnpStash is answered on its behalf as declined,
   whether it was sent or not.
-- T fenced after its StashAck reached the home and before the fill's lookup: the fill is dropped, takes no
-  way and sends nothing, and the tracker closes on the write response.
-- T fenced after the fill's lookup: T is treated as a fenced ReadShared requester. Its CompData is
+- If T is fenced after its StashAck reached the home and before the fill's lookup, the fill is dropped,
+  takes no way and sends nothing, and the tracker closes on the write response.
+- If T is fenced after the fill's lookup, T is treated as a fenced ReadShared requester. Its CompData is
   discarded, no CompAck is awaited, and the sweep clears T's presence bit in S {T} like any other. The
   line is never poisoned, because its entry is S and memory holds it.
 - The SnpStash answer is timed as a snoop answer (FENCE cause 0) and T's CompAck as any CompAck (cause

@@ -676,9 +676,9 @@ Test                        Purpose                                             
 ``stash_fence_clean``       The target fenced after its StashAck, before and after the fill's     planned
                             lookup. The line must read clean afterwards, memory must stay
                             unpoisoned through the sweep, and no LOST event is logged (ST-1)
-``stash_fill_park``         The case of ST-2 on one set: eight stash writes over lines shared by  planned
-                            one cluster, and reads of eight other lines of the set while the
-                            fills wait. Every fill and every read must complete (ST-2)
+``stash_fill_park``         The case of ST-2 on one set, with eight stash writes over lines       planned
+                            shared by one cluster and reads of eight other lines of the set
+                            while the fills wait. Every fill and every read must complete (ST-2)
 ==========================  ====================================================================  =======
 
 Reference model
