@@ -977,7 +977,8 @@ Counterexamples
 The two rules that the review of the stash plan replaced are switches of protocol-stash, and ``make -C
 model plan`` fails each. The state counts are from their two targets of that plan
 (``protocol-stash.PLAN_STASH_U.result`` and ``protocol-stash.PLAN_STASH_BUSY.result``) with two threads,
-so they vary with the search order.
+so they vary with the search order. A whole ``make -C model THREADS=2 plan``, which passed with every one
+of its 21 rows failing, found them at 207,102 and 105,314 states.
 
 .. list-table::
    :header-rows: 1
