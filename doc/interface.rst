@@ -107,7 +107,7 @@ Port                       Direction  Width           Meaning
 ``cl_datd_state``          out        N x 2           Cache state granted
 ``cl_datd_ack_count``      out        N x 3           InvAcks the requester must collect
 ``cl_datd_err``            out        N               AtomicData: the atomic failed
-``cl_datd_stash``          out        N               CompData: a stash fill
+``cl_datd_stash``          out        N               CompData: a stash fill (not built yet)
 ``cl_datd_poison``         out        N               The beat is poisoned
 ``cl_datd_data``           out        N x 128         Beat data
 ``cl_datd_credit``         in         N               One DAT down beat buffer freed
@@ -130,7 +130,7 @@ Port               Direction  Width    Meaning
 ``io_awlock``      in         M        Exclusive access, served as normal
 ``io_awcache``     in         M x 4    Ignored
 ``io_awprot``      in         M x 3    Ignored
-``io_awuser``      in         M x 4    Stash request and target cluster
+``io_awuser``      in         M x 4    Stash request and target cluster (not built yet)
 ``io_awvalid``     in         M
 ``io_awready``     out        M
 ``io_wdata``       in         M x 128
@@ -1154,6 +1154,11 @@ one bit wider, so bits 24:0 are the entry, 30:25 the check bits and bit 31 is sp
 
 Stashing of I/O writes
 ----------------------
+
+The RTL of this release does not build stashing yet. Its tops have neither ``io_awuser`` nor
+``cl_datd_stash``, STASH_ENABLE and the four stash events read as reserved, and the home never sends
+SnpStash. This section, checked by the protocol model (see the model check), is the specification that the RTL
+will follow.
 
 An I/O write can ask the home to place the written line in the cache of one cluster, its target T. Once
 the write's snoops are answered the whole line is in the tracker's slot, so the home offers the line to T

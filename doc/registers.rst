@@ -42,14 +42,14 @@ Offset  Register           Access  Reset                                        
 0x024   IRQ_ENABLE         RW      0x00000000                                        Interrupt enable
 0x040   TIMEOUT            RW      0x00000400                                        Agent timer limit
 0x044   SCRUB_CTRL         RW      0x00000001                                        Scrubber control
-0x048   SCRUB_PERIOD       RW      0x00000024                                        Scrub interval
+0x048   SCRUB_PERIOD       RW      0x00000024, 0x00000048 (two slices)               Scrub interval
 0x04C   SCRUB_STATUS       RO      0x00000000                                        Scrub progress
 0x060   ERR_WAY_CLEAR      WO      0x00000000                                        ERR way clear
 0x064   ERR_WAY_STATUS     RO      0x00000000                                        ERR way status
 0x080   FENCE_STATUS       RO      0x00000000                                        Fence status
 0x084   FENCE_FORCE        WO      0x00000000                                        Fence by software
 0x088   READMIT            WO      0x00000000                                        Re-admission
-0x0A0   STASH_ENABLE       RW      0x000000FF (payload), 0x0000000F (data handling)  Stash targets
+0x0A0   STASH_ENABLE       RW      0x000000FF (payload), 0x0000000F (data handling)  Stash targets, not built yet
 0x100   ERR_CLEAR          WO      0x00000000                                        Error record clear
 0x110   ERR_FILT_CE_COUNT  RO      0x00000000                                        Correctable filter errors
 0x114   ERR_FILT_CE_FIRST  RO      0x00000000                                        First correctable filter error
