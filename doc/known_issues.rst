@@ -147,9 +147,9 @@ Weaknesses found by reading the design or by the model check
   all 28 agent entries taken, and that case is left to simulation, where the bound checker asserts the
   chain invariants. A k-induction of the order gave no verdict within 19 minutes. The proof's re-issue
   bound of 6 cycles is checked up to cycle 14 after reset, because entries released together at cycle 15
-  can already wait longer, one re-issue offer a cycle. The order task is the longest proof, at 444 seconds
-  in the last ``.ci/run`` and up to 710 seconds under heavier load, against a limit of 1,200 seconds a
-  proof.
+  can already wait longer, one re-issue offer a cycle. The order task is the longest proof. With the registered
+  queue heads it took 1,344 seconds on a heavily loaded machine, and ``make ci`` now runs the proofs beside
+  the other steps, so the limit of a proof is 3,000 seconds.
 - The model check puts one filter error beside atomics (protocol-err-atomic) and one beside the I/O port
   (protocol-err-io). It never puts errors beside both, never two errors beside either, and never a
   stopped cluster beside either, so an atomic or I/O request that releases an ERR way, and a timer fence

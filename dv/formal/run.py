@@ -89,7 +89,7 @@ def main():
     parser = argparse.ArgumentParser(description="Run every proof in dv/formal, PASS only.")
     parser.add_argument("--build", default=os.environ.get("BUILD", "build") + "/formal")
     parser.add_argument("--jobs", type=int, default=JOBS)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=3000)
     parser.add_argument("--faults", action="store_true",
                         help="apply each row of faults.tsv to a copy of the RTL and require a FAIL")
     parser.add_argument("only", nargs="*", help="run only these .sby files")
