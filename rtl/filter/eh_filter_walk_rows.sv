@@ -153,7 +153,9 @@ module eh_filter_walk_rows
   assign sweep_pend = walk.sweep_req & ~swept_q & ~(pass_active_q ? pass_mask_q : '0);
   assign pass_start = !pass_active_q && init_done && (clear_pend_q || sweep_pend != '0);
 
-  assign pass_want = pass_active_q && !pass_inflight_q && !(pass_wait_q && !trk.free_valid);
+  // A pass row waits for init_done, as a scrub row does. Until the synchronous reset has taken effect the
+  // pass flags hold their power-up values, and a read then would meet the initialization writes.
+  assign pass_want = init_done && pass_active_q && !pass_inflight_q && !(pass_wait_q && !trk.free_valid);
 
   // ---------------------------------------------------------------------------
   // W1: SRAM READ
