@@ -1156,8 +1156,8 @@ Stashing of I/O writes
 ----------------------
 
 The RTL of this release does not build stashing yet. Its tops have neither ``io_awuser`` nor
-``cl_datd_stash``, STASH_ENABLE and the four stash events read as reserved, and the home never sends
-SnpStash. This section, checked by the protocol model (see the model check), is the specification that the RTL
+``cl_datd_stash``, the register map has no stash register or event (see `Stash registers`_), and the
+home never sends SnpStash. This section, checked by the protocol model (see the model check), is the specification that the RTL
 will follow.
 
 An I/O write can ask the home to place the written line in the cache of one cluster, its target T. Once
@@ -1301,6 +1301,32 @@ Where a stash meets other requests
 - A fill that needs a victim runs beside the victim transaction of the other line, as a read miss does.
 - The way of a fill is busy until the stash tracker closes, so no victim takes it before T has the line.
   After that the stashed line is an ordinary S line.
+
+Stash registers
+~~~~~~~~~~~~~~~
+
+The register map gains these entries with the RTL, and VERSION.MINOR then rises to 0x03.
+
+======  ============  ======  ====================================  =================================
+Offset  Register      Access  Reset                                 Description
+======  ============  ======  ====================================  =================================
+0x0A0   STASH_ENABLE  RW      0xFF (payload), 0x0F (data handling)  Bit c: cluster c may get a stash
+======  ============  ======  ====================================  =================================
+
+Bits of clusters that the build does not have read as 0 and ignore writes. A write applies to the lookups
+from the cycle after its access phase, so a stash already past its lookup is still offered. In the
+two-slice build each slice has its own STASH_ENABLE, and software writes both alike. The EVENT field of
+CNTn_SEL widens to bits 5:0 for four new events, each counted for the target cluster except the last:
+
+====  ==============  ===========================================================================
+Code  Event           Counted when
+====  ==============  ===========================================================================
+32    STASH_OFFERED   A stash passes its write's last lookup and will be offered
+33    STASH_ACCEPTED  The home takes a StashAck
+34    STASH_DECLINED  The home takes a SnpResp to a SnpStash, or declines for a fenced target
+35    STASH_DROPPED   A line request with AWUSER[3] set has its stash dropped at its last lookup,
+                      counted for the I/O port
+====  ==============  ===========================================================================
 
 Reset
 -----

@@ -42,14 +42,13 @@ Offset  Register           Access  Reset                                        
 0x024   IRQ_ENABLE         RW      0x00000000                                        Interrupt enable
 0x040   TIMEOUT            RW      0x00000400                                        Agent timer limit
 0x044   SCRUB_CTRL         RW      0x00000001                                        Scrubber control
-0x048   SCRUB_PERIOD       RW      0x00000024, 0x00000048 (two slices)               Scrub interval
+0x048   SCRUB_PERIOD       RW      0x00000024                                        Scrub interval
 0x04C   SCRUB_STATUS       RO      0x00000000                                        Scrub progress
 0x060   ERR_WAY_CLEAR      WO      0x00000000                                        ERR way clear
 0x064   ERR_WAY_STATUS     RO      0x00000000                                        ERR way status
 0x080   FENCE_STATUS       RO      0x00000000                                        Fence status
 0x084   FENCE_FORCE        WO      0x00000000                                        Fence by software
 0x088   READMIT            WO      0x00000000                                        Re-admission
-0x0A0   STASH_ENABLE       RW      0x000000FF (payload), 0x0000000F (data handling)  Stash targets, not built yet
 0x100   ERR_CLEAR          WO      0x00000000                                        Error record clear
 0x110   ERR_FILT_CE_COUNT  RO      0x00000000                                        Correctable filter errors
 0x114   ERR_FILT_CE_FIRST  RO      0x00000000                                        First correctable filter error
@@ -310,24 +309,6 @@ Bits  Field    Access  Reset  Description
 ====  =======  ======  =====  ======================================================
 7:0   CLUSTER  WO      0x00   Arms cluster c for re-admission if SWEPT is set for it
 ====  =======  ======  =====  ======================================================
-
-Stashing
-~~~~~~~~
-
-STASH_ENABLE names the clusters that may receive a stash (see `Stashing of I/O writes`_). Bit c belongs to
-cluster c, bits of clusters the build does not have read as 0 and ignore writes, and the reset value
-enables every present cluster. A write applies to the lookups from the cycle after its access phase, so a
-stash already past its lookup is still offered. In the two-slice build each slice has its own register
-and software writes both alike. These registers and the four stash events raise VERSION.MINOR to 0x03.
-
-STASH_ENABLE (0x0A0)
-^^^^^^^^^^^^^^^^^^^^
-
-====  =======  ======  ====================================  =============================
-Bits  Field    Access  Reset                                 Description
-====  =======  ======  ====================================  =============================
-7:0   CLUSTER  RW      0xFF (payload), 0x0F (data handling)  Cluster c may receive a stash
-====  =======  ======  ====================================  =============================
 
 Error records
 ~~~~~~~~~~~~~
@@ -703,13 +684,6 @@ Code  Event                 Agent  Counted when
 29    FENCE                 yes    The cluster is fenced
 30    LOST                  no     A line is written poisoned because its holder was fenced
 31    RECLAIM               no     The sweep opens a reclaim of a line a fenced cluster held in U
-32    STASH_OFFERED         yes    A stash passes its write's last lookup and will be offered. Counted for
-                                   the target cluster
-33    STASH_ACCEPTED        yes    The home takes a StashAck. Counted for the target cluster
-34    STASH_DECLINED        yes    The home takes a SnpResp to a SnpStash, or answers a SnpStash on the
-                                   fenced target's behalf. Counted for the target cluster
-35    STASH_DROPPED         yes    A line request with AWUSER[3] set has its stash dropped at its last
-                                   lookup. Counted for the I/O port
 ====  ====================  =====  ===========================================================================
 
 Snoops, RetryAck and PCrdGrant issued while their cluster is fenced are not counted, because they never
@@ -751,7 +725,7 @@ CNTn_SEL (0x220 + 4n)
 =====  ======  ======  =====  =================================
 Bits   Field   Access  Reset  Description
 =====  ======  ======  =====  =================================
-5:0    EVENT   RW      0x00   Event code
+4:0    EVENT   RW      0x00   Event code
 25:16  AGENTS  RW      0x3FF  Agents counted, bit a for agent a
 =====  ======  ======  =====  =================================
 
