@@ -196,7 +196,10 @@ continue the numbering above.
      - Re-admission is one event. READMIT only arms a slice. In the first cycle in which both slices are
        armed, both re-admit and the split reopens, and every credit count of the link restarts as after
        reset.
-     - Top ``x2_fence_joint``, ``fence_slices``, ``fence_bound`` (payload_x2), unit ``link_split``.
+     - Top ``x2_fence_joint``, ``fence_slices``, ``fence_bound``, ``x2_readmit_credit`` (payload_x2), unit
+       ``link_split``. The link split's checker is bound in every two-slice top-level run, where
+       ``a_up_held_bounded`` and ``a_up_held_exact`` hold the REQ credits toward each slice to its queue.
+       With the slice counts kept across a fence, on a copy, ``x2_readmit_credit`` fails on both.
        ``make model`` holds with the rule, and ``make -C model plan`` fails with ``PLAN_READMIT_KEEP``
        and ``PLAN_READMIT_ZERO``
    * - DR-20
@@ -219,7 +222,10 @@ continue the numbering above.
        that waits for W beats holds no tracker in either slice.
      - Top ``x2_dr21``, which reaches the failing case with RA at the port's limit of 8 slice-0 trackers
        and RB holding all 8 slice-1 trackers when WB and WA are sent, and ends a round open for 20,000
-       cycles as a deadlock. Also ``x2_dr15`` and ``x2_io_alternate``, which stay within the limit
+       cycles as a deadlock. The deliberate test bug ``p01`` of ``dv/mutants/planted.tsv`` (the bridge asks
+       for a write line's tracker before its data is in, on a copy) ends ``x2_dr21`` seed 1 by that
+       watchdog in cycle 20,539 (``python3 dv/mutants/run.py --planted``). Also ``x2_dr15`` and
+       ``x2_io_alternate``, which stay within the limit
    * - DR-22
      - A scrub read of set s enters F1 as a lone read of s reaches F0. The set interlock holds the read
        through the scrub's F1 to F3, and ARVALID rises in cycle 8 on the two-slice build (7 on one slice)
