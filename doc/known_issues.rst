@@ -20,63 +20,26 @@ Tests
   register, so it raises ARVALID 7 cycles after the handshake instead of 6. A read alone meets 6 (see
   Targets).
 
-- Test ``top:payload:req_no_credit:1``: the present RTL takes a REQ flit that arrives while its cluster
-  holds no REQ credit, where the specification discards it at the link. The 8 flits sent during the
-  initialization are queued and each is given a credit back, so cluster 1 comes to hold 12 REQ credits.
-  With the discard in the RTL the testbench and the reference model report no error, but the run still
-  fails in the bound checkers of the link (``a_req_credit`` and the count behind ``a_req_buffers``) and of
-  the request ingress (``request_holds_credit``, ``credits_in_range``, ``credit_for_freed``,
-  ``alloc_is_head``, ``retry_is_head``), which count every REQ flit as credited and must count only
-  credited ones.
-
-- Test ``top:datahandling:req_no_credit:1``: as the payload run.
-
-- Test ``top:payload_x2:req_no_credit:1``: the link split overflows its REQ buffer (``a_no_overflow``) on
-  the flits sent during the initialization, and cluster 1 comes to hold 8 REQ credits. With the split's
-  discard in the RTL and in its checkers the run passes.
-
-- Test ``top:payload_x2:scrub_rate:1``: the two-slice tests take SCRUB_PERIOD at its two-slice reset
-  value of 72, so a slice's pass is 36,864 cycles, while the present RTL resets it to 36 and ends its
-  passes every 18,432 cycles. PASSES reads 1 in cycle 37,383, where 0 is expected until cycle 37,896.
-
-- Test ``top:payload_x2:scrub_corr:1``: the period of 36 as under ``scrub_rate``. Both slices already
-  read PASSES 1 when the edge reads start in cycle 35,384, two thousand cycles before the grid lets the
-  first pass end.
-
 - Test ``top:payload_x2:scrub_catchup:1`` (``make test-long``): the period of 36 as under ``scrub_rate``.
   Slice 1 runs ahead of the grid that the test counts, and its idle pass after the catch-up takes 1,758
   cycles between pulses instead of 4,096.
 
-- Test ``top:payload_x2:scrub_starve:1``: the period of 36 as under ``scrub_rate``, so PASSES of slice 1
-  reads 3 after 2 of its passes. The walker also holds 5.40 % of the lookup slots in slice 0 and 5.08 % in
-  slice 1 against the 3 % limit (``make top-test TEST=scrub_starve CFG=payload_x2``). A row read that has
-  waited 16 cycles keeps lookups out of its bank, and under this load that costs about 2.8 lookup slots
-  for every starved row.
-
-- Test ``top:payload:scrub_starve_pass:1``: under a starve of bank 0 over a whole pass the walker holds
-  8.07 % of the lookup slots against 3 % (``make top-test TEST=scrub_starve_pass CFG=payload``). Both
-  passes end within 40,000 cycles (36,886 and 36,849). The specification lets a starved row cost one
-  lookup slot and wait while its pass is ahead of its deadline, which the present walker does not do.
-
-- Test ``top:datahandling:scrub_starve_pass:1``: as the payload run, 5.94 % of the slots.
-
-- Test ``top:payload_x2:scrub_starve_pass:1``: as the payload run, 7.99 % of slice 0's slots, and with the
-  period of 36 the load covers two and a half passes of 18,432 cycles.
-
 Targets
 -------
 
-- Clock, two-slice build. ``make synth`` meets 64 MHz at the slow corner on the one-slice builds
-  (payload +0.688 ns, data handling +0.826 ns) and misses it on the two-slice build by -0.625 ns on the
-  present RTL, on 67 endpoints (697,409 cells). The worst path runs from a write offer count of slice 1's
-  I/O port 1 to the atomic unit's old value in 40 levels. The run before, whose RTL differed only in the
-  I/O split, failed on other paths (slice 1's filter initialization busy register through the allocation
-  to the tracker table's park registers, -0.384 ns), and a run before that gave +0.105 ns, the best
-  figure. Two changes to the walker were made to close the clock. Paths that did not change move by
-  about half a nanosecond between runs, so the two-slice build has no margin in synthesis. The routed
-  two-slice netlist meets the clock at both corners (+1.147 ns setup at the slow corner on revision
-  ``8992d2a``). The next step for the allocation paths is to keep the ingress queue heads in registers and
-  to form the park bits for each F2 outcome ahead of the late park decision.
+- Clock margin. ``make synth`` meets 64 MHz at the slow corner on all three builds, but none by the 0.5 ns
+  that we hold synthesis to: payload +0.246 ns, data handling +1.338 ns and two slices +0.240 ns, with
+  synthesis built under its late derate of 1.06. Under a derate of 1.10 the same RTL gave +0.590, +0.163
+  and +0.609 ns (``make synth SYNTH_DERATE=1.10``), and the payload build gave +1.764 ns on the RTL before
+  a one-line change in the walker, so the figure of a path that did not change moves by about 1 ns
+  between runs. The worst paths are 38 to 46 levels deep: the walker's W1 valid to its redo register
+  (payload), an I/O write offer key through the line buffer's write grant to a DAT up queue (data
+  handling), and the walker's claim count through the F0 acceptance to an ingress queue's count (two
+  slices). Two attempts were made. The first cut the paths of release 1.1 (``syn/README.rst``, Results)
+  and took the two-slice build from -0.625 ns to a pass. The second checked every ingress queue head
+  against the filter's locks and made the two-slice path worse (-0.52 to -0.95 ns), so it was not kept.
+  The next cuts are a held-bank mask that the walker registers a cycle ahead, so that the F0 acceptance
+  reads flops only, and a register after the line buffer's write grant before the DAT up pop.
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on the payload build and 86.3 % on the data-handling build
   (``make top-test TEST=mem_occupancy_rw``, seed 1). We hold this load to the 85 % that the requirement
