@@ -164,6 +164,13 @@ Weaknesses found by reading the design or by the model check
 - The link-split proof narrows data to bits 7:0 and assumes fences of at least 4 cycles, and the I/O-split
   proof uses two AXI IDs. The I/O-split checker's queues are not checked empty at the end of a run, so a
   loss of the very last item of a run is seen only by the testbench.
+- Scrubber: a forced row waits until 32 more rows of its bank are owed, so under a starve the pass ends
+  close to its bound on the two-slice build. In ``scrub_starve_pass`` the first pass of slice 0 took
+  39,174 cycles against 40,000 (``make top-test TEST=scrub_starve_pass CFG=payload_x2``), and 38,022 on the
+  payload build. The bound under a bank that lookups use in every cycle is checked by the filter_pipe bench
+  (37,846 cycles at period 36), not by the proof, whose bounded-wait property failed induction at depths
+  12 and 20. A bank that owes a whole pass, and the rule that then makes its oldest row its newest, can
+  no longer be reached by the bench, because rows are forced long before.
 
 Not built
 ---------
