@@ -443,6 +443,8 @@ module tb_xstart;
       // The summary gives the one-slice value. SLICE_ID holds the slice count over the slice index.
       if (entry.name == "SLICE_ID" && NUM_SLICES > 1)
         entry.expected = {16'h0, 8'(NUM_SLICES), 8'(slice)};
+      // The register map gives SCRUB_PERIOD of the two-slice build below the register's table
+      if (entry.name == "SCRUB_PERIOD" && NUM_SLICES > 1) entry.expected = 32'h48;
       registers.push_back(entry);
     end
     if (registers.size() != NUM_SLICES * reset_value.size())

@@ -131,25 +131,26 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Filter-miss read, REQ handshake to ARVALID, read alone, scrubber running | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
-| Same, under load | reported | min 4, mean 8.95, max 34 cycles over 960 reads (payload); min 4, mean 4.81, max 24 over 480 (data handling) | `make top-test TEST=lat_miss` |
+| Same, under load | reported | min 4, mean 8.69, max 34 cycles over 960 reads (payload); min 4, mean 4.81, max 24 over 480 (data handling) | `make top-test TEST=lat_miss` |
 | Same, two-slice build | 6 cycles or fewer | 4 cycles (16 reads); under load min 4, mean 5.22, max 46 over 960 reads | `make top-test TEST=lat_miss CFG=payload_x2` |
-| Lone filter miss sent at every phase of the scrub grid into the row scrubbed next | 6 cycles or fewer | 4 cycles in 144 of 144 reads (payload, data handling), 5 in 144 of 144 (two-slice) | `make top-test TEST=scrub_lone` |
-| Three misses accepted in one cycle | 6 cycles or fewer (held to the same figure) | 6 (payload, data handling); 8 on the two-slice build, a listed known issue | `make top-test TEST=lat_pair` |
-| Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles (payload), 100.0 % with 4 clusters (data handling) | `make top-test TEST=mem_occupancy` |
+| Lone filter miss sent at every phase of the scrub grid into the row scrubbed next | 6 cycles or fewer | 4 cycles in 144 of 144 reads (payload, data handling) and in 288 of 288 (two-slice) | `make top-test TEST=scrub_lone` |
+| Three misses accepted in one cycle | 6 cycles or fewer (held to the same figure) | 6 (payload, data handling); 7 on the two-slice build, a listed known issue | `make top-test TEST=lat_pair` |
+| Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles (payload), 99.9 % with 4 clusters (data handling) | `make top-test TEST=mem_occupancy` |
 | Same, two-slice build, the one memory channel | 85 % or more | 100.0 % | `make top-test TEST=mem_occupancy CFG=payload_x2` |
 | Same, clusters reading and writing random lines (dirty evictions) | 85 % or more (held to the same figure) | 85.1 % (payload), 86.3 % (data handling), seed 1 | `make top-test TEST=mem_occupancy_rw` |
 | Scrub pass over the whole filter | 40,000 cycles | 36,864 cycles from pass end to pass end, idle and under the eight-cluster read load (payload), 36,866 under load (data handling) | `make top-test TEST=scrub_rate` |
-| Scrub pass of each slice's filter, two-slice build | 40,000 cycles | 18,432 cycles in each slice idle, 18,432 and 18,433 under the eight-cluster read load; 0.00 % of each slice's lookup slots | `make top-test TEST=scrub_rate CFG=payload_x2` |
+| Scrub pass of each slice's filter, two-slice build, SCRUB_PERIOD 72 | 40,000 cycles | 36,864 cycles in each slice idle and under the eight-cluster read load; 0.00 % of each slice's lookup slots | `make top-test TEST=scrub_rate CFG=payload_x2` |
 | Lookup slots taken by the scrubber, no errors | 3 % or less | 0.00 % idle and under load on both builds | `make top-test TEST=scrub_rate` |
 | Same, one single-bit filter flip every 64 cycles under the read load | 3 % or less, pass within 40,000 cycles | 1.15 % with 423 correction writes (payload), 1.17 % with 431 (data handling); pass 36,867 and 36,864 cycles | `make top-test TEST=scrub_corr` |
-| Same, two-slice build, a flip every 64 cycles in each slice at once | 3 % or less in each slice, pass within 40,000 cycles | 1.17 % with 217 correction writes in each slice, passes of 18,434 and 18,437 cycles, and FILT_CE counts 290 of 290 flips in each slice | `make top-test TEST=scrub_corr CFG=payload_x2` |
-| Scrub pass after bank 0 was kept busy by lookups for 330 scrub periods | 40,000 cycles, 3 % of slots | 36,864 cycles on both builds, at most 1 row behind the grid; 2.53 % (payload) and 2.04 % (data handling) of slots | `make top-test TEST=scrub_starve` |
-| Same, two-slice build, each slice starved in turn | 40,000 cycles, 3 % of slots | 18,432 cycles (slice 0) and 18,429 (slice 1), at most 1 row behind the grid, with 5.06 % and 5.00 % of slots, over the limit (a listed known issue) | `make top-test TEST=scrub_starve CFG=payload_x2` |
-| Scrub catch-up at SCRUB_PERIOD 8 after every agent worked on lines of bank 0 for 30,000 cycles | reported; the next idle pass 1,024 periods | deepest lag 1,026 rows, back on the grid 6,065 cycles after the agents went idle, next pass 8,192 cycles (payload); 532 rows, 3,171 cycles and 8,192 cycles (data handling) | `make top-test TEST=scrub_catchup` |
+| Same, two-slice build, a flip every 64 cycles in each slice at once | 3 % or less in each slice, pass within 40,000 cycles | 1.17 % with 431 correction writes in each slice, passes of 36,866 and 36,869 cycles, and FILT_CE counts 577 of 577 flips in each slice | `make top-test TEST=scrub_corr CFG=payload_x2` |
+| Scrub pass after bank 0 was kept busy by lookups for 330 scrub periods | 40,000 cycles, 3 % of slots | 36,864 cycles on both builds, at most 32 rows behind the grid; 0.74 % (payload) and 0.42 % (data handling) of slots | `make top-test TEST=scrub_starve` |
+| Same, two-slice build, each slice starved in turn | 40,000 cycles, 3 % of slots | 36,864 cycles (slice 0) and 36,861 (slice 1), at most 32 rows behind the grid, with 0.69 % of the slots in each | `make top-test TEST=scrub_starve CFG=payload_x2` |
+| Scrub passes while lookups keep bank 0 busy for a pass and a quarter | 40,000 cycles, 3 % of slots | passes of 38,022 and 35,713 cycles with 2.61 % of slots (payload); 37,967 and 35,768 with 1.31 % (data handling); 39,174 and 34,561 with 1.20 % in slice 0 (two-slice) | `make top-test TEST=scrub_starve_pass` |
+| Scrub catch-up at SCRUB_PERIOD 8 after every agent worked on lines of bank 0 for 30,000 cycles | reported; the next idle pass 1,024 periods | deepest lag 35 rows, back on the grid 130 cycles after the agents went idle, next pass 8,192 cycles (payload); 34 rows, 80 cycles and 8,192 cycles (data handling) | `make top-test TEST=scrub_catchup` |
 | Same, two-slice build, each slice in turn | reported; the next idle pass 512 periods | deepest lag 514 rows in each slice, back on the grid 2,994 (slice 0) and 2,989 (slice 1) cycles after the agents went idle, next pass 4,096 cycles | `make top-test TEST=scrub_catchup CFG=payload_x2` |
 | Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 26 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound` |
 | Same, two-slice build, work in both slices after the first timeout | 2,000 cycles | 28 cycles (slice 0) and 29 (slice 1) after the first fence; 23 cycles for the 39 waiting requests of `fence_bound` | `make top-test TEST=fence_slices CFG=payload_x2`, `TEST=fence_bound` |
-| Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling), 7,377 in a slice of the two-slice build | `make top-test TEST=fence_bound` |
+| Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling), 6,705 on the two-slice build | `make top-test TEST=fence_bound` |
 | Far atomic that misses in the filter, operand at the home to AtomicData | reported | 45 cycles | `make top-test TEST=atomic_basic` |
 | Atomics on distinct lines | reported | 22.5 per 100 cycles (8 clusters), 21.1 (4 clusters) | `make top-test TEST=atomic_basic` |
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
