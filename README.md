@@ -62,15 +62,18 @@ The two-slice build puts split units between the ports and two such slices:
   slices' downstream messages, keeping each slice's order and DAT messages whole. An I/O split per port
   sends each burst to one slice and keeps read and write order per AXI ID across the slices. A memory
   merge gives one AXI4 master with {slice, tracker} IDs, and an APB split selects a slice's registers by
-  PADDR[12]. Protocol credits are per slice, a fence in one slice fences the cluster in the other, and
-  re-admission is one event for both slices and the link.
+  PADDR[12]. A request whose slice holds a credit and has nothing older waiting passes the link split in
+  the cycle it arrives, so a lone miss is as fast as on one slice. Protocol credits are per slice, a
+  fence in one slice fences the cluster in the other, and re-admission is one event for both slices and
+  the link.
 - ReadShared, ReadUnique, CleanUnique, WriteBack and Evict flows, with forwards from a unique owner
   relayed as whole lines through the tracker's slot, sharer invalidation with the sharer count in the
   grant, and InvAcks relayed to the requester.
 - Far atomics at the home (ADD, SWAP, CAS, signed and unsigned MIN and MAX, 32 and 64 bit) in a pipelined
   unit that works on the tracker's slot, several atomics in flight.
-- Request ingress with credited queues per agent, age-ordered allocation, RetryAck and PCrdGrant with
-  reservations served oldest first.
+- Request ingress with credited queues per agent, their heads in registers, age-ordered allocation,
+  RetryAck and PCrdGrant with reservations served oldest first. A REQ flit sent without a credit is
+  discarded at the link.
 - Tracker table with a line CAM and same-line chains served in allocation order, busy ways excluded from
   victim choice, and victims and reclaims entered in the CAM.
 - Snoop filter of 4,096 sets by 8 ways in four banks of SRAM macros, SECDED correction in place,
@@ -78,9 +81,10 @@ The two-slice build puts split units between the ports and two such slices:
 - Recovery from uncorrectable filter errors: a miss in a set with an ERR way broadcasts SnpUnique, keeps
   any dirty data that comes back and looks the line up again. The last ERR way of a set is kept until
   software clears the ERR ways, so no lookup waits for the clear.
-- A scrubber beside the lookups, on a fixed grid of one row per bank every 36 cycles, in banks that no
-  lookup uses and inside the set interlock. A lookup cancels a scrub read of its set, which is read again
-  later, so the scrubber does not delay a lone read.
+- A scrubber beside the lookups, on a fixed grid of one row per bank every 36 cycles (72 in each slice of
+  the two-slice build), in banks that no lookup uses and inside the set interlock. A lookup cancels a scrub
+  read of its set, which is read again later, so the scrubber does not delay a lone read. A bank that
+  lookups keep busy owes its rows until it is 32 rows behind, and then a row takes one lookup slot.
 - Agent timers on every wait for a cluster. A cluster that misses one is fenced: its links are isolated,
   its pending snoops are answered on its behalf, lines it owned are poisoned when next used, and a sweep
   clears its presence and writes its unique lines poisoned. Software re-admits it after the sweep.
@@ -93,6 +97,27 @@ The two-slice build puts split units between the ports and two such slices:
   selects, on an APB4 register block with a C header (`sw/eh_regs.h`).
 
 `doc/known_issues.rst` lists every failing test, missed target and weakness.
+
+Stashing of I/O writes into a named cluster's cache is specified (`doc/interface.rst`, Stashing of I/O
+writes) and model-checked (`make -C model protocol-stash protocol-stash-err`), but not built in the RTL
+yet.
+
+## Since release 1.1
+
+The main branch carries these changes over release 1.1:
+
+- the two-slice build meets 64 MHz in synthesis, after cuts in the ingress, tracker table, atomic unit,
+  issue stage, DAT down queue, I/O ports and walker, with synthesis built under a late derate that is
+  cleared before the reports;
+- the link split's bypass of its REQ stage, so a lone miss reaches ARVALID in 4 cycles on every build;
+- the REQ credit rule at the ingress and the link split;
+- the walker split into its scrub schedule and its row pipeline, a forced row that costs one lookup slot,
+  and SCRUB_PERIOD 72 on the two-slice build;
+- the line buffer's RAM written a cycle after the grant, so the two-port RAM never reads the row it writes,
+  with a checker of that on every build;
+- reference model fixes for a late Evict Comp and for a lost line's memory data, and new tests
+  (`x2_dr21`, `req_no_credit`, `scrub_starve_pass`);
+- CI that runs the proofs beside the other steps and the longest runs first.
 
 ## Release 1.1
 
