@@ -69,11 +69,9 @@ Run                                            Reason
 ``top:payload_x2:backpressure:3``              An Evict's Comp reaches the cluster after a later request of the
                                                line was looked up
 ``top:payload_x2:backpressure:4``              The same case as seed 3
-``top:payload_x2:backpressure:14``             Known issue, an error of the reference model
 ``top:payload_x2:io_random:2``                 Further two-slice seed of ``io_random``
 ``top:payload_x2:atomic_random:2``             Further two-slice seed of ``atomic_random``
 ``top:payload_x2:x2_fence_joint:2``            Further seed of the joint re-admission
-``top:payload_x2:fence_random:11``             Known issue, an error of the reference model
 ``top:payload_x2:x2_readmit_credit:2``         Further seed of the re-admission credits
 ``top:payload_x2:scrub_catchup:1``             The two-slice scrub catch-up, too long for CI
 ``top:payload:random:2``                       Repeats seeds 1 and 3 and the random start
