@@ -20,10 +20,6 @@ Tests
   register, so it raises ARVALID 7 cycles after the handshake instead of 6. A read alone meets 6 (see
   Targets).
 
-- Test ``top:payload_x2:scrub_catchup:1`` (``make test-long``): the period of 36 as under ``scrub_rate``.
-  Slice 1 runs ahead of the grid that the test counts, and its idle pass after the catch-up takes 1,758
-  cycles between pulses instead of 4,096.
-
 Targets
 -------
 

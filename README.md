@@ -172,7 +172,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Same, two-slice build, each slice starved in turn | 40,000 cycles, 3 % of slots | 36,864 cycles (slice 0) and 36,861 (slice 1), at most 32 rows behind the grid, with 0.69 % of the slots in each | `make top-test TEST=scrub_starve CFG=payload_x2` |
 | Scrub passes while lookups keep bank 0 busy for a pass and a quarter | 40,000 cycles, 3 % of slots | passes of 38,022 and 35,713 cycles with 2.61 % of slots (payload); 37,967 and 35,768 with 1.31 % (data handling); 39,174 and 34,561 with 1.20 % in slice 0 (two-slice) | `make top-test TEST=scrub_starve_pass` |
 | Scrub catch-up at SCRUB_PERIOD 8 after every agent worked on lines of bank 0 for 30,000 cycles | reported; the next idle pass 1,024 periods | deepest lag 35 rows, back on the grid 130 cycles after the agents went idle, next pass 8,192 cycles (payload); 34 rows, 80 cycles and 8,192 cycles (data handling) | `make top-test TEST=scrub_catchup` |
-| Same, two-slice build, each slice in turn | reported; the next idle pass 512 periods | deepest lag 514 rows in each slice, back on the grid 2,994 (slice 0) and 2,989 (slice 1) cycles after the agents went idle, next pass 4,096 cycles | `make top-test TEST=scrub_catchup CFG=payload_x2` |
+| Same, two-slice build, each slice in turn | reported; the next idle pass 512 periods | deepest lag 34 rows (slice 0) and 35 (slice 1), back on the grid 126 and 136 cycles after the agents went idle, next pass 4,096 cycles | `make top-test TEST=scrub_catchup CFG=payload_x2` (in `make test-long`) |
 | Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 26 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound` |
 | Same, two-slice build, work in both slices after the first timeout | 2,000 cycles | 28 cycles (slice 0) and 29 (slice 1) after the first fence; 23 cycles for the 39 waiting requests of `fence_bound` | `make top-test TEST=fence_slices CFG=payload_x2`, `TEST=fence_bound` |
 | Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling), 6,705 on the two-slice build | `make top-test TEST=fence_bound` |
@@ -191,7 +191,7 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 11 of 11 configurations pass; the largest, protocol-fence, 4,061,235 states in 98 s, and the longest, pipeline-clear, 2,300,300 states in 155 s (four threads, run on the release 1.0 models, which are unchanged) | `make model` (outside CI) |
 | Model check of the two-slice link, per-slice credits, peer fence and joint re-admission | the same | 4 of 4 configurations pass, the largest, slices-credit, 483,959 states in 31 s, the longest, slices-retry, 471,361 states in 50 s (four threads); the four replaced rules of the two-slice review each fail | `make -C model slices slices-err slices-retry slices-credit`, `make -C model plan` (outside CI) |
 | Regression of unit and top-level tests | every test passes | 215 passed, 2 failed, both listed known issues on the two-slice build (`lat_pair`, `scrub_starve`): the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
-| Further two-slice seeds | every test passes | 11 of 13 pass; `backpressure` seed 14 and `fence_random` seed 11 fail on reference model errors, both listed known issues | `make test-long` (outside CI) |
+| Further seeds outside CI | every test passes | 20 of 20 pass: further two-slice seeds of the random, re-admission and backpressure tests, the two-slice scrub catch-up, and nine one-slice seeds that reach nothing new | `make test-long` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 61 of 61 live rows killed, the I/O split, memory merge and link split rows (m64 to m77) included; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
 | Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,155 of 3,164), branches 99.4 % (1,352 of 1,360), the split units 100 % of both; 39 of 39 cover properties hit, the merge orders of the split units, the wait of an I/O ID for the other slice, the joint re-admission and the scrub cancel in F1 and F2 included; 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 210 runs passed, and 3 listed known issues fail in this build (`mem_occupancy_rw` payload, and `lat_pair` and `scrub_starve` two-slice); 39 of the 41 two-slice top-level rows run, 2 left out for time; the two-slice testbench took 1,364 s of processor time to build; the step took 1,135 s on the shared machine | `make coverage` (part of `make ci`) |
 | Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock and scrub cancel, the tracker-table entry properties, the link split, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 622 s on the shared machine | `make formal` (part of `make ci`) |
