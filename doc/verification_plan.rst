@@ -390,9 +390,8 @@ Every two-slice row above runs in ``make test`` with its listed seed. The ones t
 ``doc/known_issues.rst`` with their reasons. Further seeds of the random, re-admission and scrub catch-up
 tests are in ``dv/tests/top_tests_long.txt`` and run in ``make test-long``, outside CI.
 
-These figures were measured on the two-slice top. The scrub figures come from the present RTL, whose
-SCRUB_PERIOD still resets to 36 on this build, so its passes take 18,432 cycles where the tests expect
-36,864, and those runs fail (``doc/known_issues.rst``).
+These figures were measured on the two-slice top with ``make test`` (``scrub_catchup`` with ``make
+test-long``).
 
 =======================================  ======================================================  =================
 Target                                   Measured                                                Test
@@ -400,20 +399,20 @@ Target                                   Measured                               
 Filter miss to ARVALID, alone            4 cycles in each of 16 reads, both slices               ``lat_miss``
 Filter miss to ARVALID, under load       min 4, mean 5.22, max 46 cycles over 960 reads          ``lat_miss``
 Memory R channel busy, 8 clusters        100.0 % of 20,000 cycles                                ``mem_occupancy``
-Idle scrub pass                          18,432 cycles and 512 rows in each slice                ``scrub_rate``
-Scrub pass under load                    18,432 cycles (slice 0) and 18,433 (slice 1)            ``scrub_rate``
+Idle scrub pass                          36,864 cycles and 512 rows in each slice                ``scrub_rate``
+Scrub pass under load                    36,864 cycles in each slice                             ``scrub_rate``
 Lookup slots taken by the walker         0.00 % in each slice under load                         ``scrub_rate``
-Same, a flip every 64 cycles             1.17 % in each slice, 217 correction writes each        ``scrub_corr``
-Flips counted by the next pass end       290 of 290 in FILT_CE in each slice, none as FILT_UE    ``scrub_corr``
+Same, a flip every 64 cycles             1.17 % in each slice, 431 correction writes each        ``scrub_corr``
+Flips counted by the next pass end       577 of 577 in FILT_CE in each slice, none as FILT_UE    ``scrub_corr``
                                          or PLRU
-Scrub pass after a starve of bank 0      every row read. The length cannot be timed at the       ``scrub_starve``
-                                         period of 36, whose edge comes before the reads start
-Lookup slots after a starve of bank 0    5.40 % (slice 0) and 5.08 % (slice 1), over the 3 %     ``scrub_starve``
-                                         limit
-Scrub catch-up at SCRUB_PERIOD 8         deepest lag 514 rows in each slice, back on the grid    ``scrub_catchup``
-                                         2,994 and 2,989 cycles after the agents went idle,
-                                         next pass 4,096 cycles
-Lookup slots, starve of a whole pass     7.99 % in slice 0, over the 3 % limit                   ``scrub_starve_pass``
+Scrub pass after a starve of bank 0      36,864 cycles (slice 0) and 36,861 (slice 1), at most   ``scrub_starve``
+                                         32 rows behind the grid
+Lookup slots after a starve of bank 0    0.69 % in each slice                                    ``scrub_starve``
+Scrub catch-up at SCRUB_PERIOD 8         deepest lag 34 and 35 rows, back on the grid 126 and    ``scrub_catchup``
+                                         136 cycles after the agents went idle, next pass 4,096
+                                         cycles
+Starve of a pass and a quarter           passes of 39,174 and 34,561 cycles, 1.20 % of slice     ``scrub_starve_pass``
+                                         0's slots
 Fenced work after the first fence        28 cycles (slice 0) and 29 (slice 1)                    ``fence_slices``
 Port trackers of RA in the DR-21 case    all 8 of slice 0, every burst done, at most 911 cycles  ``x2_dr21``
                                          a round
