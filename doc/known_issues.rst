@@ -11,6 +11,13 @@ Tests
   simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
   fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
 
+- Test ``top:datahandling:fence_random:4``: the coverage build, whose random stream differs from the
+  simulator's, fails after cluster 2 hangs at a forward with 4 lines lost. In cycle 20,531 cluster 1, a
+  clean owner, forwards line 0x24b49cd on htid 7, and the reference model reports that the data differs
+  from the line's last value. The simulator passes this row. Its cause has not been traced, so until it
+  is, it counts as a possible data corruption. The two-slice ``fence_random`` seed 11, which failed the
+  same way, was a fault of the model (a memory read of a lost line's beat taught it the old data).
+
 - Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
   7 cycles on the two-slice build (``make top-test TEST=lat_pair CFG=payload_x2``), against the 6 that
   this test holds every build to. It fails in the rounds where two misses go to one slice and the other
@@ -19,6 +26,12 @@ Tests
   path then sends it through its staging register and queue, two cycles slower than the path into a free
   register, so it raises ARVALID 7 cycles after the handshake instead of 6. A read alone meets 6 (see
   Targets).
+
+- Coverage: the covergroup bin ``cg_request.x_op_state.op[3]_x_state[2]``, a WriteBack sent while another
+  cluster already holds the line UC, was hit in release 1.1 and is not hit by the runs of the present RTL.
+  It needs a forward from the evicting cluster's buffer to land before the WriteBack leaves, and the
+  present REQ timing no longer lines the two up in any run. It is listed in
+  ``dv/coverage/bins_excluded.txt`` with that reason until a directed case reaches it.
 
 Targets
 -------
