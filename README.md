@@ -181,20 +181,21 @@ figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
-| Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | met on the one-slice builds: payload +0.688 ns (281,871 cells), data handling +0.826 ns (305,512 cells); missed on the two-slice build by -0.625 ns (697,409 cells, 60 macros, 67 endpoints), a listed known issue whose best figure was +0.105 ns; ideal clock and wires estimated from fan-out, before layout | `make synth` (outside CI) |
-| Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 373,921 of 373,921 nets routed, 0 DRC violations; setup +0.897 ns slow, +4.085 ns fast; hold +0.241 ns slow, +0.128 ns fast; 370,747 cells, 64.3 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=payload` (outside CI) |
-| Layout, data-handling build, whole block | the same | 414,896 of 414,896 nets routed, 0 DRC violations; setup +0.528 ns slow, +4.130 ns fast; hold +0.419 ns slow, +0.195 ns fast; 411,538 cells, 67.9 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=datahandling` (outside CI) |
-| Layout, two-slice build, whole block | the same | 874,176 of 874,176 nets routed, 0 DRC violations; setup +0.735 ns slow, +4.196 ns fast; hold +0.402 ns slow, +0.179 ns fast; 869,692 cells, 48.9 % utilization of a 9.6 x 4.2 mm die with the ports in a 1.4 mm strip between the slices | `make pnr PNR_BUILDS=payload_x2` (outside CI) |
-| Routed netlist equal to its RTL | proved | proved on all three builds in two steps, the synthesized netlist against the RTL with the SRAM macros compared at their pins, then the routed netlist against the synthesized one register by register; the one-slice netlists of revision `8992d2a`, whose one-slice RTL is the present one, and the two-slice netlists of the present RTL (18 minutes and 1.7 minutes) | `make equiv` (outside CI) |
-| Synthesized netlist runs a top-level test | passes | `smoke` passes on all three builds (1,313 cycles on the one-slice builds, 810 on the two-slice build) | `make gate-test` (outside CI) |
+| Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | met on all three builds: payload +0.246 ns (284,729 cells), data handling +1.338 ns (306,999 cells), two slices +0.609 ns (706,499 cells, 60 macros); synthesis built under a late derate of 1.06 (1.10 for two slices) that it clears before the reports, ideal clock and wires estimated from fan-out, before layout. The 0.5 ns margin that we hold synthesis to is missed on the one-slice builds, a listed known issue | `make synth` (outside CI) |
+| Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 365,620 of 365,620 nets routed, 0 DRC violations; setup +1.625 ns slow, +4.460 ns fast; hold +0.285 ns slow, +0.142 ns fast; 362,271 cells, 63.7 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=payload` (outside CI) |
+| Layout, data-handling build, whole block | the same | 390,611 of 390,611 nets routed, 0 DRC violations; setup +1.861 ns slow, +4.399 ns fast; hold +0.092 ns slow, +0.022 ns fast; 387,298 cells, 65.9 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=datahandling` (outside CI) |
+| Layout, two-slice build, whole block | the same | 902,937 of 902,937 nets routed, 0 DRC violations; setup +0.907 ns slow, +3.999 ns fast; hold +0.342 ns slow, +0.169 ns fast; 898,565 cells, 49.5 % utilization of a 9.6 x 4.2 mm die with the ports in a 1.4 mm strip between the slices. The first layout of this RTL, from a netlist built under a derate of 1.06, missed setup at the slow corner by 0.246 ns | `make pnr PNR_BUILDS=payload_x2` (outside CI) |
+| Routed netlist equal to its RTL | proved | proved on the payload and data-handling builds in two steps, the synthesized netlist against the RTL with the SRAM macros compared at their pins (3.5 and 12.8 minutes on the shared machine), then the routed netlist against the synthesized one register by register (11 s each) | `make equiv` (outside CI) |
+| Synthesized netlist runs a top-level test | passes | `smoke` passes on all three builds (1,313 cycles on the one-slice builds, 807 on the two-slice build) | `make gate-test` (outside CI) |
 | Netlist started from X leaves reset with every control output known | every output known | all three builds: 68 of 68 control outputs (payload and two-slice) and 64 of 64 (data handling) known from the first cycle after reset; credits and AXI READY come on their specified cycles, no memory access is made, and 70 of 70 register reads (140 of 140 over both slices) return their reset values | `make xstart` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 11 of 11 configurations pass; the largest, protocol-fence, 4,061,235 states in 98 s, and the longest, pipeline-clear, 2,300,300 states in 155 s (four threads, run on the release 1.0 models, which are unchanged) | `make model` (outside CI) |
 | Model check of the two-slice link, per-slice credits, peer fence and joint re-admission | the same | 4 of 4 configurations pass, the largest, slices-credit, 483,959 states in 31 s, the longest, slices-retry, 471,361 states in 50 s (four threads); the four replaced rules of the two-slice review each fail | `make -C model slices slices-err slices-retry slices-credit`, `make -C model plan` (outside CI) |
-| Regression of unit and top-level tests | every test passes | 215 passed, 2 failed, both listed known issues on the two-slice build (`lat_pair`, `scrub_starve`): the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
+| Model check of stashing of I/O writes (specified, not built in the RTL) | the same | 2 of 2 configurations pass: protocol-stash, 1,737,887 states in 74 s, and protocol-stash-err, 458,430 states in 26 s (two threads); the two replaced rules of the stash review (a fill written U, busy marks kept by a write that emptied its way) each fail | `make -C model protocol-stash protocol-stash-err`, `make -C model plan` (outside CI) |
+| Regression of unit and top-level tests | every test passes | 216 passed, 1 failed, the listed known issue `lat_pair` on the two-slice build: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
 | Further seeds outside CI | every test passes | 20 of 20 pass: further two-slice seeds of the random, re-admission and backpressure tests, the two-slice scrub catch-up, and nine one-slice seeds that reach nothing new | `make test-long` (outside CI) |
-| Mutants killed by their tests | every row, at most 2 waived | 61 of 61 live rows killed, the I/O split, memory merge and link split rows (m64 to m77) included; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row | `make mutants` (part of `make ci`) |
-| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,155 of 3,164), branches 99.4 % (1,352 of 1,360), the split units 100 % of both; 39 of 39 cover properties hit, the merge orders of the split units, the wait of an I/O ID for the other slice, the joint re-admission and the scrub cancel in F1 and F2 included; 183 of 203 covergroup bins hit and the other 20 listed as unreachable; 210 runs passed, and 3 listed known issues fail in this build (`mem_occupancy_rw` payload, and `lat_pair` and `scrub_starve` two-slice); 39 of the 41 two-slice top-level rows run, 2 left out for time; the two-slice testbench took 1,364 s of processor time to build; the step took 1,135 s on the shared machine | `make coverage` (part of `make ci`) |
-| Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock and scrub cancel, the tracker-table entry properties, the link split, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 622 s on the shared machine | `make formal` (part of `make ci`) |
+| Mutants killed by their tests | every row, at most 2 waived | 61 of 61 live rows killed; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row. The deliberate test bug of DR-21 (`dv/mutants/planted.tsv`) is killed by the cycle watchdog of `x2_dr21` | `make mutants` (part of `make ci`), `python3 dv/mutants/run.py --planted` |
+| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,250 of 3,259), branches 99.4 % (1,388 of 1,396); 43 of 43 cover properties hit; 182 of 203 covergroup bins hit, 20 listed as unreachable and 1 listed as reachable but not reached (a listed known issue); 210 runs passed, and 3 listed known issues fail in this build (`mem_occupancy_rw` payload, `fence_random` seed 4 data handling, `lat_pair` two-slice); the step took 685 s of runs on a shared machine | `make coverage` (part of `make ci`) |
+| Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock, scrub cancel and forced rows, the tracker-table entry properties, the link split with its REQ bypass and credit drop, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 889 s beside the other CI steps | `make formal` (part of `make ci`) |
 
 ## Building and testing
 
