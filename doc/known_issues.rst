@@ -56,17 +56,18 @@ Targets
   every memory write through one line buffer read port per bank, which is where the margin goes.
 - Netlist checks outside CI. The layout (``make pnr``), the equivalence of the routed netlists
   (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
-  synthesis first and run outside the per-landing CI. They passed on all three builds: the one-slice
-  builds on revision ``8992d2a``, whose one-slice RTL is the present one, and the two-slice build on the
-  present RTL (``syn/README.rst``).
-- Two-slice build, layout. The layout passes the sign-off check with +0.735 ns setup and +0.179 ns hold
-  at worst (``make pnr PNR_BUILDS=payload_x2``), on a die of 9,600 um by 4,200 um that places every port
-  in a 1,400 um strip between the slices, 12 % more area than the first floorplan. That floorplan, 8,600
-  um wide with the ports on the left and right edges, failed in global routing on revision ``8992d2a``
-  with 4,463 tracks of overflow at the line buffer stacks. The left edge of slice 1's bank 0 stack is
-  still the tightest place. On revision ``8992d2a`` global routing left 57 tracks over the derated
-  capacity there, which detailed routing cleared, so a larger netlist may need wider channels in that
-  stack. That layout met hold at the fast corner by only 0.063 ns.
+  synthesis first and run outside the per-landing CI. They were run on the present RTL of all three builds
+  (``syn/README.rst``).
+- Data-handling build, layout. The layout passes with hold at the fast corner met by only 0.022 ns, on a
+  DAT up input to a cluster's DAT queue (``make pnr PNR_BUILDS=datahandling``). Hold is repaired to a
+  margin of 0.2 ns, which the repair did not reach on that path.
+- Two-slice build, layout. The layout passes the sign-off check with +0.907 ns setup and +0.169 ns hold
+  at worst (``make pnr PNR_BUILDS=payload_x2``) from a netlist built under a late derate of 1.10. The
+  netlist of the same RTL built under 1.06 missed setup at the slow corner by 0.246 ns, on ``apb_paddr``
+  to slice 1's register read data and ``rst_n`` to slice 1's ingress queue, two input paths that hold
+  repair had lengthened, because their registers see the clock about 3.2 ns after the clock port. The die
+  is 9,600 um by 4,200 um, with every port in a 1,400 um strip between the slices. The left edge of slice
+  1's bank 0 line buffer stack was the tightest place for routing in earlier runs.
 - Two-slice build, netlist checks. The first equivalence step of the two-slice build peaked at 13.9 GB
   (``make equiv EQUIV_BUILDS=payload_x2 EQUIV_STEPS=synth``), so it needs about 14 GB available. A run
   that the kernel stops for lack of memory goes on without the synthesis stages and ends without an
