@@ -398,11 +398,15 @@ static void line_maybe_lost(line_t *l, uint8_t beats) {
   l->poison_any |= beats;
 }
 
-/* a beat seen with its poison settles an uncertain one */
+/* A beat seen with its poison settles an uncertain one. A beat settled as lost drops the value kept for a hung
+   owner's open Evict, because that value is no longer the line's and no later copy carries it. */
 static int poison_expected(line_t *l, int beat, int expected, int seen) {
   if ((l->poison_any >> beat) & 1) {
     l->poison_any &= (uint8_t)~(1u << beat);
-    if (seen) l->lost |= (uint8_t)(1u << beat);
+    if (seen) {
+      l->lost |= (uint8_t)(1u << beat);
+      l->val.known &= ~beat_bytes((uint8_t)(1u << beat));
+    }
     l->val.poison = (uint8_t)((l->val.poison & ~(1u << beat)) | ((seen ? 1u : 0u) << beat));
     return seen;
   }

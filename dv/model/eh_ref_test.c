@@ -1588,6 +1588,58 @@ static void legal_fence_read_data_after_loss(void) {
          0);
 }
 
+/*
+ * Cluster 2 owns 0xf400 with its Evict open when it hangs, so the line may still be clean in memory. Cluster 1's
+ * ReadUnique was looked up first and its forward to cluster 2 is answered poisoned, which settles the line as
+ * lost while cluster 1 already owns it. Cluster 1 then forwards the poisoned line as a clean owner.
+ */
+static void legal_fence_evict_open_forward_poisoned(void) {
+  uint32_t line = 0xf400 >> 6, zero[4] = {0, 0, 0, 0};
+  int b;
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xf400, 151);
+  eh_ref_req(1, RU, 4, 0xf400, 1, 0, 0);
+  tick();
+  eh_ref_req(2, EV, 0, 0xf400, 1, 0, 0);
+  tick();
+  hang(2);
+  eh_ref_snp(2, S_FWD_UNIQUE, 15, line, 1, 4);
+  tick();
+
+  /* poisoned grant ahead of the poisoned write */
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_dn(1, DD_COMP_DATA, 4, 15, b, UC, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_rsp_up(1, U_COMP_ACK, 15, 0, 0, 0, 0);
+  eh_ref_mem_aw(15, 0xf400, 3, 4, 1);
+  for (b = 0; b < 4; b++) {
+    eh_ref_mem_w(zero, 0xffff, b == 3, 1);
+    tick();
+  }
+  eh_ref_mem_b(15, 0);
+  tick();
+
+  /* clean owner forwards the poisoned line */
+  eh_ref_req(0, RS, 3, 0xf400, 1, 0, 0);
+  tick();
+  eh_ref_snp(1, S_FWD_SHARED, 7, line, 0, 3);
+  tick();
+  eh_ref_rsp_up(1, U_SNP_RESP, 7, 1, 0, 1, 1);
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_up(1, UD_FWD, 7, b, SC, 0, 0, 0, 1, zero);
+    tick();
+  }
+  for (b = 0; b < 4; b++) {
+    eh_ref_dat_dn(0, DD_COMP_DATA, 3, 7, b, SC, 0, 0, 1, zero);
+    tick();
+  }
+  eh_ref_rsp_up(0, U_COMP_ACK, 7, 0, 0, 0, 0);
+  tick();
+  expect("legal open Evict at a hang, line then forwarded poisoned to the next owner and on by it as a clean owner",
+         0);
+}
+
 static void bad_lost_line_clean(void) {
   start(8, 2);
   read_unique_miss(2, 1, 4, 0xdc00, 124);
@@ -2088,6 +2140,7 @@ int main(void) {
   legal_fence_requester_without_compack();
   legal_fence_evict_after_hang();
   legal_fence_read_data_after_loss();
+  legal_fence_evict_open_forward_poisoned();
 
   bad_ack_count();
   bad_missed_sharer();
