@@ -1172,6 +1172,15 @@ only one candidate line that the draw classes as data, so the six rows are five 
 from the other class and prints how many it moved. Four rows fell on the link split and two on the
 downstream merge. None fell on the upstream buffer.
 
+No rows have been drawn yet from the lines changed since release 1.1 (the walker's two new files, the
+line buffer's write lag, the ingress queue heads, the link split's bypass). Rows whose lines moved keep
+their text and got their new line numbers.
+
+``dv/mutants/planted.tsv`` holds deliberate test bugs apart from the drawn rows. Each rebuilds the flawed
+design of a review finding in a copy of the tree, and the rows of one id are applied together. ``python3
+dv/mutants/run.py --planted`` runs each against its test, which must then fail by the testbench's cycle
+watchdog. ``p01`` is the flaw of DR-21, killed by ``x2_dr21``. It takes about a minute and runs outside CI.
+
 ``make mutants`` applies every row to a copy of the tree and runs its test, after that test has passed once
 on the unchanged copy. A failure reported by the testbench, an assertion or the cycle watchdog kills the
 fault; a build error or a wall-clock time-out does not. One row is waived as equivalent. Row m51 resets ``data_write`` of a protocol-engine tracker to 1 instead of 0, and no
