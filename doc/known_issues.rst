@@ -178,6 +178,9 @@ Weaknesses found by reading the design or by the model check
   (37,846 cycles at period 36), not by the proof, whose bounded-wait property failed induction at depths
   12 and 20. A bank that owes a whole pass, and the rule that then makes its oldest row its newest, can
   no longer be reached by the bench, because rows are forced long before.
+- Mutants: no rows have been drawn from the lines changed since release 1.1, so the walker's two new
+  files, the line buffer's write lag, the ingress queue heads and the link split's bypass are tested by
+  their benches, checkers and proofs but have no mutant row of their own yet.
 
 Not built
 ---------
