@@ -148,10 +148,8 @@ It is tagged `v1.0`.
 
 ## Measured results
 
-Figures are those of the release 1.1 RTL. The one-slice RTL is unchanged since revision `8992d2a`, where
-the one-slice netlist figures were measured. Each names the make target that
-measured it. The simulation
-figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
+Figures are those of the present RTL of the main branch, past release 1.1. Each names the make target that
+measured it. The simulation figures come from `make test` with the seeds of `dv/tests/top_tests.txt`.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
