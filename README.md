@@ -161,10 +161,10 @@ measured it. The simulation figures come from `make test` with the seeds of `dv/
 | Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles (payload), 99.9 % with 4 clusters (data handling) | `make top-test TEST=mem_occupancy` |
 | Same, two-slice build, the one memory channel | 85 % or more | 100.0 % | `make top-test TEST=mem_occupancy CFG=payload_x2` |
 | Same, clusters reading and writing random lines (dirty evictions) | 85 % or more (held to the same figure) | 85.1 % (payload), 86.3 % (data handling), seed 1 | `make top-test TEST=mem_occupancy_rw` |
-| Scrub pass over the whole filter | 40,000 cycles | 36,864 cycles from pass end to pass end, idle and under the eight-cluster read load (payload), 36,866 under load (data handling) | `make top-test TEST=scrub_rate` |
+| Scrub pass over the whole filter | 40,000 cycles | 36,864 cycles from pass end to pass end, idle and under the eight-cluster read load, on both one-slice builds | `make top-test TEST=scrub_rate` |
 | Scrub pass of each slice's filter, two-slice build, SCRUB_PERIOD 72 | 40,000 cycles | 36,864 cycles in each slice idle and under the eight-cluster read load; 0.00 % of each slice's lookup slots | `make top-test TEST=scrub_rate CFG=payload_x2` |
 | Lookup slots taken by the scrubber, no errors | 3 % or less | 0.00 % idle and under load on both builds | `make top-test TEST=scrub_rate` |
-| Same, one single-bit filter flip every 64 cycles under the read load | 3 % or less, pass within 40,000 cycles | 1.15 % with 423 correction writes (payload), 1.17 % with 431 (data handling); pass 36,867 and 36,864 cycles | `make top-test TEST=scrub_corr` |
+| Same, one single-bit filter flip every 64 cycles under the read load | 3 % or less, pass within 40,000 cycles | 1.15 % with 423 correction writes (payload), 1.17 % with 431 (data handling); passes of 36,864 cycles on both | `make top-test TEST=scrub_corr` |
 | Same, two-slice build, a flip every 64 cycles in each slice at once | 3 % or less in each slice, pass within 40,000 cycles | 1.17 % with 431 correction writes in each slice, passes of 36,866 and 36,869 cycles, and FILT_CE counts 577 of 577 flips in each slice | `make top-test TEST=scrub_corr CFG=payload_x2` |
 | Scrub pass after bank 0 was kept busy by lookups for 330 scrub periods | 40,000 cycles, 3 % of slots | 36,864 cycles on both builds, at most 32 rows behind the grid; 0.74 % (payload) and 0.42 % (data handling) of slots | `make top-test TEST=scrub_starve` |
 | Same, two-slice build, each slice starved in turn | 40,000 cycles, 3 % of slots | 36,864 cycles (slice 0) and 36,861 (slice 1), at most 32 rows behind the grid, with 0.69 % of the slots in each | `make top-test TEST=scrub_starve CFG=payload_x2` |
