@@ -1532,34 +1532,46 @@ ruleset c : Clu do
 endruleset;
 
 -- I/O PORT
+-- A port's requests take its slots in order. A later write of the ID waits until every earlier one is
+-- ordered (allocated under PLAN_IO_ORDER).
+function IoSlotFree(k : IoIdx) : boolean;
+begin
+  return !io[k].active & forall j : IoIdx do j < k -> io[j].active endforall & gReq < MAX_REQ;
+end;
+
+function IoWritesOrdered() : boolean;
+begin
+  return forall j : IoIdx do
+           (io[j].active & io[j].op = IO_WR)
+           -> (io[j].stage = IO_ORDERED | (PLAN_IO_ORDER & io[j].stage = IO_ALLOC))
+         endforall;
+end;
+
+procedure StartIo(k : IoIdx; l : Line; op : IoOp);
+begin
+  gReq := gReq + 1;
+  io[k].active := true; io[k].op := op; io[k].line := l; io[k].stage := IO_QUEUED;
+  if op = IO_WR then
+    io[k].v := ioNext; ioNext := (ioNext + 1) % NV;
+  endif;
+  io[k].age := 0;
+  for j : IoIdx do if io[j].active & j != k then io[k].age := io[k].age + 1; endif; endfor;
+end;
+
 ruleset l : Line; k : IoIdx do
 
   rule "I/O read"
-    USE_IO & !io[k].active & forall j : IoIdx do j < k -> io[j].active endforall
-    & gReq < MAX_REQ
+    USE_IO & IoSlotFree(k)
   ==>
   begin
-    gReq := gReq + 1;
-    io[k].active := true; io[k].op := IO_RD; io[k].line := l; io[k].stage := IO_QUEUED;
-    io[k].age := 0;
-    for j : IoIdx do if io[j].active & j != k then io[k].age := io[k].age + 1; endif; endfor;
+    StartIo(k, l, IO_RD);
   end;
 
-  -- A later write of the ID waits until every earlier one is ordered (allocated under PLAN_IO_ORDER).
   rule "I/O full-line write"
-    USE_IO & !io[k].active & forall j : IoIdx do j < k -> io[j].active endforall
-    & forall j : IoIdx do
-        (io[j].active & io[j].op = IO_WR)
-        -> (io[j].stage = IO_ORDERED | (PLAN_IO_ORDER & io[j].stage = IO_ALLOC))
-      endforall
-    & gReq < MAX_REQ
+    USE_IO & IoSlotFree(k) & IoWritesOrdered()
   ==>
   begin
-    gReq := gReq + 1;
-    io[k].active := true; io[k].op := IO_WR; io[k].line := l; io[k].stage := IO_QUEUED;
-    io[k].v := ioNext; ioNext := (ioNext + 1) % NV;
-    io[k].age := 0;
-    for j : IoIdx do if io[j].active & j != k then io[k].age := io[k].age + 1; endif; endfor;
+    StartIo(k, l, IO_WR);
     io[k].stash := false;
   end;
 
@@ -1569,19 +1581,10 @@ endruleset;
 -- the bridge, which is the plain write above.
 ruleset l : Line; k : IoIdx; c : Clu do
   rule "I/O full-line write with a stash"
-    USE_STASH & !io[k].active & forall j : IoIdx do j < k -> io[j].active endforall
-    & forall j : IoIdx do
-        (io[j].active & io[j].op = IO_WR)
-        -> (io[j].stage = IO_ORDERED | (PLAN_IO_ORDER & io[j].stage = IO_ALLOC))
-      endforall
-    & gReq < MAX_REQ
+    USE_STASH & IoSlotFree(k) & IoWritesOrdered()
   ==>
   begin
-    gReq := gReq + 1;
-    io[k].active := true; io[k].op := IO_WR; io[k].line := l; io[k].stage := IO_QUEUED;
-    io[k].v := ioNext; ioNext := (ioNext + 1) % NV;
-    io[k].age := 0;
-    for j : IoIdx do if io[j].active & j != k then io[k].age := io[k].age + 1; endif; endfor;
+    StartIo(k, l, IO_WR);
     io[k].stash := true;
     io[k].target := c;
   end;
