@@ -100,19 +100,31 @@ module eh_io_split
   assign io_arready = rst_n && ar_accept;
 
   // ADDRESS STAGES
+  // A burst taken while its stage is empty is offered to its slice in the same cycle, and it is written
+  // into the stage only if the slice does not take it. It is then offered again from the stage head,
+  // since bursts of its ID can only have closed meanwhile. The slice's port registers the burst, so the
+  // path from the pins ends there as it does in the one-slice builds.
   addr_entry_t                     aw_in;
   addr_entry_t                     aw_head;
+  addr_entry_t                     aw_next;  // stage head, or the port's AW past an empty stage
+  logic                            aw_take;
   logic                            aw_empty;
   logic                            aw_pass;
   logic        [STAGE_COUNT_W-1:0] unused_aw_count;
   addr_entry_t                     ar_in;
   addr_entry_t                     ar_head;
+  addr_entry_t                     ar_next;
+  logic                            ar_take;
   logic                            ar_empty;
   logic                            ar_pass;
   logic        [STAGE_COUNT_W-1:0] unused_ar_count;
 
-  assign aw_in = '{id: io_awid, slice: slice_of(io_aw.addr), ax: io_aw};
-  assign ar_in = '{id: io_arid, slice: slice_of(io_ar.addr), ax: io_ar};
+  assign aw_in   = '{id: io_awid, slice: slice_of(io_aw.addr), ax: io_aw};
+  assign ar_in   = '{id: io_arid, slice: slice_of(io_ar.addr), ax: io_ar};
+  assign aw_take = io_awvalid && aw_accept;
+  assign ar_take = io_arvalid && ar_accept;
+  assign aw_next = aw_empty ? aw_in : aw_head;
+  assign ar_next = ar_empty ? ar_in : ar_head;
 
   eh_fifo #(
       .WIDTH($bits(addr_entry_t)),
@@ -120,9 +132,9 @@ module eh_io_split
   ) u_aw_stage (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (io_awvalid && aw_accept),
+      .push (aw_take && !(aw_empty && aw_pass)),
       .wdata(aw_in),
-      .pop  (aw_pass),
+      .pop  (aw_pass && !aw_empty),
       .rdata(aw_head),
       .empty(aw_empty),
       .full (aw_full),
@@ -135,9 +147,9 @@ module eh_io_split
   ) u_ar_stage (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (io_arvalid && ar_accept),
+      .push (ar_take && !(ar_empty && ar_pass)),
       .wdata(ar_in),
-      .pop  (ar_pass),
+      .pop  (ar_pass && !ar_empty),
       .rdata(ar_head),
       .empty(ar_empty),
       .full (ar_full),
@@ -145,24 +157,26 @@ module eh_io_split
   );
 
   // OPEN BURSTS PER ID
-  // A burst is open from leaving its address stage for a slice to its B or RLAST handshake at the port.
-  // An ID's open bursts are all at one slice, so a burst for the other slice waits in its stage.
-  logic [1:0]                            head_valid;
-  logic [1:0][AXI_ID_W-1:0]              head_id;
-  logic [1:0][ SLICE_W-1:0]              head_slice;
-  logic [1:0]                            head_clear;
-  logic [1:0]                            opened;
-  logic [1:0]                            closed;
-  logic [1:0][AXI_ID_W-1:0]              closed_id;
-  logic [1:0][ NUM_IDS-1:0][ OPEN_W-1:0] open_count_q;
-  logic [1:0][ NUM_IDS-1:0][SLICE_W-1:0] open_slice_q;
+  // A burst is open from leaving the split for a slice to its B or RLAST handshake at the port. An ID's
+  // open bursts are all at one slice, so a burst for the other slice waits in its stage. Whether an ID
+  // may go to a slice is decoded from the counts alone, so the port's ID and address only select it.
+  logic [1:0]                                head_valid;
+  logic [1:0][  AXI_ID_W-1:0]                head_id;
+  logic [1:0][   SLICE_W-1:0]                head_slice;
+  logic [1:0]                                head_clear;
+  logic [1:0]                                opened;
+  logic [1:0]                                closed;
+  logic [1:0][  AXI_ID_W-1:0]                closed_id;
+  logic [1:0][   NUM_IDS-1:0][ OPEN_W-1:0]   open_count_q;
+  logic [1:0][   NUM_IDS-1:0][SLICE_W-1:0]   open_slice_q;
+  logic [1:0][NUM_SLICES-1:0][NUM_IDS-1:0]   id_free;  // the ID may open a burst at the slice
 
-  assign head_valid[WR] = !aw_empty;
-  assign head_id[WR]    = aw_head.id;
-  assign head_slice[WR] = aw_head.slice;
-  assign head_valid[RD] = !ar_empty;
-  assign head_id[RD]    = ar_head.id;
-  assign head_slice[RD] = ar_head.slice;
+  assign head_valid[WR] = !aw_empty || aw_take;
+  assign head_id[WR]    = aw_next.id;
+  assign head_slice[WR] = aw_next.slice;
+  assign head_valid[RD] = !ar_empty || ar_take;
+  assign head_id[RD]    = ar_next.id;
+  assign head_slice[RD] = ar_next.slice;
 
   assign opened[WR]    = aw_pass;
   assign opened[RD]    = ar_pass;
@@ -172,17 +186,16 @@ module eh_io_split
   assign closed_id[RD] = io_rid;
 
   for (genvar d = 0; d < 2; d++) begin : g_dir
-    logic [ OPEN_W-1:0] id_count;
-    logic [SLICE_W-1:0] id_slice;
-
-    assign id_count = open_count_q[d][head_id[d]];
-    assign id_slice = open_slice_q[d][head_id[d]];
-    assign head_clear[d] = head_valid[d] && id_count != OPEN_MAX
-                           && (id_count == '0 || id_slice == head_slice[d]);
+    assign head_clear[d] = head_valid[d] && id_free[d][head_slice[d]][head_id[d]];
 
     for (genvar i = 0; i < NUM_IDS; i++) begin : g_id
       logic id_opened;
       logic id_closed;
+
+      for (genvar s = 0; s < NUM_SLICES; s++) begin : g_free
+        assign id_free[d][s][i] = open_count_q[d][i] != OPEN_MAX
+                                  && (open_count_q[d][i] == '0 || open_slice_q[d][i] == SLICE_W'(s));
+      end
 
       assign id_opened = opened[d] && head_id[d] == AXI_ID_W'(i);
       assign id_closed = closed[d] && closed_id[d] == AXI_ID_W'(i);
@@ -209,16 +222,16 @@ module eh_io_split
 
   assign aw_go   = head_clear[WR] && !w_order_full;
   assign ar_go   = head_clear[RD];
-  assign aw_pass = aw_go && sl_awready[aw_head.slice];
-  assign ar_pass = ar_go && sl_arready[ar_head.slice];
+  assign aw_pass = aw_go && sl_awready[aw_next.slice];
+  assign ar_pass = ar_go && sl_arready[ar_next.slice];
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_addr_out
-    assign sl_awid[s]    = aw_head.id;
-    assign sl_aw[s]      = aw_head.ax;
-    assign sl_awvalid[s] = aw_go && aw_head.slice == SLICE_W'(s);
-    assign sl_arid[s]    = ar_head.id;
-    assign sl_ar[s]      = ar_head.ax;
-    assign sl_arvalid[s] = ar_go && ar_head.slice == SLICE_W'(s);
+    assign sl_awid[s]    = aw_next.id;
+    assign sl_aw[s]      = aw_next.ax;
+    assign sl_awvalid[s] = aw_go && aw_next.slice == SLICE_W'(s);
+    assign sl_arid[s]    = ar_next.id;
+    assign sl_ar[s]      = ar_next.ax;
+    assign sl_arvalid[s] = ar_go && ar_next.slice == SLICE_W'(s);
   end
 
   // W OWED AT THE PORT
@@ -235,7 +248,7 @@ module eh_io_split
   ) u_w_owed (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (io_awvalid && aw_accept),
+      .push (aw_take),
       .wdata(io_aw.len),
       .pop  (w_owed_pop),
       .rdata(w_owed_len),
@@ -288,7 +301,7 @@ module eh_io_split
   logic     [        AXLEN_W-1:0] w_beat_q;
   logic                           w_go;
 
-  assign w_order_in = '{slice: aw_head.slice, len: aw_head.ax.len};
+  assign w_order_in = '{slice: aw_next.slice, len: aw_next.ax.len};
 
   eh_fifo #(
       .WIDTH($bits(w_order_t)),
