@@ -168,6 +168,11 @@ module tb_io_split;
   int unsigned  handshakes_before_init;
   int unsigned  resets_done;
   int unsigned  last_slice[2][NUM_IDS];
+  bit           slices_ready;  // slices take every address while they hold fewer than their limit
+  int unsigned  taken_at    [int unsigned];  // cycle of a burst's handshake at the port, by serial
+  int unsigned  delay_of    [int unsigned];  // cycles from the port handshake to the slice handshake
+  int unsigned  ar_newest;  // serial after the latest AR at a slice, so port order is kept across slices
+  int unsigned  aw_newest;
 
   task automatic fail(input string what);
     errors++;
@@ -184,6 +189,7 @@ module tb_io_split;
     end
     read_slice.delete();
     read_beats.delete();
+    taken_at.delete();
     w_routes.delete();
     r_sent.delete();
     b_sent.delete();
@@ -223,6 +229,7 @@ module tb_io_split;
       burst_t burst = ar_wait.pop_front();
       int unsigned s = slice_of(burst.ax.addr);
       ar_expected[s].push_back(burst);
+      taken_at[burst.serial] = cycle;
       io_reads[burst.id].push_back(burst.serial);
       read_slice[burst.serial] = s;
       read_beats[burst.serial] = burst.ax.len + 1;
@@ -235,6 +242,7 @@ module tb_io_split;
       w_route_t route;
       int unsigned s = slice_of(burst.ax.addr);
       aw_expected[s].push_back(burst);
+      taken_at[burst.serial] = cycle;
       io_writes[burst.id].push_back(burst.serial);
       route.slice = s;
       route.left  = burst.ax.len + 1;
@@ -268,6 +276,9 @@ module tb_io_split;
             fail($sformatf("slice %0d AR ID %0d addr %h, expected ID %0d addr %h", s, sl_arid[s],
                            sl_ar[s].addr, burst.id, burst.ax.addr));
           end
+          if (burst.serial < ar_newest) fail($sformatf("AR %0d reached slice %0d after a later AR", burst.serial, s));
+          ar_newest = burst.serial + 1;
+          delay_of[burst.serial] = cycle - taken_at[burst.serial];
           read.serial   = burst.serial;
           read.id       = burst.id;
           read.len      = burst.ax.len;
@@ -287,6 +298,9 @@ module tb_io_split;
             fail($sformatf("slice %0d AW ID %0d addr %h, expected ID %0d addr %h", s, sl_awid[s],
                            sl_aw[s].addr, burst.id, burst.ax.addr));
           end
+          if (burst.serial < aw_newest) fail($sformatf("AW %0d reached slice %0d after a later AW", burst.serial, s));
+          aw_newest = burst.serial + 1;
+          delay_of[burst.serial] = cycle - taken_at[burst.serial];
           write.serial = burst.serial;
           write.id     = burst.id;
           write.len    = burst.ax.len;
@@ -514,8 +528,8 @@ module tb_io_split;
     int unsigned owed = 0;
     for (int i = 0; i < slice_writes[s].size(); i++) owed += slice_writes[s][i].len + 1 - slice_writes[s][i].beats;
 
-    sl_arready[s] <= rst_n && slice_reads[s].size() < SLICE_BURSTS && $urandom_range(99) < 60;
-    sl_awready[s] <= rst_n && slice_writes[s].size() < SLICE_BURSTS && $urandom_range(99) < 60;
+    sl_arready[s] <= rst_n && slice_reads[s].size() < SLICE_BURSTS && ($urandom_range(99) < 60 || slices_ready);
+    sl_awready[s] <= rst_n && slice_writes[s].size() < SLICE_BURSTS && ($urandom_range(99) < 60 || slices_ready);
     sl_wready[s]  <= rst_n && owed != 0 && $urandom_range(99) < 70;
 
     if (!sl_rvalid[s] || sl_rready[s] || !rst_n) begin
@@ -608,6 +622,41 @@ module tb_io_split;
     wait_idle();
   endtask
 
+  // Stages empty and slices ready, a burst must reach its slice in the cycle it is taken at the port. A
+  // read whose ID is open at the other slice waits in the stage, and a read taken after it waits behind.
+  task automatic lone_bursts();
+    int unsigned delays[$];
+    int unsigned first;
+
+    slices_ready = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      first = serial;
+      start_read(AXI_ID_W'(i), make_burst_in(5'(i), 8'd3));
+      wait_idle();
+      start_write(AXI_ID_W'(i), make_burst_in(5'(i), 8'd1));
+      wait_idle();
+      for (int k = 0; k < 2; k++) begin
+        if (delay_of.exists(first + k)) delays.push_back(delay_of[first + k]);
+      end
+    end
+    if (delays.size() != 32) fail($sformatf("%0d of 32 lone bursts reached a slice", delays.size()));
+    else if (delays.max() [0] != 0) fail($sformatf("a lone burst took %0d cycles to its slice", delays.max() [0]));
+    $display("tb_io_split: lone bursts reach their slice %0d to %0d cycles after the port handshake, %0d bursts",
+             delays.min() [0], delays.max() [0], delays.size());
+
+    // pages 1 and 3 hash to different slices
+    first = serial;
+    start_read(4'd2, make_burst_in(5'd1, 8'd7));
+    start_read(4'd2, make_burst_in(5'd3, 8'd0));
+    start_read(4'd5, make_burst_in(5'd1, 8'd0));
+    wait_idle();
+    slices_ready = 1'b0;
+    if (!delay_of.exists(first) || delay_of[first] != 0) fail("the read ahead of a held read did not pass at once");
+    if (!delay_of.exists(first + 1) || delay_of[first + 1] == 0) fail("a read of an ID open at the other slice passed");
+    if (!delay_of.exists(first + 2) || delay_of[first + 2] == 0) fail("a read passed a held read's stage");
+    delay_of.delete();
+  endtask
+
   initial begin
     rst_n           = 1'b0;
     init_done       = 1'b0;
@@ -615,6 +664,9 @@ module tb_io_split;
     ask_percent     = 20;
     id_range        = 4;
     illegal_percent = 5;
+    slices_ready    = 1'b0;
+    ar_newest       = 0;
+    aw_newest       = 0;
     serial          = 0;
     cycle           = 0;
     errors          = 0;
@@ -629,6 +681,7 @@ module tb_io_split;
     release_reset();
     wait (init_done);
     wait_idle();
+    lone_bursts();
     alternate_slices(4'd7, 12);
 
     random_on = 1'b1;
