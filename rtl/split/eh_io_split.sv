@@ -105,15 +105,15 @@ module eh_io_split
   // since bursts of its ID can only have closed meanwhile. The slice's port registers the burst, so the
   // path from the pins ends there as it does in the one-slice builds.
   addr_entry_t                     aw_in;
-  addr_entry_t                     aw_head;
-  addr_entry_t                     aw_next;  // stage head, or the port's AW past an empty stage
+  addr_entry_t                     aw_stage_head;
+  addr_entry_t                     aw_head;  // stage head, or the port's AW past an empty stage
   logic                            aw_take;
   logic                            aw_empty;
   logic                            aw_pass;
   logic        [STAGE_COUNT_W-1:0] unused_aw_count;
   addr_entry_t                     ar_in;
+  addr_entry_t                     ar_stage_head;
   addr_entry_t                     ar_head;
-  addr_entry_t                     ar_next;
   logic                            ar_take;
   logic                            ar_empty;
   logic                            ar_pass;
@@ -123,8 +123,8 @@ module eh_io_split
   assign ar_in   = '{id: io_arid, slice: slice_of(io_ar.addr), ax: io_ar};
   assign aw_take = io_awvalid && aw_accept;
   assign ar_take = io_arvalid && ar_accept;
-  assign aw_next = aw_empty ? aw_in : aw_head;
-  assign ar_next = ar_empty ? ar_in : ar_head;
+  assign aw_head = aw_empty ? aw_in : aw_stage_head;
+  assign ar_head = ar_empty ? ar_in : ar_stage_head;
 
   eh_fifo #(
       .WIDTH($bits(addr_entry_t)),
@@ -135,7 +135,7 @@ module eh_io_split
       .push (aw_take && !(aw_empty && aw_pass)),
       .wdata(aw_in),
       .pop  (aw_pass && !aw_empty),
-      .rdata(aw_head),
+      .rdata(aw_stage_head),
       .empty(aw_empty),
       .full (aw_full),
       .count(unused_aw_count)
@@ -150,7 +150,7 @@ module eh_io_split
       .push (ar_take && !(ar_empty && ar_pass)),
       .wdata(ar_in),
       .pop  (ar_pass && !ar_empty),
-      .rdata(ar_head),
+      .rdata(ar_stage_head),
       .empty(ar_empty),
       .full (ar_full),
       .count(unused_ar_count)
@@ -172,11 +172,11 @@ module eh_io_split
   logic [1:0][NUM_SLICES-1:0][NUM_IDS-1:0]   id_free;  // the ID may open a burst at the slice
 
   assign head_valid[WR] = !aw_empty || aw_take;
-  assign head_id[WR]    = aw_next.id;
-  assign head_slice[WR] = aw_next.slice;
+  assign head_id[WR]    = aw_head.id;
+  assign head_slice[WR] = aw_head.slice;
   assign head_valid[RD] = !ar_empty || ar_take;
-  assign head_id[RD]    = ar_next.id;
-  assign head_slice[RD] = ar_next.slice;
+  assign head_id[RD]    = ar_head.id;
+  assign head_slice[RD] = ar_head.slice;
 
   assign opened[WR]    = aw_pass;
   assign opened[RD]    = ar_pass;
@@ -222,16 +222,16 @@ module eh_io_split
 
   assign aw_go   = head_clear[WR] && !w_order_full;
   assign ar_go   = head_clear[RD];
-  assign aw_pass = aw_go && sl_awready[aw_next.slice];
-  assign ar_pass = ar_go && sl_arready[ar_next.slice];
+  assign aw_pass = aw_go && sl_awready[aw_head.slice];
+  assign ar_pass = ar_go && sl_arready[ar_head.slice];
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_addr_out
-    assign sl_awid[s]    = aw_next.id;
-    assign sl_aw[s]      = aw_next.ax;
-    assign sl_awvalid[s] = aw_go && aw_next.slice == SLICE_W'(s);
-    assign sl_arid[s]    = ar_next.id;
-    assign sl_ar[s]      = ar_next.ax;
-    assign sl_arvalid[s] = ar_go && ar_next.slice == SLICE_W'(s);
+    assign sl_awid[s]    = aw_head.id;
+    assign sl_aw[s]      = aw_head.ax;
+    assign sl_awvalid[s] = aw_go && aw_head.slice == SLICE_W'(s);
+    assign sl_arid[s]    = ar_head.id;
+    assign sl_ar[s]      = ar_head.ax;
+    assign sl_arvalid[s] = ar_go && ar_head.slice == SLICE_W'(s);
   end
 
   // W OWED AT THE PORT
@@ -301,7 +301,7 @@ module eh_io_split
   logic     [        AXLEN_W-1:0] w_beat_q;
   logic                           w_go;
 
-  assign w_order_in = '{slice: aw_next.slice, len: aw_next.ax.len};
+  assign w_order_in = '{slice: aw_head.slice, len: aw_head.ax.len};
 
   eh_fifo #(
       .WIDTH($bits(w_order_t)),
