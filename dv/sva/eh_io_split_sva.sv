@@ -507,6 +507,44 @@ module eh_io_split_sva
   else failed("a_r_take_whole");
 
   // ---------------------------------------------------------------------------
+  // LONE BURSTS
+  // ---------------------------------------------------------------------------
+  // A burst taken while none of its direction is in the split goes to its slice in the same cycle, when
+  // that slice is ready and its ID may open a burst there. The split keeps at most 7 bursts open per ID
+  // and direction, and an AW also needs room in the W order queue of 4.
+  localparam int unsigned SPLIT_OPEN_MAX = 7;
+  localparam int unsigned W_ORDER_DEPTH = 4;
+
+  logic [SLICE_W-1:0] io_ar_slice;
+  logic [SLICE_W-1:0] io_aw_slice;
+  logic               ar_lone;
+  logic               aw_lone;
+
+  assign io_ar_slice = slice_of(io_ar.addr);
+  assign io_aw_slice = slice_of(io_aw.addr);
+
+  assign ar_lone = !(io_ar_fire && ar_held_q == 0 && sl_arready[io_ar_slice] &&
+                     reads_open[io_arid] < (OPEN_W + 2)'(SPLIT_OPEN_MAX) &&
+                     (reads_open[io_arid] == '0 || read_slice_q[io_arid] == io_ar_slice)) ||
+                   sl_ar_fire[io_ar_slice];
+  assign aw_lone = !(io_aw_fire && aw_held_q == 0 && sl_awready[io_aw_slice] && w_bursts_q < W_ORDER_DEPTH &&
+                     writes_open[io_awid] < (OPEN_W + 2)'(SPLIT_OPEN_MAX) &&
+                     (writes_open[io_awid] == '0 || write_slice_q[io_awid] == io_aw_slice)) ||
+                   sl_aw_fire[io_aw_slice];
+
+  a_ar_lone :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_lone)
+  else failed("a_ar_lone");
+  a_aw_lone :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_lone)
+  else failed("a_aw_lone");
+
+  c_ar_lone :
+  cover property (@(posedge clk) disable iff (!rst_n) io_ar_fire && ar_held_q == 0 && sl_ar_fire != '0);
+  c_ar_lone_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) io_ar_fire && ar_held_q == 0 && sl_ar_fire == '0);
+
+  // ---------------------------------------------------------------------------
   // COVERAGE
   // ---------------------------------------------------------------------------
   // A merge order is counted when a burst or B of one slice is taken while the other slice waits, and
@@ -584,6 +622,8 @@ module eh_io_split_sva
       p_sl_held : assert (&sl_held);
       p_r_turns : assert (&r_turns);
       p_b_turns : assert (&b_turns);
+      p_ar_lone : assert (ar_lone);
+      p_aw_lone : assert (aw_lone);
     end
   end
 `endif
