@@ -453,6 +453,8 @@ module eh_io_split_props
   logic [NUM_SLICES-1:0] ar_to_hash;
   logic [NUM_SLICES-1:0] aw_to_hash;
   logic [NUM_SLICES-1:0] sl_held;
+  logic                  ar_lone;
+  logic                  aw_lone;
 
   assign ready_after_init = !(io_awready || io_wready || io_arready) || (rst_n && init_done_q);
   assign one_each = sl_aw_fire != '1 && sl_w_fire != '1 && sl_ar_fire != '1 && sl_r_fire != '1 &&
@@ -475,6 +477,25 @@ module eh_io_split_props
   assign r_port_whole = !io_rvalid || !port_open_q || io_rid == port_rid_q;
   assign io_held = (!io_r_wait_q || (io_rvalid && read_t'({io_rid, io_r}) == io_read_q)) &&
                    (!io_b_wait_q || (io_bvalid && resp_t'({io_bid, io_bresp}) == io_resp_q));
+
+  // A burst taken while none of its direction is in the split goes to its slice in the same cycle, when
+  // that slice is ready and its ID may open a burst there. The split keeps at most 7 bursts open per ID
+  // and direction, and an AW also needs room in the W order queue of 4.
+  logic               ar_second;  // the burst's ID is id_of[1]
+  logic               aw_second;
+  logic [SLICE_W-1:0] ar_slice;
+  logic [SLICE_W-1:0] aw_slice;
+
+  assign ar_second = io_arid == id_of[1];
+  assign aw_second = io_awid == id_of[1];
+  assign ar_slice  = slice_of(io_ar.addr);
+  assign aw_slice  = slice_of(io_aw.addr);
+  assign ar_lone = !(io_ar_fire && ar_flight_q == '0 && sl_arready[ar_slice] && reads_q[ar_second] != 4'd7 &&
+                     (reads_q[ar_second] == '0 || read_slice_q[ar_second] == ar_slice)) ||
+                   sl_ar_fire[ar_slice];
+  assign aw_lone = !(io_aw_fire && aw_flight_q == '0 && sl_awready[aw_slice] && writes_q[aw_second] != 4'd7 &&
+                     (writes_q[aw_second] == '0 || write_slice_q[aw_second] == aw_slice) && order_sent_q < 4) ||
+                   sl_aw_fire[aw_slice];
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rule
     assign ar_to_hash[s] = !sl_arvalid[s] || slice_of(sl_ar[s].addr) == SLICE_W'(s);
@@ -505,6 +526,8 @@ module eh_io_split_props
       p_r_port_whole : assert (r_port_whole);
       p_io_held : assert (io_held);
       p_sl_held : assert (sl_held == '1);
+      p_ar_lone : assert (ar_lone);
+      p_aw_lone : assert (aw_lone);
       p_order_fits : assert (!io_aw_fire || order_count_q != ORDER_COUNT_W'(ORDER_DEPTH) || order_pop);
       p_w_owed_fits : assert (u_dut.u_w_owed.count <= 4'(order_count_q) && !u_dut.w_owed_full);
     end
@@ -516,6 +539,7 @@ module eh_io_split_props
       c_w_second : cover (order_pop && order_q[0].slice == 1'b1 && order_q[0].len == 8'd1 && order_count_q > 1);
       c_r_wait : cover (sl_rvalid == '1 && take_open_q[0] && io_r_fire && r_due);
       c_b_both : cover (sl_b_fire[1] && sl_bvalid[0] && b_due);
+      c_ar_lone : cover (io_ar_fire && sl_ar_fire != '0 && ar_flight_q == '0 && ar_due);
     end
   end
 
