@@ -112,7 +112,46 @@ module eh_snoop_unit_props
   logic                                 rsp_answer;
   logic [        1:0]                   dat_answer;
 
+  // A forward is answered by its SnpResp and, when that says held 1 and fwd 1, all four FwdData beats in
+  // either order. It counts as answered in the cycle after the last of them.
+  logic [NUM_TRK-1:0]            fwd_q;
+  logic [NUM_TRK-1:0]            fwd_resp_q;
+  logic [NUM_TRK-1:0]            fwd_line_q;
+  logic [NUM_TRK-1:0][BEATS-1:0] fwd_beats_q;
+  logic [NUM_TRK-1:0]            fwd_done;
+
   assign taken = snp.valid && (snp.targets & ~snp.room) == '0;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!rst_n) begin
+        fwd_q[t]       <= 1'b0;
+        fwd_resp_q[t]  <= 1'b0;
+        fwd_line_q[t]  <= 1'b0;
+        fwd_beats_q[t] <= '0;
+      end else if (taken && snp.trk == TRK_W'(t)) begin
+        fwd_q[t]       <= snp.opcode == SNP_FWD_SHARED || snp.opcode == SNP_FWD_UNIQUE;
+        fwd_resp_q[t]  <= 1'b0;
+        fwd_line_q[t]  <= 1'b0;
+        fwd_beats_q[t] <= '0;
+      end else begin
+        if (up.rsp_valid && up.rsp.opcode == RSPU_SNP_RESP && up.rsp.htid == TRK_W'(t) && !fwd_resp_q[t]) begin
+          fwd_resp_q[t] <= 1'b1;
+          fwd_line_q[t] <= up.rsp.held && up.rsp.fwd;
+        end
+        for (int l = 0; l < 2; l++) begin
+          if (up.dat_valid[l] && up.dat_hdr[l].opcode == DATU_FWD_DATA && up.dat_hdr[l].htid == TRK_W'(t)) begin
+            fwd_beats_q[t][up.dat_hdr[l].beat] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_fwd_done
+    assign fwd_done[t] = fwd_resp_q[t] && (!fwd_line_q[t] || fwd_beats_q[t] == '1);
+  end
+
   assign rsp_answer = up.rsp_valid && (up.rsp.opcode == RSPU_SNP_RESP || up.rsp.opcode == RSPU_INV_ACK);
 
   for (genvar l = 0; l < 2; l++) begin : g_lane
@@ -132,6 +171,9 @@ module eh_snoop_unit_props
           if (dat_answer[l] && up.dat_hdr[l].htid == TRK_W'(t) && up.dat_cluster[l] == 3'(c)) begin
             answer[t][c] = 1'b1;
           end
+        end
+        if (fwd_q[t]) begin
+          answer[t][c] = fwd_done[t];
         end
       end
       expected_any[t] = expected_q[t] != '0;
@@ -299,6 +341,9 @@ module eh_snoop_unit_props
     if (rst_n) begin
       if (INVARIANTS) begin
         outstanding_exact : assert (outstanding == expected_q);
+        fwd_state_exact : assert (u_dut.u_collect.fwd_q == fwd_q && u_dut.u_collect.fwd_resp_q == fwd_resp_q &&
+                                  u_dut.u_collect.fwd_line_q == fwd_line_q &&
+                                  u_dut.u_collect.fwd_beats_q == fwd_beats_q);
       end
       pending_while_owed : assert ((expected_any & ~snp.pending) == '0);
       pending_only_owed : assert ((snp.pending & ~expected_any) == '0);

@@ -141,6 +141,7 @@ module eh_snoop_unit_sva
   // ---------------------------------------------------------------------------
   // Each snoop is followed from the handshake to the one answer its cluster gives (SnpResp, InvAck or
   // the last SnpRespData beat) or to the proxy answer given for a fenced cluster, lowest cluster first.
+  // A forward is answered a cycle after both its SnpResp and, with fwd 1, its four FwdData beats are in.
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] pair_q;  // taken, not answered
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] on_link_q;  // the flit went out
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] answers;
@@ -148,17 +149,61 @@ module eh_snoop_unit_sva
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] proxy_due_q;
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] on_link;
 
+  // forward answers
+  logic [NUM_TRK-1:0]            fwd_snoop_q;
+  logic [NUM_TRK-1:0]            fwd_resp_in_q;
+  logic [NUM_TRK-1:0]            fwd_line_q;
+  logic [NUM_TRK-1:0][BEATS-1:0] fwd_beats_in_q;
+  logic [NUM_TRK-1:0]            fwd_answered;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!rst_n) begin
+        fwd_snoop_q[t]    <= 1'b0;
+        fwd_resp_in_q[t]  <= 1'b0;
+        fwd_line_q[t]     <= 1'b0;
+        fwd_beats_in_q[t] <= '0;
+      end else if (accepted && (snp.trk == TRK_W'(t))) begin
+        fwd_snoop_q[t]    <= snp.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE};
+        fwd_resp_in_q[t]  <= 1'b0;
+        fwd_line_q[t]     <= 1'b0;
+        fwd_beats_in_q[t] <= '0;
+      end else begin
+        if (up.rsp_valid && (up.rsp.opcode == RSPU_SNP_RESP) && (up.rsp.htid == TRK_W'(t)) &&
+            !fwd_resp_in_q[t]) begin
+          fwd_resp_in_q[t] <= 1'b1;
+          fwd_line_q[t]    <= up.rsp.held && up.rsp.fwd;
+        end
+        for (int l = 0; l < up.LANES; l++) begin
+          if (up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_FWD_DATA) && (up.dat_hdr[l].htid == TRK_W'(t))) begin
+            fwd_beats_in_q[t][up.dat_hdr[l].beat] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_fwd_answered
+    assign fwd_answered[t] = fwd_resp_in_q[t] && (!fwd_line_q[t] || (fwd_beats_in_q[t] == '1));
+  end
+
   always_comb begin
     answers = '0;
     on_link = '0;
     if (up.rsp_valid && ((up.rsp.opcode == RSPU_SNP_RESP) || (up.rsp.opcode == RSPU_INV_ACK)) &&
-        (int'(up.rsp_cluster) < NUM_CLUSTERS)) begin
+        (int'(up.rsp_cluster) < NUM_CLUSTERS) && !fwd_snoop_q[up.rsp.htid]) begin
       answers[up.rsp.htid][up.rsp_cluster] = 1'b1;
     end
     for (int l = 0; l < up.LANES; l++) begin
       if (up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_SNP_RESP_DATA) &&
-          (up.dat_hdr[l].beat == LAST_BEAT) && (int'(up.dat_cluster[l]) < NUM_CLUSTERS)) begin
+          (up.dat_hdr[l].beat == LAST_BEAT) && (int'(up.dat_cluster[l]) < NUM_CLUSTERS) &&
+          !fwd_snoop_q[up.dat_hdr[l].htid]) begin
         answers[up.dat_hdr[l].htid][up.dat_cluster[l]] = 1'b1;
+      end
+    end
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (fwd_snoop_q[t] && fwd_answered[t]) begin
+        answers[t] = pair_q[t];
       end
     end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -319,6 +364,7 @@ module eh_snp_collect_sva
     input logic                                                take,
     input logic           [       TRK_W-1:0]                   take_trk,
     input logic           [MAX_CLUSTERS-1:0]                   take_targets,
+    input logic                                                take_fwd,
           eh_upev_if.sink                                      up,
     input logic           [MAX_CLUSTERS-1:0]                   fenced,
     input logic           [     NUM_TRK-1:0][NUM_CLUSTERS-1:0] outstanding,
@@ -330,6 +376,38 @@ module eh_snp_collect_sva
 
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] posted;
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] answered;
+
+  // a forward counts as answered once its SnpResp and, with fwd 1, all four FwdData beats were in
+  logic [NUM_TRK-1:0]            fwd_taken_q;
+  logic [NUM_TRK-1:0]            resp_seen_q;
+  logic [NUM_TRK-1:0]            line_due_q;
+  logic [NUM_TRK-1:0][BEATS-1:0] beats_seen_q;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!rst_n) begin
+        fwd_taken_q[t]  <= 1'b0;
+        resp_seen_q[t]  <= 1'b0;
+        line_due_q[t]   <= 1'b0;
+        beats_seen_q[t] <= '0;
+      end else if (take && (take_trk == TRK_W'(t))) begin
+        fwd_taken_q[t]  <= take_fwd;
+        resp_seen_q[t]  <= 1'b0;
+        line_due_q[t]   <= 1'b0;
+        beats_seen_q[t] <= '0;
+      end else begin
+        if (up.rsp_valid && (up.rsp.opcode == RSPU_SNP_RESP) && (up.rsp.htid == TRK_W'(t)) && !resp_seen_q[t]) begin
+          resp_seen_q[t] <= 1'b1;
+          line_due_q[t]  <= up.rsp.held && up.rsp.fwd;
+        end
+        for (int l = 0; l < up.LANES; l++) begin
+          if (up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_FWD_DATA) && (up.dat_hdr[l].htid == TRK_W'(t))) begin
+            beats_seen_q[t][up.dat_hdr[l].beat] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_TRK; t++) begin
@@ -343,6 +421,9 @@ module eh_snp_collect_sva
               up.dat_cluster[l] == 3'(c)) begin
             answered[t][c] = 1'b1;
           end
+        end
+        if (fwd_taken_q[t]) begin
+          answered[t][c] = resp_seen_q[t] && (!line_due_q[t] || (beats_seen_q[t] == '1));
         end
       end
     end
@@ -384,6 +465,7 @@ bind eh_snp_collect eh_snp_collect_sva #(
     .take        (take),
     .take_trk    (take_trk),
     .take_targets(take_targets),
+    .take_fwd    (take_fwd),
     .up          (up),
     .fenced      (fenced),
     .outstanding (outstanding),

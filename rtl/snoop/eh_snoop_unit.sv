@@ -169,6 +169,7 @@ module eh_snoop_unit
       .take        (take),
       .take_trk    (snp.trk),
       .take_targets(snp.targets),
+      .take_fwd    ((snp.opcode == SNP_FWD_SHARED) || (snp.opcode == SNP_FWD_UNIQUE)),
       .up          (up),
       .sent        (cl_snp_valid),
       .sent_trk    (link_trk),

@@ -10,6 +10,7 @@ module eh_snp_collect
     input  logic                                         take,
     input  logic           [       TRK_W-1:0]            take_trk,
     input  logic           [MAX_CLUSTERS-1:0]            take_targets,
+    input  logic                                         take_fwd,     // SnpFwdShared or SnpFwdUnique
            eh_upev_if.sink                               up,
     input  logic           [NUM_CLUSTERS-1:0]            sent,         // snoop flit on the link
     input  logic           [NUM_CLUSTERS-1:0][TRK_W-1:0] sent_trk,
@@ -32,15 +33,60 @@ module eh_snp_collect
   // ---------------------------------------------------------------------------
   // ANSWERS
   // ---------------------------------------------------------------------------
-  // FwdData is not an answer: only the owner's own SnpResp ends a forward.
   logic             rsp_answer;
   logic [LANES-1:0] dat_answer;
+  logic             snp_resp;
+  logic [LANES-1:0] fwd_beat;
 
   assign rsp_answer = up.rsp_valid && ((up.rsp.opcode == RSPU_SNP_RESP) || (up.rsp.opcode == RSPU_INV_ACK));
+  assign snp_resp   = up.rsp_valid && (up.rsp.opcode == RSPU_SNP_RESP);
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign dat_answer[l] = up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_SNP_RESP_DATA) &&
                            (up.dat_hdr[l].beat == LAST_BEAT);
+    assign fwd_beat[l]   = up.dat_valid[l] && (up.dat_hdr[l].opcode == DATU_FWD_DATA);
+  end
+
+  // FORWARD ANSWERS
+  // A forward is answered by the owner's SnpResp and, when it says fwd 1, all four FwdData beats, in
+  // either order. Its bit is cleared from these registered flags a cycle after the last part, so that the
+  // upstream lanes stay out of the clear and the answer timer keeps running until the line is in.
+  logic [NUM_TRK-1:0]            fwd_q;       // the tracker's snoop is a forward
+  logic [NUM_TRK-1:0]            fwd_resp_q;  // owner's SnpResp in
+  logic [NUM_TRK-1:0]            fwd_line_q;  // that SnpResp said held 1, fwd 1
+  logic [NUM_TRK-1:0][BEATS-1:0] fwd_beats_q;
+  logic [NUM_TRK-1:0]            fwd_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_q       <= '0;
+      fwd_resp_q  <= '0;
+      fwd_line_q  <= '0;
+      fwd_beats_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TRK; t++) begin
+        if (take && (take_trk == TRK_W'(t))) begin
+          fwd_q[t]       <= take_fwd;
+          fwd_resp_q[t]  <= 1'b0;
+          fwd_line_q[t]  <= 1'b0;
+          fwd_beats_q[t] <= '0;
+        end else begin
+          if (snp_resp && (up.rsp.htid == TRK_W'(t)) && !fwd_resp_q[t]) begin
+            fwd_resp_q[t] <= 1'b1;
+            fwd_line_q[t] <= up.rsp.held && up.rsp.fwd;
+          end
+          for (int l = 0; l < LANES; l++) begin
+            if (fwd_beat[l] && (up.dat_hdr[l].htid == TRK_W'(t))) begin
+              fwd_beats_q[t][up.dat_hdr[l].beat] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_fwd_done
+    assign fwd_done[t] = fwd_resp_q[t] && (!fwd_line_q[t] || (fwd_beats_q[t] == '1));
   end
 
   // ---------------------------------------------------------------------------
@@ -61,6 +107,7 @@ module eh_snp_collect
             clear[t][c] = 1'b1;
           end
         end
+        clear[t][c] = fwd_q[t] ? fwd_done[t] : clear[t][c];
       end
     end
   end
