@@ -16,7 +16,8 @@ package eh_tb_cluster_pkg;
     HANG_COMP_ACK,    // instead of a CompAck
     HANG_WRITE_DATA,  // at the DBIDResp of a WriteBack
     HANG_OPERAND,     // at the DBIDResp of an Atomic
-    HANG_FORWARD      // after hang_beats beats of a FwdData
+    HANG_FORWARD,     // after hang_beats beats of a FwdData
+    HANG_FORWARD_RESP // after the SnpResp of a forward, sent first, and hang_beats beats of its FwdData
   } hang_point_e;
 
   // OWN REQUEST
@@ -153,8 +154,9 @@ package eh_tb_cluster_pkg;
     hang_point_e hang_at = HANG_NONE;
     bit hang_any_line = 1;
     line_t hang_line;
-    int unsigned hang_beats = 0;  // HANG_FORWARD: beats sent before the stop
+    int unsigned hang_beats = 0;  // HANG_FORWARD and HANG_FORWARD_RESP: beats sent before the stop
     bit hung;
+    bit hang_next;  // HANG_FORWARD_RESP: stop at the next cycle
     int unsigned hang_cycle;
     int unsigned last_down_cycle;  // last flit the home sent on this link
     int unsigned down_after_hang;  // flits the home sent after the hang
@@ -697,6 +699,7 @@ package eh_tb_cluster_pkg;
             response.dirty  = dirty;
             response.shared = snoop.op == SNP_FWD_SHARED;
             order           = forward_order == 0 ? urand_range(0, 2) : forward_order;
+            if (hang_matches(HANG_FORWARD_RESP, snoop.line)) order = 2;
             if (order == 1) begin
               message.then_rsp = response;
               data_queue.push_back(message);
@@ -752,7 +755,7 @@ package eh_tb_cluster_pkg;
       int            pick;
       bit snp_pulse, rspd_pulse, datd_pulse;
 
-      if (hang_at == HANG_NOW) hang_now();
+      if (hang_at == HANG_NOW || hang_next) hang_now();
       if (hung) begin
         hung_tick();
         return;
@@ -915,6 +918,17 @@ package eh_tb_cluster_pkg;
           hung_tick();
           return;
         end
+
+        // The stop waits for the next cycle, because a SnpResp sent in this one must still reach the
+        // home and the reference model before the hang.
+        if (message.op == DATU_FWD_DATA && message.next_beat == hang_beats &&
+            hang_matches(HANG_FORWARD_RESP, message.line)) begin
+          hang_next = 1;
+          vif.snp_credit  <= 1'b0;
+          vif.rspd_credit <= 1'b0;
+          vif.datd_credit <= 1'b0;
+          return;
+        end
         datu_credits--;
         vif.datu_valid       <= 1'b1;
         vif.datu_opcode      <= message.op;
@@ -988,6 +1002,7 @@ package eh_tb_cluster_pkg;
     function void hang_now();
       if (hung) return;
       hung       = 1;
+      hang_next  = 0;
       hang_cycle = cycle;
       collect_lost();
       foreach (by_txn[txn])
@@ -1095,6 +1110,7 @@ package eh_tb_cluster_pkg;
     // only at the joint re-admission, because until then both slices treat the cluster as fenced.
     function void restart();
       hung       = 0;
+      hang_next  = 0;
       hang_at    = HANG_NONE;
       fence_seen = 0;
       lost_lines.delete();
