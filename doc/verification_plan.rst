@@ -238,6 +238,15 @@ Test                        Purpose
 ``fence_err``               A dirty line lost with its way whose owner is then fenced, and a line never cached
                             in that set, both served poisoned until software clears the ERR ways
 ``fence_bound``             Fenced work and sweep time, see `Measurements`_
+``fwd_stall``               Shared and unique forwards whose owner sends its SnpResp in the cycle after
+                            the snoop, then 0 to 3 FwdData beats, and stops, with TIMEOUT 64 and, on the
+                            two-slice build, lines of both slices. The owner's answer timer must run out
+                            64 to 96 cycles after the snoop and fence it with cause 0 and the line. The
+                            requester gets the beats received as sent and the others poisoned with zero
+                            data, memory is written once with the same beats and poison, and ERR_LOST
+                            names the line. Reads of the other clusters complete, and the owner is
+                            re-admitted after the sweep. A control forward with all four beats after the
+                            SnpResp must complete with no fence. ``+fwd_stall_case=n`` runs case n alone
 ``io_part_poison``          Partial I/O writes over beats that memory returns poisoned, on a line held by no
                             cluster, shared, unique clean and unique dirty. A beat written whole reads clean
                             with the new data, and a beat written in part stays poisoned in memory, on CompData
