@@ -292,6 +292,13 @@ Test                        Purpose
                             requests of all clusters, and eight later ones of cluster 1, must complete
                             normally, and memory must match the golden memory. Fails unless at least 8
                             early flits and one round's flit went out without a credit
+``reset_short``             One-cycle resets 4, 5, 17 and 60 cycles after a FENCE_FORCE of a stopped
+                            cluster, during its sweep, in mid-traffic, in the filter initialization, and twice
+                            two cycles apart, with every bound assertion on. After each, FENCE_STATUS is
+                            read from cycle 1 with no wait state and must read 0, every register must read
+                            its reset value after the initialization, the requests and AR queued at the
+                            release must complete, and every cluster, the fenced one first, must be served.
+                            The golden memory takes the memory image at each reset
 ==========================  ==============================================================================
 
 A test prints its PASS line only when the testbench, the reference model and every bound assertion report
@@ -354,8 +361,8 @@ The two-slice rows of ``dv/tests/top_tests.txt`` are ``init_reset``, ``smoke``, 
 ``same_set``, ``random`` (seeds 1 and 2, and seed 3 from a random start), ``retry``, ``backpressure``,
 ``reset_mid``, ``atomic_random``, ``io_random``, ``poison``, ``lat_miss``, ``mem_occupancy``,
 ``scrub_rate``, ``scrub_corr``, ``scrub_starve``, ``scrub_starve_pass``, ``scrub_lone``, ``req_no_credit``,
-``fence_bound``, ``fence_slices`` and ``regs_slices``. The directed tests of the split units are added
-beside them. The last two also run on the one-slice builds.
+``reset_short``, ``fence_bound``, ``fence_slices`` and ``regs_slices``. The directed tests of the split
+units are added beside them. The last two also run on the one-slice builds.
 
 ==================  ========================================================================================
 Test                Purpose

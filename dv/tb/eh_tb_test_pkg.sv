@@ -94,6 +94,7 @@ package eh_tb_test_pkg;
         "x2_dr21":        test_x2_dr21();
         "req_no_credit":  test_req_no_credit();
         "scrub_starve_pass": test_scrub_starve_pass();
+        "reset_short":    test_reset_short();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1213,6 +1214,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_x2.sv"
 `include "eh_tb_tests_cover_x2.sv"
 `include "eh_tb_tests_link.sv"
+`include "eh_tb_tests_reset_short.sv"
   endclass
 
   eh_tb_tests tests = new();
