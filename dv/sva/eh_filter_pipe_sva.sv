@@ -79,6 +79,9 @@ module eh_filter_pipe_sva
   default clocking cb @(posedge clk);
   endclocking
 
+  // A reset leaves the sampled history of $past in place, so a rule that looks back also needs rst_n
+  // high over that depth.
+
   // F0
   a_nothing_before_init :
   assert property (f0_fire |-> init_done && rst_n)
@@ -186,7 +189,7 @@ module eh_filter_pipe_sva
 
   // F1 ENTRY
   a_f1_one_source :
-  assert property (disable iff (!rst_n) f1_valid == ((int'($past(
+  assert property (disable iff (!rst_n) $past(rst_n) |-> f1_valid == ((int'($past(
       reissue_valid && reissue_ready
   )) + int'($past(
       alloc_fire
@@ -194,7 +197,7 @@ module eh_filter_pipe_sva
   else $error("F1 entry without exactly one source");
 
   a_f1_reissue :
-  assert property (disable iff (!rst_n) $past(
+  assert property (disable iff (!rst_n) $past(rst_n) && $past(
       reissue_valid && reissue_ready
   ) |-> f1_trk == $past(
       reissue_trk
@@ -204,7 +207,7 @@ module eh_filter_pipe_sva
   else $error("F1 holds another lookup than the re-issue that entered");
 
   a_f1_alloc :
-  assert property (disable iff (!rst_n) $past(
+  assert property (disable iff (!rst_n) $past(rst_n) && $past(
       alloc_fire
   ) |-> f1_trk == $past(
       alloc_trk
@@ -388,7 +391,8 @@ module eh_filter_pipe_sva
   else $error("reclaim and victim opened in one cycle");
 
   a_inject_armed :
-  assert property (disable iff (!rst_n) filt_done |-> $past(filt_arm, 2))
+  assert property (disable iff (!rst_n) $past(rst_n) && $past(rst_n, 2) && filt_done |->
+                   $past(filt_arm, 2))
   else $error("injection written without an arm");
 
   a_scrub_events_known :

@@ -80,7 +80,7 @@ module eh_io_bridge_sva
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_trk
     a_taken_after_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) io.rdata_taken[t] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && io.rdata_taken[t] |-> $past(
         io.rdata_ready[t]
     ))
     else failed("a_taken_after_ready");

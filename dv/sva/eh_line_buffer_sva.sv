@@ -84,7 +84,8 @@ module eh_line_buffer_sva
     assert property (@(posedge clk) disable iff (!rst_n) rd_fire[r] |-> ##LB_RD_LAT rvalid[r])
     else failed("a_read_returns");
     a_read_return_was_asked :
-    assert property (@(posedge clk) disable iff (!rst_n) rvalid[r] |-> $past(rd_fire[r], LB_RD_LAT))
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rst_n [* LB_RD_LAT] ##1 rvalid[r] |-> $past(rd_fire[r], LB_RD_LAT))
     else failed("a_read_return_was_asked");
   end
 
@@ -103,7 +104,8 @@ module eh_line_buffer_sva
   assert property (@(posedge clk) disable iff (!rst_n) inj.lb_done |-> !inj_seen_q)
   else failed("a_inject_once");
   a_inject_at_write :
-  assert property (@(posedge clk) disable iff (!rst_n) inj.lb_done |-> $past(inj.lb_arm && (wr_fire != '0)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) && inj.lb_done |-> $past(inj.lb_arm && (wr_fire != '0)))
   else failed("a_inject_at_write");
 
   // A BANK REPORTS ITS OWN TRACKERS, ONE KIND AT A TIME

@@ -409,7 +409,8 @@ module eh_protocol_engine_sva
 
   a_err_mark_ends_with_clean_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $fell(fenced_err) |-> $past(walk.clear_pass, 2) && !$past(walk.clear_pass) && !$past(pass_fenced_q));
+    $past(rst_n) && $past(rst_n, 2) && $fell(fenced_err) |->
+      $past(walk.clear_pass, 2) && !$past(walk.clear_pass) && !$past(pass_fenced_q));
 
   a_filter_write :
   assert property (@(posedge clk) disable iff (!rst_n)

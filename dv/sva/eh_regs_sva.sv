@@ -93,7 +93,8 @@ module eh_regs_sva
   else failed("a_pulses_single");
 
   a_readmit_fenced :
-  assert property (@(posedge clk) disable iff (!rst_n) (fence.readmit_req & ~$past(fence.fenced, 2)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(rst_n, 2) |->
+                   (fence.readmit_req & ~$past(fence.fenced, 2)) == '0)
   else failed("a_readmit_fenced");
 
   a_filt_arm_held :

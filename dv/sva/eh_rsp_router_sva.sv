@@ -67,7 +67,7 @@ module eh_rsp_router_sva
   assert property (@(posedge clk) disable iff (!rst_n) lbr.valid && lbr.ready |-> ##LB_RD_LAT lbr.rvalid)
   else failed("a_slot_read_returns");
   a_slot_read_return_was_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) lbr.rvalid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n [* LB_RD_LAT] ##1 lbr.rvalid |-> $past(
       lbr.valid && lbr.ready, LB_RD_LAT
   ))
   else failed("a_slot_read_return_was_asked");
@@ -172,7 +172,7 @@ module eh_rsp_router_sva
     else failed("a_datu_credit_bound");
     a_no_credit_before_init :
     assert property (@(posedge clk) disable iff (!rst_n) cl_rspu_credit[c] || cl_datu_credit[c] |-> $past(
-        init_done
+        rst_n && init_done
     ))
     else failed("a_no_credit_before_init");
     a_rspu_sent_with_credit :

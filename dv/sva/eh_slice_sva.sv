@@ -52,6 +52,8 @@ module eh_slice_sva
   // ---------------------------------------------------------------------------
   // FENCE AND RE-ADMISSION
   // ---------------------------------------------------------------------------
+  // A reset leaves the sampled history of $fell and $past in place, so a re-admission is judged only
+  // when the edge before it saw rst_n high.
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_fence
     a_armed_only_fenced :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -70,12 +72,12 @@ module eh_slice_sva
 
     a_readmit_only_when_both_armed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $fell(cl_fenced[c]) |-> $past(readmit_armed[c] && peer_readmit_armed[c]))
+        $past(rst_n) && $fell(cl_fenced[c]) |-> $past(readmit_armed[c] && peer_readmit_armed[c]))
     else $error("slice %0d: cluster %0d re-admitted without both arms", SLICE, c);
 
     a_readmit_with_peer :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $fell(cl_fenced[c]) |-> !peer_fenced[c])
+        $past(rst_n) && $fell(cl_fenced[c]) |-> !peer_fenced[c])
     else $error("slice %0d: cluster %0d re-admitted while the other slice keeps it fenced", SLICE, c);
   end
 

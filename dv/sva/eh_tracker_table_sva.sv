@@ -49,6 +49,8 @@ module eh_tracker_table_sva
   default clocking cb @(posedge clk);
   endclocking
 
+  // The disable leaves the sampled history of $past in place, so a rule that looks back also needs
+  // rst_n high over that depth.
   default disable iff (!rst_n);
 
   localparam int unsigned WAKE_BOUND = 4000;  // cycles a lookup may wait for a free internal entry
@@ -131,21 +133,22 @@ module eh_tracker_table_sva
 
   // a victim is opened one cycle after its decision, so the next victim and allocation must avoid it
   victim_pair_apart :
-  assert property ($past(victim_valid) && victim_valid |-> int_free_trk != $past(int_free_trk))
+  assert property ($past(rst_n) && $past(victim_valid) && victim_valid |->
+                   int_free_trk != $past(int_free_trk))
   else begin
     failures++;
     $error("victim_pair_apart");
   end
 
   alloc_apart_from_victim :
-  assert property ($past(victim_valid) && alloc_fire |-> alloc_trk != $past(int_free_trk))
+  assert property ($past(rst_n) && $past(victim_valid) && alloc_fire |-> alloc_trk != $past(int_free_trk))
   else begin
     failures++;
     $error("alloc_apart_from_victim");
   end
 
   victim_opened :
-  assert property ($past(
+  assert property ($past(rst_n) && $past(rst_n, 2) && $past(
       victim_valid, 2
   ) |-> open[$past(
       int_free_trk, 2
@@ -164,7 +167,8 @@ module eh_tracker_table_sva
   // The table does not chain an allocation of the victim's line in the cycle the victim is entered,
   // because the set interlock holds every allocation of that set until then.
   no_alloc_at_victim_entry :
-  assert property ($past(victim_valid) && alloc_fire |-> line_of(alloc_addr) != $past(victim_line))
+  assert property ($past(rst_n) && $past(victim_valid) && alloc_fire |->
+                   line_of(alloc_addr) != $past(victim_line))
   else begin
     failures++;
     $error("no_alloc_at_victim_entry");
@@ -185,15 +189,15 @@ module eh_tracker_table_sva
   end
 
   internal_count :
-  assert property (count_ones(open & internal) + int'($past(victim_valid)) + int'(rsv_valid) <=
-                   INTERNAL_TRK)
+  assert property ($past(rst_n) |->
+                   count_ones(open & internal) + int'($past(victim_valid)) + int'(rsv_valid) <= INTERNAL_TRK)
   else begin
     failures++;
     $error("internal_count");
   end
 
   int_free_count :
-  assert property (int_free_valid == (count_ones(
+  assert property ($past(rst_n) |-> int_free_valid == (count_ones(
       open & internal
   ) + int'($past(
       victim_valid
@@ -239,7 +243,7 @@ module eh_tracker_table_sva
 
   // PARKED FOR AN INTERNAL ENTRY
   one_wake :
-  assert property (count_ones($past(park_int) & ~park_int & ready) <= 1)
+  assert property ($past(rst_n) |-> count_ones($past(park_int) & ~park_int & ready) <= 1)
   else begin
     failures++;
     $error("one_wake");
