@@ -117,18 +117,10 @@
       ctl.pslice  <= 1'b0;
     endtask
 
-    // Releases the reset with a read queued at every cluster and an AR at every port, and reads
-    // FENCE_STATUS of each slice from cycle 1. Then waits for the initialization and checks the registers,
-    // the queued requests and one request of every cluster.
-    task automatic release_and_check(string what, int fenced);
-      eh_tb_cl_req requests[$];
-      eh_tb_io_txn reads[$];
+    // Releases the reset and reads FENCE_STATUS of each slice from cycle 1.
+    task automatic release_with_reads(string what);
       logic [31:0] value;
       int unsigned setup, waits;
-
-      for (int c = 0; c < num_clusters; c++)
-        requests.push_back(clusters[c].start(c % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, fresh_line_at(c % NUM_SLICES)));
-      for (int p = 0; p < num_io; p++) reads.push_back(masters[p].start_read(fresh_line_at(p % NUM_SLICES), p));
       apb_lock.get(1);
       ctl.rst_n <= 1'b1;
       for (int s = 0; s < NUM_SLICES; s++) begin
@@ -138,6 +130,18 @@
                          what, s, setup, waits, value));
       end
       apb_lock.put(1);
+    endtask
+
+    // Releases the reset with a read queued at every cluster and an AR at every port. Then waits for the
+    // initialization and checks the registers, the queued requests and one request of every cluster.
+    task automatic release_and_check(string what, int fenced);
+      eh_tb_cl_req requests[$];
+      eh_tb_io_txn reads[$];
+
+      for (int c = 0; c < num_clusters; c++)
+        requests.push_back(clusters[c].start(c % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, fresh_line_at(c % NUM_SLICES)));
+      for (int p = 0; p < num_io; p++) reads.push_back(masters[p].start_read(fresh_line_at(p % NUM_SLICES), p));
+      release_with_reads(what);
 
       wait_init();
       wait fork;
@@ -263,8 +267,12 @@
       string what = "reset during the initialization";
       unsettle_registers(round);
       pulse_reset();
-      ctl.rst_n <= 1'b1;
-      wait_cycles(ROWS / 2);
+
+      // requests queued for the first initialization, which the second reset discards
+      for (int c = 0; c < num_clusters; c++) void'(clusters[c].start(REQ_READ_SHARED, fresh_line_at(c % NUM_SLICES)));
+      for (int p = 0; p < num_io; p++) void'(masters[p].start_read(fresh_line_at(p % NUM_SLICES), p));
+      release_with_reads(what);
+      wait_cycles(ROWS / 2 - 2 * NUM_SLICES);
       if (ctl.init_done) fail($sformatf("%s: the home accepted before its initialization ended", what));
       $display("%s: rst_n low in cycle %0d, %0d cycles after the last", what, cycle + 1, cycle + 1 - reset_cycle);
       pulse_reset();
