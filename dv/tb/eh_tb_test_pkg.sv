@@ -95,6 +95,7 @@ package eh_tb_test_pkg;
         "req_no_credit":  test_req_no_credit();
         "scrub_starve_pass": test_scrub_starve_pass();
         "fwd_stall":      test_fwd_stall();
+        "reset_short":    test_reset_short();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1215,6 +1216,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_cover_x2.sv"
 `include "eh_tb_tests_link.sv"
 `include "eh_tb_tests_fwd_stall.sv"
+`include "eh_tb_tests_reset_short.sv"
   endclass
 
   eh_tb_tests tests = new();
