@@ -1057,9 +1057,15 @@ Poison
   A correctable slot error is corrected on the read and counted in the LB_CE record with its tracker.
   Reads of both banks in one cycle report two events, and both are counted. The FIRST register then
   names the one of bank 0, the even tracker.
+- A slot error is corrected or poisoned on the way out and never written back, so it is counted at every
+  read of the beat until the beat is written again. A forwarded dirty line is read once for the CompData
+  and once for the memory write, so each of its slot errors counts twice.
 - For tests, INJ_LB_TARGET and INJ_LB_BITS choose a tracker's beat and one or two stored bits (0 to 127
   data, 128 to 143 check bits, low half first), and INJ_CTRL.LB_ARM flips them at the next write of that
   beat. The arm falls when the flipped beat has been written, and each arming flips one write only.
+- A slot beat is stored as two 64-bit halves, each with its own 8 check bits (data bits 0 to 63 with check
+  bits 128 to 135, and 64 to 127 with 136 to 143). Two flipped bits in one half give an uncorrectable
+  error. One flipped bit in each half is corrected in each half and counted as one LB_CE event per read.
 
 Scrubber
 ~~~~~~~~

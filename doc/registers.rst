@@ -559,8 +559,9 @@ buffer flips the chosen beat of the chosen slot at its next write.
 
 The arm bit reads 1 until the flip has been written and then falls by itself. Setting it again in the cycle
 it falls arms a new injection. The target and bit registers must not change while their arm bit is set.
-One bit gives a correctable error, and two different bits give an uncorrectable one. INJ_LB_BITS values
-from 144 to 255 are reserved.
+In the filter, one bit gives a correctable error and two different bits give an uncorrectable one. In the
+line buffer the outcome depends on the halves of the beat that the bits fall in, as given under `Poison`_.
+INJ_LB_BITS values from 144 to 255 are reserved.
 
 INJ_FILT_TARGET (0x180)
 ^^^^^^^^^^^^^^^^^^^^^^^
