@@ -919,6 +919,8 @@ When a timer expires, that cluster is fenced and IRQ_STATUS.FENCE is set. Timers
 cluster never gets a healthy one fenced:
 
 - Each cluster's snoop answer has its own timer, started when the snoop is sent on that cluster's link.
+- The answer to a forward is the owner's SnpResp and all four FwdData beats, which may come in either
+  order. The owner's timer runs from the snoop until both are in, and the SnpResp does not restart it.
 - A snoop, RSP down or DAT down message that waits for a credit of its cluster is timed from the cycle it
   reaches the head of that cluster's queue, and again after each flit of it that goes out.
 - R's CompAck timer starts only when the home has sent R the CompData or Comp and the last relayed InvAck.
@@ -959,8 +961,10 @@ timeout's cause and line in the record.
 In the two-slice build each slice fences a cluster on its own timeouts and FENCE_FORCE writes, and the
 other slice follows. A cluster fenced in one slice is fenced in the other in the next cycle, with cause 4
 there. Such a peer fence goes ahead of the fences that wait in that slice, so it is never delayed by
-them. When the cluster has a timeout or FENCE_FORCE of its own in that slice in the same cycle, or waits
-there for its fence cycle, the record takes the own cause instead. Either way the fence is an event of
+them. That slice's record keeps an own cause instead when its own timeout or FENCE_FORCE would have
+fenced the cluster there in the cycle of the peer fence or earlier. A timeout fences in the cycle after
+its expiry, and a FENCE_FORCE whose access phase is in cycle n fences in cycle n + 2. An own FENCE_FORCE
+that would fence later is ignored, and the record holds cause 4. Either way the fence is an event of
 both slices' FENCE records and sets IRQ_STATUS.FENCE in both. Each slice then completes its own work for
 the cluster and runs its own sweep, as below.
 
@@ -970,6 +974,12 @@ When cluster F is fenced:
   to F, and F's reservations and owed place are released. Flits of F still buffered in the home are
   discarded. A snoop, RSP down or DAT down flit chosen in the cycle before the fence still leaves in the
   first fenced cycle, and nothing follows it. Credit pulses from F are ignored until it is re-admitted.
+- An RSP up flit is applied to its tracker at most 32 cycles after it arrives (16 on the data-handling
+  build, and 64 on the two-slice build counted from its arrival at the link split). A DAT up beat is
+  applied at most 192 cycles after it arrives (96 and 384), not counting the cycles in which the line
+  buffer writes a memory read beat, because memory read data always goes first. Only flits that arrived
+  within that many cycles before the first fenced cycle can therefore be discarded. The trackers that
+  waited for them are completed by the rules below, as for a forward cut by the fence.
 - Downstream messages for F are discarded as they are issued, and those queued for F are discarded within
   a few cycles, so no tracker waits on F's link.
 - Every snoop pending at F is answered on its behalf at once, with InvAck relayed to the requester where
@@ -1542,9 +1552,9 @@ Fencing across slices
 ~~~~~~~~~~~~~~~~~~~~~
 
 A slice fences a cluster on its own causes, as in `Agent timeout and fencing`_. The other slice then fences
-the same cluster, at most 2 cycles after the first fenced cycle, and records the cause "peer slice" (see
-`Registers`_). A slice that has fenced the cluster on its own cause by then keeps that cause. Each fence
-is recorded and sets IRQ_STATUS.FENCE in its own slice.
+the same cluster in the cycle after the first fenced cycle, and records the cause "peer slice" (see
+`Registers`_) unless it keeps an own cause by the rule of `Agent timeout and fencing`_. Each fence is
+recorded and sets IRQ_STATUS.FENCE in its own slice.
 
 - From the first fenced cycle in either slice, the link split isolates the cluster. It drops the cluster's
   upstream flits, discards the flits it holds for either slice or for the cluster, sends nothing to the
@@ -1595,7 +1605,7 @@ I/O R and B                        In order per ID across both slices. Turns whe
                                    whole, order across IDs free
 APB                                One slice per access, by PADDR[12]
 Interrupts                         OR of the two slices
-Fence                              The peer slice fences within 2 cycles. Re-admission is joint
+Fence                              The peer slice fences in the next cycle. Re-admission is joint
 =================================  ========================================================================
 
 .. include:: registers.rst
