@@ -434,6 +434,9 @@ exactly this.
   request of its own outstanding.
 - Poison is kept per beat with the line and returned on FwdData, SnpRespData and WriteData. A cluster never
   clears poison by forwarding or writing back.
+- A cluster may be reset on its own only while it is fenced. Software writes FENCE_FORCE and waits until
+  FENCE_STATUS shows the cluster fenced, and the cluster is re-admitted after the sweep as in `Sweep and
+  re-admission`_.
 
 Snoop answers
 ~~~~~~~~~~~~~
@@ -1368,8 +1371,10 @@ in 1,024 cycles.
   the memory must be reset with the home, and the clusters must come out of it with empty caches. A memory
   write that had all its beats accepted may or may not have been done.
 
-A cluster reset on its own is seen by the home as a hung cluster, which is fenced and later re-admitted as
-described in `Sweep and re-admission`_.
+The home has no input that tells it of a cluster reset. A cluster reset on its own answers snoops as
+holding nothing, so the home would take memory as current for lines the cluster held dirty, and it would
+keep the SNP, RSP down and DAT down credits the cluster returned before. A cluster is therefore reset on
+its own only while it is fenced, as the cluster obligations require.
 
 Two-slice build
 ---------------
