@@ -401,8 +401,9 @@ Channel rules
 - RetryAck and PCrdGrant to one cluster travel on one ordered path, separate from the tracker messages.
   Their order relative to other RSP down messages is free.
 - The AtomicData operand is in bits 63:0, with the CAS swap value in bits 127:64 and the CAS compare value
-  in bits 63:0. A 32-bit operand is in the low 32 bits of each half. The old value returned on DAT down is
-  in bits 63:0, or in bits 31:0 for a 32-bit atomic.
+  in bits 63:0. A 32-bit operand is in the low 32 bits of each half. Bits that the operation does not use
+  are ignored, which are bits 127:64 for every operation but CAS and the upper 32 bits of each half for a
+  32-bit atomic. The old value returned on DAT down is in bits 63:0, or in bits 31:0 for a 32-bit atomic.
 
 Cluster obligations
 -------------------
@@ -688,7 +689,8 @@ taken in age order, the age of a request counting from the cycle it reached the 
 - A request allocates a tracker if one is free beyond those reserved and no agent is owed one, or if it has
   allow_retry = 0 and its agent holds a reservation.
 - A cluster request with allow_retry = 1 that cannot allocate is answered RetryAck, and its cluster joins
-  the owed order. While any agent is owed a tracker, every new cluster request with allow_retry = 1 is
+  the owed order. A cluster already in the owed order keeps its place when another of its requests is
+  answered RetryAck. While any agent is owed a tracker, every new cluster request with allow_retry = 1 is
   retried.
 - An I/O request is never retried. It joins the owed order without a message and waits at the head of its
   port's queue.

@@ -679,7 +679,8 @@ Code  Event                 Agent  Counted when
 25    POISON_BEAT           yes    A DAT down beat with poison 1 leaves on a cluster link, or an R beat with
                                    RRESP SLVERR is taken on an I/O port, including the answers to bursts the
                                    bridge does not serve
-26    MEM_POISON            no     A poisoned beat or error response comes from memory
+26    MEM_POISON            no     A memory read beat comes with RUSER[0] 1 or with RRESP SLVERR or DECERR.
+                                   Write responses are not counted
 27    LB_CE                 no     A correctable line buffer error is found
 28    LB_UE                 no     An uncorrectable line buffer error is found
 29    FENCE                 yes    The cluster is fenced
