@@ -823,7 +823,9 @@ Memory port (AXI4 master)
   reported.
 - A read and a write of the same line are never outstanding together.
 - A read that misses in the filter is issued from the lookup with no queue wait when no earlier read is
-  waiting. ARVALID then rises in the fourth cycle after the REQ handshake.
+  waiting. ARVALID then rises in the fourth cycle after the REQ handshake. The target is 6 cycles.
+- The 6-cycle target also holds for an I/O read, counted from its AR handshake. A lone I/O read that
+  misses in the filter raises ARVALID in the sixth cycle after its AR handshake.
 - WSTRB is all ones, except on the masked write of a partial I/O write that no owner returned data for.
   Each beat's WSTRB then names the bytes the I/O write wrote, and may be zero. The memory must keep the
   other bytes.
@@ -1514,6 +1516,9 @@ The memory port is one AXI4 master, shared by the two slices, with the signals a
 - A read that misses in the filter, with no earlier read waiting in its slice or at the port, raises
   ARVALID in the fourth cycle after the REQ handshake at the top, as at the one-slice top. The target is
   6 cycles.
+- An I/O read is held to the same target from its AR handshake at the top, a lone one that misses in the
+  filter counted as in `Memory port (AXI4 master)`_.
+  On the two-slice build the same read takes 6 cycles.
 
 The two slices share the one channel's bandwidth, so the second slice adds trackers and lookup slots but
 no memory bandwidth.
@@ -1533,8 +1538,16 @@ Each I/O port is one AXI4 slave as in `I/O ports (AXI4 slave)`_, split between t
   Order across IDs is free.
 - A slice's R beat leaves the port in the cycle that the slice hands it over, so an I/O read's tracker
   stays busy until its line's last beat has left the port, as in the one-slice builds.
-- Each slice holds at most 8 trackers of a port, so a port can hold 16. Each slice keeps the one-slice
-  limits of 4 read and 4 write bursts of the port.
+- Each slice holds at most 8 trackers of a port, so a port can hold 16. The one-slice limits of 4 read
+  and 4 write bursts of the port hold inside each slice, where a write counts until the slice's B
+  handshake with the I/O split.
+- The I/O split has a two-entry AR stage and a two-entry AW stage, which take up to two more bursts per
+  direction before ARREADY or AWREADY falls, and a two-entry B stage. R beats pass without a stage. At
+  most 6 read and 8 write bursts of one slice can therefore be open at the port, and 10 read and 12 write
+  bursts of both slices together.
+- The I/O split also has a two-entry W stage. With every tracker held, the port takes the data of two
+  lines and two more beats (10 beats of a four-line burst) before WREADY falls, against 8 on the one-slice
+  builds.
 - A slice asks for a write line's tracker only once all the line's data is in, so a write that waits for
   W beats holds no tracker in either slice.
 - AWREADY, WREADY and ARREADY are low until both slices have initialized, so none is high before cycle
