@@ -102,6 +102,10 @@ Stashing of I/O writes into a named cluster's cache is specified (`doc/interface
 writes) and model-checked (`make -C model protocol-stash protocol-stash-err`), but not built in the RTL
 yet.
 
+The BIST ports of the single-port SRAM macros are tied off in the RAM wrapper, and the line buffer's
+two-port macros have none. The block has no scan either, so memory test and scan access are left to the
+integrator.
+
 ## Since release 1.1
 
 The main branch carries these changes over release 1.1:
