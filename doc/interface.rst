@@ -969,11 +969,10 @@ In the two-slice build each slice fences a cluster on its own timeouts and FENCE
 other slice follows. A cluster fenced in one slice is fenced in the other in the next cycle, with cause 4
 there. Such a peer fence goes ahead of the fences that wait in that slice, so it is never delayed by
 them. That slice's record keeps an own cause instead when its own timeout or FENCE_FORCE would have
-fenced the cluster there in the cycle of the peer fence or earlier. A timeout fences in the cycle after
-its expiry, and a FENCE_FORCE whose access phase is in cycle n fences in cycle n + 2. An own FENCE_FORCE
-that would fence later is ignored, and the record holds cause 4. Either way the fence is an event of
-both slices' FENCE records and sets IRQ_STATUS.FENCE in both. Each slice then completes its own work for
-the cluster and runs its own sweep, as below.
+fenced the cluster there in the cycle of the peer fence or earlier (a FENCE_FORCE whose access phase is
+in cycle n fences in cycle n + 2). An own FENCE_FORCE that would fence later is ignored, and the record
+holds cause 4. Either way the fence is an event of both slices' FENCE records and sets IRQ_STATUS.FENCE
+in both. Each slice then completes its own work for the cluster and runs its own sweep, as below.
 
 When cluster F is fenced:
 
