@@ -401,8 +401,9 @@ Channel rules
 - RetryAck and PCrdGrant to one cluster travel on one ordered path, separate from the tracker messages.
   Their order relative to other RSP down messages is free.
 - The AtomicData operand is in bits 63:0, with the CAS swap value in bits 127:64 and the CAS compare value
-  in bits 63:0. A 32-bit operand is in the low 32 bits of each half. The old value returned on DAT down is
-  in bits 63:0, or in bits 31:0 for a 32-bit atomic.
+  in bits 63:0. A 32-bit operand is in the low 32 bits of each half. Bits that the operation does not use
+  are ignored, which are bits 127:64 for every operation but CAS and the upper 32 bits of each half for a
+  32-bit atomic. The old value returned on DAT down is in bits 63:0, or in bits 31:0 for a 32-bit atomic.
 
 Cluster obligations
 -------------------
@@ -434,6 +435,9 @@ exactly this.
   request of its own outstanding.
 - Poison is kept per beat with the line and returned on FwdData, SnpRespData and WriteData. A cluster never
   clears poison by forwarding or writing back.
+- A cluster may be reset on its own only while it is fenced. Software writes FENCE_FORCE and waits until
+  FENCE_STATUS shows the cluster fenced, and the cluster is re-admitted after the sweep as in `Sweep and
+  re-admission`_.
 
 Snoop answers
 ~~~~~~~~~~~~~
@@ -685,7 +689,8 @@ taken in age order, the age of a request counting from the cycle it reached the 
 - A request allocates a tracker if one is free beyond those reserved and no agent is owed one, or if it has
   allow_retry = 0 and its agent holds a reservation.
 - A cluster request with allow_retry = 1 that cannot allocate is answered RetryAck, and its cluster joins
-  the owed order. While any agent is owed a tracker, every new cluster request with allow_retry = 1 is
+  the owed order. A cluster already in the owed order keeps its place when another of its requests is
+  answered RetryAck. While any agent is owed a tracker, every new cluster request with allow_retry = 1 is
   retried.
 - An I/O request is never retried. It joins the owed order without a message and waits at the head of its
   port's queue.
@@ -818,7 +823,9 @@ Memory port (AXI4 master)
   reported.
 - A read and a write of the same line are never outstanding together.
 - A read that misses in the filter is issued from the lookup with no queue wait when no earlier read is
-  waiting. ARVALID then rises in the fourth cycle after the REQ handshake.
+  waiting. ARVALID then rises in the fourth cycle after the REQ handshake. The target is 6 cycles.
+- The 6-cycle target also holds for an I/O read, counted from its AR handshake. A lone I/O read that
+  misses in the filter raises ARVALID in the sixth cycle after its AR handshake.
 - WSTRB is all ones, except on the masked write of a partial I/O write that no owner returned data for.
   Each beat's WSTRB then names the bytes the I/O write wrote, and may be zero. The memory must keep the
   other bytes.
@@ -919,6 +926,8 @@ When a timer expires, that cluster is fenced and IRQ_STATUS.FENCE is set. Timers
 cluster never gets a healthy one fenced:
 
 - Each cluster's snoop answer has its own timer, started when the snoop is sent on that cluster's link.
+- The answer to a forward is the owner's SnpResp and all four FwdData beats, which may come in either
+  order. The owner's timer runs from the snoop until both are in, and the SnpResp does not restart it.
 - A snoop, RSP down or DAT down message that waits for a credit of its cluster is timed from the cycle it
   reaches the head of that cluster's queue, and again after each flit of it that goes out.
 - R's CompAck timer starts only when the home has sent R the CompData or Comp and the last relayed InvAck.
@@ -959,10 +968,11 @@ timeout's cause and line in the record.
 In the two-slice build each slice fences a cluster on its own timeouts and FENCE_FORCE writes, and the
 other slice follows. A cluster fenced in one slice is fenced in the other in the next cycle, with cause 4
 there. Such a peer fence goes ahead of the fences that wait in that slice, so it is never delayed by
-them. When the cluster has a timeout or FENCE_FORCE of its own in that slice in the same cycle, or waits
-there for its fence cycle, the record takes the own cause instead. Either way the fence is an event of
-both slices' FENCE records and sets IRQ_STATUS.FENCE in both. Each slice then completes its own work for
-the cluster and runs its own sweep, as below.
+them. That slice's record keeps an own cause instead when its own timeout or FENCE_FORCE would have
+fenced the cluster there in the cycle of the peer fence or earlier (a FENCE_FORCE whose access phase is
+in cycle n fences in cycle n + 2). An own FENCE_FORCE that would fence later is ignored, and the record
+holds cause 4. Either way the fence is an event of both slices' FENCE records and sets IRQ_STATUS.FENCE
+in both. Each slice then completes its own work for the cluster and runs its own sweep, as below.
 
 When cluster F is fenced:
 
@@ -970,6 +980,12 @@ When cluster F is fenced:
   to F, and F's reservations and owed place are released. Flits of F still buffered in the home are
   discarded. A snoop, RSP down or DAT down flit chosen in the cycle before the fence still leaves in the
   first fenced cycle, and nothing follows it. Credit pulses from F are ignored until it is re-admitted.
+- An RSP up flit is applied to its tracker at most 32 cycles after it arrives (16 on the data-handling
+  build, and 64 on the two-slice build counted from its arrival at the link split). A DAT up beat is
+  applied at most 192 cycles after it arrives (96 and 384), not counting the cycles in which the line
+  buffer writes a memory read beat, because memory read data always goes first. Only flits that arrived
+  within that many cycles before the first fenced cycle can therefore be discarded. The trackers that
+  waited for them are completed by the rules below, as for a forward cut by the fence.
 - Downstream messages for F are discarded as they are issued, and those queued for F are discarded within
   a few cycles, so no tracker waits on F's link.
 - Every snoop pending at F is answered on its behalf at once, with InvAck relayed to the requester where
@@ -1057,9 +1073,15 @@ Poison
   A correctable slot error is corrected on the read and counted in the LB_CE record with its tracker.
   Reads of both banks in one cycle report two events, and both are counted. The FIRST register then
   names the one of bank 0, the even tracker.
+- A slot error is corrected or poisoned on the way out and never written back, so it is counted at every
+  read of the beat until the beat is written again. A forwarded dirty line is read once for the CompData
+  and once for the memory write, so each of its slot errors counts twice.
 - For tests, INJ_LB_TARGET and INJ_LB_BITS choose a tracker's beat and one or two stored bits (0 to 127
   data, 128 to 143 check bits, low half first), and INJ_CTRL.LB_ARM flips them at the next write of that
   beat. The arm falls when the flipped beat has been written, and each arming flips one write only.
+- A slot beat is stored as two 64-bit halves, each with its own 8 check bits (data bits 0 to 63 with check
+  bits 128 to 135, and 64 to 127 with 136 to 143). Two flipped bits in one half give an uncorrectable
+  error. One flipped bit in each half is corrected in each half and counted as one LB_CE event per read.
 
 Scrubber
 ~~~~~~~~
@@ -1352,8 +1374,10 @@ in 1,024 cycles.
   the memory must be reset with the home, and the clusters must come out of it with empty caches. A memory
   write that had all its beats accepted may or may not have been done.
 
-A cluster reset on its own is seen by the home as a hung cluster, which is fenced and later re-admitted as
-described in `Sweep and re-admission`_.
+The home has no input that tells it of a cluster reset. A cluster reset on its own answers snoops as
+holding nothing, so the home would take memory as current for lines the cluster held dirty, and it would
+keep the SNP, RSP down and DAT down credits the cluster returned before. A cluster is therefore reset on
+its own only while it is fenced, as the cluster obligations require.
 
 Two-slice build
 ---------------
@@ -1491,6 +1515,9 @@ The memory port is one AXI4 master, shared by the two slices, with the signals a
 - A read that misses in the filter, with no earlier read waiting in its slice or at the port, raises
   ARVALID in the fourth cycle after the REQ handshake at the top, as at the one-slice top. The target is
   6 cycles.
+- An I/O read is held to the same target from its AR handshake at the top, a lone one that misses in the
+  filter counted as in `Memory port (AXI4 master)`_.
+  On the two-slice build the same read takes 6 cycles.
 
 The two slices share the one channel's bandwidth, so the second slice adds trackers and lookup slots but
 no memory bandwidth.
@@ -1510,8 +1537,16 @@ Each I/O port is one AXI4 slave as in `I/O ports (AXI4 slave)`_, split between t
   Order across IDs is free.
 - A slice's R beat leaves the port in the cycle that the slice hands it over, so an I/O read's tracker
   stays busy until its line's last beat has left the port, as in the one-slice builds.
-- Each slice holds at most 8 trackers of a port, so a port can hold 16. Each slice keeps the one-slice
-  limits of 4 read and 4 write bursts of the port.
+- Each slice holds at most 8 trackers of a port, so a port can hold 16. The one-slice limits of 4 read
+  and 4 write bursts of the port hold inside each slice, where a write counts until the slice's B
+  handshake with the I/O split.
+- The I/O split has a two-entry AR stage and a two-entry AW stage, which take up to two more bursts per
+  direction before ARREADY or AWREADY falls, and a two-entry B stage. R beats pass without a stage. At
+  most 6 read and 8 write bursts of one slice can therefore be open at the port, and 10 read and 12 write
+  bursts of both slices together.
+- The I/O split also has a two-entry W stage. With every tracker held, the port takes the data of two
+  lines and two more beats (10 beats of a four-line burst) before WREADY falls, against 8 on the one-slice
+  builds.
 - A slice asks for a write line's tracker only once all the line's data is in, so a write that waits for
   W beats holds no tracker in either slice.
 - AWREADY, WREADY and ARREADY are low until both slices have initialized, so none is high before cycle
@@ -1536,9 +1571,9 @@ Fencing across slices
 ~~~~~~~~~~~~~~~~~~~~~
 
 A slice fences a cluster on its own causes, as in `Agent timeout and fencing`_. The other slice then fences
-the same cluster, at most 2 cycles after the first fenced cycle, and records the cause "peer slice" (see
-`Registers`_). A slice that has fenced the cluster on its own cause by then keeps that cause. Each fence
-is recorded and sets IRQ_STATUS.FENCE in its own slice.
+the same cluster in the cycle after the first fenced cycle, and records the cause "peer slice" (see
+`Registers`_) unless it keeps an own cause by the rule of `Agent timeout and fencing`_. Each fence is
+recorded and sets IRQ_STATUS.FENCE in its own slice.
 
 - From the first fenced cycle in either slice, the link split isolates the cluster. It drops the cluster's
   upstream flits, discards the flits it holds for either slice or for the cluster, sends nothing to the
@@ -1589,7 +1624,7 @@ I/O R and B                        In order per ID across both slices. Turns whe
                                    whole, order across IDs free
 APB                                One slice per access, by PADDR[12]
 Interrupts                         OR of the two slices
-Fence                              The peer slice fences within 2 cycles. Re-admission is joint
+Fence                              The peer slice fences in the next cycle. Re-admission is joint
 =================================  ========================================================================
 
 .. include:: registers.rst

@@ -559,8 +559,9 @@ buffer flips the chosen beat of the chosen slot at its next write.
 
 The arm bit reads 1 until the flip has been written and then falls by itself. Setting it again in the cycle
 it falls arms a new injection. The target and bit registers must not change while their arm bit is set.
-One bit gives a correctable error, and two different bits give an uncorrectable one. INJ_LB_BITS values
-from 144 to 255 are reserved.
+In the filter, one bit gives a correctable error and two different bits give an uncorrectable one. In the
+line buffer the outcome depends on the halves of the beat that the bits fall in, as given under `Poison`_.
+INJ_LB_BITS values from 144 to 255 are reserved.
 
 INJ_FILT_TARGET (0x180)
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -678,7 +679,8 @@ Code  Event                 Agent  Counted when
 25    POISON_BEAT           yes    A DAT down beat with poison 1 leaves on a cluster link, or an R beat with
                                    RRESP SLVERR is taken on an I/O port, including the answers to bursts the
                                    bridge does not serve
-26    MEM_POISON            no     A poisoned beat or error response comes from memory
+26    MEM_POISON            no     A memory read beat comes with RUSER[0] 1 or with RRESP SLVERR or DECERR.
+                                   Write responses are not counted
 27    LB_CE                 no     A correctable line buffer error is found
 28    LB_UE                 no     An uncorrectable line buffer error is found
 29    FENCE                 yes    The cluster is fenced
