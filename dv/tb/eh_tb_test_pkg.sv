@@ -614,6 +614,7 @@ package eh_tb_test_pkg;
       report_latency("alone", alone);
       if (alone.size() == 0 || alone.max() [0] > 6)
         fail("a filter-miss read alone took more than 6 cycles from REQ to ARVALID");
+      lat_miss_io();
 
       miss_latency.delete();
       for (int c = 0; c < num_clusters; c++) begin
@@ -631,6 +632,57 @@ package eh_tb_test_pkg;
       wait_quiet();
       report_latency("under load", miss_latency);
       final_check();
+    endtask
+
+    // One beat and one whole line from every I/O port to each slice, each read alone.
+    task automatic lat_miss_io();
+      int unsigned alone[$];
+      int          lengths[2] = '{0, BEATS - 1};
+      for (int p = 0; p < num_io; p++)
+      for (int slice = 0; slice < NUM_SLICES; slice++)
+      foreach (lengths[i]) begin
+        line_t line = random_line_at(slice);
+        int    latency;
+        io_miss_latency(p, line, lengths[i], latency);
+        if (latency < 0) continue;
+        alone.push_back(latency);
+        if (latency > 6)
+          fail($sformatf("I/O read miss on port %0d, line 0x%07h, ARLEN %0d: %0d cycles from AR to ARVALID, above 6",
+                         p, line, lengths[i], latency));
+      end
+      report_latency("I/O alone", alone);
+    endtask
+
+    // The AR handshake goes into req_sent_cycle as a cluster's REQ does, and the memory model
+    // measures both alike.
+    task automatic io_miss_latency(int p, line_t line, int len, output int latency);
+      eh_tb_io_txn txn = new();
+      int unsigned start;
+      bit          accepted;
+      latency  = -1;
+      txn.addr = {line, 6'b0};
+      txn.len  = len;
+      txn.size = 4;
+      txn.id   = 1;
+      miss_latency.delete();
+
+      // random phase of the scrub grid
+      wait_cycles(urand_range(1, 72));
+      void'(masters[p].start(txn));
+      start = cycle;
+      while (!accepted && cycle - start < quiet_limit) begin
+        @(negedge ctl.clk);
+        if (masters[p].vif.arvalid === 1'b1 && masters[p].vif.arready === 1'b1) begin
+          req_sent_cycle[line] = cycle + 1;
+          accepted = 1;
+        end
+      end
+      wait_io(txn, $sformatf("I/O port %0d read of line 0x%07h", p, line));
+      wait_quiet();
+      req_sent_cycle.delete(line);
+      if (!accepted || miss_latency.size() != 1)
+        fail($sformatf("I/O read of line 0x%07h on port %0d gave %0d ARVALID samples", line, p, miss_latency.size()));
+      else latency = miss_latency[0];
     endtask
 
     function void report_latency(string label, int unsigned samples[$]);
