@@ -1,24 +1,28 @@
 Known issues
 ============
 
-Every failing test, missed target and weakness is listed here with its reason. A test listed here still
-runs in ``make test``; its failure is reported but does not fail the suite.
+Every failing test, missed target and weakness is listed here with its reason. A listed run still runs in
+``make test`` and ``make coverage``, and its entry gives the failure it excuses as a Python regular
+expression. The run is reported as a known issue only when it exits with an error and every failure line of
+its log is an error report whose message the expression matches. Any other failure of that run fails the
+step, and a ``Coverage run`` entry excuses its failure in ``make coverage`` alone.
 
 Tests
 -----
 
-- Test ``top:payload:mem_occupancy_rw:1``: the coverage build, whose random stream differs from the
-  simulator's, measures 84.8 % (16,957 of 20,000 cycles) against the 85 % this load is held to, and
-  fails. The simulator measures 85.1 % and passes. See the occupancy entry under Targets.
+- Coverage run ``top:payload:mem_occupancy_rw:1`` fails with ``memory R channel occupancy is below 85 %$``:
+  the coverage build, whose random stream differs from the simulator's, measures 84.8 % (16,957 of 20,000
+  cycles) against the 85 % this load is held to, and fails. The simulator measures 85.1 % and passes. See
+  the occupancy entry under Targets.
 
-- Test ``top:payload_x2:lat_pair:1``: three filter misses accepted in one cycle reach ARVALID in at most
-  7 cycles on the two-slice build (``make top-test TEST=lat_pair CFG=payload_x2``), against the 6 that
-  this test holds every build to. It fails in the rounds where two misses go to one slice and the other
-  slice wins the memory merge's turn. The first AR of the two then waits one cycle in its slice's AR
-  register, and the second miss, one F0 slot behind, finds that register still held. The slice's read
-  path then sends it through its staging register and queue, two cycles slower than the path into a free
-  register, so it raises ARVALID 7 cycles after the handshake instead of 6. A read alone meets 6 (see
-  Targets).
+- Test ``top:payload_x2:lat_pair:1`` fails with ``round \d+: [23] misses sent together, one took 7 cycles to ARVALID$``:
+  three filter misses accepted in one cycle reach ARVALID in at most 7 cycles on the two-slice build
+  (``make top-test TEST=lat_pair CFG=payload_x2``), against the 6 that this test holds every build to. It
+  fails in the rounds where two misses go to one slice and the other slice wins the memory merge's turn. The
+  first AR of the two then waits one cycle in its slice's AR register, and the second miss, one F0 slot
+  behind, finds that register still held. The slice's read path then sends it through its staging register
+  and queue, two cycles slower than the path into a free register, so it raises ARVALID 7 cycles after the
+  handshake instead of 6. A cluster read alone meets 6 (see Targets).
 
 - Coverage: the covergroup bin ``cg_request.x_op_state.op[3]_x_state[2]``, a WriteBack sent while another
   cluster already holds the line UC, was hit in release 1.1 and is not hit by the runs of the present RTL.

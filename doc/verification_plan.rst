@@ -35,7 +35,11 @@ Command                                               Runs
 ====================================================  ==================================================
 
 A test passes when it ends without an error, a failed assertion or a watchdog expiry. Tests that fail for a
-known reason stay in the suite and are listed in the known issues.
+known reason stay in the suite and are listed in the known issues, each with a regular expression of the
+failure message it excuses. The runners of ``make test`` and ``make coverage`` count such a run as a known
+issue only when it exits with an error and every failure line of its log is a report whose message matches
+the expression. Any other failure of that run fails the step, as do a time-out, a crash and a line that the
+runner cannot classify, and the runner prints the reason.
 
 CI runs ``make ci``. It runs lint, ``make test``, elaboration, the mutants and coverage in turn, and
 ``make formal`` beside them. The tracker-table order task takes most of the formal step on one core, so
@@ -974,9 +978,9 @@ The run fails when either figure is under 90 %, when any build fails, when a run
 in ``doc/known_issues.rst``, when a covergroup bin or a cover point is left open as described below, or
 when a line of the coverage data, of ``dv/coverage/exclusions.txt``, of ``dv/coverage/bins_excluded.txt``
 or of ``dv/coverage/runs_left_out.txt`` cannot be read. A run listed as left out that is no row of the test
-lists also fails it. A listed run that fails is reported as a known issue, as in ``make test``. An
-exclusion names the file, a line range or a pattern, and the reason. It is only for code that no input can
-reach.
+lists also fails it. A listed run that fails only with its listed failure is reported as a known issue, as
+in ``make test``, and a ``Coverage run`` entry excuses its failure in this step alone. An exclusion names
+the file, a line range or a pattern, and the reason. It is only for code that no input can reach.
 
 A failed run adds its data only when it reached its end. Verilator writes the data at ``$finish``, and the
 first ``$error`` of a run stops it, so a run stopped by an error or by its time limit adds nothing. The

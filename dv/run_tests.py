@@ -6,7 +6,7 @@ import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from suite import (BUILD, JOBS, ROOT, known_failures, last_seconds, log_path, longest_first, run,  # noqa: E402
-                   seconds_path, tests)
+                   seconds_path, tests, unlisted_failure)
 
 WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT_S", "1200"))
 
@@ -14,7 +14,7 @@ WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT_S", "1200"))
 def main():
     logs = os.path.join(ROOT, BUILD, "logs")
     os.makedirs(logs, exist_ok=True)
-    suite, known = tests(long_list="--long" in sys.argv[1:]), known_failures()
+    suite, (known, problems) = tests(long_list="--long" in sys.argv[1:]), known_failures("test")
     if not suite:
         print("no tests listed")
         return 1
@@ -32,20 +32,27 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
         for name, status, taken in pool.map(one, suite):
             seconds[name] = taken
+            log = log_path(logs, name)
             if status == 0:
                 passed += 1
                 note = "  (listed as a known issue, now passing)" if name in known else ""
+            elif name not in known:
+                unexpected.append(name)
+                note = f"  see {os.path.relpath(log, ROOT)}"
             else:
-                unexpected += [] if name in known else [name]
-                note = ("  known issue," if name in known else " ") + \
-                    f" see {os.path.relpath(log_path(logs, name), ROOT)}"
+                why = unlisted_failure(open(log, errors="replace").read(), status, known[name])
+                unexpected += [name] if why else []
+                note = (f"  listed as a known issue, but {why}," if why else "  known issue,") + \
+                    f" see {os.path.relpath(log, ROOT)}"
             print(f"{'PASS' if status == 0 else 'FAIL'}  {name}  {taken:6.1f} s{note}", flush=True)
     with open(seconds_path(), "w") as handle:
         handle.writelines(f"{name} {value:.1f}\n" for name, value in sorted(seconds.items()))
+    for problem in problems:
+        print(problem)
     if unexpected:
-        print("failures not listed as known issues: " + " ".join(unexpected))
+        print("failures not excused as known issues: " + " ".join(unexpected))
     print(f"{passed} passed, {len(suite) - passed} failed")
-    return 1 if unexpected else 0
+    return 1 if unexpected or problems else 0
 
 
 if __name__ == "__main__":

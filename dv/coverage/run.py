@@ -11,7 +11,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from suite import BUILD, JOBS, known_failures, last_seconds, log_path, longest_first, rows  # noqa: E402
+from suite import (BUILD, JOBS, known_failures, last_seconds, log_path, longest_first, rows,  # noqa: E402
+                   unlisted_failure)
 
 OUT = os.path.join(ROOT, BUILD, "coverage")
 BUILD_LIMIT_S = int(os.environ.get("COVERAGE_BUILD_LIMIT_S", "2700"))
@@ -34,6 +35,10 @@ VERILATOR = ["verilator", "--cc", "--exe", "--main", "--build", "-j", str(max(2,
              "--unroll-count", "4", "dv/coverage/coverage.vlt"]
 
 FAILURE = re.compile(r"^%(Error|Fatal)|Assertion failed|\bFAIL\b|watchdog|\bpassed, [1-9][0-9]* failed\b", re.M)
+
+# Verilator's reports of $error, $fatal and failed assertions, and the lines that follow the stop at the first one
+REPORTS = (re.compile(r"^(?:\[\d+\] )?%(Error|Fatal)(?:-\w+)?: (\S+:\d+): (?:Assertion failed in \S+: )?(.*)$"),)
+NOTES = (re.compile(r"^%Error: \S+:\d+: Verilog \$stop$"), re.compile(r"^Aborting\.\.\.$"))
 
 
 def files_of(*lists):
@@ -166,7 +171,8 @@ def simulate(test):
         text = handle.read()
     reason = ("time-out" if status is None else f"exit {status}" if status else "error in log" if FAILURE.search(text)
               else "no PASS line" if not pass_line.search(text) else "" if os.path.exists(data) else "no coverage data")
-    return name, reason, time.time() - start, cpu, log, data if status is not None and os.path.exists(data) else None
+    return (name, reason, time.time() - start, cpu, log, data if status is not None and os.path.exists(data) else None,
+            status)
 
 
 def exclusions(problems):
@@ -373,7 +379,8 @@ def main():
     if missing:
         print(f"missing tool: {' '.join(missing)}\nCOVERAGE FAIL")
         return 1
-    problems, failed = [], []
+    known, problems = known_failures("coverage")
+    failed = []
     rules = exclusions(problems)
     unreachable = excluded_bins(problems)
     skip = left_out(problems)
@@ -411,15 +418,17 @@ def main():
             print(f"{sum(built.values())} of {len(built)} testbenches built, {time.time() - start:.0f} s, "
                   f"{build_cpu:.0f} s of processor time", flush=True)
             results = [future.result() for future in started]
-        results += [(test[0], "build failed", 0.0, 0.0, log_path(os.path.join(OUT, "logs"), "build:" + test[1]), None)
-                    for test in runs if not built[test[1]]]
-        known, listed = known_failures(), []
-        for name, reason, seconds, cpu, log, _ in sorted(results):
+        results += [(test[0], "build failed", 0.0, 0.0, log_path(os.path.join(OUT, "logs"), "build:" + test[1]), None,
+                     None) for test in runs if not built[test[1]]]
+        listed = []
+        for name, reason, seconds, cpu, log, _, status in sorted(results):
             if not reason:
                 print(f"PASS  {name}  {seconds:6.1f} s, {cpu:6.1f} s of processor time")
                 continue
-            (listed if name in known else failed).append(name)
-            note = "known issue, " if name in known else ""
+            why = "" if name not in known else "its testbench did not build" if reason == "build failed" else \
+                unlisted_failure(open(log, errors="replace").read(), status, known[name], REPORTS, NOTES)
+            (listed if name in known and not why else failed).append(name)
+            note = "" if name not in known else f"listed as a known issue, but {why}, " if why else "known issue, "
             print(f"FAIL  {name}  {seconds:6.1f} s, {cpu:6.1f} s of processor time  {note}{reason}, "
                   f"see {os.path.relpath(log, ROOT)}", flush=True)
             if reason != "build failed":
@@ -435,7 +444,7 @@ def main():
 
         # A failed run, a listed one included, counts only when it reached its end, because a failed check does
         # not undo the code the run went through while a run cut short by a time-out or $fatal has no data.
-        data = sorted(d for *_, d in results if d)
+        data = sorted(result[5] for result in results if result[5])
         merged = subprocess.run(["verilator_coverage", "--write", merged_data] + data, cwd=ROOT,
                                 capture_output=True, text=True) if data else None
         if not merged or merged.returncode:
