@@ -10,7 +10,7 @@ step, and a ``Coverage run`` entry excuses its failure in ``make coverage`` alon
 Tests
 -----
 
-- Coverage run ``top:payload:mem_occupancy_rw:1`` fails with ``memory R channel occupancy is below 85 %$``:
+- Coverage run ``top:payload:mem_occupancy_rw:1`` fails with ``memory R channel occupancy with writes is 84\.8 %, below 85 %$``:
   the coverage build, whose random stream differs from the simulator's, measures 84.8 % (16,957 of 20,000
   cycles) against the 85 % this load is held to, and fails. The simulator measures 85.1 % and passes. See
   the occupancy entry under Targets.
