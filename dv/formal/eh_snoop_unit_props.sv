@@ -293,12 +293,39 @@ module eh_snoop_unit_props
   logic [NUM_TRK-1:0]                   clear_ok;
   logic [NUM_TRK-1:0]                   proxy_dropped;
   logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] bound_ok;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] fwd_open_ok;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] age_kept_ok;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] age_range_ok;
+
+  // forward answer timers
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0][2:0] age;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0][2:0] age_q;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0]      on_link;
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0]      on_link_q;
+
+  assign age = u_dut.u_collect.age_q;
+
+  always_comb begin
+    on_link = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (cl_snp_valid[c]) begin
+        on_link[cl_snp_flit[c].htid][c] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_TRK; t++) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         at_fenced[t][c] = outstanding[t][c] && fenced_q[c];
         bound_ok[t][c]  = !at_fenced[t][c] || (fenced_wait_q[t][c] < 2'(NUM_CLUSTERS));
+        // an open forward keeps its owner's bit until the whole answer is in or the owner is fenced
+        fwd_open_ok[t][c] = !(expected_q[t][c] && fwd_q[t] && !fwd_done[t] && !fenced_q[c]) ||
+                            outstanding[t][c];
+        // an answer timer that stays outstanding only counts up, apart from the send
+        age_kept_ok[t][c] = !(outstanding_q[t][c] && outstanding[t][c] && !on_link_q[t][c]) ||
+                            (age[t][c] >= age_q[t][c]);
+        age_range_ok[t][c] = !outstanding[t][c] || (age[t][c] <= 3'd6);
       end
       dropped[t] = outstanding_q[t] & ~outstanding[t] & ~answer_q[t];
       // cleared by an answer, or by one proxy answer for a cluster that was fenced
@@ -327,6 +354,8 @@ module eh_snoop_unit_props
     posted_q      <= posted;
     answer_q      <= answer;
     proxy_q       <= snp.proxy;
+    age_q         <= age;
+    on_link_q     <= on_link;
     past_valid_q  <= rst_n;
   end
 
@@ -335,6 +364,7 @@ module eh_snoop_unit_props
       set_by_post : assert ((outstanding & ~outstanding_q & ~posted_q) == '0);
       cleared_by_answer : assert (clear_ok == '1);
       proxy_with_drop : assert ((snp.proxy & ~proxy_dropped) == '0);
+      fwd_timer_kept : assert (age_kept_ok == '1);
       // the link register may still hold a flit chosen before the fence, nothing follows
       nothing_to_fenced : assert ((cl_snp_valid & fenced_prev_q[NUM_CLUSTERS-1:0]) == '0);
     end
@@ -344,7 +374,9 @@ module eh_snoop_unit_props
         fwd_state_exact : assert (u_dut.u_collect.fwd_q == fwd_q && u_dut.u_collect.fwd_resp_q == fwd_resp_q &&
                                   u_dut.u_collect.fwd_line_q == fwd_line_q &&
                                   u_dut.u_collect.fwd_beats_q == fwd_beats_q);
+        age_in_range : assert (age_range_ok == '1);
       end
+      fwd_open : assert (fwd_open_ok == '1);
       pending_while_owed : assert ((expected_any & ~snp.pending) == '0);
       pending_only_owed : assert ((snp.pending & ~expected_any) == '0);
 

@@ -214,6 +214,48 @@ module eh_protocol_engine_sva
     end
 
     // -------------------------------------------------------------------------
+    // FORWARD WAIT
+    // -------------------------------------------------------------------------
+    // While the flow waits on its owner's SnpResp or FwdData beats, the snoop stays pending, so the
+    // owner's answer timer covers the wait until the owner is fenced.
+    logic                    fwd_posted;
+    logic [MAX_CLUSTERS-1:0] fwd_owner;
+    logic                    fwd_resp_seen;
+    logic                    fwd_line_due;  // the SnpResp said held 1, fwd 1
+    logic                    fwd_owner_fenced;
+    logic                    fwd_waits;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start) begin
+        fwd_posted       <= 1'b0;
+        fwd_owner        <= '0;
+        fwd_resp_seen    <= 1'b0;
+        fwd_line_due     <= 1'b0;
+        fwd_owner_fenced <= 1'b0;
+      end else begin
+        if (snp_post && (snp.trk == TRK_W'(t)) &&
+            ((snp.opcode == SNP_FWD_SHARED) || (snp.opcode == SNP_FWD_UNIQUE))) begin
+          fwd_posted <= 1'b1;
+          fwd_owner  <= snp.targets;
+        end
+        if (fwd_posted && rsp_here && (up.rsp.opcode == RSPU_SNP_RESP) && !fwd_resp_seen) begin
+          fwd_resp_seen <= 1'b1;
+          fwd_line_due  <= up.rsp.held && up.rsp.fwd;
+        end
+        if ((fence.fenced & fwd_owner) != '0) begin
+          fwd_owner_fenced <= 1'b1;
+        end
+      end
+    end
+
+    assign fwd_waits = flow_open[t] && fwd_posted && !fwd_owner_fenced && ((fence.fenced & fwd_owner) == '0) &&
+                       (!fwd_resp_seen || (fwd_line_due && (fwd_beats[t] != '1)));
+
+    a_fwd_wait_timed :
+    assert property (@(posedge clk) disable iff (!rst_n) fwd_waits |-> snp.pending[t])
+    else $error("tracker %0d waits on its forward with no snoop answer pending", t);
+
+    // -------------------------------------------------------------------------
     // CLOSE RULE
     // -------------------------------------------------------------------------
     a_close_started :

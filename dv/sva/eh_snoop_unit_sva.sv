@@ -334,6 +334,43 @@ module eh_snoop_unit_sva
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // FORWARD ANSWER TIMER
+  // ---------------------------------------------------------------------------
+  // A forward stays outstanding at its owner, and timed from the send, until the SnpResp and, with fwd 1,
+  // all four FwdData beats are in, or until the owner is fenced.
+  logic [NUM_TRK-1:0][NUM_CLUSTERS-1:0] fwd_wait_q;  // forward on the owner's link, answer not whole
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (!rst_n) begin
+          fwd_wait_q[t][c] <= 1'b0;
+        end else if (on_link[t][c]) begin
+          fwd_wait_q[t][c] <= fwd_snoop_q[t];
+        end else if (fwd_answered[t] || fenced[c]) begin
+          fwd_wait_q[t][c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_fwd
+    for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_owner
+      a_fwd_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        fwd_wait_q[t][c] && !fwd_answered[t] && !fenced[c] |-> snp.pending[t])
+      else $error("tracker %0d forward at cluster %0d no longer pending before its answer is whole", t, c);
+
+      a_fwd_timed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        fwd_wait_q[t][c] && !fwd_answered[t] && !fenced[c] &&
+          (now - sent_at[t][c] > longint'(high_limit[t][c] + high_limit[t][c] / 4 + 16)) |->
+          told_q[c] || fence.snp_timeout[c])
+      else $error("tracker %0d forward at cluster %0d past its limit without a timeout", t, c);
+    end
+  end
+
 endmodule
 
 bind eh_snoop_unit eh_snoop_unit_sva #(
