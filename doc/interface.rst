@@ -1515,9 +1515,9 @@ The memory port is one AXI4 master, shared by the two slices, with the signals a
 - A read that misses in the filter, with no earlier read waiting in its slice or at the port, raises
   ARVALID in the fourth cycle after the REQ handshake at the top, as at the one-slice top. The target is
   6 cycles.
-- An I/O read is held to the same target from its AR handshake at the top, a lone one that misses in the
-  filter counted as in `Memory port (AXI4 master)`_.
-  On the two-slice build the same read takes 6 cycles.
+- An I/O read is held to the same target from its AR handshake at the top. A lone I/O read that misses in
+  the filter passes the I/O split in the cycle of its handshake and raises ARVALID in the sixth cycle after
+  it, as at the one-slice top.
 
 The two slices share the one channel's bandwidth, so the second slice adds trackers and lookup slots but
 no memory bandwidth.
