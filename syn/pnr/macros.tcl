@@ -57,10 +57,11 @@ set slices   [lsort -integer [dict keys $entries]]
 set count    [llength $slices]
 set region_w [expr {($core_right - $core_left - ($count - 1) * $between) / $count}]
 
-# The two-slice build doubles the channel under each line buffer tile. Its wires run east and west
-# through the gaps of the stacks, and 45 um left the router short of tracks at the stack edges.
+# The two-slice build widens the channel under each line buffer tile. Its wires run east and west
+# through the gaps of the stacks. 45 um left the router short of tracks at the stack edges, and 90 um
+# left about 800 tracks for 1,000 nets between two tiles of slice 0's stack nearest the port strip.
 if {$count > 1} {
-  set buffer_gap 90.0
+  set buffer_gap 150.0
 }
 
 # FILTER ROWS
