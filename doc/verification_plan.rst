@@ -417,7 +417,8 @@ test-long``).
 Target                                   Measured                                                Test
 =======================================  ======================================================  =================
 Filter miss to ARVALID, alone            4 cycles in each of 16 reads, both slices               ``lat_miss``
-Filter miss to ARVALID, under load       min 4, mean 5.22, max 46 cycles over 960 reads          ``lat_miss``
+I/O read miss, AR to ARVALID, alone      6 cycles in each of 8 reads, both slices                ``lat_miss``
+Filter miss to ARVALID, under load       min 4, mean 5.29, max 48 cycles over 960 reads          ``lat_miss``
 Memory R channel busy, 8 clusters        100.0 % of 20,000 cycles                                ``mem_occupancy``
 Idle scrub pass                          36,864 cycles and 512 rows in each slice                ``scrub_rate``
 Scrub pass under load                    36,864 cycles in each slice                             ``scrub_rate``
@@ -1105,9 +1106,13 @@ Filter miss to the     The testbench records the cycle of each     ``make top-te
 memory port within     read-type REQ handshake and the first       ``CFG=datahandling``
 6 cycles               cycle of ARVALID for its line. Sixteen
                        reads alone must all take 6 cycles or
-                       less. Then every cluster reads 120 fresh
-                       lines with 6 outstanding, and the minimum,
-                       mean and maximum are printed
+                       less. Every I/O port then reads a fresh
+                       line alone into each slice, one beat and
+                       one whole line, each timed from its AR
+                       handshake and held to 6 cycles. Then every
+                       cluster reads 120 fresh lines with 6
+                       outstanding, and the minimum, mean and
+                       maximum are printed
 R channel at least     Every cluster reads distinct random lines   ``make top-test TEST=mem_occupancy CFG=payload``
 85 % busy              with 32/N + 2 outstanding and keeps at
                        most 4 lines, evicting the rest. After
@@ -1146,8 +1151,8 @@ whole pass             passes are timed by the probe's pulses
 =====================  ==========================================  ===================================================
 
 The two-slice top has the same targets, with these differences. A filter miss passes the link split and
-the memory merge, and must still reach ARVALID within 6 cycles (``make top-test TEST=lat_miss
-CFG=payload_x2``). The 85 % applies to the one memory read channel that both slices share
+the memory merge, and an I/O read passes the I/O split, and each must still reach ARVALID within 6
+cycles (``make top-test TEST=lat_miss CFG=payload_x2``). The 85 % applies to the one memory read channel that both slices share
 (``TEST=mem_occupancy CFG=payload_x2``). Each slice's idle scrub pass must be exactly 36,864 cycles, and
 each slice must end a pass under load within 40,000 cycles while its walker takes at most 3 % of that
 slice's lookup slots (``TEST=scrub_rate CFG=payload_x2``). The limits of ``scrub_corr`` and

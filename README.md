@@ -158,8 +158,9 @@ measured it. The simulation figures come from `make test` with the seeds of `dv/
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Filter-miss read, REQ handshake to ARVALID, read alone, scrubber running | 6 cycles or fewer | 4 cycles (16 reads, both builds) | `make top-test TEST=lat_miss CFG=payload` (part of `make test`) |
-| Same, under load | reported | min 4, mean 8.69, max 34 cycles over 960 reads (payload); min 4, mean 4.81, max 24 over 480 (data handling) | `make top-test TEST=lat_miss` |
-| Same, two-slice build | 6 cycles or fewer | 4 cycles (16 reads); under load min 4, mean 5.22, max 46 over 960 reads | `make top-test TEST=lat_miss CFG=payload_x2` |
+| I/O read that misses in the filter, AR handshake to ARVALID, read alone, scrubber running | 6 cycles or fewer | 6 cycles (4 reads payload, 12 data handling, 8 two-slice, one beat and one whole line from every port) | `make top-test TEST=lat_miss` |
+| Same as the first row, under load | reported | min 4, mean 9.76, max 39 cycles over 960 reads (payload); min 4, mean 4.86, max 22 over 480 (data handling) | `make top-test TEST=lat_miss` |
+| Same, two-slice build | 6 cycles or fewer | 4 cycles (16 reads); under load min 4, mean 5.29, max 48 over 960 reads | `make top-test TEST=lat_miss CFG=payload_x2` |
 | Lone filter miss sent at every phase of the scrub grid into the row scrubbed next | 6 cycles or fewer | 4 cycles in 144 of 144 reads (payload, data handling) and in 288 of 288 (two-slice) | `make top-test TEST=scrub_lone` |
 | Three misses accepted in one cycle | 6 cycles or fewer (held to the same figure) | 6 (payload, data handling); 7 on the two-slice build, a listed known issue | `make top-test TEST=lat_pair` |
 | Memory R channel busy, 8 clusters reading distinct random lines, 24-cycle memory | 85 % or more | 100.0 % over 20,000 cycles (payload), 99.9 % with 4 clusters (data handling) | `make top-test TEST=mem_occupancy` |
