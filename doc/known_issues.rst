@@ -182,8 +182,9 @@ Weaknesses found by reading the design or by the model check
   12 and 20. A bank that owes a whole pass, and the rule that then makes its oldest row its newest, can
   no longer be reached by the bench, because rows are forced long before.
 - Mutants: no rows have been drawn from the lines changed since release 1.1, so the walker's two new
-  files, the line buffer's write lag, the ingress queue heads and the link split's bypass are tested by
-  their benches, checkers and proofs but have no mutant row of their own yet.
+  files, the line buffer's write lag, the ingress queue heads, the link split's bypass, the forward answer
+  flags of the snoop collection and the I/O split's pass-through are tested by their benches, checkers and
+  proofs but have no mutant row of their own yet.
 
 Not built
 ---------

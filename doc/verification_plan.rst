@@ -107,7 +107,8 @@ Top-level testbench
   snoop delay, 1 to 4 downstream buffers, RSP down messages seen late). A line waiting in an Evict's
   eviction buffer answers every snoop as not held.
 - A cluster model can hang at a chosen point: at once, at its next snoop answer, instead of a CompAck, at
-  the DBIDResp of a WriteBack or Atomic, or after k beats of a FwdData. A hung cluster sends nothing and
+  the DBIDResp of a WriteBack or Atomic, after k beats of a FwdData, or after its SnpResp to a forward and
+  then k beats of the FwdData. A hung cluster sends nothing and
   returns no credit. At the hang the golden memory marks poisoned every line the cluster held unique and
   every beat of an owner's answer it never sent. On re-admission the cluster starts with an empty cache
   and returns its downstream credits 16 cycles after the READMIT write.
@@ -1198,7 +1199,8 @@ from the other class and prints how many it moved. Four rows fell on the link sp
 downstream merge. None fell on the upstream buffer.
 
 No rows have been drawn yet from the lines changed since release 1.1 (the walker's two new files, the
-line buffer's write lag, the ingress queue heads, the link split's bypass). Rows whose lines moved keep
+line buffer's write lag, the ingress queue heads, the link split's bypass, the forward answer flags of the
+snoop collection and the I/O split's pass-through). Rows whose lines moved keep
 their text and got their new line numbers.
 
 ``dv/mutants/planted.tsv`` holds deliberate test bugs apart from the drawn rows. Each rebuilds the flawed
