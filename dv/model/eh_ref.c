@@ -1386,6 +1386,9 @@ static void proxy_answer(int htid, trk_t *t, int cluster) {
   if (t->snp_pending[cluster] && l->owner_pending > 0) l->owner_pending--;
   t->snp_pending[cluster] = 0;
   t->snp_owner_in[cluster] = 1;
+
+  /* Only a forward keeps the beats it received. A cut SnpRespData is written poisoned whole. */
+  if (op == SNP_UNIQUE || op == SNP_SHARED) got = 0;
   for (b = 0; b < got && b < BEATS; b++) {
     for (i = 0; i < BEAT_BYTES; i++) l->val.byte[b * BEAT_BYTES + i] = t->snp_data[cluster].byte[b * BEAT_BYTES + i];
     l->val.known |= 0xffffull << (b * BEAT_BYTES);
@@ -2154,6 +2157,15 @@ static uint64_t write_mask;
 static uint8_t write_poison;
 static uint8_t write_beats_seen;
 
+/* A SnpFwdUnique cut by the fence writes the line its CompData carried, and may do so after that grant. */
+static int cut_forward_write(const trk_t *t, const line_t *l) {
+  int c;
+  if (!t->open || t->kind != TK_CLUSTER || t->granted != 2 || l->owner != t->req_cluster) return 0;
+  for (c = 0; c < num_clusters; c++)
+    if (t->snp_proxy[c] && t->snp_op[c] == SNP_FWD_UNIQUE) return 1;
+  return 0;
+}
+
 static void memory_write_done(const mem_aw_t *aw) {
   trk_t *t = &trk[aw->htid];
   line_t *l = line_get(aw->addr >> 6);
@@ -2233,7 +2245,7 @@ static void memory_write_done(const mem_aw_t *aw) {
   if (!matched && t->aw_alone && !lost_whole)
     ERR_LINE(-1, l->line, "memory write by htid %d, whose transaction had closed or never needed one", aw->htid);
   if (!matched) {
-    if (!value_known(l)) {
+    if (!value_known(l) && !cut_forward_write(t, l)) {
       /* the poisoned write of a line lost with a fenced owner may follow the new owner's grant */
       if ((write_mask & ~meaningless) != 0)
         ERR_LINE(l->owner, l->line, "memory write by htid %d while the latest data is still at an owner", aw->htid);

@@ -2097,6 +2097,80 @@ static void bad_one_slice_atomic_data_after_reuse(void) {
   expect("error: one-slice htid reused before its AtomicData was sent", 1);
 }
 
+/* I/O read of 0xd400, whose dirty owner 2 sends two beats of its SnpRespData and stops */
+static void fence_snoop_data_cut(unsigned write_poison) {
+  uint32_t w[4];
+  int b;
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xd400, 130);
+  eh_ref_io_ar(0, 3, 0xd400, 3, 4, 1);
+  tick();
+  eh_ref_snp(2, S_SHARED, 14, 0xd400 >> 6, 8, 3);
+  tick();
+  for (b = 0; b < 2; b++) {
+    pattern(131, b, w);
+    eh_ref_dat_up(2, UD_SNP_DATA, 14, b, 0, 1, 1, 0, 0, w);
+    tick();
+  }
+  hang(2);
+  mem_write_mask(14, 0xd400, 131, write_poison);
+  memset(w, 0, sizeof w);
+  for (b = 0; b < 4; b++) {
+    eh_ref_io_r(0, 3, w, (write_poison >> b) & 1 ? 2 : 0, b == 3);
+    tick();
+  }
+}
+
+static void legal_fence_snoop_data_cut(void) {
+  fence_snoop_data_cut(0xf);
+  expect("legal SnpRespData cut after two beats, the line written and read poisoned whole", 0);
+}
+
+static void bad_fence_snoop_data_cut_kept(void) {
+  fence_snoop_data_cut(0xc);
+  expect("error: SnpRespData cut after two beats, the received beats written clean", 1);
+}
+
+/* SnpFwdUnique of 0xd800 answered SnpResp first and two FwdData beats before the owner stops */
+static void fence_forward_unique_cut(int write_first, unsigned write_seed) {
+  uint32_t w[4];
+  int b;
+  start(8, 2);
+  read_unique_miss(2, 1, 4, 0xd800, 132);
+  eh_ref_req(3, RU, 6, 0xd800, 1, 0, 0);
+  tick();
+  eh_ref_snp(2, S_FWD_UNIQUE, 15, 0xd800 >> 6, 3, 6);
+  tick();
+  eh_ref_rsp_up(2, U_SNP_RESP, 15, 1, 1, 1, 0);
+  tick();
+  for (b = 0; b < 2; b++) {
+    pattern(133, b, w);
+    eh_ref_dat_up(2, UD_FWD, 15, b, UDIRTY, 0, 0, 0, 0, w);
+    tick();
+  }
+  hang(2);
+  if (write_first) mem_write_mask(15, 0xd800, write_seed, 0xc);
+  comp_data_mask(3, 6, 15, UDIRTY, 0, 133, 0xc);
+  if (!write_first) mem_write_mask(15, 0xd800, write_seed, 0xc);
+  eh_ref_rsp_up(3, U_COMP_ACK, 15, 0, 0, 0, 0);
+  tick();
+}
+
+static void legal_fence_forward_unique_cut_written_after_grant(void) {
+  fence_forward_unique_cut(0, 133);
+  expect("legal SnpFwdUnique cut after SnpResp and two beats, memory written after the CompData", 0);
+}
+
+static void legal_fence_forward_unique_cut_written_before_grant(void) {
+  fence_forward_unique_cut(1, 133);
+  expect("legal SnpFwdUnique cut after SnpResp and two beats, memory written before the CompData", 0);
+}
+
+static void bad_fence_forward_unique_cut_written_stale(void) {
+  fence_forward_unique_cut(0, 134);
+  expect("error: SnpFwdUnique cut after two beats, memory written after the CompData with other data", 1);
+}
+
 int main(void) {
   legal_read_shared();
   legal_fence_compdata_after_hang();
@@ -2141,6 +2215,9 @@ int main(void) {
   legal_fence_evict_after_hang();
   legal_fence_read_data_after_loss();
   legal_fence_evict_open_forward_poisoned();
+  legal_fence_snoop_data_cut();
+  legal_fence_forward_unique_cut_written_after_grant();
+  legal_fence_forward_unique_cut_written_before_grant();
 
   bad_ack_count();
   bad_missed_sharer();
@@ -2177,6 +2254,8 @@ int main(void) {
   bad_lost_line_clean();
   bad_fence_err_clean();
   bad_fence_evict_after_hang_stale();
+  bad_fence_snoop_data_cut_kept();
+  bad_fence_forward_unique_cut_written_stale();
 
   legal_x2_both_slices();
   legal_x2_retry_per_slice();
