@@ -912,17 +912,10 @@ package eh_tb_cluster_pkg;
       if (datu_credits > 0 && data_queue.size() > 0) begin
         pick = interleave ? urand_range(0, data_queue.size() - 1) : 0;
         message = data_queue[pick];
+        // The stop waits for the next cycle, because a REQ or SnpResp driven in this one must still
+        // reach the home and the reference model before the hang.
         if (message.op == DATU_FWD_DATA && message.next_beat == hang_beats &&
-            hang_matches(HANG_FORWARD, message.line)) begin
-          hang_now();
-          hung_tick();
-          return;
-        end
-
-        // The stop waits for the next cycle, because a SnpResp sent in this one must still reach the
-        // home and the reference model before the hang.
-        if (message.op == DATU_FWD_DATA && message.next_beat == hang_beats &&
-            hang_matches(HANG_FORWARD_RESP, message.line)) begin
+            (hang_matches(HANG_FORWARD, message.line) || hang_matches(HANG_FORWARD_RESP, message.line))) begin
           hang_next = 1;
           vif.snp_credit  <= 1'b0;
           vif.rspd_credit <= 1'b0;
@@ -1038,7 +1031,7 @@ package eh_tb_cluster_pkg;
             by_txn[rspd_held[i].txn].op inside {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
           lost_lines[by_txn[rspd_held[i].txn].line] = 1;
 
-      // owner's data cut short
+      // Owner's data cut short. Only a forward keeps the beats that went out.
       foreach (data_queue[i]) begin
         eh_tb_up_data message = data_queue[i];
         if (message.op == DATU_WRITE_DATA) begin
@@ -1047,7 +1040,7 @@ package eh_tb_cluster_pkg;
           else maybe_lost[message.line] = 1;
         end else if (message.from_owner) begin
           data_pending[message.line] = 1;
-          if (message.next_beat == 0) lost_lines[message.line] = 1;
+          if (message.next_beat == 0 || message.op != DATU_FWD_DATA) lost_lines[message.line] = 1;
           else lost_beats[message.line] = 4'hF << message.next_beat;
         end
       end
