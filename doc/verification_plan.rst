@@ -251,6 +251,15 @@ Test                        Purpose
                             names the line. Reads of the other clusters complete, and the owner is
                             re-admitted after the sweep. A control forward with all four beats after the
                             SnpResp must complete with no fence. ``+fwd_stall_case=n`` runs case n alone
+``fence_cut_answers``       A dirty owner stops after 1 to 3 beats of its SnpRespData for an I/O read, with
+                            TIMEOUT 64, and must be fenced with cause 0 and the line. The read must end
+                            SLVERR, and memory must be written once with all four beats poisoned. Then
+                            shared and unique forwards whose owner sends its SnpResp, 0 to 3 FwdData beats
+                            and stops, fenced by FENCE_FORCE. The SnpResp must reach the link once, the
+                            requester and memory get the beats sent and the others poisoned, and the
+                            reference model must accept the memory write after the unique grant. Each
+                            case logs the line in ERR_LOST and re-admits the owner.
+                            ``+fence_cut_case=n`` runs case n alone
 ``io_part_poison``          Partial I/O writes over beats that memory returns poisoned, on a line held by no
                             cluster, shared, unique clean and unique dirty. A beat written whole reads clean
                             with the new data, and a beat written in part stays poisoned in memory, on CompData

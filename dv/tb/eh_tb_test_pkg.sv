@@ -96,6 +96,7 @@ package eh_tb_test_pkg;
         "scrub_starve_pass": test_scrub_starve_pass();
         "fwd_stall":      test_fwd_stall();
         "reset_short":    test_reset_short();
+        "fence_cut_answers": test_fence_cut_answers();
         default:          fail($sformatf("no test named %s", test));
       endcase
     endtask
@@ -1269,6 +1270,7 @@ package eh_tb_test_pkg;
 `include "eh_tb_tests_link.sv"
 `include "eh_tb_tests_fwd_stall.sv"
 `include "eh_tb_tests_reset_short.sv"
+`include "eh_tb_tests_fence_cut.sv"
   endclass
 
   eh_tb_tests tests = new();
