@@ -33,19 +33,16 @@ Tests
 Targets
 -------
 
-- Clock margin. ``make synth`` meets 64 MHz at the slow corner on all three builds, but the one-slice
-  builds not by the 0.5 ns that we hold synthesis to: payload +0.246 ns and data handling +1.338 ns under
-  a late derate of 1.06 while building, and two slices +0.609 ns under 1.10. Under 1.10 the one-slice
-  builds gave +0.590 and +0.163 ns, and the payload build gave +1.764 ns on the RTL before a one-line change
-  in the walker, so the figure of a path that did not change moves by about 1 ns between runs. The worst
-  paths are 42 to 52 levels deep: the walker's W1 valid to its redo register (payload), an I/O write offer
-  key through the line buffer's write grant to a DAT up queue (data handling), and a fenced flag through
-  the snoop collection's ages (two slices). Two attempts were made. The first cut the paths of release 1.1
-  (``syn/README.rst``, Results) and took the two-slice build from -0.625 ns to a pass. The second checked
-  every ingress queue head against the filter's locks and made the two-slice path from the walker's claim
-  to the ingress worse (-0.52 to -0.95 ns), so it was not kept. The next cuts are a held-bank mask that the
-  walker registers a cycle ahead, so that the F0 acceptance reads flops only, and a register after the
-  line buffer's write grant before the DAT up pop.
+- Clock margin. ``make synth`` meets 64 MHz at the slow corner on all three builds, but the two-slice
+  build not by the 0.5 ns that we hold synthesis to: payload +1.069 ns and data handling +0.901 ns under a
+  late derate of 1.06 while building, and two slices +0.184 ns under 1.10. The two-slice worst path runs
+  from the APB address input ``apb_paddr[4]`` through the APB split to the error record registers of slice
+  1's error manager, 25 levels, a path that no change since release 1.1 touched. The figure of a path that
+  did not change moves by about 1 ns between runs, because synthesis spends spare time on area until its
+  layout estimate just meets the clock. The best two-slice figure of the release 1.1 line was +0.609 ns.
+  Two attempts at the margin were made before (``syn/README.rst``, Results), and none was made on the
+  present RTL. The next cuts are a held-bank mask that the walker registers a cycle ahead, so that the F0
+  acceptance reads flops only, and a register after the line buffer's write grant before the DAT up pop.
 - Memory read occupancy with dirty evictions. Eight clusters (four in data handling) reading and writing
   random lines keep the R channel 85.1 % busy on the payload build and 86.3 % on the data-handling build
   (``make top-test TEST=mem_occupancy_rw``, seed 1). We hold this load to the 85 % that the requirement
@@ -55,16 +52,17 @@ Targets
   (``make equiv``), the netlist test (``make gate-test``) and the start from X (``make xstart``) need
   synthesis first and run outside the per-landing CI. They were run on the present RTL of all three builds
   (``syn/README.rst``).
-- Data-handling build, layout. The layout passes with hold at the fast corner met by only 0.022 ns, on a
-  DAT up input to a cluster's DAT queue (``make pnr PNR_BUILDS=datahandling``). Hold is repaired to a
-  margin of 0.2 ns, which the repair did not reach on that path.
-- Two-slice build, layout. The layout passes the sign-off check with +0.907 ns setup and +0.169 ns hold
-  at worst (``make pnr PNR_BUILDS=payload_x2``) from a netlist built under a late derate of 1.10. The
-  netlist of the same RTL built under 1.06 missed setup at the slow corner by 0.246 ns, on ``apb_paddr``
-  to slice 1's register read data and ``rst_n`` to slice 1's ingress queue, two input paths that hold
-  repair had lengthened, because their registers see the clock about 3.2 ns after the clock port. The die
-  is 9,600 um by 4,200 um, with every port in a 1,400 um strip between the slices. The left edge of slice
-  1's bank 0 line buffer stack was the tightest place for routing in earlier runs.
+- Hold margins after layout. Hold is repaired to a margin of 0.2 ns, which the repair does not reach on
+  every path: the layouts meet hold at the fast corner by 0.110 ns (payload), 0.122 ns (data handling)
+  and 0.137 ns (two slices), on paths from a line buffer bank's pending write register to its SRAM macro
+  and, in data handling, between two registers of the response router (``make pnr``).
+- Two-slice build, layout. The layout passes the sign-off check with +0.336 ns setup and +0.137 ns hold at
+  worst (``make pnr PNR_BUILDS=payload_x2``). Its worst setup path runs from the ``io_arid`` input through
+  the I/O split's pass-through to an open-burst count, a path that now ends in the split's own registers
+  in the pin strip. The first layout of the present RTL, with 90 um channels in the line buffer stacks,
+  failed in global routing with 3,817 tracks of overflow, worst between tiles 1 and 2 of slice 0's bank 1
+  stack, where 1,013 nets had to cross 804 tracks. The channels are now 150 um. The die is 9,600 um by
+  4,200 um, with every port in a 1,400 um strip between the slices.
 - Two-slice build, netlist checks. The first equivalence step of the two-slice build peaked at 13.9 GB
   (``make equiv EQUIV_BUILDS=payload_x2 EQUIV_STEPS=synth``), so it needs about 14 GB available. A run
   that the kernel stops for lack of memory goes on without the synthesis stages and ends without an
@@ -185,6 +183,12 @@ Weaknesses found by reading the design or by the model check
   files, the line buffer's write lag, the ingress queue heads, the link split's bypass, the forward answer
   flags of the snoop collection and the I/O split's pass-through are tested by their benches, checkers and
   proofs but have no mutant row of their own yet.
+- A probe that stopped a cluster after two of the four WriteData beats of its WriteBack saw the reader's
+  CompData poisoned on all four beats, as the specification requires, while the golden memory expected no
+  poison. The cluster model does not take a WriteBack cut in mid-message as losing its line. No test of
+  the suite stops a cluster there, and the case was not examined further.
+- A known-issue entry can excuse a top-level run only. A unit testbench ends with a line that the runners
+  do not read as an error report, so a listed unit run would still fail the step.
 
 Not built
 ---------

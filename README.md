@@ -121,7 +121,14 @@ The main branch carries these changes over release 1.1:
   with a checker of that on every build;
 - reference model fixes for a late Evict Comp and for a lost line's memory data, and new tests
   (`x2_dr21`, `req_no_credit`, `scrub_starve_pass`);
-- CI that runs the proofs beside the other steps and the longest runs first.
+- CI that runs the proofs beside the other steps and the longest runs first;
+- a forward timed until the owner's SnpResp and all four FwdData beats are in, so an owner that stops
+  after its SnpResp is fenced and the forward completes with the missing beats poisoned (`fwd_stall`);
+- the I/O split's pass-through of a burst that finds its address stage empty, so a lone I/O read miss
+  reaches ARVALID in 6 cycles on the two-slice build too;
+- bound checkers that hold through a reset of any length (`reset_short`), reference and cluster model
+  fixes for answers cut by a fence (`fence_cut_answers`), and known-issue entries that excuse only the
+  failure they name.
 
 ## Release 1.1
 
@@ -184,10 +191,10 @@ measured it. The simulation figures come from `make test` with the seeds of `dv/
 | I/O bandwidth, data handling, six ports of whole lines | reported | 15.5 bytes a cycle (993 MB/s) reads and writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Same, 4-byte beats on five ports | reported | 15.1 bytes a cycle reads, 15.2 writes | `make top-test TEST=io_bandwidth CFG=datahandling` |
 | Six ports streaming reads and writes while clusters run random traffic | reported | 15.7 bytes a cycle | `make top-test TEST=io_dma CFG=datahandling` |
-| Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | met on all three builds: payload +0.246 ns (284,729 cells), data handling +1.338 ns (306,999 cells), two slices +0.609 ns (706,499 cells, 60 macros); synthesis built under a late derate of 1.06 (1.10 for two slices) that it clears before the reports, ideal clock and wires estimated from fan-out, before layout. The 0.5 ns margin that we hold synthesis to is missed on the one-slice builds, a listed known issue | `make synth` (outside CI) |
-| Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 365,620 of 365,620 nets routed, 0 DRC violations; setup +1.625 ns slow, +4.460 ns fast; hold +0.285 ns slow, +0.142 ns fast; 362,271 cells, 63.7 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=payload` (outside CI) |
-| Layout, data-handling build, whole block | the same | 390,611 of 390,611 nets routed, 0 DRC violations; setup +1.861 ns slow, +4.399 ns fast; hold +0.092 ns slow, +0.022 ns fast; 387,298 cells, 65.9 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=datahandling` (outside CI) |
-| Layout, two-slice build, whole block | the same | 902,937 of 902,937 nets routed, 0 DRC violations; setup +0.907 ns slow, +3.999 ns fast; hold +0.342 ns slow, +0.169 ns fast; 898,565 cells, 49.5 % utilization of a 9.6 x 4.2 mm die with the ports in a 1.4 mm strip between the slices. The first layout of this RTL, from a netlist built under a derate of 1.06, missed setup at the slow corner by 0.246 ns | `make pnr PNR_BUILDS=payload_x2` (outside CI) |
+| Clock, 64 MHz at the IHP SG13G2 slow corner, synthesized netlist | no negative slack | met on all three builds: payload +1.069 ns (286,500 cells), data handling +0.901 ns (307,797 cells), two slices +0.184 ns (710,045 cells, 60 macros); synthesis built under a late derate of 1.06 (1.10 for two slices) that it clears before the reports, ideal clock and wires estimated from fan-out, before layout. The 0.5 ns margin that we hold synthesis to is missed on the two-slice build, a listed known issue | `make synth` (outside CI) |
+| Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 381,438 of 381,438 nets routed, 0 DRC violations; setup +1.208 ns slow, +4.168 ns fast; hold +0.211 ns slow, +0.110 ns fast; 378,345 cells, 64.9 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=payload` (outside CI) |
+| Layout, data-handling build, whole block | the same | 412,530 of 412,530 nets routed, 0 DRC violations; setup +0.244 ns slow, +3.716 ns fast; hold +0.225 ns slow, +0.122 ns fast; 409,121 cells, 67.3 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=datahandling` (outside CI) |
+| Layout, two-slice build, whole block | the same | 869,559 of 869,559 nets routed, 0 DRC violations; setup +0.336 ns slow, +3.937 ns fast; hold +0.251 ns slow, +0.137 ns fast; 865,130 cells, 49.1 % utilization of a 9.6 x 4.2 mm die with the ports in a 1.4 mm strip between the slices and 150 um channels in the line buffer stacks. The first layout of this RTL, with 90 um channels, failed in global routing between two tiles of slice 0's stack nearest the strip | `make pnr PNR_BUILDS=payload_x2` (outside CI) |
 | Routed netlist equal to its RTL | proved | proved on all three builds in two steps, the synthesized netlist against the RTL with the SRAM macros compared at their pins (payload 3.5, data handling 12.8 and two slices 5.5 minutes on the shared machine), then the routed netlist against the synthesized one register by register (11 to 15 s) | `make equiv` (outside CI) |
 | Synthesized netlist runs a top-level test | passes | `smoke` passes on all three builds (1,313 cycles on the one-slice builds, 807 on the two-slice build) | `make gate-test` (outside CI) |
 | Netlist started from X leaves reset with every control output known | every output known | all three builds: 68 of 68 control outputs (payload and two-slice) and 64 of 64 (data handling) known from the first cycle after reset; credits and AXI READY come on their specified cycles, no memory access is made, and 70 of 70 register reads (140 of 140 over both slices) return their reset values | `make xstart` (outside CI) |
