@@ -195,7 +195,7 @@ measured it. The simulation figures come from `make test` with the seeds of `dv/
 | Layout, payload build, whole block | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 381,438 of 381,438 nets routed, 0 DRC violations; setup +1.208 ns slow, +4.168 ns fast; hold +0.211 ns slow, +0.110 ns fast; 378,345 cells, 64.9 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=payload` (outside CI) |
 | Layout, data-handling build, whole block | the same | 412,530 of 412,530 nets routed, 0 DRC violations; setup +0.244 ns slow, +3.716 ns fast; hold +0.225 ns slow, +0.122 ns fast; 409,121 cells, 67.3 % utilization of a 4.2 x 4.0 mm die | `make pnr PNR_BUILDS=datahandling` (outside CI) |
 | Layout, two-slice build, whole block | the same | 869,559 of 869,559 nets routed, 0 DRC violations; setup +0.336 ns slow, +3.937 ns fast; hold +0.251 ns slow, +0.137 ns fast; 865,130 cells, 49.1 % utilization of a 9.6 x 4.2 mm die with the ports in a 1.4 mm strip between the slices and 150 um channels in the line buffer stacks. The first layout of this RTL, with 90 um channels, failed in global routing between two tiles of slice 0's stack nearest the strip | `make pnr PNR_BUILDS=payload_x2` (outside CI) |
-| Routed netlist equal to its RTL | proved | proved on all three builds in two steps, the synthesized netlist against the RTL with the SRAM macros compared at their pins (payload 2.5, data handling 1.5 and two slices 5.5 minutes, after 2 to 5 minutes to read the reference), then the routed netlist against the synthesized one register by register (6 to 16 s) | `make equiv` (outside CI) |
+| Routed netlist equal to its RTL | proved | proved on all three builds in two steps, the synthesized netlist against the RTL with the SRAM macros compared at their pins (payload 2.5, data handling 1.5 and two slices 5.5 minutes), then the routed netlist against the synthesized one register by register (6 to 16 s) | `make equiv` (outside CI) |
 | Synthesized netlist runs a top-level test | passes | `smoke` passes on all three builds (1,313 cycles on the one-slice builds, 807 on the two-slice build) | `make gate-test` (outside CI) |
 | Netlist started from X leaves reset with every control output known | every output known | all three builds: 68 of 68 control outputs (payload and two-slice) and 64 of 64 (data handling) known from the first cycle after reset; credits and AXI READY come on their specified cycles, no memory access is made, and 70 of 70 register reads (140 of 140 over both slices) return their reset values | `make xstart` (outside CI) |
 | Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 11 of 11 configurations pass; the largest, protocol-fence, 4,061,235 states in 98 s, and the longest, pipeline-clear, 2,300,300 states in 155 s (four threads, run on the release 1.0 models, which are unchanged) | `make model` (outside CI) |
