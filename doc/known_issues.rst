@@ -67,12 +67,11 @@ Targets
   (``make equiv EQUIV_BUILDS=payload_x2 EQUIV_STEPS=synth``), so it needs about 14 GB available. A run
   that the kernel stops for lack of memory goes on without the synthesis stages and ends without an
   answer, which counts as a failure.
-- Two-slice build, coverage. ``make coverage`` runs 46 of the 48 two-slice rows of
+- Two-slice build, coverage. ``make coverage`` runs 49 of the 51 two-slice rows of
   ``dv/tests/top_tests.txt``. ``scrub_rate`` and ``mem_occupancy`` are left out for time, as listed in
   ``dv/coverage/runs_left_out.txt``, so their measurements are checked in the simulator only. The
   two-slice runs reach no line or branch that the one-slice runs and the unit benches miss, so the line
   and branch figures do not tell how well the two-slice top is exercised, and only its cover points do.
-  The two-slice runs took 540 s of processor time in the last run of the step.
 - Two-slice build, scrub tests. ``scrub_starve`` and ``scrub_catchup`` load one slice at a time, because
   both slices share the memory port and a load split between them would not keep either bank 0 busy. No
   run starves bank 0 of both slices together. ``scrub_corr`` flips bits in both slices at once.
