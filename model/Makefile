@@ -56,7 +56,7 @@ PLANS := protocol-core:PLAN_RESERVATION protocol-io:PLAN_IO_ORDER \
          pipeline:PLAN_WAKE pipeline:PLAN_RELEASE pipeline:PLAN_INT_WAKE pipeline:PLAN_CAM_CLOSE pipeline:PLAN_ERR_PARK \
          pipeline:CUT_INTERLOCK pipeline:CUT_BUSY \
          slices:PLAN_READMIT_ZERO slices:PLAN_READMIT_KEEP slices-err:PLAN_EARLY_LIVE slices:PLAN_PEER_DELAY \
-         protocol-stash:PLAN_STASH_U protocol-stash:PLAN_STASH_BUSY
+         protocol-stash:PLAN_STASH_U protocol-stash:PLAN_STASH_BUSY protocol-fence:PLAN_FWD_TIMER
 
 .PHONY: all run plan clean $(CONFIGS)
 

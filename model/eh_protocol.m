@@ -35,6 +35,7 @@ const
   PLAN_PASS_FENCE  : false;  -- a clear pass that started with none fenced ends the poison state despite a fence inside it
   PLAN_STASH_U     : false;  -- the stash fill writes U {T} and grants UC
   PLAN_STASH_BUSY  : false;  -- a way stays busy while any tracker that looked it up is open, even once written I
+  PLAN_FWD_TIMER   : false;  -- the owner's timer stops at its SnpResp, before the FwdData is in
 
   -- feature set of one run, the Makefile picks these per configuration
   USE_IO    : true;
@@ -239,6 +240,16 @@ type
     q : array [0..NC * NL + IO_OPS - 1] of Owed;
   end;
 
+  -- second half of a forward's answer, still to be sent
+  FwdHalf : record
+    data  : boolean;     -- FwdData, else the SnpResp
+    trk   : Trk;
+    st    : CState;
+    dirty : boolean;
+    p     : boolean;
+    v     : Val;
+  end;
+
 var
   cl      : array [Clu] of Cluster;
   lk      : array [Clu] of Link;
@@ -270,6 +281,9 @@ var
   -- SnpStash accepted and its CompData not yet in. Kept out of the cluster record, because a field there
   -- changes the order in which the symmetry reduction compares clusters, and so the state counts.
   stashAcc : array [Clu] of array [Line] of boolean;
+
+  -- Undefined while nothing is owed, and kept out of the cluster record for the same reason.
+  fwdOwed : array [Clu] of FwdHalf;
 
 -- QUEUE HELPERS
 procedure PopReq(var x : ReqQ);
@@ -1043,6 +1057,7 @@ begin
     stashAcc[f][l] := false;
   endfor;
   cl[f].credits := 0;
+  undefine fwdOwed[f];
   swDone[f] := false;
   undefine lk[f];
   lk[f].req.n := 0; lk[f].snp.n := 0; lk[f].rspUp.n := 0;
@@ -1141,6 +1156,7 @@ begin
     cl[c].hung := false;
     cl[c].fenced := false;
     cl[c].back := false;
+    undefine fwdOwed[c];
     undefine lk[c];
     lk[c].req.n := 0; lk[c].snp.n := 0; lk[c].rspUp.n := 0;
     lk[c].rspDn.n := 0; lk[c].datUp.n := 0; lk[c].datDn.n := 0;
@@ -1328,11 +1344,32 @@ ruleset c : Clu; l : Line do
 endruleset;
 
 -- CLUSTER RECEIVES
-ruleset c : Clu do
+-- With stops modeled, a forward's FwdData and SnpResp leave in two steps, in either order, so that the
+-- owner can stop between them. Elsewhere they leave together, which keeps those state spaces small.
+procedure AnswerForward(c : Clu; t : Trk; st : CState; dirty : boolean; p : boolean; v : Val; dataFirst : boolean);
+begin
+  if !USE_HANG then
+    SendDatUp(c, U_FWDDATA, t, st, false, p, v);
+    SendRspUp(c, U_SNPRESP, t, true, dirty, true);
+    return;
+  endif;
 
+  fwdOwed[c].trk := t;
+  fwdOwed[c].data := !dataFirst;
+  if dataFirst then
+    SendDatUp(c, U_FWDDATA, t, st, false, p, v);
+    fwdOwed[c].dirty := dirty;
+  else
+    SendRspUp(c, U_SNPRESP, t, true, dirty, true);
+    fwdOwed[c].st := st; fwdOwed[c].p := p; fwdOwed[c].v := v;
+  endif;
+end;
+
+ruleset c : Clu; dataFirst : boolean do
   rule "cluster answers a snoop"
     !cl[c].hung & !cl[c].fenced & lk[c].snp.n > 0 & lk[c].rspUp.n < RSPU_CAP & lk[c].datUp.n < DATU_CAP
-    & lk[c].snp.q[0].op != S_STASH
+    & lk[c].snp.q[0].op != S_STASH & isundefined(fwdOwed[c].trk)
+    & (!dataFirst | (USE_HANG & (lk[c].snp.q[0].op = S_FWDS | lk[c].snp.q[0].op = S_FWDU)))
   ==>
   var m : SnpMsg; l : Line; s : CState; eb : boolean; v : Val; p : boolean;
   begin
@@ -1368,16 +1405,14 @@ ruleset c : Clu do
       if s != CI then s := CSC; endif;
     case S_FWDS:
       if s != CI then
-        SendDatUp(c, U_FWDDATA, m.trk, CSC, false, p, v);
-        SendRspUp(c, U_SNPRESP, m.trk, true, s = CUD, true);
+        AnswerForward(c, m.trk, CSC, s = CUD, p, v, dataFirst);
         s := CSC;
       else
         SendRspUp(c, U_SNPRESP, m.trk, false, false, false);
       endif;
     case S_FWDU:
       if s != CI then
-        SendDatUp(c, U_FWDDATA, m.trk, (s = CUD) ? CUD : CUC, false, p, v);
-        SendRspUp(c, U_SNPRESP, m.trk, true, s = CUD, true);
+        AnswerForward(c, m.trk, (s = CUD) ? CUD : CUC, s = CUD, p, v, dataFirst);
       else
         SendRspUp(c, U_SNPRESP, m.trk, false, false, false);
       endif;
@@ -1390,6 +1425,22 @@ ruleset c : Clu do
       cl[c].line[l].st := s;
       if s = CI then undefine cl[c].line[l].v; undefine cl[c].line[l].poison; endif;
     endif;
+  end;
+endruleset;
+
+ruleset c : Clu do
+
+  rule "cluster sends the rest of a forward answer"
+    !cl[c].hung & !cl[c].fenced & !isundefined(fwdOwed[c].trk)
+    & (fwdOwed[c].data -> lk[c].datUp.n < DATU_CAP) & (!fwdOwed[c].data -> lk[c].rspUp.n < RSPU_CAP)
+  ==>
+  begin
+    if fwdOwed[c].data then
+      SendDatUp(c, U_FWDDATA, fwdOwed[c].trk, fwdOwed[c].st, false, fwdOwed[c].p, fwdOwed[c].v);
+    else
+      SendRspUp(c, U_SNPRESP, fwdOwed[c].trk, true, fwdOwed[c].dirty, true);
+    endif;
+    undefine fwdOwed[c];
   end;
 
   rule "cluster takes RSP down"
@@ -2058,12 +2109,14 @@ ruleset c : Clu do
 endruleset;
 
 -- A timer may expire only on a cluster that has stopped, except that under PLAN_TIMER the CompAck
--- timer also runs while the requester itself still waits on a stopped sharer.
+-- timer also runs while the requester itself still waits on a stopped sharer. The owner's timer of a
+-- forward runs until its FwdData is in, past its SnpResp.
 ruleset t : Trk; c : Clu do
   rule "agent timeout fences a cluster"
     trk[t].valid & !cl[c].fenced
     & ( (cl[c].hung
          & (trk[t].snpPend[c] | trk[t].snpWait[c]
+            | (!PLAN_FWD_TIMER & trk[t].fwdResp & !trk[t].fwdData & trk[t].owner = c)
             | (IsAgent(t, c) & (trk[t].compAck | trk[t].opWait | trk[t].dataPend
                                    | trk[t].compPend | trk[t].dbidPend | trk[t].invRelay > 0))
             | (trk[t].stashSt = SS_GRANTED & trk[t].stashTo = c & (trk[t].dataPend | trk[t].compAck))))
@@ -2207,6 +2260,12 @@ cover "forward to a cluster that is then fenced"
   !USE_HANG | exists t : Trk do
     trk[t].valid & trk[t].ownerSnp & cl[trk[t].owner].fenced
     & (trk[t].snpOp = S_FWDS | trk[t].snpOp = S_FWDU) & trk[t].slot & trk[t].sp
+  endexists;
+
+cover "owner stops after its SnpResp, before its FwdData"
+  !USE_HANG | exists t : Trk do
+    trk[t].valid & trk[t].fwdResp & !trk[t].fwdData & cl[trk[t].owner].hung & !cl[trk[t].owner].fenced
+    & !isundefined(fwdOwed[trk[t].owner].trk)
   endexists;
 
 cover "second I/O write looked up while the first waits"
