@@ -48,11 +48,14 @@ forwards relayed through the home, I/O read and full-line write, and far atomics
 (modeled as an add). Trackers, same-line chains, victims with back-invalidation, parked lookups,
 retries, protocol credits and reservations are all present. Uncorrectable filter errors hit any way at
 any time. A cluster may stop answering at any point. Its timers then expire, it is fenced, and the home
-completes its snoops, its own requests and the sweep of its lines. In protocol-fence and protocol-fence2,
-software then re-admits it once the sweep has cleared its presence bits and none of its own requests is
-open. It comes back with an empty cache and no credit. Only protocol-fence2 lets it stop a second time.
-In protocol-fence, software may also fence a stopped cluster with FENCE_FORCE while a clear pass runs.
-No timer runs on a cluster that has flushed, so this is how a fence falls inside the pass there.
+completes its snoops, its own requests and the sweep of its lines. Where a cluster can stop, an owner
+sends the FwdData and the SnpResp of a forward in two steps, in either order, and may stop between them.
+Its timer runs until both are in. The other configurations send the two in one step, which keeps their
+state counts. In protocol-fence and protocol-fence2, software then re-admits a fenced cluster once the
+sweep has cleared its presence bits and none of its own requests is open. It comes back with an empty
+cache and no credit. Only protocol-fence2 lets it stop a second time. In protocol-fence, software may
+also fence a stopped cluster with FENCE_FORCE while a clear pass runs. No timer runs on a cluster that
+has flushed, so this is how a fence falls inside the pass there.
 
 Software runs the ERR way clear sequence of the specification. Once a set holds an ERR way it starts a
 flush, during which each cluster writes back, evicts or drops every line it holds and waits for the
@@ -111,6 +114,8 @@ Uncorrectable error on a dirty line                         every configuration 
 CleanUnique from a cluster that lost its copy, in a set     every configuration with filter
 with an ERR way                                             errors
 Forward to a cluster that is then fenced                    protocol-fence, protocol-fence2
+Owner stops after its SnpResp, before its FwdData           protocol-fence, protocol-fence2,
+                                                            protocol-stash
 Second I/O write looked up while the first waits            protocol-io, protocol-err-io
 Fenced cluster with an ERR way in the set                   protocol-fence, protocol-fence2
 Miss in an ERR set served poisoned after the fenced         protocol-fence, protocol-fence2
@@ -399,7 +404,9 @@ average of 10 to 16 on eight cores, so the times depend on that load and only th
 between runs. Each configuration runs alone with its four threads, one after another. protocol-core,
 protocol-atomic, protocol-io and pipeline give the same state counts as before the clear pass was split
 into steps. The pipeline configurations spend most of their time after the search, in the check that the
-drain is reachable (pipeline-clear searched its states in 45 s).
+drain is reachable (pipeline-clear searched its states in 45 s). The message model's rows were run again
+with four threads after the forward answer was split, at a load average of 2 to 18. Only protocol-fence
+and protocol-fence2 changed their state counts, from 4,061,235 and 376,256.
 
 .. list-table::
    :header-rows: 1
@@ -411,11 +418,11 @@ drain is reachable (pipeline-clear searched its states in 45 s).
      - Verdict
    * - protocol-core
      - 641,835
-     - 16
+     - 11
      - No error, every cover reached
    * - protocol-atomic
      - 909,113
-     - 23
+     - 14
      - No error, every cover reached
    * - protocol-io
      - 116,787
@@ -423,27 +430,27 @@ drain is reachable (pipeline-clear searched its states in 45 s).
      - No error, every cover reached
    * - protocol-err
      - 1,046,918
-     - 24
+     - 16
      - No error, every cover reached
    * - protocol-err2
      - 749,845
-     - 19
+     - 13
      - No error, every cover reached
    * - protocol-err-atomic
      - 1,634,155
-     - 40
+     - 26
      - No error, every cover reached
    * - protocol-err-io
      - 249,718
-     - 7
+     - 4
      - No error, every cover reached
    * - protocol-fence
-     - 4,061,235
-     - 98
+     - 4,297,409
+     - 68
      - No error, every cover reached
    * - protocol-fence2
-     - 376,256
-     - 9
+     - 382,724
+     - 6
      - No error, every cover reached
    * - pipeline
      - 868,037
@@ -463,7 +470,10 @@ reached does not count. With the rules of the decisions above, every configurati
 rows take a mechanism out of the pipeline, to show that those checks can fail. The state counts are from
 ``make -C model THREADS=4 plan`` on the present models, which passed. With several threads the search
 order varies, so the count at which a failure is found differs from run to run (an earlier run with two
-threads found ``PLAN_READMIT`` at 122,168 states and ``PLAN_RESV_TIMER`` at 105,442).
+threads found ``PLAN_READMIT`` at 122,168 states and ``PLAN_RESV_TIMER`` at 105,442). ``PLAN_FWD_TIMER``
+is from its own target of the plan, run alone after the forward answer was split. The other
+protocol-fence rows and the two rows of the stash section, run the same way then, fail the same checks
+at other counts.
 
 .. list-table::
    :header-rows: 1
@@ -511,6 +521,12 @@ threads found ``PLAN_READMIT`` at 122,168 states and ``PLAN_RESV_TIMER`` at 105,
        Rule: the poison state outlasts the re-admission and ends only with a clear pass that started
        while no cluster was fenced. The test ``model_readmit_poison`` reads such a lost line after the
        re-admission.
+   * - ``PLAN_FWD_TIMER``, protocol-fence
+     - 66,716
+     - Hang (deadlock)
+     - C1 holds L0 unique, and C0's ReadShared sends it SnpFwdShared. C1 sends its SnpResp and stops
+       before its FwdData. The owner's timer ended at the SnpResp, so C1 is never fenced and the read
+       waits for good. Rule: the owner's timer runs until the SnpResp and all four FwdData beats are in.
    * - ``PLAN_ERR_PARK``, protocol-err2
      - 320
      - Hang (stuck state)
@@ -948,11 +964,9 @@ way and either park or open a victim.
 Results
 ~~~~~~~
 
-These are from ``make -C model THREADS=2 protocol-stash protocol-stash-err``, one after the other on the
-shared machine at a load average of 20 to 30 on eight cores, so only the state counts compare between
-runs. ``make -C model THREADS=2`` on protocol-io, protocol-core, protocol-atomic, protocol-err,
-protocol-err2, protocol-err-atomic, protocol-err-io, protocol-fence and protocol-fence2 with this model
-gives the state counts of the message model's results above, every one unchanged.
+These are from runs with four threads after the forward answer was split, on the shared machine at a
+load average of 2 to 18 on eight cores, so only the state counts compare between runs. The split took
+protocol-stash from 1,737,887 states to the count below and left protocol-stash-err unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -963,12 +977,12 @@ gives the state counts of the message model's results above, every one unchanged
      - Time (s)
      - Verdict
    * - protocol-stash
-     - 1,737,887
-     - 74
+     - 1,810,014
+     - 36
      - No error, every cover reached
    * - protocol-stash-err
      - 458,430
-     - 26
+     - 9
      - No error, every cover reached
 
 Counterexamples
