@@ -198,10 +198,10 @@ measured it. The simulation figures come from `make test` with the seeds of `dv/
 | Routed netlist equal to its RTL | proved | proved on all three builds in two steps, the synthesized netlist against the RTL with the SRAM macros compared at their pins (payload 2.5, data handling 1.5 and two slices 5.5 minutes), then the routed netlist against the synthesized one register by register (6 to 16 s) | `make equiv` (outside CI) |
 | Synthesized netlist runs a top-level test | passes | `smoke` passes on all three builds (1,313 cycles on the one-slice builds, 807 on the two-slice build) | `make gate-test` (outside CI) |
 | Netlist started from X leaves reset with every control output known | every output known | all three builds: 68 of 68 control outputs (payload and two-slice) and 64 of 64 (data handling) known from the first cycle after reset; credits and AXI READY come on their specified cycles, no memory access is made, and 70 of 70 register reads (140 of 140 over both slices) return their reset values | `make xstart` (outside CI) |
-| Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 11 of 11 configurations pass; the largest, protocol-fence, 4,061,235 states in 98 s, and the longest, pipeline-clear, 2,300,300 states in 155 s (four threads, run on the release 1.0 models, which are unchanged) | `make model` (outside CI) |
+| Model check of the protocol and the filter pipeline | no error, no deadlock, every cover reached, each configuration within 300 s | 11 of 11 configurations pass: the nine protocol configurations on the present model, where a forward's owner may stop between its SnpResp and its FwdData (the largest, protocol-fence, 4,297,409 states in 68 s, four threads), and the two pipeline configurations on the release 1.0 pipeline model, which is unchanged (the longest, pipeline-clear, 2,300,300 states in 155 s). With the old timer rule (`PLAN_FWD_TIMER`) protocol-fence deadlocks | `make model`, `make -C model plan` (outside CI) |
 | Model check of the two-slice link, per-slice credits, peer fence and joint re-admission | the same | 4 of 4 configurations pass, the largest, slices-credit, 483,959 states in 31 s, the longest, slices-retry, 471,361 states in 50 s (four threads); the four replaced rules of the two-slice review each fail | `make -C model slices slices-err slices-retry slices-credit`, `make -C model plan` (outside CI) |
-| Model check of stashing of I/O writes (specified, not built in the RTL) | the same | 2 of 2 configurations pass: protocol-stash, 1,737,887 states in 74 s, and protocol-stash-err, 458,430 states in 26 s (two threads); the two replaced rules of the stash review (a fill written U, busy marks kept by a write that emptied its way) each fail | `make -C model protocol-stash protocol-stash-err`, `make -C model plan` (outside CI) |
-| Regression of unit and top-level tests | every test passes | 216 passed, 1 failed, the listed known issue `lat_pair` on the two-slice build: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
+| Model check of stashing of I/O writes (specified, not built in the RTL) | the same | 2 of 2 configurations pass: protocol-stash, 1,810,014 states in 36 s (four threads), and protocol-stash-err, 458,430 states; the two replaced rules of the stash review (a fill written U, busy marks kept by a write that emptied its way) each fail | `make -C model protocol-stash protocol-stash-err`, `make -C model plan` (outside CI) |
+| Regression of unit and top-level tests | every test passes | 225 passed, 1 failed, the listed known issue `lat_pair` on the two-slice build, excused for its listed message only: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
 | Further seeds outside CI | every test passes | 20 of 20 pass: further two-slice seeds of the random, re-admission and backpressure tests, the two-slice scrub catch-up, and nine one-slice seeds that reach nothing new | `make test-long` (outside CI) |
 | Mutants killed by their tests | every row, at most 2 waived | 61 of 61 live rows killed; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row. The deliberate test bug of DR-21 (`dv/mutants/planted.tsv`) is killed by the cycle watchdog of `x2_dr21` | `make mutants` (part of `make ci`), `python3 dv/mutants/run.py --planted` |
 | Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,250 of 3,259), branches 99.4 % (1,388 of 1,396); 43 of 43 cover properties hit; 182 of 203 covergroup bins hit, 20 listed as unreachable and 1 listed as reachable but not reached (a listed known issue); 211 runs passed, and 2 listed known issues fail in this build (`mem_occupancy_rw` payload, `lat_pair` two-slice); `fence_random` seed 4 of the data-handling build, which failed in that run on a fault of the reference model, passes with the model fixed since; the runs of the step took 541 s | `make coverage` (part of `make ci`) |
