@@ -439,9 +439,9 @@ Flips counted by the next pass end       577 of 577 in FILT_CE in each slice, no
 Scrub pass after a starve of bank 0      36,864 cycles (slice 0) and 36,861 (slice 1), at most   ``scrub_starve``
                                          32 rows behind the grid
 Lookup slots after a starve of bank 0    0.69 % in each slice                                    ``scrub_starve``
-Scrub catch-up at SCRUB_PERIOD 8         deepest lag 34 and 35 rows, back on the grid 126 and    ``scrub_catchup``
-                                         136 cycles after the agents went idle, next pass 4,096
-                                         cycles
+Scrub catch-up at SCRUB_PERIOD 8         deepest lag 34 rows in each slice, back on the grid     ``scrub_catchup``
+                                         138 and 126 cycles after the agents went idle, next
+                                         pass 4,096 cycles
 Starve of a pass and a quarter           passes of 39,174 and 34,561 cycles, 1.20 % of slice     ``scrub_starve_pass``
                                          0's slots
 Fenced work after the first fence        28 cycles (slice 0) and 29 (slice 1)                    ``fence_slices``

@@ -182,7 +182,7 @@ measured it. The simulation figures come from `make test` with the seeds of `dv/
 | Same, two-slice build, each slice starved in turn | 40,000 cycles, 3 % of slots | 36,864 cycles (slice 0) and 36,861 (slice 1), at most 32 rows behind the grid, with 0.69 % of the slots in each | `make top-test TEST=scrub_starve CFG=payload_x2` |
 | Scrub passes while lookups keep bank 0 busy for a pass and a quarter | 40,000 cycles, 3 % of slots | passes of 38,022 and 35,713 cycles with 2.61 % of slots (payload); 37,967 and 35,768 with 1.31 % (data handling); 39,174 and 34,561 with 1.20 % in slice 0 (two-slice) | `make top-test TEST=scrub_starve_pass` |
 | Scrub catch-up at SCRUB_PERIOD 8 after every agent worked on lines of bank 0 for 30,000 cycles | reported; the next idle pass 1,024 periods | deepest lag 35 rows, back on the grid 130 cycles after the agents went idle, next pass 8,192 cycles (payload); 34 rows, 80 cycles and 8,192 cycles (data handling) | `make top-test TEST=scrub_catchup` |
-| Same, two-slice build, each slice in turn | reported; the next idle pass 512 periods | deepest lag 34 rows (slice 0) and 35 (slice 1), back on the grid 126 and 136 cycles after the agents went idle, next pass 4,096 cycles | `make top-test TEST=scrub_catchup CFG=payload_x2` (in `make test-long`) |
+| Same, two-slice build, each slice in turn | reported; the next idle pass 512 periods | deepest lag 34 rows in each slice, back on the grid 138 cycles (slice 0) and 126 (slice 1) after the agents went idle, next pass 4,096 cycles | `make top-test TEST=scrub_catchup CFG=payload_x2` (in `make test-long`) |
 | Fenced cluster's work completed after its timeout, 28 trackers waiting on it | 2,000 cycles | 26 cycles (payload), 22 cycles (data handling) | `make top-test TEST=fence_bound` |
 | Same, two-slice build, work in both slices after the first timeout | 2,000 cycles | 28 cycles (slice 0) and 29 (slice 1) after the first fence; 23 cycles for the 39 waiting requests of `fence_bound` | `make top-test TEST=fence_slices CFG=payload_x2`, `TEST=fence_bound` |
 | Sweep after a fence | reported | 14,742 cycles (payload), 14,739 (data handling), 6,705 on the two-slice build | `make top-test TEST=fence_bound` |
