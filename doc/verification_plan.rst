@@ -1057,37 +1057,38 @@ run started after the last build, took 1,535 s at a load average of 4 to 20.
 Results
 ~~~~~~~
 
-The figures below come from the last run of ``make coverage`` (``JOBS`` at its default of 8). 206 runs
-passed and three failed, each listed as a known issue. ``top:payload:mem_occupancy_rw:1`` measures 84.8 %
-under Verilator, and ``top:payload_x2:backpressure:1`` stops on a reference model error, both in random
-streams that the simulator does not draw. ``top:payload_x2:lat_pair:1`` fails in the simulator as well.
-None of them adds data, because the first error stops the run.
+The figures below come from the last run of ``make coverage`` (``JOBS`` at its default of 8), in a clean
+``.ci/run``. 220 runs passed and two failed, each on the message that its known-issue entry lists.
+``top:payload:mem_occupancy_rw:1`` measures 84.8 % under Verilator, in a random stream that the simulator
+does not draw, and ``top:payload_x2:lat_pair:1`` fails in the simulator as well. Neither adds data,
+because the first error stops the run.
 
 ==========  ===============  ======  ===============  ======
 Unit        Lines            %       Branches         %
 ==========  ===============  ======  ===============  ======
-atomic      141/141          100.0   62/62            100.0
-common      64/64            100.0   38/38            100.0
-data        246/246          100.0   91/91            100.0
-engine      734/737          99.6    285/287          99.3
+atomic      142/142          100.0   60/60            100.0
+common      69/69            100.0   40/40            100.0
+data        291/291          100.0   109/109          100.0
+engine      750/751          99.9    292/293          99.7
 err         168/168          100.0   76/76            100.0
-filter      389/389          100.0   187/187          100.0
-ingress     143/149          96.0    48/54            88.9
-io          379/379          100.0   187/187          100.0
+filter      417/417          100.0   213/213          100.0
+ingress     161/167          96.4    58/64            90.6
+io          380/380          100.0   188/188          100.0
 mem         77/77            100.0   34/34            100.0
 regs        245/245          100.0   131/131          100.0
-snoop       101/101          100.0   28/28            100.0
-split       202/202          100.0   93/93            100.0
-tracker     273/273          100.0   84/84            100.0
-total       3,162/3,171      99.7    1,344/1,352      99.4
+snoop       122/122          100.0   38/38            100.0
+split       163/163          100.0   80/80            100.0
+tracker     290/290          100.0   84/84            100.0
+total       3,275/3,282      99.8    1,403/1,410      99.5
 ==========  ===============  ======  ===============  ======
 
-No code is excluded. The arms of ``op_of`` in ``eh_req_ingress.sv`` make up six of the eight missed
+No code is excluded. The arms of ``op_of`` in ``eh_req_ingress.sv`` make up six of the seven missed
 branches. Verilator counts no ``case`` arm that ends in ``return`` inside a function, so they read 0
 even though the flows run through them.
 
-In that run 183 of the 203 covergroup bins were hit. The other 20 are the unreachable bins listed under
-`Cover points`_, so no bin was left open. All 39 cover properties of the checkers were hit, every cover
+In that run 182 of the 203 covergroup bins were hit. The other 21 are listed in
+``dv/coverage/bins_excluded.txt``: 20 unreachable bins, and one reachable bin that no run reaches, which
+is a listed known issue. All 45 cover properties of the checkers were hit, every cover
 point of the plan named a test of the suites or a reason, and ``cover_points`` passed on both one-slice
 builds.
 

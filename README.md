@@ -203,15 +203,15 @@ measured it. The simulation figures come from `make test` with the seeds of `dv/
 | Model check of stashing of I/O writes (specified, not built in the RTL) | the same | 2 of 2 configurations pass: protocol-stash, 1,810,014 states in 36 s (four threads), and protocol-stash-err, 458,430 states; the two replaced rules of the stash review (a fill written U, busy marks kept by a write that emptied its way) each fail | `make -C model protocol-stash protocol-stash-err`, `make -C model plan` (outside CI) |
 | Regression of unit and top-level tests | every test passes | 225 passed, 1 failed, the listed known issue `lat_pair` on the two-slice build, excused for its listed message only: the unit testbenches, every top-level run of `dv/tests/top_tests.txt` on the three builds, the register header check and the reference model self-test | `make test` (part of `make ci`) |
 | Further seeds outside CI | every test passes | 20 of 20 pass: further two-slice seeds of the random, re-admission and backpressure tests, the two-slice scrub catch-up, and nine one-slice seeds that reach nothing new | `make test-long` (outside CI) |
-| Mutants killed by their tests | every row, at most 2 waived | 61 of 61 live rows killed; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row. The deliberate test bug of DR-21 (`dv/mutants/planted.tsv`) is killed by the cycle watchdog of `x2_dr21` | `make mutants` (part of `make ci`), `python3 dv/mutants/run.py --planted` |
-| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.7 % (3,250 of 3,259), branches 99.4 % (1,388 of 1,396); 43 of 43 cover properties hit; 182 of 203 covergroup bins hit, 20 listed as unreachable and 1 listed as reachable but not reached (a listed known issue); 211 runs passed, and 2 listed known issues fail in this build (`mem_occupancy_rw` payload, `lat_pair` two-slice); `fence_random` seed 4 of the data-handling build, which failed in that run on a fault of the reference model, passes with the model fixed since; the runs of the step took 541 s | `make coverage` (part of `make ci`) |
-| Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit, the filter set interlock, scrub cancel and forced rows, the tracker-table entry properties, the link split with its REQ bypass and credit drop, the I/O split and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 604 s beside the other CI steps | `make formal` (part of `make ci`) |
+| Mutants killed by their tests | every row, at most 2 waived | 61 of 61 live rows killed; m51 survives and is proved equivalent by eqy (27 partitions), so it is the one waived row. The deliberate test bug of DR-21 (`dv/mutants/planted.tsv`) is killed by the cycle watchdog of `x2_dr21` at cycle 20,539 | `make mutants` (part of `make ci`), `python3 dv/mutants/run.py --planted` |
+| Line and branch coverage of the RTL, procedural code | 90 % | lines 99.8 % (3,275 of 3,282), branches 99.5 % (1,403 of 1,410); 45 of 45 cover properties hit; 182 of 203 covergroup bins hit, 20 listed as unreachable and 1 listed as reachable but not reached (a listed known issue); 220 runs passed, and 2 listed known issues fail in this build on their listed messages (`mem_occupancy_rw` payload at 84.8 %, `lat_pair` two-slice); the runs of the step took 2,470 s of processor time | `make coverage` (part of `make ci`) |
+| Formal proofs of ingress, snoop unit, tracker table, filter pipeline and the two-slice split units | every proof passes | 14 of 14 tasks pass: ingress, snoop unit with the forward answer timer, the filter set interlock, scrub cancel and forced rows, the tracker-table entry properties, the link split with its REQ bypass and credit drop, the I/O split with its pass-through of lone bursts, and the memory merge unbounded by k-induction (the filter pipe and the split units each with a cover task); tracker-table order and progress bounded at 16 cycles, 12 with reclaims; the longest, the tracker-table order task, took 593 s beside the other CI steps | `make formal` (part of `make ci`) |
 
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make mutants` and `make coverage` in turn, and `make formal` beside
 them, because its longest proof would otherwise hold the step on one core. `.ci/run` installs what these need and calls it. The runs that CI leaves out
-are listed with their reasons in `doc/verification_plan.rst` (Runs outside CI). A clean `.ci/run` with an empty HOME took 21 minutes on an 8-core machine.
+are listed with their reasons in `doc/verification_plan.rst` (Runs outside CI). A clean `.ci/run` with an empty HOME took 27 minutes on an 8-core machine.
 
 | Target | What it does |
 |---|---|
