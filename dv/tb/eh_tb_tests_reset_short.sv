@@ -90,41 +90,15 @@
     endtask
 
     // FIRST CYCLE AFTER THE RESET
-    // An APB transfer whose setup phase is driven with the release, with no wait state allowed.
-    task automatic apb_from_release(int slice, logic [11:0] address, output logic [31:0] value,
-                                    output int unsigned setup, output int unsigned waits);
-      setup = cycle + 1 - reset_cycle;
-      ctl.psel    <= 1'b1;
-      ctl.penable <= 1'b0;
-      ctl.pwrite  <= 1'b0;
-      ctl.pslice  <= 1'(slice);
-      ctl.paddr   <= address;
-      ctl.pwdata  <= '0;
-      ctl.pstrb   <= '0;
-      ctl.pprot   <= '0;
-      @(negedge ctl.clk);
-      ctl.penable <= 1'b1;
-      waits = 0;
-      forever begin
-        @(posedge ctl.clk);
-        if (ctl.pready === 1'b1 || waits == 16) break;
-        waits++;
-      end
-      value = ctl.prdata;
-      @(negedge ctl.clk);
-      ctl.psel    <= 1'b0;
-      ctl.penable <= 1'b0;
-      ctl.pslice  <= 1'b0;
-    endtask
-
     // Releases the reset and reads FENCE_STATUS of each slice from cycle 1.
     task automatic release_with_reads(string what);
       logic [31:0] value;
       int unsigned setup, waits;
+      bit          unused_error;
       apb_lock.get(1);
       ctl.rst_n <= 1'b1;
       for (int s = 0; s < NUM_SLICES; s++) begin
-        apb_from_release(s, REG_FENCE_STATUS, value, setup, waits);
+        x2_apb_now(s, REG_FENCE_STATUS, 0, '0, '0, value, unused_error, setup, waits);
         if (setup != 1 + 2 * s || waits != 0 || value !== 32'h0)
           fail($sformatf("%s: FENCE_STATUS of slice %0d with setup in cycle %0d took %0d wait states and read 0x%08h",
                          what, s, setup, waits, value));
