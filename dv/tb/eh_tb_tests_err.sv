@@ -20,6 +20,7 @@
     localparam logic [11:0] REG_FENCE_FIRST = 12'h14C;
     localparam logic [11:0] REG_FENCE_LINE = 12'h150;
     localparam logic [11:0] REG_LOST_COUNT = 12'h154;
+    localparam logic [11:0] REG_LOST_FIRST = 12'h158;
     localparam logic [11:0] REG_INJ_FILT_TARGET = 12'h180;
     localparam logic [11:0] REG_INJ_FILT_BITS = 12'h184;
     localparam logic [11:0] REG_INJ_LB_TARGET = 12'h188;

@@ -5,42 +5,19 @@
     localparam int unsigned CUT_TIMEOUT = 64;
     localparam int unsigned CUT_FENCE_LIMIT = 400;  // cycles from the stop
     localparam int unsigned CUT_BOUND = 2000;  // fenced work done within this of the fence
-    localparam logic [11:0] CUT_LOST_FIRST = 12'h158;
     localparam int CUT_IO_ID = 3;
 
     // OWNER'S LINK
-    bit          cut_watching;
-    int unsigned cut_responses;
-    int unsigned cut_beats;
-
-    task automatic cut_watch(int owner);
-      virtual eh_tb_link_if link = clusters[owner].vif;
-      cut_responses = 0;
-      cut_beats     = 0;
-      while (cut_watching) begin
-        @(negedge ctl.clk);
-        if (link.rspu_valid === 1'b1 && link.rspu_opcode == RSPU_SNP_RESP) cut_responses++;
-        if (link.datu_valid === 1'b1 && link.datu_opcode inside {DATU_FWD_DATA, DATU_SNP_RESP_DATA}) cut_beats++;
-      end
-    endtask
-
-    task automatic cut_watch_start(int owner);
-      cut_watching = 1;
-      fork
-        cut_watch(owner);
-      join_none
-      #0;
-    endtask
-
+    // The watcher of fwd_stall counts the owner's flits.
     task automatic cut_watch_stop();
       wait_cycles(2);
-      cut_watching = 0;
+      fwd_stall_watching = 0;
       @(negedge ctl.clk);
     endtask
 
     task automatic cut_lost(string what, line_t line);
       expect_csr({what, ": ERR_LOST count"}, REG_LOST_COUNT, 32'hFFFF, 32'd1);
-      expect_csr({what, ": ERR_LOST first"}, CUT_LOST_FIRST, 32'hC3FF_FFFF, 32'h8000_0000 | 32'(line));
+      expect_csr({what, ": ERR_LOST first"}, REG_LOST_FIRST, 32'hC3FF_FFFF, 32'h8000_0000 | 32'(line));
     endtask
 
     // SNPRESPDATA CUT
@@ -57,7 +34,7 @@
       for (int beat = 0; beat < BEATS; beat++) clusters[owner].store(line, beat);
       wait_quiet();
       writes_before = writes_of(line);
-      cut_watch_start(owner);
+      fwd_stall_watch_start(owner);
       reading = masters[0].start_read(line, CUT_IO_ID);
 
       // stop the owner before the beat numbered cut
@@ -71,13 +48,13 @@
       end
       if (!stopped) begin
         fail($sformatf("%s: the owner never reached beat %0d of its SnpRespData", what, cut));
-        cut_watching = 0;
+        fwd_stall_watching = 0;
         return;
       end
       clusters[owner].hang_at = HANG_NOW;
       wait_fenced(owner, CUT_FENCE_LIMIT, seen);
       cut_watch_stop();
-      expect_value({what, ": SnpRespData beats of the owner"}, cut_beats, cut);
+      expect_value({what, ": SnpRespData beats of the owner"}, fwd_stall_beats_sent + fwd_stall_snoop_beats, cut);
       expect_fence_record(what, owner, 0);
       expect_csr({what, ": ERR_FENCE line"}, REG_FENCE_LINE, 32'h03FF_FFFF, 32'(line));
 
@@ -120,13 +97,13 @@
       clusters[owner].hang_line     = line;
       clusters[owner].hang_beats    = beats;
       clusters[owner].hang_at       = HANG_FORWARD;
-      cut_watch_start(owner);
+      fwd_stall_watch_start(owner);
       reading = clusters[reader].start(unique_read ? REQ_READ_UNIQUE : REQ_READ_SHARED, line);
       start = cycle;
       while (!clusters[owner].hung && cycle - start < 1000) @(negedge ctl.clk);
       if (!clusters[owner].hung) begin
         fail($sformatf("%s: the owner never stopped", what));
-        cut_watching = 0;
+        fwd_stall_watching = 0;
         return;
       end
 
@@ -139,8 +116,8 @@
         wait_fenced(owner, CUT_FENCE_LIMIT, seen);
       end
       cut_watch_stop();
-      expect_value({what, ": SnpResp flits of the owner"}, cut_responses, 1);
-      expect_value({what, ": FwdData beats of the owner"}, cut_beats, beats);
+      expect_value({what, ": SnpResp flits of the owner"}, fwd_stall_responses, 1);
+      expect_value({what, ": FwdData beats of the owner"}, fwd_stall_beats_sent + fwd_stall_snoop_beats, beats);
       expect_fence_record(what, owner, forced ? 3 : 0);
 
       while (!reading.done && cycle < seen + CUT_BOUND) @(negedge ctl.clk);

@@ -6,7 +6,6 @@
     localparam int unsigned FWD_STALL_LATEST = FWD_STALL_TIMEOUT + FWD_STALL_TIMEOUT / 4 + 16;
     localparam int unsigned FWD_STALL_GIVE_UP = 5000;  // cycles after the snoop
     localparam int unsigned FWD_STALL_BOUND = 2000;  // fenced work done within this of the fence
-    localparam logic [11:0] FWD_STALL_LOST_FIRST = 12'h158;
 
     // OWNER'S LINK
     // Flits are read at the negative edge, so they are on the link in the cycle after the current one.
@@ -15,6 +14,7 @@
     int unsigned fwd_stall_response_at;
     int unsigned fwd_stall_beats_sent;
     int unsigned fwd_stall_first_beat_at;
+    int unsigned fwd_stall_snoop_beats;  // SnpRespData beats
 
     task automatic fwd_stall_watch(int owner);
       virtual eh_tb_link_if link = clusters[owner].vif;
@@ -22,6 +22,7 @@
       fwd_stall_response_at   = 0;
       fwd_stall_beats_sent    = 0;
       fwd_stall_first_beat_at = 0;
+      fwd_stall_snoop_beats   = 0;
       while (fwd_stall_watching) begin
         @(negedge ctl.clk);
         if (link.rspu_valid === 1'b1 && link.rspu_opcode == RSPU_SNP_RESP) begin
@@ -32,6 +33,7 @@
           if (fwd_stall_beats_sent == 0) fwd_stall_first_beat_at = cycle + 1;
           fwd_stall_beats_sent++;
         end
+        if (link.datu_valid === 1'b1 && link.datu_opcode == DATU_SNP_RESP_DATA) fwd_stall_snoop_beats++;
       end
     endtask
 
@@ -125,7 +127,7 @@
         expect_csr_at(slice, $sformatf("%s: ERR_LOST count of slice %0d", what, slice), REG_LOST_COUNT, 32'hFFFF,
                       slice == home ? 32'(count) : 32'd0);
       if (count > 0)
-        expect_csr_at(home, {what, ": ERR_LOST first"}, FWD_STALL_LOST_FIRST, 32'hC3FF_FFFF,
+        expect_csr_at(home, {what, ": ERR_LOST first"}, REG_LOST_FIRST, 32'hC3FF_FFFF,
                       32'h8000_0000 | 32'(line));
     endtask
 
