@@ -379,8 +379,8 @@ Snoop unit
 A snoop is taken only when every target cluster's queue has room, so a multicast is never split. Each
 cluster has a 4-deep queue drained by its SNP credits, which start at zero after reset. One bit per tracker
 and cluster records an outstanding answer. It is set when the snoop is taken and cleared by the SnpResp,
-the InvAck or the last beat of SnpRespData. FwdData is not an answer, and only the owner's SnpResp ends a
-forward.
+the InvAck or the last beat of SnpRespData. A forward's bit is cleared a cycle after both the owner's
+SnpResp and, when it says fwd 1, all four FwdData beats are in.
 
 Data path
 ---------
