@@ -59,14 +59,20 @@ static void comp_data(int cluster, int txn, int htid, int state, int ack, unsign
   }
 }
 
-static void data_up(int cluster, int opcode, int htid, int state, int dirty, int shared, int valid, unsigned seed) {
+/* The first beats of an upstream data message, a cycle each */
+static void data_up_beats(int cluster, int opcode, int htid, int state, int dirty, int shared, int valid,
+                          unsigned seed, int beats) {
   uint32_t w[4];
   int b;
-  for (b = 0; b < 4; b++) {
+  for (b = 0; b < beats; b++) {
     pattern(seed, b, w);
     eh_ref_dat_up(cluster, opcode, htid, b, state, dirty, shared, valid, 0, w);
     tick();
   }
+}
+
+static void data_up(int cluster, int opcode, int htid, int state, int dirty, int shared, int valid, unsigned seed) {
+  data_up_beats(cluster, opcode, htid, state, dirty, shared, valid, seed, 4);
 }
 
 /* ReadShared of a line nobody holds */
@@ -939,11 +945,7 @@ static void bad_forward_relayed_early(void) {
   tick();
   eh_ref_snp(2, S_FWD_UNIQUE, 20, 0xe800 >> 6, 5, 3);
   tick();
-  for (b = 0; b < 2; b++) {
-    pattern(146, b, w);
-    eh_ref_dat_up(2, UD_FWD, 20, b, UDIRTY, 0, 0, 0, 0, w);
-    tick();
-  }
+  data_up_beats(2, UD_FWD, 20, UDIRTY, 0, 0, 0, 146, 2);
   /* relayed with two of the four beats in */
   comp_data(5, 3, 20, UDIRTY, 0, 146, -1);
   for (b = 2; b < 4; b++) {
@@ -1354,19 +1356,13 @@ static void legal_fence_sharer(void) {
 }
 
 static void legal_fence_forward_cut(void) {
-  uint32_t w[4];
-  int b;
   start(8, 2);
   read_unique_miss(2, 1, 4, 0xb400, 112);
   eh_ref_req(3, RS, 6, 0xb400, 1, 0, 0);
   tick();
   eh_ref_snp(2, S_FWD_SHARED, 12, 0xb400 >> 6, 3, 6);
   tick();
-  for (b = 0; b < 2; b++) {
-    pattern(113, b, w);
-    eh_ref_dat_up(2, UD_FWD, 12, b, SC, 0, 0, 0, 0, w);
-    tick();
-  }
+  data_up_beats(2, UD_FWD, 12, SC, 0, 0, 0, 113, 2);
   hang(2);
   comp_data_mask(3, 6, 12, SC, 0, 113, 0xc);
   mem_write_mask(12, 0xb400, 113, 0xc);
@@ -2107,11 +2103,7 @@ static void fence_snoop_data_cut(unsigned write_poison) {
   tick();
   eh_ref_snp(2, S_SHARED, 14, 0xd400 >> 6, 8, 3);
   tick();
-  for (b = 0; b < 2; b++) {
-    pattern(131, b, w);
-    eh_ref_dat_up(2, UD_SNP_DATA, 14, b, 0, 1, 1, 0, 0, w);
-    tick();
-  }
+  data_up_beats(2, UD_SNP_DATA, 14, 0, 1, 1, 0, 131, 2);
   hang(2);
   mem_write_mask(14, 0xd400, 131, write_poison);
   memset(w, 0, sizeof w);
@@ -2133,8 +2125,6 @@ static void bad_fence_snoop_data_cut_kept(void) {
 
 /* SnpFwdUnique of 0xd800 answered SnpResp first and two FwdData beats before the owner stops */
 static void fence_forward_unique_cut(int write_first, unsigned write_seed) {
-  uint32_t w[4];
-  int b;
   start(8, 2);
   read_unique_miss(2, 1, 4, 0xd800, 132);
   eh_ref_req(3, RU, 6, 0xd800, 1, 0, 0);
@@ -2143,11 +2133,7 @@ static void fence_forward_unique_cut(int write_first, unsigned write_seed) {
   tick();
   eh_ref_rsp_up(2, U_SNP_RESP, 15, 1, 1, 1, 0);
   tick();
-  for (b = 0; b < 2; b++) {
-    pattern(133, b, w);
-    eh_ref_dat_up(2, UD_FWD, 15, b, UDIRTY, 0, 0, 0, 0, w);
-    tick();
-  }
+  data_up_beats(2, UD_FWD, 15, UDIRTY, 0, 0, 0, 133, 2);
   hang(2);
   if (write_first) mem_write_mask(15, 0xd800, write_seed, 0xc);
   comp_data_mask(3, 6, 15, UDIRTY, 0, 133, 0xc);
