@@ -15,11 +15,6 @@
       @(negedge ctl.clk);
     endtask
 
-    task automatic cut_lost(string what, line_t line);
-      expect_csr({what, ": ERR_LOST count"}, REG_LOST_COUNT, 32'hFFFF, 32'd1);
-      expect_csr({what, ": ERR_LOST first"}, REG_LOST_FIRST, 32'hC3FF_FFFF, 32'h8000_0000 | 32'(line));
-    endtask
-
     // SNPRESPDATA CUT
     task automatic cut_snoop_case(int index, int cut, int owner, line_t line);
       eh_tb_cl_req request;
@@ -68,14 +63,14 @@
       expect_memory_poison(what, line, 4'hF);
       if (golden.get_poison(line) !== 4'hF)
         fail($sformatf("%s: golden memory poison %b, expected 1111", what, golden.get_poison(line)));
-      cut_lost(what, line);
+      fwd_stall_lost(what, line, 1);
       readmit_cluster(owner, swept);
     endtask
 
     // FORWARD CUT AFTER THE SNPRESP
     task automatic cut_forward_case(int index, bit unique_read, int beats, bit forced, int owner, int reader,
                                     line_t line);
-      eh_tb_cl_req request, reading;
+      eh_tb_cl_req reading;
       line_data_t  sent;
       logic  [3:0] sent_poison, expected_poison;
       int unsigned start, seen, swept, writes_before;
@@ -84,11 +79,8 @@
                                     forced ? "FENCE_FORCE" : "timeout", owner, reader, line);
 
       clear_records();
-      op(owner, REQ_READ_UNIQUE, line, request);
-      for (int beat = 0; beat < BEATS; beat++) clusters[owner].store(line, beat);
-      sent        = clusters[owner].data[line];
-      sent_poison = clusters[owner].poison[line];
-      expected_poison = sent_poison | (4'hF << beats);
+      fwd_stall_own(owner, line, sent, sent_poison);
+      expected_poison = fwd_stall_poison(sent_poison, beats);
       wait_quiet();
       writes_before = writes_of(line);
 
@@ -138,7 +130,7 @@
                       sent_poison, beats);
       if (golden.get_poison(line) !== expected_poison)
         fail($sformatf("%s: golden memory poison %b, expected %b", what, golden.get_poison(line), expected_poison));
-      cut_lost(what, line);
+      fwd_stall_lost(what, line, 1);
 
       readmit_cluster(owner, swept);
       clusters[owner].forward_order = 0;
